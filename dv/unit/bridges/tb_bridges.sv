@@ -1,0 +1,640 @@
+// Tick and snapshot bridges under clock offsets, jitter, stalls and resets
+module tb_bridges;
+  timeunit 1ns; timeprecision 1ps;
+
+  import wtb_pkg::*;
+
+  localparam real REF_PERIOD_NS = 20.0;
+  localparam real SYS_PERIOD_NS = 1000.0 / 360.0;
+  localparam real REF_PERIOD_MAX_NS = REF_PERIOD_NS * 1.04;
+  localparam real SYS_PERIOD_MAX_NS = SYS_PERIOD_NS * 1.04;
+  localparam longint unsigned WATCHDOG_SYS_CYCLES = 3_000_000;
+  localparam int unsigned GUARD_TICKS = 5;
+  localparam int unsigned HIST_BINS = 10;
+
+  // Clocks and resets
+  logic clk_ref;
+  logic clk_sys;
+  logic rst_ref_pin_n;
+  logic rst_sys_pin_n;
+  logic rst_ref_n;
+  logic rst_sys_n;
+
+  wtb_osc #(
+      .PERIOD_NS(REF_PERIOD_NS),
+      .SALT     (1)
+  ) u_osc_ref (
+      .clk(clk_ref)
+  );
+
+  wtb_osc #(
+      .PERIOD_NS(SYS_PERIOD_NS),
+      .SALT     (2)
+  ) u_osc_sys (
+      .clk(clk_sys)
+  );
+
+  wtb_reset_sync u_ref_reset (
+      .clk      (clk_ref),
+      .rst_pin_n(rst_ref_pin_n),
+      .rst_n    (rst_ref_n)
+  );
+
+  wtb_reset_sync u_sys_reset (
+      .clk      (clk_sys),
+      .rst_pin_n(rst_sys_pin_n),
+      .rst_n    (rst_sys_n)
+  );
+
+  // Bridges, connected as in the top
+  tick_bundle_t bundle_next;
+  tick_num_t    tick_num_next;
+  time_t        pri_time;
+  time_t        src_time;
+  logic         on_secondary;
+  logic         span;
+  logic         ref_lost;
+  logic         src_valid;
+  tick_num_t    last_tick_num;
+  logic         last_tick_known;
+  fault_vec_t   sys_faults;
+
+  wtb_tick_if tick_if ();
+  wtb_snap_if snap_if ();
+
+  wtb_tick_bridge u_tick_bridge (
+      .clk_ref      (clk_ref),
+      .rst_ref_n    (rst_ref_n),
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (rst_sys_n),
+      .rst_ref_pin_n(rst_ref_pin_n),
+      .bundle_next  (bundle_next),
+      .tick_num_next(tick_num_next),
+      .tick_out     (tick_if)
+  );
+
+  wtb_snap_bridge u_snap_bridge (
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (rst_sys_n),
+      .clk_ref      (clk_ref),
+      .rst_ref_n    (rst_ref_n),
+      .rst_sys_pin_n(rst_sys_pin_n),
+      .tick_in      (tick_if),
+      .pri_time     (pri_time),
+      .src_time     (src_time),
+      .on_secondary (on_secondary),
+      .span         (span),
+      .ref_lost     (ref_lost),
+      .src_valid    (src_valid),
+      .sys_faults   (sys_faults),
+      .snap_out     (snap_if)
+  );
+
+  // Bookkeeping
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned ticks_checked = 0;
+  int unsigned latency_checked = 0;
+  int unsigned snaps_checked = 0;
+  int unsigned levels_checked = 0;
+  int unsigned act_checked = 0;
+  int unsigned gaps_seen = 0;
+  int unsigned hist[HIST_BINS];
+  real latency_min = 99.0;
+  real latency_max = 0.0;
+  real latency_sum = 0.0;
+  real jitter_tolerance = 0.0;
+  bit check_latency_mean = 1'b1;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $display("%0t ERROR: %s", $realtime, message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  // Own random stream
+  longint unsigned rng_state;
+
+  function automatic longint unsigned rand64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic tick_bundle_t random_bundle();
+    logic [255:0] bits;
+    bits = {rand64(), rand64(), rand64(), rand64()};
+    return tick_bundle_t'(bits[BUNDLE_W-1:0]);
+  endfunction
+
+  // Disturbances: gaps are allowed and latency is not measured inside these windows
+  realtime sys_disturb_until = 0.0;
+  realtime ref_disturb_until = 0.0;
+  bit      sys_stopped = 1'b0;
+  realtime sys_stop_time = 0.0;
+  int      ref_quiet = 0;
+  int      ref_run_edges = 0;
+  int      sys_quiet = 0;
+
+  function automatic bit sys_disturbed();
+    return sys_stopped || ($realtime < sys_disturb_until) || !rst_sys_pin_n;
+  endfunction
+
+  // Ref side record of every tick sent
+  typedef struct {
+    longint unsigned k;
+    tick_bundle_t    bundle;
+    realtime         t;
+    bit              in_reset;
+  } sent_t;
+
+  sent_t           sent  [$];
+  longint unsigned ref_k;
+
+  always @(posedge clk_ref) begin
+    sent_t entry;
+    if (rst_ref_n) begin
+      entry.k        = ref_k + 1;
+      entry.bundle   = bundle_next;
+      entry.t        = $realtime;
+      entry.in_reset = 1'b0;
+      if (tick_num_t'(entry.k) != tick_num_next) fail("testbench tick number out of step");
+      sent.push_back(entry);
+      ref_k = ref_k + 1;
+    end else begin
+      if (sent.size() == 0 || !sent[$].in_reset) begin
+        entry.k        = 0;
+        entry.bundle   = '0;
+        entry.t        = $realtime;
+        entry.in_reset = 1'b1;
+        sent.push_back(entry);
+      end
+      ref_k = 0;
+    end
+    tick_num_next <= tick_num_t'(ref_k + 1);
+    bundle_next   <= random_bundle();
+  end
+
+  // Snapshot model
+  typedef struct {
+    snap_t   value;
+    realtime t;
+    bit      droppable;
+    bit      stale;
+  } expect_snap_t;
+
+  expect_snap_t    expect_snaps             [      $];
+  snap_t           last_loaded;
+  realtime         last_load_time = -1000.0;
+  bit              flag_model = 1'b0;
+  int unsigned     ticks_since = 0;
+  longint unsigned count_model = 0;
+
+  // Sys side observation
+  realtime         edge_time                [      5];
+  longint          last_g = -1;
+  longint unsigned sys_cycles = 0;
+  fault_vec_t      fault_model = '0;
+  realtime         fault_change             [FAULT_N];
+  realtime         ref_pin_change = 0.0;
+  realtime         sys_pin_change = 0.0;
+
+  function automatic longint find_sent(tick_num_t number, realtime limit_time);
+    for (int i = sent.size() - 1; i >= 0 && i >= sent.size() - 300; i--) begin
+      if (sent[i].t < limit_time && tick_num_t'(sent[i].k) == number) return longint'(i);
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk_sys) begin
+    realtime      capture_time;
+    realtime      average;
+    real          latency;
+    longint       g;
+    expect_snap_t entry;
+
+    sys_cycles++;
+    if (sys_cycles > WATCHDOG_SYS_CYCLES) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog after %0d sys cycles", sys_cycles);
+    end
+    for (int i = 4; i > 0; i--) edge_time[i] = edge_time[i-1];
+    edge_time[0] = $realtime;
+    capture_time = edge_time[1];
+    sys_quiet = sys_disturbed() ? 0 : sys_quiet + 1;
+
+    // Observed tick against the record
+    if (!rst_sys_n || !rst_ref_pin_n) last_tick_known = 1'b0;
+    if (rst_sys_n && tick_if.tick) begin
+      g = find_sent(tick_if.tick_num, capture_time);
+      ticks_checked++;
+      if (last_tick_known) begin
+        check(tick_if.skipped == (tick_if.tick_num != tick_num_t'(last_tick_num + 1'b1)),
+              $sformatf("skipped flag %0b wrong at tick %0d after %0d", tick_if.skipped,
+                        tick_if.tick_num, last_tick_num));
+      end
+      last_tick_num   = tick_if.tick_num;
+      last_tick_known = 1'b1;
+      check(g >= 0, $sformatf("tick %0d was never sent", tick_if.tick_num));
+      if (g >= 0) begin
+        check(tick_if.bundle == sent[g].bundle, $sformatf(
+              "bundle of tick %0d differs from the one sent", tick_if.tick_num));
+        check(g > last_g, $sformatf("tick %0d observed again or out of order", tick_if.tick_num));
+        if (g != last_g + 1) begin
+          gaps_seen++;
+          check(sys_disturbed() || last_g < 0, $sformatf(
+                "ticks %0d to %0d missed", last_g + 1, g - 1));
+        end else if (!sys_disturbed() && sys_quiet > 8) begin
+          average = (capture_time - edge_time[4]) / 3.0;
+          latency = (capture_time - sent[g].t) / average;
+          latency_checked++;
+          check(latency >= 2.0 - jitter_tolerance && latency <= 3.0 + jitter_tolerance, $sformatf(
+                "tick %0d seen %0.3f sys cycles after its edge", tick_if.tick_num, latency));
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          latency_sum += latency;
+          if (latency >= 2.0 && latency < 3.0) hist[int'($floor((latency-2.0)*HIST_BINS))]++;
+          else if (latency >= 3.0) hist[HIST_BINS-1]++;
+          else hist[0]++;
+        end
+        last_g = g;
+      end
+    end
+
+    // Every tick older than three sys cycles has been observed
+    if (rst_sys_n && !sys_disturbed() && sys_quiet > 8 && sent.size() > 1) begin
+      for (int i = sent.size() - 1; i >= sent.size() - 2; i--) begin
+        if (sent[i].t < capture_time - 3.0 * (capture_time - edge_time[4]) / 3.0 - jitter_tolerance
+            * SYS_PERIOD_NS) begin
+          check(last_g >= longint'(i), $sformatf(
+                "tick %0d not observed within 3 sys cycles", sent[i].k));
+          break;
+        end
+      end
+    end
+
+    // Snapshot loads
+    if (!rst_sys_n) begin
+      if (flag_model) begin
+        entry.value     = last_loaded;
+        entry.t         = $realtime;
+        entry.droppable = ($realtime - last_load_time) < 4.0 * REF_PERIOD_MAX_NS;
+        entry.stale     = 1'b0;
+        expect_snaps.push_back(entry);
+        flag_model = 1'b0;
+      end
+      foreach (expect_snaps[i]) begin
+        if ($realtime - expect_snaps[i].t < 4.0 * REF_PERIOD_MAX_NS) expect_snaps[i].droppable = 1;
+      end
+      ticks_since = 0;
+    end else if (tick_if.tick) begin
+      if (tick_if.tick_num[SNAP_TICKS_LOG2-1:0] == '0 && ticks_since >= GUARD_TICKS) begin
+        entry.value.tick         = tick_if.tick_num;
+        entry.value.span         = span;
+        entry.value.ref_lost     = ref_lost;
+        entry.value.src_valid    = src_valid;
+        entry.value.on_secondary = on_secondary;
+        entry.value.sys_count    = count_model[SYS_CNT_W-1:0];
+        entry.value.pri_time     = pri_time;
+        entry.value.src_time     = src_time;
+        entry.t                  = $realtime;
+        entry.droppable          = 1'b0;
+        entry.stale              = 1'b0;
+        expect_snaps.push_back(entry);
+        if ($test$plusargs("debug")) $display("%0t load tick %0d", $realtime, entry.value.tick);
+        last_loaded    = entry.value;
+        last_load_time = $realtime;
+        flag_model     = !flag_model;
+        ticks_since    = 0;
+      end else begin
+        ticks_since++;
+      end
+    end
+    count_model = rst_sys_n ? count_model + 1 : 0;
+
+    // Ref reset pin level
+    if (sys_quiet > 3 && $realtime - ref_pin_change > 3.0 * SYS_PERIOD_MAX_NS) begin
+      levels_checked++;
+      check(tick_if.ref_in_reset == !rst_ref_pin_n,
+            "ref_in_reset does not follow the ref reset pin");
+    end
+
+    // Fault levels as registered in clk_sys
+    for (int b = 0; b < FAULT_N; b++) begin
+      logic next_level;
+      next_level = rst_sys_n ? sys_faults[b] & SYS_FAULT_MASK[b] : 1'b0;
+      if (next_level != fault_model[b]) fault_change[b] = $realtime;
+      fault_model[b] = next_level;
+    end
+
+    // New inputs for the next cycle
+    pri_time     <= time_t'({rand64(), rand64()});
+    src_time     <= time_t'({rand64(), rand64()});
+    on_secondary <= rand64() % 2 == 0;
+    span         <= rand64() % 2 == 0;
+    ref_lost     <= rand64() % 2 == 0;
+    src_valid    <= rand64() % 2 == 0;
+    if (rand64() % 64 == 0) sys_faults <= sys_faults ^ (64'd1 << (rand64() % 64));
+  end
+
+  // Ref side observation
+  logic    [ACT_CODE_W-1:0] act_prev;
+  realtime                  ref_edge_prev = 0.0;
+  realtime                  sys_quiet_since = 0.0;
+
+  function automatic logic [ACT_CODE_W-1:0] from_gray4(logic [ACT_CODE_W-1:0] code);
+    logic [ACT_CODE_W-1:0] value;
+    value[ACT_CODE_W-1] = code[ACT_CODE_W-1];
+    for (int i = ACT_CODE_W - 2; i >= 0; i--) value[i] = value[i+1] ^ code[i];
+    return value;
+  endfunction
+
+  always @(posedge clk_ref) begin
+    expect_snap_t entry;
+    bit matched;
+    logic [ACT_CODE_W-1:0] act_value;
+    logic [ACT_CODE_W-1:0] act_step;
+    realtime read_time;
+
+    read_time = ref_edge_prev;
+    ref_edge_prev = $realtime;
+    ref_quiet = (!rst_ref_n || $realtime < ref_disturb_until) ? 0 : ref_quiet + 1;
+    if (sys_disturbed()) sys_quiet_since = $realtime;
+
+    // Pairs captured before a ref reset ended belong to the old tick count and must not
+    // be delivered. Those captured while the flag synchronizer refills may be.
+    ref_run_edges = rst_ref_n ? ref_run_edges + 1 : 0;
+    if (!rst_ref_n) begin
+      foreach (expect_snaps[i]) expect_snaps[i].stale = 1'b1;
+    end else if (ref_run_edges < 3) begin
+      foreach (expect_snaps[i]) expect_snaps[i].droppable = 1'b1;
+    end
+
+    if (rst_ref_n && snap_if.snap_valid) begin
+      if ($test$plusargs("debug"))
+        $display("%0t got tick %0d q %0d", $realtime, snap_if.snap.tick, expect_snaps.size());
+      matched = 1'b0;
+      snaps_checked++;
+      while (expect_snaps.size() > 0) begin
+        entry = expect_snaps.pop_front();
+        if (entry.value == snap_if.snap) begin
+          matched = 1'b1;
+          check(!entry.stale, $sformatf(
+                "snapshot of tick %0d from before the ref reset delivered", entry.value.tick));
+          if (ref_quiet > 4) begin
+            check(read_time - entry.t <= 3.0 * REF_PERIOD_MAX_NS, $sformatf(
+                  "snapshot of tick %0d took %0.1f ns", entry.value.tick, read_time - entry.t));
+          end
+          break;
+        end else if (!entry.droppable && !entry.stale) begin
+          fail($sformatf(
+               "snapshot of tick %0d missing or torn, got tick %0d",
+               entry.value.tick,
+               snap_if.snap.tick
+               ));
+          break;
+        end
+      end
+      check(matched || errors > 0, $sformatf("unexpected snapshot of tick %0d", snap_if.snap.tick));
+    end
+
+    // Activity code
+    act_value = from_gray4(snap_if.act_code);
+    act_step  = act_value - act_prev;
+    act_prev  = act_value;
+    if (ref_quiet > 4 && $realtime - sys_quiet_since > 4.0 * REF_PERIOD_MAX_NS) begin
+      act_checked++;
+      check(act_step >= 5 && act_step <= 9, $sformatf(
+            "activity code moved by %0d in one ref cycle", act_step));
+    end else if (ref_quiet > 4 && sys_stopped && $realtime - sys_stop_time > 4.0 * REF_PERIOD_MAX_NS) begin
+      act_checked++;
+      check(act_step == 0, "activity code moves while clk_sys is stopped");
+    end
+
+    // Fault and reset levels
+    if (ref_quiet > 3) begin
+      for (int b = 0; b < FAULT_N; b++) begin
+        if (!SYS_FAULT_MASK[b]) begin
+          check(snap_if.sys_faults[b] == 1'b0, $sformatf("fault %0d is not a sys fault", b));
+        end else if ($realtime - fault_change[b] > 3.0 * REF_PERIOD_MAX_NS) begin
+          levels_checked++;
+          check(snap_if.sys_faults[b] == fault_model[b], $sformatf("sys fault %0d level wrong", b));
+        end
+      end
+      if ($realtime - sys_pin_change > 3.0 * REF_PERIOD_MAX_NS) begin
+        levels_checked++;
+        check(snap_if.sys_in_reset == !rst_sys_pin_n,
+              "sys_in_reset does not follow the sys reset pin");
+      end
+    end
+  end
+
+  // Scenario steps
+  task automatic run_ns(input real duration_ns);
+    #(duration_ns);
+  endtask
+
+  task automatic sys_stall(input real duration_ns);
+    @(negedge clk_sys);
+    sys_stopped   = 1'b1;
+    sys_stop_time = $realtime;
+    u_osc_sys.stop();
+    #(duration_ns);
+    u_osc_sys.start();
+    sys_stopped = 1'b0;
+    sys_disturb_until = $realtime + 10.0 * SYS_PERIOD_MAX_NS;
+  endtask
+
+  task automatic ref_stall(input real duration_ns);
+    @(negedge clk_ref);
+    u_osc_ref.stop();
+    ref_disturb_until = $realtime + duration_ns + 4.0 * REF_PERIOD_MAX_NS;
+    #(duration_ns);
+    u_osc_ref.start();
+  endtask
+
+  task automatic sys_reset_pulse(input real duration_ns);
+    rst_sys_pin_n  = 1'b0;
+    sys_pin_change = $realtime;
+    if ($test$plusargs("debug")) $display("%0t sys reset %0.1f", $realtime, duration_ns);
+    #(duration_ns);
+    rst_sys_pin_n = 1'b1;
+    sys_pin_change = $realtime;
+    sys_disturb_until = $realtime + 10.0 * SYS_PERIOD_MAX_NS;
+  endtask
+
+  task automatic ref_reset_pulse(input real duration_ns);
+    rst_ref_pin_n  = 1'b0;
+    ref_pin_change = $realtime;
+    if ($test$plusargs("debug")) $display("%0t ref reset %0.1f", $realtime, duration_ns);
+    sys_disturb_until = $realtime + duration_ns + 2.0 * REF_PERIOD_MAX_NS;
+    #(duration_ns);
+    rst_ref_pin_n     = 1'b1;
+    ref_pin_change    = $realtime;
+    ref_disturb_until = $realtime + 4.0 * REF_PERIOD_MAX_NS;
+    sys_disturb_until = $realtime + 2.0 * REF_PERIOD_MAX_NS + 10.0 * SYS_PERIOD_MAX_NS;
+  endtask
+
+  function automatic real rand_range(input real low, input real high);
+    return low + (high - low) * real'(rand64() >> 11) / 9007199254740992.0;
+  endfunction
+
+  task automatic set_ppm(input real sys_ppm, input real ref_ppm);
+    u_osc_sys.set_ppm(sys_ppm);
+    u_osc_ref.set_ppm(ref_ppm);
+  endtask
+
+  initial begin
+    string scenario;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "nominal";
+    rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
+    for (int i = 0; i < HIST_BINS; i++) hist[i] = 0;
+    for (int i = 0; i < FAULT_N; i++) fault_change[i] = 0.0;
+    ref_k             = 0;
+    tick_num_next     = 8'd1;
+    bundle_next       = '0;
+    pri_time          = '0;
+    src_time          = '0;
+    on_secondary      = 1'b0;
+    span              = 1'b0;
+    ref_lost          = 1'b0;
+    src_valid         = 1'b0;
+    last_tick_known   = 1'b0;
+    last_tick_num     = '0;
+    sys_faults        = '0;
+    act_prev          = '0;
+    rst_ref_pin_n     = 1'b0;
+    rst_sys_pin_n     = 1'b0;
+    sys_disturb_until = 400.0;
+    $display("scenario %s seed %0d", scenario, seed);
+
+    #(100.0);
+    rst_ref_pin_n  = 1'b1;
+    ref_pin_change = $realtime;
+    #(37.0);
+    rst_sys_pin_n  = 1'b1;
+    sys_pin_change = $realtime;
+
+    case (scenario)
+      "nominal": begin
+        run_ns(60_000.0);
+      end
+      "ppm": begin
+        set_ppm(30_000.0, 0.0);
+        run_ns(20_000.0);
+        set_ppm(-30_000.0, 0.0);
+        run_ns(20_000.0);
+        set_ppm(0.0, 30_000.0);
+        run_ns(20_000.0);
+        set_ppm(0.0, -30_000.0);
+        run_ns(20_000.0);
+        set_ppm(30_000.0, -30_000.0);
+        run_ns(20_000.0);
+        set_ppm(-30_000.0, 30_000.0);
+        run_ns(20_000.0);
+        set_ppm(-30_000.0, 0.0);
+        u_osc_sys.set_ramp(3_000.0);
+        run_ns(20_000.0);
+        set_ppm(0.0, 30_000.0);
+        u_osc_ref.set_ramp(-3_000.0);
+        run_ns(20_000.0);
+      end
+      "jitter": begin
+        jitter_tolerance = 4.0 * 0.060 / SYS_PERIOD_NS;
+        u_osc_sys.set_jitter_bound(60.0);
+        u_osc_ref.set_jitter_bound(250.0);
+        set_ppm(0.0, 0.0);
+        run_ns(20_000.0);
+        set_ppm(30_000.0, -30_000.0);
+        run_ns(20_000.0);
+        set_ppm(-30_000.0, 30_000.0);
+        run_ns(20_000.0);
+        u_osc_sys.set_jitter_rms(10.0);
+        u_osc_ref.set_jitter_rms(40.0);
+        set_ppm(0.0, 0.0);
+        run_ns(20_000.0);
+        set_ppm(30_000.0, 30_000.0);
+        run_ns(20_000.0);
+      end
+      "stall": begin
+        check_latency_mean = 1'b0;
+        for (int i = 0; i < 12; i++) begin
+          run_ns(rand_range(1_000.0, 4_000.0));
+          sys_stall(rand_range(1.0, 600.0));
+          run_ns(rand_range(1_000.0, 4_000.0));
+          ref_stall(rand_range(5.0, 2_000.0));
+        end
+        set_ppm(30_000.0, -30_000.0);
+        for (int i = 0; i < 6; i++) begin
+          run_ns(rand_range(1_000.0, 4_000.0));
+          sys_stall(rand_range(1.0, 60.0));
+          run_ns(rand_range(1_000.0, 4_000.0));
+          ref_stall(rand_range(5.0, 100.0));
+        end
+        run_ns(3_000.0);
+      end
+      "reset": begin
+        check_latency_mean = 1'b0;
+        for (int i = 0; i < 10; i++) begin
+          run_ns(rand_range(2_000.0, 5_000.0));
+          sys_reset_pulse(rand_range(1.0, 300.0));
+          run_ns(rand_range(2_000.0, 5_000.0));
+          ref_reset_pulse(rand_range(1.0, 300.0));
+        end
+        set_ppm(-30_000.0, 30_000.0);
+        for (int i = 0; i < 4; i++) begin
+          run_ns(rand_range(2_000.0, 5_000.0));
+          sys_reset_pulse(rand_range(1.0, 50.0));
+          ref_reset_pulse(rand_range(1.0, 50.0));
+        end
+        run_ns(3_000.0);
+      end
+      default: begin
+        fail($sformatf("unknown scenario %s", scenario));
+      end
+    endcase
+
+    // Pairs still owed
+    foreach (expect_snaps[i]) begin
+      if (!expect_snaps[i].droppable && !expect_snaps[i].stale && $realtime - expect_snaps[i].t > 5.0 * REF_PERIOD_MAX_NS) begin
+        fail($sformatf("snapshot of tick %0d never delivered", expect_snaps[i].value.tick));
+      end
+    end
+
+    // Latency distribution
+    $display("ticks checked %0d, gaps after disturbances %0d, latency samples %0d", ticks_checked,
+             gaps_seen, latency_checked);
+    if (latency_checked > 0) begin
+      $display("latency in sys cycles: min %0.3f max %0.3f mean %0.3f", latency_min, latency_max,
+               latency_sum / latency_checked);
+      for (int i = 0; i < HIST_BINS; i++) begin
+        $display("  %0.1f to %0.1f: %0d", 2.0 + 0.1 * i, 2.1 + 0.1 * i, hist[i]);
+      end
+      if (check_latency_mean) begin
+        check(latency_sum / latency_checked > 2.35 && latency_sum / latency_checked < 2.65,
+              "mean tick latency is not near 2.5 sys cycles");
+      end
+    end
+    $display("snapshots checked %0d, level checks %0d, activity checks %0d, checks %0d",
+             snaps_checked, levels_checked, act_checked, checks);
+    check(ticks_checked > 1000, "too few ticks observed");
+    check(snaps_checked > 50, "too few snapshots delivered");
+    check(act_checked > 100, "too few activity code checks");
+    check(latency_checked > 100 || !check_latency_mean, "too few latency samples");
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: %0d checks", checks);
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,154 @@
+// Assertions of the tick bridge
+module wtb_tick_bridge_chk
+  import wtb_pkg::*;
+(
+    input logic         clk_ref,
+    input logic         rst_ref_n,
+    input logic         clk_sys,
+    input logic         rst_sys_n,
+    input tick_num_t    gray_q,
+    input logic         bank_select_next,
+    input tick_bundle_t bank_bundle_0,
+    input tick_bundle_t bank_bundle_1,
+    input tick_num_t    bank_num_0,
+    input tick_num_t    bank_num_1,
+    input logic         bank_select,
+    input logic         count_changed,
+    input logic         bank_match,
+    input logic         sample,
+    input logic         tick_q,
+    input tick_num_t    tick_num_q,
+    input tick_bundle_t bundle_q
+);
+
+  localparam int unsigned MISMATCH_LIMIT = 2;
+
+  // Ref side count and banks
+  property gray_one_step;
+    @(posedge clk_ref) disable iff (!rst_ref_n) $past(
+        rst_ref_n
+    ) |-> $onehot(
+        gray_q ^ $past(gray_q)
+    );
+  endproperty
+
+  property other_bank_kept_0;
+    @(posedge clk_ref) disable iff (!rst_ref_n) $past(
+        rst_ref_n
+    ) && $past(
+        bank_select_next
+    ) |-> $stable(
+        bank_bundle_0
+    ) && $stable(
+        bank_num_0
+    );
+  endproperty
+
+  property other_bank_kept_1;
+    @(posedge clk_ref) disable iff (!rst_ref_n) $past(
+        rst_ref_n
+    ) && !$past(
+        bank_select_next
+    ) |-> $stable(
+        bank_bundle_1
+    ) && $stable(
+        bank_num_1
+    );
+  endproperty
+
+  assert property (gray_one_step)
+  else $error("ASSERTION FAILED: tick Gray count moved by other than one bit");
+  assert property (other_bank_kept_0)
+  else $error("ASSERTION FAILED: tick bank 0 written out of turn");
+  assert property (other_bank_kept_1)
+  else $error("ASSERTION FAILED: tick bank 1 written out of turn");
+
+  // The sampled bank has not moved since the count was first registered in clk_sys
+  property bank_0_stable;
+    @(posedge clk_sys) disable iff (!rst_sys_n) sample && !bank_select |-> $stable(
+        bank_bundle_0
+    ) && (bank_bundle_0 == $past(
+        bank_bundle_0, 2
+    ));
+  endproperty
+
+  property bank_1_stable;
+    @(posedge clk_sys) disable iff (!rst_sys_n) sample && bank_select |-> $stable(
+        bank_bundle_1
+    ) && (bank_bundle_1 == $past(
+        bank_bundle_1, 2
+    ));
+  endproperty
+
+  assert property (bank_0_stable)
+  else $error("ASSERTION FAILED: tick bank 0 changed while it was sampled");
+  assert property (bank_1_stable)
+  else $error("ASSERTION FAILED: tick bank 1 changed while it was sampled");
+
+  // A stale count can sit in the synchronizer for at most its two stages
+  logic [1:0] mismatch_run_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      mismatch_run_q <= '0;
+    end else if (count_changed && !bank_match) begin
+      if (mismatch_run_q != '1) begin
+        mismatch_run_q <= mismatch_run_q + 1'b1;
+      end
+    end else begin
+      mismatch_run_q <= '0;
+    end
+  end
+
+  property mismatch_short;
+    @(posedge clk_sys) disable iff (!rst_sys_n) mismatch_run_q <= 2'(MISMATCH_LIMIT);
+  endproperty
+
+  assert property (mismatch_short)
+  else $error("ASSERTION FAILED: tick bank number disagrees with the count for too long");
+
+  // Observed ticks
+  property no_duplicate;
+    @(posedge clk_sys) disable iff (!rst_sys_n) $past(
+        rst_sys_n
+    ) && tick_q |-> tick_num_q != $past(
+        tick_num_q
+    );
+  endproperty
+
+  property held_between_ticks;
+    @(posedge clk_sys) disable iff (!rst_sys_n) $past(
+        rst_sys_n
+    ) && !tick_q |-> $stable(
+        tick_num_q
+    ) && $stable(
+        bundle_q
+    );
+  endproperty
+
+  assert property (no_duplicate)
+  else $error("ASSERTION FAILED: tick pulse repeats the previous tick number");
+  assert property (held_between_ticks)
+  else $error("ASSERTION FAILED: tick number or bundle changed without a tick");
+
+endmodule
+
+bind wtb_tick_bridge wtb_tick_bridge_chk u_tick_bridge_chk (
+    .clk_ref         (clk_ref),
+    .rst_ref_n       (rst_ref_n),
+    .clk_sys         (clk_sys),
+    .rst_sys_n       (rst_sys_n),
+    .gray_q          (gray_q),
+    .bank_select_next(bank_select_next),
+    .bank_bundle_0   (bank_bundle_q[0]),
+    .bank_bundle_1   (bank_bundle_q[1]),
+    .bank_num_0      (bank_num_q[0]),
+    .bank_num_1      (bank_num_q[1]),
+    .bank_select     (bank_select),
+    .count_changed   (count_changed),
+    .bank_match      (bank_match),
+    .sample          (sample),
+    .tick_q          (tick_q),
+    .tick_num_q      (tick_num_q),
+    .bundle_q        (bundle_q)
+);

@@ -1,0 +1,129 @@
+// Reference ticks into clk_sys. Every clk_ref edge writes the bundle of the new tick
+// into one of two banks (by tick parity) and moves an 8-bit Gray count. clk_sys
+// synchronizes the count, and on a change it takes the bank of the decoded tick, which
+// is never rewritten for two ticks, so a late first look after a clk_sys stall or reset
+// still finds it whole. A bank also holds its tick number, and a sample whose number
+// disagrees with the count is skipped, which drops stale counts left in the synchronizer.
+module wtb_tick_bridge
+  import wtb_pkg::*;
+(
+    input logic              clk_ref,
+    input logic              rst_ref_n,
+    input logic              clk_sys,
+    input logic              rst_sys_n,
+    input logic              rst_ref_pin_n,
+    input tick_bundle_t      bundle_next,
+    input tick_num_t         tick_num_next,
+          wtb_tick_if.bridge tick_out
+);
+
+  localparam int unsigned BANKS = 2;
+
+  function automatic tick_num_t to_gray(tick_num_t value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic tick_num_t from_gray(tick_num_t code);
+    tick_num_t value;
+    value[TICK_CNT_W-1] = code[TICK_CNT_W-1];
+    for (int i = TICK_CNT_W - 2; i >= 0; i--) begin
+      value[i] = value[i+1] ^ code[i];
+    end
+    return value;
+  endfunction
+
+  // Ref side banks and Gray count
+  tick_bundle_t bank_bundle_q    [BANKS];
+  tick_num_t    bank_num_q       [BANKS];
+  tick_num_t    gray_q;
+  logic         bank_select_next;
+
+  assign bank_select_next = tick_num_next[0];
+
+  always_ff @(posedge clk_ref) begin
+    if (!rst_ref_n) begin
+      gray_q <= '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        bank_bundle_q[bank] <= '0;
+        bank_num_q[bank]    <= '0;
+      end
+    end else begin
+      gray_q                          <= to_gray(tick_num_next);
+      bank_bundle_q[bank_select_next] <= bundle_next;
+      bank_num_q[bank_select_next]    <= tick_num_next;
+    end
+  end
+
+  // Count into clk_sys
+  tick_num_t gray_sync;
+
+  wtb_sync #(
+      .WIDTH      (TICK_CNT_W),
+      .RESET_VALUE('0)
+  ) u_gray_sync (
+      .clk  (clk_sys),
+      .rst_n(rst_sys_n),
+      .d    (gray_q),
+      .q    (gray_sync)
+  );
+
+  // Change detect and bank check
+  tick_num_t    sync_num;
+  logic         bank_select;
+  tick_num_t    bank_num;
+  tick_bundle_t bank_bundle;
+  logic         count_changed;
+  logic         bank_match;
+  logic         sample;
+
+  assign sync_num      = from_gray(gray_sync);
+  assign bank_select   = sync_num[0];
+  assign bank_num      = bank_num_q[bank_select];
+  assign bank_bundle   = bank_bundle_q[bank_select];
+  assign count_changed = sync_num != tick_out.tick_num;
+  assign bank_match    = bank_num == sync_num;
+  assign sample        = count_changed && bank_match;
+
+  // Observed tick
+  logic         tick_q;
+  logic         skipped_q;
+  tick_num_t    tick_num_q;
+  tick_bundle_t bundle_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      tick_q     <= 1'b0;
+      skipped_q  <= 1'b0;
+      tick_num_q <= '0;
+      bundle_q   <= '0;
+    end else begin
+      tick_q    <= sample;
+      skipped_q <= sample && (sync_num != tick_out.tick_num + 1'b1);
+      if (sample) begin
+        tick_num_q <= sync_num;
+        bundle_q   <= bank_bundle;
+      end
+    end
+  end
+
+  assign tick_out.tick     = tick_q;
+  assign tick_out.skipped  = skipped_q;
+  assign tick_out.tick_num = tick_num_q;
+  assign tick_out.bundle   = bundle_q;
+
+  // Ref reset pin into clk_sys
+  logic ref_in_reset;
+
+  wtb_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_ref_reset_sync (
+      .clk  (clk_sys),
+      .rst_n(rst_sys_n),
+      .d    (!rst_ref_pin_n),
+      .q    (ref_in_reset)
+  );
+
+  assign tick_out.ref_in_reset = ref_in_reset;
+
+endmodule
