@@ -63,6 +63,19 @@ module wtb_snap_bridge
     end
   end
 
+  // A clk_ref loss between two loads is kept for the next load
+  logic ref_lost_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      ref_lost_q <= 1'b0;
+    end else if (load) begin
+      ref_lost_q <= ref_lost;
+    end else if (ref_lost) begin
+      ref_lost_q <= 1'b1;
+    end
+  end
+
   // Holding register and flag. The register holds data only and is not reset, so a
   // sys reset that toggles the flag makes clk_ref read the last pair again instead of a
   // register that changes under its read.
@@ -73,7 +86,7 @@ module wtb_snap_bridge
     if (load) begin
       hold_q.tick         <= tick_in.tick_num;
       hold_q.span         <= span;
-      hold_q.ref_lost     <= ref_lost;
+      hold_q.ref_lost     <= ref_lost || ref_lost_q;
       hold_q.src_valid    <= src_valid;
       hold_q.on_secondary <= on_secondary;
       hold_q.sys_count    <= sys_count_q;

@@ -54,6 +54,8 @@ module tb_bridges;
   logic         on_secondary;
   logic         span;
   logic         ref_lost;
+  logic         ref_lost_model;
+  logic         model_load_now;
   logic         src_valid;
   tick_num_t    last_tick_num;
   logic         last_tick_known;
@@ -279,6 +281,7 @@ module tb_bridges;
     end
 
     // Snapshot loads
+    model_load_now = 1'b0;
     if (!rst_sys_n) begin
       if (flag_model) begin
         entry.value     = last_loaded;
@@ -296,7 +299,8 @@ module tb_bridges;
       if (tick_if.tick_num[SNAP_TICKS_LOG2-1:0] == '0 && ticks_since >= GUARD_TICKS) begin
         entry.value.tick         = tick_if.tick_num;
         entry.value.span         = span;
-        entry.value.ref_lost     = ref_lost;
+        entry.value.ref_lost     = ref_lost || ref_lost_model;
+        model_load_now           = 1'b1;
         entry.value.src_valid    = src_valid;
         entry.value.on_secondary = on_secondary;
         entry.value.sys_count    = count_model[SYS_CNT_W-1:0];
@@ -315,6 +319,9 @@ module tb_bridges;
         ticks_since++;
       end
     end
+    if (!rst_sys_n) ref_lost_model = 1'b0;
+    else if (model_load_now) ref_lost_model = ref_lost;
+    else if (ref_lost) ref_lost_model = 1'b1;
     count_model = rst_sys_n ? count_model + 1 : 0;
 
     // Ref reset pin level
@@ -505,6 +512,7 @@ module tb_bridges;
     on_secondary      = 1'b0;
     span              = 1'b0;
     ref_lost          = 1'b0;
+    ref_lost_model    = 1'b0;
     src_valid         = 1'b0;
     last_tick_known   = 1'b0;
     last_tick_num     = '0;
