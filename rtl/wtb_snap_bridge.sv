@@ -63,16 +63,20 @@ module wtb_snap_bridge
     end
   end
 
-  // A clk_ref loss between two loads is kept for the next load
+  // A clk_ref loss or a span between two loads is kept for the next load
   logic ref_lost_q;
+  logic span_q;
 
   always_ff @(posedge clk_sys) begin
     if (!rst_sys_n) begin
       ref_lost_q <= 1'b0;
+      span_q     <= 1'b1;
     end else if (load) begin
       ref_lost_q <= ref_lost;
-    end else if (ref_lost) begin
-      ref_lost_q <= 1'b1;
+      span_q     <= span;
+    end else begin
+      ref_lost_q <= ref_lost_q || ref_lost;
+      span_q     <= span_q || span;
     end
   end
 
@@ -85,7 +89,7 @@ module wtb_snap_bridge
   always_ff @(posedge clk_sys) begin
     if (load) begin
       hold_q.tick         <= tick_in.tick_num;
-      hold_q.span         <= span;
+      hold_q.span         <= span || span_q;
       hold_q.ref_lost     <= ref_lost || ref_lost_q;
       hold_q.src_valid    <= src_valid;
       hold_q.on_secondary <= on_secondary;

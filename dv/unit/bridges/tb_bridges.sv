@@ -56,6 +56,7 @@ module tb_bridges;
   logic         ref_lost;
   logic         ref_lost_model;
   logic         model_load_now;
+  logic         span_model;
   logic         src_valid;
   tick_num_t    last_tick_num;
   logic         last_tick_known;
@@ -298,7 +299,7 @@ module tb_bridges;
     end else if (tick_if.tick) begin
       if (tick_if.tick_num[SNAP_TICKS_LOG2-1:0] == '0 && ticks_since >= GUARD_TICKS) begin
         entry.value.tick         = tick_if.tick_num;
-        entry.value.span         = span;
+        entry.value.span         = span || span_model;
         entry.value.ref_lost     = ref_lost || ref_lost_model;
         model_load_now           = 1'b1;
         entry.value.src_valid    = src_valid;
@@ -321,6 +322,9 @@ module tb_bridges;
     end
     if (!rst_sys_n) ref_lost_model = 1'b0;
     else if (model_load_now) ref_lost_model = ref_lost;
+    if (!rst_sys_n) span_model = 1'b1;
+    else if (model_load_now) span_model = span;
+    else if (span) span_model = 1'b1;
     else if (ref_lost) ref_lost_model = 1'b1;
     count_model = rst_sys_n ? count_model + 1 : 0;
 
@@ -513,6 +517,7 @@ module tb_bridges;
     span              = 1'b0;
     ref_lost          = 1'b0;
     ref_lost_model    = 1'b0;
+    span_model        = 1'b1;
     src_valid         = 1'b0;
     last_tick_known   = 1'b0;
     last_tick_num     = '0;
