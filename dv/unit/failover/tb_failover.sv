@@ -1,0 +1,848 @@
+// Unit test of the failover multiplexer with its own models of clk_ref, the secondary,
+// the tick crossing and the primary. +test selects the scenario.
+module tb_failover;
+  import wtb_pkg::*;
+
+  localparam int unsigned OUT_LATENCY = 9;
+  localparam int unsigned LOAD_CYCLES = 1;
+  localparam int unsigned NEXT_READY_CYCLES = 4;
+  localparam int unsigned HIST = 64;
+  localparam real SYS_PERIOD_PS = 2777.778;
+  localparam real REF_PERIOD_PS = 20000.0;
+  localparam time_t NS = time_t'(1) << FRAC_W;
+  localparam time_t TICK_STEP = 20 * NS;
+  localparam longint unsigned WATCHDOG_CYCLES = 64'd4_000_000;
+
+  string test_name;
+  longint unsigned cycle = 0;
+  time_t corr_amount_list[2];
+  logic [2:0] trace_state;
+  int    checks = 0;
+  int    errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 40) $display("ERROR: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // Clocks
+  real  sys_period = SYS_PERIOD_PS;
+  real  ref_period = REF_PERIOD_PS;
+  logic sys_run = 1'b1;
+  logic ref_run = 1'b1;
+  logic clk_sys;
+  logic clk_ref;
+
+  tb_fo_osc u_sys_osc (
+      .period_ps(sys_period),
+      .run      (sys_run),
+      .clk      (clk_sys)
+  );
+
+  tb_fo_osc u_ref_osc (
+      .period_ps(ref_period),
+      .run      (ref_run),
+      .clk      (clk_ref)
+  );
+
+  // DUT
+  wtb_tick_if tick_if ();
+  wtb_cfg_if cfg_if ();
+
+  logic       rst_n = 1'b0;
+  time_t      pri_time;
+  logic       pri_valid;
+  logic       lost_ref = 1'b0;
+  fault_vec_t sys_faults = '0;
+  logic       failover_req_other = 1'b0;
+  logic       excursion_tgl = 1'b0;
+  logic       manual_to_secondary = 1'b0;
+  logic       manual_to_primary = 1'b0;
+  time_t      tb_time;
+  logic       tb_valid;
+  tb_status_t tb_status;
+  time_t      src_time;
+  logic       on_secondary;
+  logic       span;
+  logic       reload_req;
+  logic       xc_restart_tgl;
+  logic       monotonic_fault;
+  logic       both_bad;
+
+  wtb_failover dut (
+      .clk_sys            (clk_sys),
+      .rst_n              (rst_n),
+      .tick_in            (tick_if.sink),
+      .cfg                (cfg_if.dst),
+      .pri_time           (pri_time),
+      .pri_valid          (pri_valid),
+      .lost_ref           (lost_ref),
+      .sys_faults         (sys_faults),
+      .failover_req_other (failover_req_other),
+      .excursion_tgl      (excursion_tgl),
+      .manual_to_secondary(manual_to_secondary),
+      .manual_to_primary  (manual_to_primary),
+      .tb_time            (tb_time),
+      .tb_valid           (tb_valid),
+      .tb_status          (tb_status),
+      .src_time           (src_time),
+      .on_secondary       (on_secondary),
+      .span               (span),
+      .reload_req         (reload_req),
+      .xc_restart_tgl     (xc_restart_tgl),
+      .monotonic_fault    (monotonic_fault),
+      .both_bad           (both_bad)
+  );
+
+  cfg_t cfg;
+  initial begin
+    cfg = cfg_reset();
+    cfg.fo_lockout = 16'd4;
+    cfg_if.active = cfg;
+    cfg_if.load = 1'b0;
+  end
+
+  time_t latency_wide;
+  inc_t  inc;
+  time_t slew_step;
+  assign latency_wide = time_t'(cfg_if.active.xc_latency) << (FRAC_W - OFFSET_FRAC_W);
+  assign inc = cfg_if.active.pri_inc;
+  assign slew_step = (time_t'(inc) * time_t'(cfg_if.active.slew_rate)) >> SLEW_RATE_SHIFT;
+
+  // Secondary timer model on clk_ref
+  logic         ref_in_reset = 1'b0;
+  longint       ref_k = 0;
+  logic         sec_seeded = 1'b1;
+  time_t        sec_base = time_t'(64'd1_000_000) * NS;
+  longint       sec_base_k = 0;
+  time_t        corr_total = '0;
+  longint       corr_from_k = -1;
+  time_t        corr_amount = '0;
+  logic         fo_req_drv = 1'b0;
+  logic         sys_reload_drv = 1'b0;
+  logic         slot_seen = 1'b0;
+  tick_bundle_t bundle_ref = '0;
+  tick_num_t    gray_ref = '0;
+
+  function automatic time_t sec_at(longint k);
+    time_t value;
+    value = sec_base + time_t'(k - sec_base_k) * TICK_STEP + corr_total;
+    if (corr_from_k >= 0 && k >= corr_from_k) value = value + corr_amount;
+    return value;
+  endfunction
+
+  function automatic tick_num_t to_gray(tick_num_t v);
+    return v ^ (v >> 1);
+  endfunction
+
+  function automatic tick_num_t from_gray(tick_num_t g);
+    tick_num_t v;
+    v[7] = g[7];
+    for (int i = 6; i >= 0; i--) v[i] = v[i+1] ^ g[i];
+    return v;
+  endfunction
+
+  always @(posedge clk_ref) begin
+    if (ref_in_reset) begin
+      ref_k <= 0;
+    end else begin
+      tick_bundle_t b;
+      b = '0;
+      b.valid = sec_seeded;
+      b.slot = ((ref_k + 1) % 1024) == 0;
+      b.sec_time = sec_at(ref_k + 1);
+      b.sec_next = sec_at(ref_k + 2);
+      b.failover_req = fo_req_drv;
+      b.sys_reload = sys_reload_drv;
+      if (corr_from_k >= 0 && (ref_k + 2) == corr_from_k) begin
+        b.hold_corr_valid = 1'b1;
+        b.hold_corr = 32'(corr_amount >> (FRAC_W - OFFSET_FRAC_W));
+      end
+      bundle_ref <= b;
+      gray_ref <= to_gray(tick_num_t'(ref_k + 1));
+      ref_k <= ref_k + 1;
+    end
+  end
+
+  // Tick crossing model: two flops, change detect, sample of the held bundle
+  tick_num_t gray_meta = '0;
+  tick_num_t gray_sync = '0;
+
+  always @(posedge clk_sys) begin
+    cycle <= cycle + 1;
+    gray_meta <= gray_ref;
+    gray_sync <= gray_meta;
+    tick_if.tick <= 1'b0;
+    if (!rst_n) begin
+      // the tick bridge resets with clk_sys
+      tick_if.tick_num <= from_gray(gray_sync);
+      tick_if.bundle   <= '0;
+    end else if (from_gray(gray_sync) != tick_if.tick_num) begin
+      tick_if.tick <= 1'b1;
+      tick_if.tick_num <= from_gray(gray_sync);
+      tick_if.bundle <= bundle_ref;
+    end
+    tick_if.ref_in_reset <= ref_in_reset;
+  end
+
+  initial begin
+    tick_if.tick = 1'b0;
+    tick_if.tick_num = '0;
+    tick_if.bundle = '0;
+    tick_if.ref_in_reset = 1'b0;
+  end
+
+  // Primary timer model: increment plus a drift, reload from the bundle at reload_req
+  longint pri_drift = 0;
+  int     pri_invalid_cycles = 0;
+  time_t  pri_model = time_t'(64'd1_000_000) * NS;
+
+  always @(posedge clk_sys) begin
+    if (reload_req) begin
+      pri_model <= tick_if.bundle.sec_time + latency_wide + time_t'(inc);
+      if (tick_if.bundle.sys_reload) pri_invalid_cycles <= 3;
+    end else begin
+      pri_model <= pri_model + time_t'(inc) + time_t'(pri_drift);
+      if (pri_invalid_cycles > 0) pri_invalid_cycles <= pri_invalid_cycles - 1;
+    end
+  end
+
+  assign pri_time  = pri_model;
+  assign pri_valid = pri_invalid_cycles == 0;
+
+  // Interpolator model: min(base + latency + n increments, next + latency) from the cycle
+  // after the tick. A tick loads only if its value is the previous tick's next value and
+  // that tick came at least four cycles earlier.
+  typedef struct {
+    longint unsigned at;
+    time_t base;
+    time_t clamp;
+  } load_t;
+
+  load_t           loads                     [$];
+  time_t           pending_corr = '0;
+  logic            pending_corr_valid = 1'b0;
+
+  time_t           prev_next = '0;
+  logic            prev_next_valid = 1'b0;
+  longint unsigned prev_tick_at = 0;
+  int              skipped_loads = 0;
+
+  always @(posedge clk_sys) begin
+    if (!rst_n) begin
+      prev_next_valid <= 1'b0;
+      loads.delete();
+    end else if (tick_if.tick) begin
+      prev_next <= tick_if.bundle.sec_next;
+      prev_next_valid <= tick_if.bundle.valid;
+      prev_tick_at <= cycle;
+    end
+    if (rst_n && tick_if.tick && tick_if.bundle.valid && !(prev_next_valid &&
+        tick_if.bundle.sec_time == prev_next && cycle - prev_tick_at >= NEXT_READY_CYCLES)) begin
+      skipped_loads++;
+    end
+    if (rst_n && tick_if.tick && tick_if.bundle.valid && prev_next_valid &&
+        tick_if.bundle.sec_time == prev_next && cycle - prev_tick_at >= NEXT_READY_CYCLES) begin
+      load_t l;
+      l.at = cycle;
+      l.base = tick_if.bundle.sec_time + latency_wide;
+      l.clamp = tick_if.bundle.sec_next + latency_wide;
+      if (tick_if.bundle.hold_corr_valid) begin
+        l.clamp = l.clamp - (time_t'(signed'(tick_if.bundle.hold_corr)) << (FRAC_W - OFFSET_FRAC_W));
+      end
+      loads.push_back(l);
+    end
+  end
+
+  function automatic bit interp_model(input longint unsigned c, output time_t value);
+    int idx;
+    idx = -1;
+    foreach (loads[i]) if (loads[i].at + LOAD_CYCLES <= c) idx = i;
+    if (idx < 0) return 1'b0;
+    value = loads[idx].base + time_t'(c - loads[idx].at) * time_t'(inc);
+    if (value > loads[idx].clamp) value = loads[idx].clamp;
+    return 1'b1;
+  endfunction
+
+  // History of both sources for the output check
+  time_t pri_hist  [HIST];
+  time_t int_hist  [HIST];
+  bit    int_known [HIST];
+  logic  tick_hist [HIST];
+
+  always @(posedge clk_sys) begin
+    time_t v;
+    bit known;
+    known = interp_model(cycle, v);
+    pri_hist[cycle%HIST]  <= pri_model;
+    int_hist[cycle%HIST]  <= v;
+    int_known[cycle%HIST] <= known;
+    while (loads.size() > 4 && loads[1].at + LOAD_CYCLES + 2 < cycle) void'(loads.pop_front());
+  end
+
+  // Per-cycle checks
+  bit    interp_check_en = 1'b1;
+  bit    decay_check_en = 1'b1;
+  int    event_quiet = 0;
+  time_t prev_out = '0;
+  logic  prev_valid = 1'b0;
+  time_t offset_now;
+  bit    offset_known = 1'b0;
+  time_t offset_prev;
+  bit    offset_prev_known = 1'b0;
+  logic  prev_on_secondary = 1'b0;
+  int    decay_cycles = 0;
+  int    hold_cycles = 0;
+  int    forward_steps = 0;
+  int    mono_faults = 0;
+  time_t max_step_dev = '0;
+  time_t prev_int = '0;
+  bit    prev_int_ok = 1'b0;
+
+  function automatic time_t abs_t(time_t v);
+    return v[TIME_W-1] ? -v : v;
+  endfunction
+
+  always @(posedge clk_sys) begin
+    if (rst_n) begin
+      time_t model_int;
+      bit known;
+      int back;
+      time_t source;
+      time_t source_prev;
+      // interpolator against the model
+      known = interp_model(cycle, model_int);
+      if (interp_check_en && known && dut.int_loaded) begin
+        check(dut.int_time == model_int, $sformatf(
+              "interpolator %h, model %h", dut.int_time, model_int));
+      end
+      if (known && prev_int_ok && dut.int_loaded) begin
+        if (dut.int_time - prev_int < time_t'(inc)) hold_cycles++;
+        else if (dut.int_time - prev_int > time_t'(inc)) forward_steps++;
+      end
+      prev_int = dut.int_time;
+      prev_int_ok = known && dut.int_loaded;
+
+      // output never decreases while valid
+      if (prev_valid && tb_valid) begin
+        check(tb_time >= prev_out, $sformatf("output decreased %h -> %h", prev_out, tb_time));
+      end
+      prev_out   <= tb_time;
+      prev_valid <= tb_valid;
+      if (monotonic_fault) mono_faults++;
+
+      // offset = output minus the modelled source of the same time
+      back = (cycle - OUT_LATENCY) % HIST;
+      source = tb_status.on_secondary ? int_hist[back] : pri_hist[back];
+      source_prev = tb_status.on_secondary ? int_hist[(back+HIST-1)%HIST] : pri_hist[(back+HIST-1)%HIST];
+      offset_known = tb_valid && (!tb_status.on_secondary || int_known[back]) && cycle > 2 * HIST;
+      offset_now = tb_time - source;
+      if (tb_status.on_secondary != prev_on_secondary || !tb_valid) event_quiet = 6;
+      if (decay_check_en && offset_known && offset_prev_known && event_quiet == 0) begin
+        time_t change;
+        change = abs_t(offset_prev) - abs_t(offset_now);
+        check(abs_t(offset_now) <= abs_t(offset_prev), "offset magnitude grew");
+        check(change <= slew_step, $sformatf(
+              "offset decayed by %0d, more than the step %0d", change, slew_step));
+        if (change > slew_step && errors < 4)
+          $display(
+              "  off %h -> %h src %h prev %h out %h sec %b low %h",
+              offset_prev,
+              offset_now,
+              source,
+              source_prev,
+              tb_time,
+              tb_status.on_secondary,
+              dut.u_out.low_q
+          );
+        if (change != 0) begin
+          decay_cycles++;
+          check(source - source_prev >= time_t'(inc),
+                "offset decayed while the source advanced less than an increment");
+          check(offset_now == 0 || offset_now[TIME_W-1] == offset_prev[TIME_W-1],
+                "offset changed sign");
+        end
+      end
+      if (event_quiet > 0) event_quiet--;
+      offset_prev <= offset_now;
+      offset_prev_known <= offset_known;
+      prev_on_secondary <= tb_status.on_secondary;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk_sys) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Helpers
+  task automatic wait_sys(int n);
+    repeat (n) @(posedge clk_sys);
+  endtask
+
+  task automatic wait_ticks(int n);
+    repeat (n) begin
+      @(posedge clk_sys);
+      while (!tick_if.tick) @(posedge clk_sys);
+    end
+  endtask
+
+  task automatic wait_slot();
+    @(posedge clk_sys);
+    while (!(tick_if.tick && tick_if.bundle.slot)) @(posedge clk_sys);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    fo_req_drv = 1'b0;
+    failover_req_other = 1'b0;
+    sys_faults = '0;
+    pri_drift = 0;
+    wait_sys(4);
+    @(negedge clk_sys);
+    rst_n = 1'b1;
+    wait_ticks(4);
+  endtask
+
+  function automatic real ns_of(time_t v);
+    if (v[TIME_W-1]) return -(real'(-v) / real'(NS));
+    return real'(v) / real'(NS);
+  endfunction
+
+  // Drift the primary by the given ns, at 0.5 % of the increment
+  task automatic drift_primary(longint ns_signed);
+    longint per_cycle;
+    longint cycles;
+    per_cycle = longint'(inc / 200);
+    cycles = (ns_signed < 0 ? -ns_signed : ns_signed) * (longint'(1) << FRAC_W) / per_cycle;
+    pri_drift = ns_signed < 0 ? -per_cycle : per_cycle;
+    wait_sys(int'(cycles));
+    pri_drift = 0;
+  endtask
+
+  // Switch measurement: cycles from a start cycle to on_secondary, and the output step
+  task automatic measure_switch(input longint unsigned start, input bit to_secondary,
+                                output int latency, output real discontinuity);
+    time_t last;
+    real   worst;
+    last = tb_time;
+    while (tb_status.on_secondary != to_secondary) begin
+      last = tb_time;
+      @(posedge clk_sys);
+      #1;
+    end
+    latency = int'(cycle - start);
+    worst   = 0.0;
+    for (int i = 0; i < 4; i++) begin
+      real dev;
+      dev = ns_of(tb_time - last) - ns_of(time_t'(inc));
+      if (dev < 0) dev = -dev;
+      if (dev > worst) worst = dev;
+      last = tb_time;
+      @(posedge clk_sys);
+      #1;
+    end
+    discontinuity = worst;
+  endtask
+
+  task automatic wait_decay_done(int limit_cycles);
+    int n;
+    n = 0;
+    while (tb_status.decaying && n < limit_cycles) begin
+      @(posedge clk_sys);
+      n++;
+    end
+    check(!tb_status.decaying, "offset did not decay to zero in time");
+  endtask
+
+  // Scenarios
+  task automatic run_interp();
+    // on primary, then on the secondary by a manual switch
+    wait_ticks(3000);
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b0;
+    wait_ticks(3000);
+    check(tb_status.on_secondary, "manual switch to the secondary");
+    $display("interpolator: sys period %0.1f ps, %0d clamped cycles, %0d forward steps",
+             sys_period, hold_cycles, forward_steps);
+    if (sys_period < SYS_PERIOD_PS)
+      check(hold_cycles > 1000, "clk_sys fast: interpolator held at the clamp");
+    else check(forward_steps > 1000, "clk_sys slow: interpolator stepped forward at the load");
+  endtask
+
+  task automatic run_switch();
+    int latency;
+    real disc;
+    longint unsigned start;
+
+    // ref-side request with the primary 300 ns ahead
+    drift_primary(300);
+    @(posedge clk_sys);
+    while (!(tick_if.tick)) @(posedge clk_sys);
+    #1;
+    fo_req_drv = 1'b1;
+    failover_req_other = 1'b1;
+    @(posedge clk_sys);
+    while (!(tick_if.tick && tick_if.bundle.failover_req)) @(posedge clk_sys);
+    start = cycle;
+    measure_switch(start, 1'b1, latency, disc);
+    $display("failover latency (bundle request): %0d sys cycles (limit 32)", latency);
+    $display("discontinuity at failover, primary 300 ns ahead: %0.3f ns (limit 40 ns)", disc);
+    check(latency <= 32, "failover latency within 32 sys cycles");
+    check(disc <= 40.0, "discontinuity within 40 ns");
+    check(tb_status.decaying, "offset nonzero after the switch");
+
+    // sys-side fault with the primary 300 ns behind
+    reset_dut();
+    drift_primary(-300);
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    start = cycle;
+    measure_switch(start, 1'b1, latency, disc);
+    $display("failover latency (sys-side fault): %0d sys cycles (limit 32)", latency);
+    $display("discontinuity at failover, primary 300 ns behind: %0.3f ns (limit 40 ns)", disc);
+    check(latency <= 32, "sys-side failover latency within 32 sys cycles");
+    check(disc <= 40.0, "discontinuity within 40 ns");
+    wait_decay_done(200_000);
+    check(decay_cycles > 1000, "decay observed");
+
+    // reload from the bundle: primary reloads, offset clears, output invalid until done
+    reset_dut();
+    drift_primary(200);
+    begin
+      int reloads;
+      bit went_invalid;
+      reloads = 0;
+      went_invalid = 1'b0;
+      @(posedge clk_sys);
+      while (!tick_if.tick) @(posedge clk_sys);
+      #1;
+      sys_reload_drv = 1'b1;
+      fork
+        begin
+          repeat (4) @(posedge clk_ref);
+          #1;
+          sys_reload_drv = 1'b0;
+        end
+      join_none
+      repeat (120) begin
+        @(posedge clk_sys);
+        #1;
+        if (reload_req) reloads++;
+        if (!tb_valid) went_invalid = 1'b1;
+      end
+      check(reloads == 4, $sformatf("four reloads from the bundle, saw %0d", reloads));
+      check(went_invalid, "output invalid during the reload");
+      check(tb_valid, "output valid after the reload");
+      check(tb_time == pri_hist[(cycle-OUT_LATENCY)%HIST], "output equals the reloaded primary");
+      check(!tb_status.decaying, "offset cleared by the reload");
+    end
+
+    // holdover correction on the secondary, positive and negative
+    reset_dut();
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b0;
+    wait_ticks(100);
+    foreach (corr_amount_list[i]) begin
+      time_t offset_old;
+      time_t offset_new;
+      int apply_count;
+      time_t worst;
+      corr_amount = corr_amount_list[i];
+      corr_from_k = ref_k + 20;
+      worst = '0;
+      offset_old = offset_now;
+      apply_count = 0;
+      decay_check_en = 1'b0;
+      repeat (400) begin
+        @(posedge clk_sys);
+        #1;
+        if (dut.int_corr_apply) apply_count++;
+        if (prev_valid && (tb_time - prev_out) > worst) worst = tb_time - prev_out;
+      end
+      offset_new = offset_now;
+      $display(
+          "holdover correction %0.1f ns: offset %0.3f -> %0.3f ns, largest output step %0.3f ns",
+          ns_of(corr_amount), ns_of(offset_old), ns_of(offset_new), ns_of(worst));
+      check(apply_count == 1, "correction applied once");
+      check(abs_t(offset_new - (offset_old - corr_amount)) <= 400 * slew_step,
+            "offset took up minus the correction");
+      check(ns_of(worst) <= 40.0, "output continuous at the correction");
+      corr_total  = corr_total + corr_amount;
+      corr_from_k = -1;
+      corr_amount = '0;
+      wait_ticks(10);
+      decay_check_en = 1'b1;
+    end
+  endtask
+
+
+  task automatic run_decay_clamp();
+    int  latency;
+    real disc;
+    int  holds_before;
+    drift_primary(300);
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    measure_switch(cycle, 1'b1, latency, disc);
+    $display("failover latency %0d sys cycles (limit 32), discontinuity %0.3f ns (limit 40 ns)",
+             latency, disc);
+    check(latency <= 32, "failover latency");
+    check(disc <= 40.0, "discontinuity");
+    holds_before = hold_cycles;
+    wait_decay_done(2_000_000);
+    $display(
+        "decay with clamp: %0d decay cycles, %0d held interpolator cycles, %0d monotonic faults",
+        decay_cycles, hold_cycles - holds_before, mono_faults);
+    check(hold_cycles - holds_before > 1000, "interpolator clamped during the decay");
+    check(decay_cycles > 1000, "offset decayed");
+    check(mono_faults == 0, "no monotonic fault");
+  endtask
+
+  // Cross-check stand-in: the band fault clears at a restart
+  bit   band_fault_model = 1'b0;
+  logic restart_seen = 1'b0;
+
+  always @(posedge clk_ref) begin
+    if (xc_restart_tgl != restart_seen) begin
+      restart_seen <= xc_restart_tgl;
+      band_fault_model <= 1'b0;
+    end
+  end
+
+  task automatic expect_reload(int max_ticks, output bit seen, output longint unsigned at);
+    seen = 1'b0;
+    at   = 0;
+    for (int n = 0; n < max_ticks * 8 && !seen; n++) begin
+      @(posedge clk_sys);
+      #1;
+      if (reload_req) begin
+        seen = 1'b1;
+        at   = cycle;
+      end
+    end
+  endtask
+
+  task automatic count_slots_to_failback(output int slots);
+    slots = 0;
+    while (tb_status.on_secondary || !tb_valid) begin
+      @(posedge clk_sys);
+      #1;
+      if (tick_if.tick && tick_if.bundle.slot) slots++;
+      if (slots > 100) break;
+    end
+  endtask
+
+  always @(posedge clk_sys) begin
+    if ($test$plusargs("trace") && dut.u_ctrl.state_q != trace_state) begin
+      $display("%0d: state %s", cycle, dut.u_ctrl.state_q.name());
+    end
+    trace_state <= dut.u_ctrl.state_q;
+  end
+
+  task automatic run_rephase();
+    bit seen;
+    longint unsigned at;
+    int slots;
+
+    // band-only request: re-phase goes ahead although the request stays high
+    band_fault_model = 1'b1;
+    fo_req_drv = 1'b1;
+    wait_sys(20);
+    check(on_secondary, "band fault failed over");
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase while only the band fault requests failover");
+    check(fo_req_drv, "request still high at the re-phase");
+    wait_sys(400);
+    check(!band_fault_model, "restart reached the cross-check");
+    fo_req_drv = band_fault_model;
+    // excursion during the lockout: new re-phase and a fresh lockout
+    wait_slot();
+    wait_slot();
+    @(negedge clk_sys);
+    excursion_tgl = !excursion_tgl;
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase after an excursion in the lockout");
+    count_slots_to_failback(slots);
+    $display("failback %0d slots after the last re-phase (lockout %0d)", slots,
+             cfg_if.active.fo_lockout);
+    check(slots == int'(cfg_if.active.fo_lockout), "failback after exactly the lockout");
+    check(!on_secondary, "back on the primary");
+
+    // another cause blocks the re-phase until it has been low for a slot
+    reset_dut();
+    fo_req_drv = 1'b1;
+    failover_req_other = 1'b1;
+    wait_sys(20);
+    check(on_secondary, "failover");
+    expect_reload(3 * 1024, seen, at);
+    check(!seen, "no re-phase while another cause requests failover");
+    fo_req_drv = 1'b0;
+    failover_req_other = 1'b0;
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase once the request is low for a slot");
+
+    // manual switch back during the lockout waits for the gate
+    reset_dut();
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b0;
+    wait_sys(20);
+    check(on_secondary, "manual switch to the secondary is immediate");
+    manual_to_primary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_primary = 1'b0;
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase offset_new the manual switch");
+    check(on_secondary, "manual switch back deferred during the re-phase");
+    wait_slot();
+    check(on_secondary, "manual switch back deferred during the lockout");
+    fo_req_drv = 1'b1;
+    failover_req_other = 1'b1;
+    wait_slot();
+    wait_slot();
+    wait_slot();
+    wait_slot();
+    check(on_secondary, "manual switch back deferred while a failover is requested");
+    fo_req_drv = 1'b0;
+    failover_req_other = 1'b0;
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase offset_new the request cleared");
+    count_slots_to_failback(slots);
+    check(slots == int'(cfg_if.active.fo_lockout), "deferred switch back offset_new the lockout");
+    check(!on_secondary, "back on the primary offset_new the gate opened");
+
+    // committed selection of the secondary and back
+    reset_dut();
+    cfg.fo_sel_secondary = 1'b1;
+    cfg_if.active = cfg;
+    wait_sys(20);
+    check(on_secondary, "commit selecting the secondary switches at once");
+    wait_sys(20);
+    cfg.fo_sel_secondary = 1'b0;
+    cfg_if.active = cfg;
+    wait_sys(20);
+    check(on_secondary, "commit selecting the primary waits for the gate");
+    count_slots_to_failback(slots);
+    check(!on_secondary, "commit selecting the primary taken at the gate");
+  endtask
+
+  // Snapshot model: src_time at the observation of a tick that is a multiple of 16
+  time_t  snap_src;
+  time_t  snap_out;
+  longint snap_k;
+
+  task automatic run_refreset();
+    int latency;
+    real disc;
+    time_t offset_before;
+    time_t offset_after;
+    time_t out_before;
+    longint unsigned cycle_before;
+    time_t gap_error;
+    real gap_ns;
+    bit valid_dropped;
+
+    drift_primary(300);
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    measure_switch(cycle, 1'b1, latency, disc);
+    wait_ticks(200);
+    offset_before = offset_now;
+    out_before = tb_time;
+    cycle_before = cycle;
+
+    // ref-only reset: no ticks, then unseeded ticks until the first snapshot pair
+    @(posedge clk_ref);
+    #1;
+    ref_in_reset = 1'b1;
+    sec_seeded = 1'b0;
+    valid_dropped = 1'b0;
+    repeat (10) @(posedge clk_ref);
+    #1;
+    ref_in_reset = 1'b0;
+    // first snapshot tick offset_new the restart
+    @(posedge clk_sys);
+    while (!(tick_if.tick && tick_if.tick_num[3:0] == 0)) begin
+      @(posedge clk_sys);
+      if (!tb_valid) valid_dropped = 1'b1;
+    end
+    snap_src = src_time;
+    snap_out = tb_time;
+    snap_k   = longint'(tick_if.tick_num);
+    check(!tick_if.bundle.valid, "bundle invalid offset_old the reseed");
+    // reseed: secondary(snap_k) = src_time minus the latency the interpolator adds back
+    @(posedge clk_ref);
+    #1;
+    sec_base   = snap_src - latency_wide;
+    sec_base_k = snap_k;
+    corr_total = '0;
+    sec_seeded = 1'b1;
+    @(posedge clk_sys);
+    while (!(tick_if.tick && tick_if.bundle.valid)) begin
+      @(posedge clk_sys);
+      if (!tb_valid) valid_dropped = 1'b1;
+    end
+    check(sec_at(snap_k) + latency_wide == snap_src,
+          "reseeded secondary plus latency equals src_time");
+    wait_sys(20);
+    check(valid_dropped, "tb_valid low while the secondary was not seeded");
+    check(tb_valid, "tb_valid back offset_new the reseed");
+    check(on_secondary, "select kept through the ref reset");
+    offset_after = offset_now;
+    // the output holds while clk_ref is away, so it loses the outage but never gains
+    gap_error = (tb_time - out_before) - time_t'(cycle - cycle_before) * time_t'(inc);
+    gap_ns = ns_of(gap_error);
+    $display(
+        "ref-only reset during decay: offset %0.3f -> %0.3f ns, output advance minus elapsed time %0.3f ns",
+        ns_of(offset_before), ns_of(offset_after), gap_ns);
+    check(abs_t(offset_after - offset_before) <= time_t'(4096) * slew_step,
+          "offset kept, not counted twice");
+    check(abs_t(snap_out - snap_src - offset_before) <= time_t'(4096) * slew_step,
+          "src_time is the output minus the offset");
+    check(gap_ns < 40.0, "output gains nothing across the reset");
+    wait_decay_done(400_000);
+  endtask
+
+  initial begin
+    corr_amount_list[0] = 100 * NS;
+    corr_amount_list[1] = -(time_t'(60) * NS);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "interp";
+    if ($test$plusargs("sys_fast")) sys_period = SYS_PERIOD_PS * 0.97;
+    if ($test$plusargs("sys_slow")) sys_period = SYS_PERIOD_PS * 1.03;
+    wait_sys(40);
+    @(negedge clk_sys);
+    rst_n = 1'b1;
+    wait_ticks(8);
+    case (test_name)
+      "interp": run_interp();
+      "switch": run_switch();
+      "decay_clamp": run_decay_clamp();
+      "rephase": run_rephase();
+      "refreset": run_refreset();
+      default: begin
+        $display("TEST FAILED: unknown test %s", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    $display("%0d checks, %0d errors", checks, errors);
+    if (checks == 0 || errors != 0) begin
+      $display("TEST FAILED: %s", test_name);
+      $fatal(1, "failed");
+    end
+    $display("TEST PASSED: failover %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Assertions of the failover multiplexer
+module wtb_failover_chk
+  import wtb_pkg::*;
+#(
+    localparam int unsigned STEP_W = 32
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input time_t                     tb_time,
+    input logic                      tb_valid,
+    input tb_status_t                tb_status,
+    input logic         [       1:0] select,
+    input logic                      fail_now,
+    input logic                      in_primary,
+    input time_t                     int_time,
+    input logic                      int_loaded,
+    input logic                      tick,
+    input tick_bundle_t              bundle,
+    input logic         [      31:0] latency,
+    input logic         [       1:0] quiet,
+    input logic         [ SEG_W-1:0] offset_high,
+    input logic         [ SEG_W-1:0] offset_low,
+    input logic         [STEP_W-1:0] step
+);
+
+  localparam int unsigned FAILOVER_LIMIT = 32;
+  localparam int unsigned QUIET_FULL = 3;
+
+  typedef logic signed [2*SEG_W-1:0] offset_wide_t;
+
+  function automatic offset_wide_t magnitude(offset_wide_t value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Output never decreases while valid
+  a_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_valid && $past(
+      tb_valid
+  ) |-> tb_time >= $past(
+      tb_time
+  ))
+  else $error("ASSERTION FAILED: tb_time decreased");
+
+  // Exactly one source selected
+  a_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(select))
+  else $error("ASSERTION FAILED: select is not one-hot");
+
+  // Failover reaches the output within 32 cycles of the request
+  logic [7:0] pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (tb_status.on_secondary) begin
+      pending_q <= '0;
+    end else if ((fail_now && in_primary) || (pending_q != '0)) begin
+      pending_q <= pending_q + 1'b1;
+    end
+  end
+
+  a_failover_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q <= 8'(FAILOVER_LIMIT))
+  else $error("ASSERTION FAILED: failover took more than 32 cycles");
+
+  // Interpolator never passes the uncorrected next tick plus the latency. In a tick cycle
+  // the value still belongs to the previous tick, so the check skips it.
+  time_t clamp;
+
+  assign clamp = bundle.sec_next + (time_t'(latency) << (FRAC_W - OFFSET_FRAC_W)) -
+      (bundle.hold_corr_valid ? (time_t'(signed'(bundle.hold_corr)) << (FRAC_W - OFFSET_FRAC_W)) : '0);
+
+  a_interp_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n) int_loaded && bundle.valid && !tick |-> int_time <= clamp)
+  else $error("ASSERTION FAILED: interpolator passed its clamp");
+
+  // Offset decays toward zero by at most one slew step per cycle
+  offset_wide_t offset;
+
+  assign offset = {offset_high, offset_low};
+
+  a_decay_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet == 2'(QUIET_FULL) && $past(
+      quiet
+  ) == 2'(QUIET_FULL) |-> (magnitude(
+      offset
+  ) <= magnitude(
+      $past(offset)
+  )) && (magnitude(
+      $past(offset)
+  ) - magnitude(
+      offset
+  ) <= offset_wide_t'($past(
+      step
+  ))))
+  else $error("ASSERTION FAILED: offset decay out of bound");
+
+endmodule
+
+bind wtb_failover wtb_failover_chk u_failover_chk (
+    .clk        (clk_sys),
+    .rst_n      (rst_n),
+    .tb_time    (tb_time),
+    .tb_valid   (tb_valid),
+    .tb_status  (tb_status),
+    .select     (u_ctrl.select_q),
+    .fail_now   (u_ctrl.fail_now),
+    .in_primary (u_ctrl.state_q == 3'd0),
+    .int_time   (int_time),
+    .int_loaded (int_loaded),
+    .tick       (tick_in.tick),
+    .bundle     (tick_in.bundle),
+    .latency    (cfg.active.xc_latency),
+    .quiet      (u_out.quiet_q),
+    .offset_high(u_out.high_q),
+    .offset_low (u_out.low_d_q),
+    .step       (step)
+);

@@ -1,0 +1,169 @@
+// Failover multiplexer: secondary interpolator, controller and output stage on clk_sys
+module wtb_failover
+  import wtb_pkg::*;
+(
+    input  logic            clk_sys,
+    input  logic            rst_n,
+           wtb_tick_if.sink tick_in,
+           wtb_cfg_if.dst   cfg,
+    input  time_t           pri_time,
+    input  logic            pri_valid,
+    input  logic            lost_ref,
+    input  fault_vec_t      sys_faults,
+    input  logic            failover_req_other,
+    input  logic            excursion_tgl,
+    input  logic            manual_to_secondary,
+    input  logic            manual_to_primary,
+    output time_t           tb_time,
+    output logic            tb_valid,
+    output tb_status_t      tb_status,
+    output time_t           src_time,
+    output logic            on_secondary,
+    output logic            span,
+    output logic            reload_req,
+    output logic            xc_restart_tgl,
+    output logic            monotonic_fault,
+    output logic            both_bad
+);
+
+  localparam int unsigned SEL_SECONDARY = 1;
+  localparam int unsigned STEP_W = 32;
+
+  // Sys-side faults that fail over without the round trip through clk_ref
+  fault_vec_t failover_mask;
+  logic       sys_failover_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < FAULT_N; i++) begin
+      failover_mask[i] = SYS_FAULT_MASK[i] && cfg.active.fault[i].enable &&
+          cfg.active.fault[i].react.failover;
+    end
+  end
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_n) begin
+      sys_failover_q <= 1'b0;
+    end else begin
+      sys_failover_q <= |(sys_faults & failover_mask);
+    end
+  end
+
+  // Slew step
+  logic [STEP_W-1:0] step;
+
+  wtb_slew_step u_slew_step (
+      .clk  (clk_sys),
+      .rst_n(rst_n),
+      .inc  (cfg.active.pri_inc),
+      .rate (cfg.active.slew_rate),
+      .step (step)
+  );
+
+  // Secondary interpolator
+  time_t              int_time;
+  logic               int_loaded;
+  logic               int_full;
+  logic               int_corr_apply;
+  logic               int_corr_next;
+  logic signed [31:0] int_corr;
+
+  wtb_interp u_interp (
+      .clk            (clk_sys),
+      .rst_n          (rst_n),
+      .tick           (tick_in.tick),
+      .sec_valid      (tick_in.bundle.valid),
+      .sec_time       (tick_in.bundle.sec_time),
+      .sec_next       (tick_in.bundle.sec_next),
+      .hold_corr_valid(tick_in.bundle.hold_corr_valid),
+      .hold_corr      (tick_in.bundle.hold_corr),
+      .inc            (cfg.active.pri_inc),
+      .latency        (cfg.active.xc_latency),
+      .value          (int_time),
+      .loaded         (int_loaded),
+      .full_step      (int_full),
+      .corr_apply     (int_corr_apply),
+      .corr_next      (int_corr_next),
+      .corr           (int_corr)
+  );
+
+  // Controller
+  logic [1:0] select;
+  logic       switch_to_secondary;
+  logic       switch_to_primary;
+  logic       clear_offset;
+  logic       reloading;
+  logic       holdover;
+  logic       lockout;
+  logic       ref_down;
+  logic       secondary_valid;
+  logic       snap_tick;
+
+  assign ref_down        = lost_ref || tick_in.ref_in_reset;
+  assign secondary_valid = int_loaded && tick_in.bundle.valid;
+  assign snap_tick       = tick_in.tick && (tick_in.tick_num[SNAP_TICKS_LOG2-1:0] == '0);
+
+  wtb_fo_ctrl u_ctrl (
+      .clk                (clk_sys),
+      .rst_n              (rst_n),
+      .tick               (tick_in.tick),
+      .snap_tick          (snap_tick),
+      .tick_valid         (tick_in.bundle.valid),
+      .tick_slot          (tick_in.bundle.slot),
+      .tick_sys_reload    (tick_in.bundle.sys_reload),
+      .failover_req       (tick_in.bundle.failover_req),
+      .failover_req_other (failover_req_other),
+      .excursion_tgl      (excursion_tgl),
+      .sys_failover       (sys_failover_q),
+      .ref_down           (ref_down),
+      .manual_to_secondary(manual_to_secondary),
+      .manual_to_primary  (manual_to_primary),
+      .cfg_sel_secondary  (cfg.active.fo_sel_secondary),
+      .lockout_slots      (cfg.active.fo_lockout),
+      .slow_win           (cfg.active.det_slow_win),
+      .pri_valid          (pri_valid),
+      .secondary_valid    (secondary_valid),
+      .corr_next          (int_corr_next),
+      .select             (select),
+      .switch_to_secondary(switch_to_secondary),
+      .switch_to_primary  (switch_to_primary),
+      .clear_offset       (clear_offset),
+      .reloading          (reloading),
+      .reload_req         (reload_req),
+      .restart_tgl        (xc_restart_tgl),
+      .span               (span),
+      .holdover           (holdover),
+      .lockout            (lockout),
+      .both_bad           (both_bad)
+  );
+
+  assign on_secondary = select[SEL_SECONDARY];
+  assign src_time     = on_secondary ? int_time : pri_time;
+
+  // Output
+  logic source_valid;
+
+  assign source_valid = on_secondary ? (secondary_valid && !ref_down) : !reloading;
+
+  wtb_out_stage u_out (
+      .clk                   (clk_sys),
+      .rst_n                 (rst_n),
+      .pri_time_in           (pri_time),
+      .int_time_in           (int_time),
+      .int_full_in           (int_full),
+      .int_corr_apply_in     (int_corr_apply),
+      .int_corr_in           (int_corr),
+      .select_in             (select),
+      .switch_to_secondary_in(switch_to_secondary),
+      .switch_to_primary_in  (switch_to_primary),
+      .clear_offset_in       (clear_offset),
+      .source_valid_in       (source_valid),
+      .status_in             ({lockout, holdover, both_bad, on_secondary}),
+      .inc                   (cfg.active.pri_inc),
+      .step                  (step),
+      .out_time              (tb_time),
+      .out_valid             (tb_valid),
+      .out_status            (tb_status),
+      .monotonic_fault       (monotonic_fault)
+  );
+
+endmodule
