@@ -45,7 +45,7 @@ package wtb_pkg;
   localparam logic [31:0] DET_EXPECT_RESET = 32'h1CCC_CCCD;
   localparam int unsigned LOST_REF_LIMIT_W = 5;
   localparam logic [LOST_REF_LIMIT_W-1:0] LOST_REF_LIMIT_RESET = 5'd16;
-  localparam logic [LOST_REF_LIMIT_W-1:0] LOST_REF_LIMIT_MIN = 5'd4;
+  localparam logic [LOST_REF_LIMIT_W-1:0] LOST_REF_LIMIT_MIN = 5'd10;
   localparam logic [LOST_REF_LIMIT_W-1:0] LOST_REF_LIMIT_MAX = 5'd24;
 
   // Cross-check offset, signed ns Q16.16

@@ -1,0 +1,40 @@
+# Deviation detector: clk_ref part with its model, and the lost clk_ref check in clk_sys
+DETECTOR_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv \
+	rtl/wtb_regfile.sv rtl/wtb_det_check.sv rtl/wtb_detector.sv \
+	rtl/chk/wtb_det_check_chk.sv rtl/chk/wtb_detector_chk.sv
+DETECTOR_SRCS := dv/unit/detector/det_tb_pkg.sv dv/unit/detector/tb_detector.sv
+DETECTOR_VFLAGS := -MAKEFLAGS OPT_FAST=-O2
+
+TESTS += detector_directed
+detector_directed_TOP    := tb_detector
+detector_directed_SRCS   := $(DETECTOR_SRCS)
+detector_directed_RTL    := $(DETECTOR_RTL)
+detector_directed_ARGS   := +seed=11 +test=directed
+detector_directed_VFLAGS := $(DETECTOR_VFLAGS)
+
+TESTS += detector_targets
+detector_targets_TOP    := tb_detector
+detector_targets_SRCS   := $(DETECTOR_SRCS)
+detector_targets_RTL    := $(DETECTOR_RTL)
+detector_targets_ARGS   := +seed=7 +test=targets +fast_runs=16 +slow_runs=8 +random_runs=200 +windows=10000
+detector_targets_VFLAGS := $(DETECTOR_VFLAGS)
+
+TESTS += lost_ref
+lost_ref_TOP    := tb_lost_ref
+lost_ref_SRCS   := dv/unit/detector/tb_lost_ref.sv
+lost_ref_RTL    := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_lost_ref.sv \
+	rtl/chk/wtb_lost_ref_chk.sv
+lost_ref_ARGS   := +seed=3
+
+# Figures of the detection and lost-clock targets, as measured by the three tests
+.PHONY: detector-targets detector-stats
+detector-targets: $(addprefix $(BUILD_DIR)/results/,detector_directed.res detector_targets.res lost_ref.res)
+	@grep -h '^TARGET' $(LOGS)/detector_targets.log $(LOGS)/detector_directed.log $(LOGS)/lost_ref.log
+	@for r in $^; do grep -q '^PASS' $$r || { echo "FAIL $$r: $$(cat $$r)"; exit 1; }; done
+	@! grep -h '^TARGET' $(LOGS)/detector_targets.log $(LOGS)/detector_directed.log $(LOGS)/lost_ref.log | grep -q MISSED
+
+# Longer statistical run of the detection targets (about ten minutes), not part of make test
+detector-stats:
+	$(MAKE) --no-print-directory TEST_TIMEOUT=3600 \
+	  detector_targets_ARGS="+seed=8 +test=targets +fast_runs=100 +slow_runs=50 +random_runs=2000 +windows=100000 +max_cycles=2000000000" \
+	  detector-targets
