@@ -1,0 +1,498 @@
+// Unit test of the secondary timer against a tick-by-tick model in plain 96-bit arithmetic
+module tb_secondary_timer;
+  import wtb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned HIST = 64;
+  localparam int unsigned LEAD = 4;
+  localparam longint unsigned WATCHDOG_CYCLES = 200000;
+
+  typedef logic [95:0] wide_t;
+
+  // Clock, reset and the unit
+  logic                  clk_ref;
+  logic                  rst_n;
+  trim_t                 trim;
+  op_t                   op;
+  logic                  op_tgl;
+  logic                  reseed_req;
+  logic [RAW_TICK_W-1:0] tick_count;
+  logic                  slot_next;
+  logic                  snap_tick_next;
+  tick_num_t             tick_num_next;
+  time_t                 sec_time;
+  logic                  sec_valid;
+  time_t                 next_sec_time;
+  time_t                 next_sec_next;
+  logic                  next_valid;
+  logic                  next_slot;
+  logic                  next_op_apply;
+  logic                  op_busy;
+  tick_bundle_t          bundle_next;
+
+  wtb_cfg_if cfg ();
+  wtb_snap_if snaps ();
+  wtb_ref_stat_if stat ();
+
+  assign next_sec_time = bundle_next.sec_time;
+  assign next_sec_next = bundle_next.sec_next;
+  assign next_valid    = bundle_next.valid;
+  assign next_slot     = bundle_next.slot;
+  assign next_op_apply = bundle_next.op_apply;
+
+  initial begin
+    clk_ref = 1'b0;
+    forever #10 clk_ref = !clk_ref;
+  end
+
+  wtb_secondary_timer u_dut (
+      .clk           (clk_ref),
+      .rst_n         (rst_n),
+      .cfg           (cfg.dst),
+      .trim          (trim),
+      .op            (op),
+      .op_tgl        (op_tgl),
+      .snap_in       (snaps.sink),
+      .reseed_req    (reseed_req),
+      .tick_count    (tick_count),
+      .slot_next     (slot_next),
+      .snap_tick_next(snap_tick_next),
+      .tick_num_next (tick_num_next),
+      .sec_time      (sec_time),
+      .sec_valid     (sec_valid),
+      .bundle_next   (bundle_next),
+      .op_busy       (op_busy),
+      .stat          (stat.sec)
+  );
+
+  // Check bookkeeping
+  longint unsigned checks;
+  longint unsigned errors;
+  longint unsigned value_checks;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("TEST FAILED: tick %0d %s", model_k, what);
+    end
+  endtask
+
+  // Model
+  //
+  // secondary(m) = secondary(m-1) + inc(m-4) + term(m), where inc(x) is SEC_INC + trim in
+  // the cycle with tick count x and term(m) is the operation share of tick m. A request
+  // seen in cycle c (two cycles after the toggle) sets op_apply in cycle c+1, a step is
+  // the term of tick c+3, and a slew gives min(remainder, s(m-4)) to each tick from c+3
+  // on. A pair that arrives in cycle c for tick j seeds secondary(c+3) =
+  // src - lat + (c+3-j) * inc(c).
+  longint unsigned model_k;
+  wide_t           inc_vis      [HIST];
+  wide_t           step_vis     [HIST];
+  wide_t           value        [HIST];
+  bit              valid        [HIST];
+  bit              model_seeded;
+  bit              tgl_meta;
+  bit              tgl_sync;
+  bit              tgl_seen;
+  bit              slew_on;
+  bit              slew_neg;
+  wide_t           slew_rem;
+  bit              apply_next;
+  longint unsigned seeds;
+  longint unsigned steps;
+  longint unsigned slews;
+  longint unsigned applies;
+
+  function automatic int unsigned slot(longint unsigned at);
+    return int'(at % HIST);
+  endfunction
+
+  always @(posedge clk_ref) begin
+    if (!rst_n) begin
+      model_k      = 0;
+      model_seeded = 1'b0;
+      tgl_meta     = 1'b0;
+      tgl_sync     = 1'b0;
+      tgl_seen     = 1'b0;
+      slew_on      = 1'b0;
+      apply_next   = 1'b0;
+      for (int i = 0; i < HIST; i++) begin
+        valid[i]    = 1'b0;
+        inc_vis[i]  = '0;
+        step_vis[i] = '0;
+      end
+    end else begin
+      automatic longint unsigned k = model_k;
+      automatic longint unsigned m = k + LEAD - 1;
+      automatic wide_t inc_now = wide_t'(inc_t'(cfg.active.sec_inc + inc_t'(trim)));
+      automatic wide_t lat = wide_t'(cfg.active.xc_latency) << 16;
+      automatic bit seeded_before = model_seeded;
+      automatic bit request;
+      automatic bit take;
+      automatic bit seed;
+      automatic bit slew_cancel;
+      automatic wide_t term = '0;
+      automatic bit term_neg = 1'b0;
+
+      // counter and tick flags
+      check(tick_count == k, $sformatf("tick_count %0d", tick_count));
+      check(slot_next == ((k + 1) % 1024 == 0), "slot_next");
+      check(next_slot == slot_next, "next_slot");
+      check(snap_tick_next == ((k + 1) % 16 == 0), "snap_tick_next");
+      check(tick_num_next == tick_num_t'(k + 1), "tick_num_next");
+
+      // values presented in this cycle
+      check(sec_valid == valid[slot(k)], $sformatf("sec_valid %0b", sec_valid));
+      check(next_valid == (valid[slot(k+1)] && valid[slot(k+2)]), $sformatf(
+            "next_valid %0b", next_valid));
+      if (sec_valid && valid[slot(k)]) begin
+        check(sec_time == value[slot(k)], $sformatf("sec_time %h expected %h", sec_time,
+                                                    value[slot(k)]));
+        value_checks++;
+      end
+      if (next_valid && valid[slot(k+1)] && valid[slot(k+2)]) begin
+        check(next_sec_time == value[slot(k+1)], $sformatf("next_sec_time %h expected %h",
+                                                           next_sec_time, value[slot(k+1)]));
+        check(next_sec_next == value[slot(k+2)], $sformatf("next_sec_next %h expected %h",
+                                                           next_sec_next, value[slot(k+2)]));
+        value_checks++;
+      end
+      check(next_op_apply == apply_next, $sformatf("next_op_apply %0b", next_op_apply));
+      check(stat.sec_time == sec_time, "stat.sec_time");
+      check(bundle_next.cfg_load == 1'b0 && bundle_next.sys_reload == 1'b0 &&
+            bundle_next.failover_req == 1'b0, "bundle fields of other units");
+      check(op_busy == (apply_next || slew_on), $sformatf("op_busy %0b", op_busy));
+
+      // inputs of this cycle
+      inc_vis[slot(k)] = inc_now;
+      step_vis[slot(k)] = (wide_t'(cfg.active.sec_inc) * wide_t'(cfg.active.slew_rate)) >> 20;
+      request = tgl_sync != tgl_seen;
+      take = request && op.kind != OP_NONE && !snaps.sys_in_reset;
+      seed = !model_seeded && snaps.snap_valid && !reseed_req;
+      slew_cancel = reseed_req || seed || snaps.sys_in_reset;
+      apply_next = take;
+      if (take) applies++;
+
+      // operation term of tick m = k + 3
+      if (take && op.kind == OP_STEP && op.amount >= 0) begin
+        term = wide_t'(op.amount) << 32;
+        steps++;
+      end
+      if (take && op.kind == OP_SLEW) begin
+        slew_on  = 1'b1;
+        slew_neg = op.amount < 0;
+        slew_rem = wide_t'(op.amount < 0 ? -op.amount : op.amount) << 32;
+        slews++;
+      end else if (slew_cancel) begin
+        slew_on = 1'b0;
+      end
+      if (slew_on) begin
+        // the slew step of tick m is the one registered from cycle m - 4 = k - 1
+        automatic wide_t s = step_vis[slot(k+HIST-1)];
+        automatic wide_t share = (slew_rem <= s) ? slew_rem : s;
+        term = share;
+        term_neg = slew_neg;
+        slew_rem = slew_rem - share;
+        if (slew_rem == 0) slew_on = 1'b0;
+      end
+
+      // value of tick m
+      if (seed) begin
+        automatic tick_num_t age = tick_num_t'(k) - snaps.snap.tick;
+        automatic wide_t seed_base = (!snaps.snap.src_valid || wide_t'(snaps.snap.src_time) < lat) ?
+            wide_t'(0) : wide_t'(snaps.snap.src_time) - lat;
+        value[slot(m)] = seed_base + wide_t'(age + 3) * inc_now;
+        model_seeded = 1'b1;
+        seeds++;
+      end else begin
+        value[slot(m)] = value[slot(m-1)] + inc_vis[slot(k+HIST-1)];
+      end
+      value[slot(m)] = term_neg ? value[slot(m)] - term : value[slot(m)] + term;
+      valid[slot(m)] = seeded_before && !reseed_req;
+      if (reseed_req) begin
+        model_seeded   = 1'b0;
+        valid[slot(m-1)] = 1'b0;
+        valid[slot(m-2)] = 1'b0;
+        valid[slot(k+1)] = 1'b0;
+      end
+
+      // toggle synchronizer
+      tgl_seen = tgl_sync;
+      tgl_sync = tgl_meta;
+      tgl_meta = op_tgl;
+      model_k++;
+    end
+  end
+
+  // Watchdog
+  longint unsigned cycle;
+
+  always @(posedge clk_ref) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Stimulus
+  cfg_t        cfg_now;
+  int unsigned seed;
+  string       scenario;
+
+  function automatic wide_t rand96();
+    return {$urandom(), $urandom(), $urandom()};
+  endfunction
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk_ref);
+  endtask
+
+  task automatic load(input cfg_t load_cfg);
+    @(negedge clk_ref);
+    cfg_now    = load_cfg;
+    cfg.active = load_cfg;
+    cfg.load   = 1'b1;
+    @(negedge clk_ref);
+    cfg.load = 1'b0;
+  endtask
+
+  // A pair for a tick age ticks back from the current count
+  task automatic pair(input int unsigned age, input wide_t src);
+    @(negedge clk_ref);
+    snaps.snap_valid    = 1'b1;
+    snaps.snap.tick     = tick_num_t'(tick_count) - tick_num_t'(age);
+    snaps.snap.src_time = src;
+    // one pair in eight has no valid source, one in eight a source below the latency
+    snaps.snap.src_valid = ($urandom % 8) != 0;
+    if (($urandom % 8) == 0) snaps.snap.src_time = time_t'($urandom % 4) << 32;
+    @(negedge clk_ref);
+    snaps.snap_valid = 1'b0;
+  endtask
+
+  task automatic reseed();
+    @(negedge clk_ref);
+    reseed_req = 1'b1;
+    @(negedge clk_ref);
+    reseed_req = 1'b0;
+  endtask
+
+  task automatic operation(input op_kind_e kind, input longint amount);
+    @(negedge clk_ref);
+    op.kind   = kind;
+    op.amount = amount;
+    wait_cycles(2);
+    op_tgl = !op_tgl;
+    wait_cycles(6);
+  endtask
+
+  task automatic wait_ops();
+    int unsigned guard;
+    guard = 0;
+    while (op_busy && guard < 100000) begin
+      wait_cycles(1);
+      guard++;
+    end
+    wait_cycles(3);
+  endtask
+
+  task automatic scenario_basic();
+    cfg_t c;
+    pair(2, rand96());
+    wait_cycles(1500);
+    // trim changes between and at slot boundaries, and nominal loads
+    for (int i = 0; i < 40; i++) begin
+      wait_cycles($urandom_range(1, 200));
+      trim = $urandom();
+      if (i % 5 == 0) begin
+        c = cfg_now;
+        c.sec_inc = {8'($urandom_range(1, 255)), $urandom()};
+        c.xc_latency = $urandom();
+        load(c);
+      end
+    end
+    // trim changes in back-to-back cycles
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk_ref);
+      trim = $urandom();
+    end
+    wait_cycles(1100);
+  endtask
+
+  task automatic scenario_ops();
+    cfg_t c;
+    pair(1, rand96());
+    wait_cycles(20);
+    operation(OP_STEP, 0);
+    operation(OP_STEP, 5);
+    operation(OP_STEP, 64'h7FFF_FFFF_FFFF_FFFF);
+    operation(OP_STEP, -3);
+    operation(OP_NONE, 10);
+    // step of 2^22 per tick: whole remainders
+    c = cfg_now;
+    c.sec_inc = 40'h01_0000_0000;
+    c.slew_rate = 11'd1024;
+    load(c);
+    wait_cycles(5);
+    operation(OP_SLEW, 0);
+    wait_ops();
+    operation(OP_SLEW, 1);
+    wait_ops();
+    operation(OP_SLEW, -2);
+    wait_ops();
+    // maximum rate at 20 ns, and a load that changes the step during the slew
+    c = cfg_now;
+    c.sec_inc = SEC_INC_RESET;
+    c.slew_rate = SLEW_RATE_MAX;
+    load(c);
+    wait_cycles(5);
+    operation(OP_SLEW, 3);
+    wait_cycles(40);
+    c.slew_rate = 11'd3;
+    load(c);
+    wait_ops();
+    operation(OP_SLEW, -64'sd2147483648);
+    wait_cycles(50);
+    // a sys reset ends the slew and drops new requests
+    @(negedge clk_ref);
+    snaps.sys_in_reset = 1'b1;
+    operation(OP_STEP, 9);
+    @(negedge clk_ref);
+    snaps.sys_in_reset = 1'b0;
+    wait_cycles(10);
+    operation(OP_SLEW, 64'sd2147483648);
+    wait_cycles(30);
+    reseed();
+    wait_cycles(10);
+    pair(3, rand96());
+    wait_cycles(20);
+    operation(OP_STEP, 1000);
+    wait_cycles(20);
+  endtask
+
+  task automatic scenario_reseed();
+    // pairs of every age class, a reseed request and a pair in one cycle, a clk_ref
+    // reset in the middle, and an operation that lands on the seed cycle
+    pair(0, rand96());
+    wait_cycles(30);
+    for (int i = 0; i < 12; i++) begin
+      reseed();
+      wait_cycles($urandom_range(0, 5));
+      pair((i * 23) % 256, rand96());
+      wait_cycles($urandom_range(5, 60));
+    end
+    @(negedge clk_ref);
+    reseed_req = 1'b1;
+    snaps.snap_valid = 1'b1;
+    @(negedge clk_ref);
+    reseed_req = 1'b0;
+    snaps.snap_valid = 1'b0;
+    wait_cycles(10);
+    pair(255, {32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_0000});
+    wait_cycles(40);
+    @(negedge clk_ref);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(20);
+    // request seen in the seed cycle: toggle two cycles before the pair
+    reseed();
+    @(negedge clk_ref);
+    op.kind = OP_STEP;
+    op.amount = 4242;
+    wait_cycles(2);
+    op_tgl = !op_tgl;
+    wait_cycles(1);
+    pair(4, rand96());
+    wait_cycles(30);
+    reseed();
+    @(negedge clk_ref);
+    op.kind = OP_SLEW;
+    op.amount = -1;
+    wait_cycles(2);
+    op_tgl = !op_tgl;
+    wait_cycles(1);
+    pair(4, rand96());
+    wait_ops();
+  endtask
+
+  task automatic scenario_random();
+    pair(1, rand96());
+    for (int i = 0; i < 80; i++) begin
+      cfg_t c;
+      case ($urandom_range(0, 5))
+        0: operation(OP_STEP, longint'({$urandom(), $urandom()}) >>> $urandom_range(1, 40));
+        1: begin
+          operation(OP_SLEW, longint'($urandom_range(0, 4)) - 2);
+          wait_ops();
+        end
+        2: begin
+          c = cfg_now;
+          c.sec_inc = {8'($urandom_range(10, 30)), $urandom()};
+          c.slew_rate = 11'($urandom_range(200, 1048));
+          load(c);
+        end
+        3: trim = $urandom();
+        4: begin
+          reseed();
+          wait_cycles($urandom_range(0, 20));
+          pair($urandom_range(0, 40), rand96());
+        end
+        default: wait_cycles($urandom_range(1, 300));
+      endcase
+    end
+    wait_cycles(20);
+  endtask
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    value_checks = 0;
+    seeds = 0;
+    steps = 0;
+    slews = 0;
+    applies = 0;
+    cycle = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    process::self().srandom(seed);
+    rst_n = 1'b0;
+    cfg_now = cfg_reset();
+    cfg.active = cfg_now;
+    cfg.load = 1'b0;
+    trim = '0;
+    op = '{kind: OP_NONE, amount: '0};
+    op_tgl = 1'b0;
+    reseed_req = 1'b0;
+    snaps.snap_valid = 1'b0;
+    snaps.snap = '0;
+    snaps.act_code = '0;
+    snaps.sys_in_reset = 1'b0;
+    snaps.sys_faults = '0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(3);
+    case (scenario)
+      "basic": scenario_basic();
+      "ops": scenario_ops();
+      "reseed": scenario_reseed();
+      "random": scenario_random();
+      default: begin
+        $display("TEST FAILED: unknown scenario %s", scenario);
+        $fatal(1, "scenario");
+      end
+    endcase
+    wait_cycles(10);
+    $display("scenario %s: %0d checks, %0d value checks, %0d seeds, %0d applies, %0d steps, %0d slews",
+             scenario, checks, value_checks, seeds, applies, steps, slews);
+    if (errors == 0 && value_checks > 100 && seeds > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Both timers through the tick bridge: a step or slew must reach both at the same tick
+module tb_timers_align;
+  import wtb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam longint unsigned WATCHDOG_CYCLES = 2000000;
+  // Offsets between the primary at the observation of tick j and secondary(j) may move
+  // by the observation jitter of one clk_sys cycle and the slew rounding of both timers.
+  localparam longint OFFSET_BOUND = longint'(8) << 32;
+
+  typedef logic signed [95:0] swide_t;
+
+  logic         clk_sys;
+  logic         clk_ref;
+  logic         rst_sys_n;
+  logic         rst_ref_n;
+  op_t          op;
+  logic         op_tgl;
+  tick_bundle_t bundle_next;
+  tick_num_t    tick_num_next;
+  time_t        pri_time;
+  logic         pri_valid;
+  logic         slew_busy;
+  logic         slew_done;
+  logic         reload_done;
+
+  wtb_cfg_if sys_cfg ();
+  wtb_cfg_if ref_cfg ();
+  wtb_tick_if ticks ();
+  wtb_snap_if snaps ();
+  wtb_ref_stat_if stat ();
+
+  initial begin
+    clk_sys = 1'b0;
+    forever #1.3888889 clk_sys = !clk_sys;
+  end
+
+  initial begin
+    clk_ref = 1'b0;
+    #0.7;
+    forever #10 clk_ref = !clk_ref;
+  end
+
+  wtb_secondary_timer u_secondary (
+      .clk           (clk_ref),
+      .rst_n         (rst_ref_n),
+      .cfg           (ref_cfg.dst),
+      .trim          ('0),
+      .op            (op),
+      .op_tgl        (op_tgl),
+      .snap_in       (snaps.sink),
+      .reseed_req    (1'b0),
+      .tick_count    (),
+      .slot_next     (),
+      .snap_tick_next(),
+      .tick_num_next (tick_num_next),
+      .sec_time      (),
+      .sec_valid     (),
+      .bundle_next   (bundle_next),
+      .op_busy       (),
+      .stat          (stat.sec)
+  );
+
+  wtb_tick_bridge u_bridge (
+      .clk_ref      (clk_ref),
+      .rst_ref_n    (rst_ref_n),
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (rst_sys_n),
+      .rst_ref_pin_n(rst_ref_n),
+      .bundle_next  (bundle_next),
+      .tick_num_next(tick_num_next),
+      .tick_out     (ticks.bridge)
+  );
+
+  wtb_primary_timer u_primary (
+      .clk_sys    (clk_sys),
+      .rst_n      (rst_sys_n),
+      .ticks      (ticks.sink),
+      .cfg        (sys_cfg.dst),
+      .op         (op),
+      .reload_req (1'b0),
+      .time_out   (pri_time),
+      .time_valid (pri_valid),
+      .slew_busy  (slew_busy),
+      .slew_done  (slew_done),
+      .reload_done(reload_done)
+  );
+
+  // Offset of the primary at the observation of tick j against secondary(j)
+  longint unsigned checks;
+  longint unsigned errors;
+  longint unsigned observed;
+  longint unsigned cycle;
+  bit              have_reference;
+  swide_t          reference;
+  swide_t          offset;
+
+  always @(posedge clk_sys) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog");
+    end
+    if (rst_sys_n && ticks.tick && ticks.bundle.valid && pri_valid) begin
+      offset = swide_t'(pri_time - ticks.bundle.sec_time);
+      observed++;
+      if (!have_reference && observed > 4) begin
+        have_reference = 1'b1;
+        reference = offset;
+      end else if (have_reference) begin
+        swide_t distance;
+        distance = offset - reference;
+        checks++;
+        if (distance > swide_t'(OFFSET_BOUND) || distance < -swide_t'(OFFSET_BOUND)) begin
+          errors++;
+          if (errors < 10) begin
+            $display("TEST FAILED: tick %0d offset moved by %0d LSB", ticks.tick_num, distance);
+          end
+        end
+      end
+    end
+  end
+
+  // Operations as the register unit sends them: op held, toggle, op kept until applied
+  task automatic operation(input op_kind_e kind, input longint amount);
+    @(negedge clk_sys);
+    op.kind   = kind;
+    op.amount = amount;
+    repeat (4) @(negedge clk_sys);
+    op_tgl = !op_tgl;
+    @(posedge clk_sys iff (ticks.tick && ticks.bundle.op_apply));
+    repeat (200) @(negedge clk_sys);
+    while (slew_busy) @(negedge clk_sys);
+    repeat (200) @(negedge clk_sys);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    checks = 0;
+    errors = 0;
+    observed = 0;
+    cycle = 0;
+    have_reference = 1'b0;
+    rst_sys_n = 1'b0;
+    rst_ref_n = 1'b0;
+    sys_cfg.active = cfg_reset();
+    sys_cfg.load = 1'b0;
+    ref_cfg.active = cfg_reset();
+    ref_cfg.load = 1'b0;
+    op = '{kind: OP_NONE, amount: '0};
+    op_tgl = 1'b0;
+    snaps.snap_valid = 1'b0;
+    snaps.snap = '0;
+    snaps.act_code = '0;
+    snaps.sys_in_reset = 1'b0;
+    snaps.sys_faults = '0;
+    #100;
+    rst_sys_n = 1'b1;
+    rst_ref_n = 1'b1;
+    // seed the secondary as a snapshot pair would
+    repeat (20) @(negedge clk_ref);
+    snaps.snap.tick = tick_num_next - 3;
+    snaps.snap.src_time = {32'h0, 32'h0001_0000, 32'h0};
+    snaps.snap_valid = 1'b1;
+    @(negedge clk_ref);
+    snaps.snap_valid = 1'b0;
+    repeat (400) @(negedge clk_sys);
+    for (int i = 0; i < 6; i++) begin
+      operation(OP_STEP, longint'($urandom_range(1, 1000000)));
+      operation(OP_SLEW, longint'($urandom_range(0, 40)) - 20);
+    end
+    operation(OP_STEP, 64'h0000_0100_0000_0000);
+    repeat (500) @(negedge clk_sys);
+    $display("align: %0d ticks compared", checks);
+    if (errors == 0 && checks > 100) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

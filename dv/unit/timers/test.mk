@@ -1,0 +1,45 @@
+# Primary and secondary timers
+TIMERS_PRI_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_primary_timer.sv \
+	rtl/chk/wtb_primary_timer_chk.sv
+TIMERS_PRI_TESTS := timers_pri_carry timers_pri_inc timers_pri_slew timers_pri_step \
+	timers_pri_random
+
+TESTS += $(TIMERS_PRI_TESTS)
+
+$(foreach t,$(TIMERS_PRI_TESTS),$(eval $(t)_TOP := tb_primary_timer))
+$(foreach t,$(TIMERS_PRI_TESTS),$(eval $(t)_SRCS := dv/unit/timers/tb_primary_timer.sv))
+$(foreach t,$(TIMERS_PRI_TESTS),$(eval $(t)_RTL := $(TIMERS_PRI_RTL)))
+$(foreach t,$(TIMERS_PRI_TESTS),$(eval $(t)_VFLAGS := --timescale 1ns/1ps))
+
+timers_pri_carry_ARGS  := +seed=11 +scenario=carry
+timers_pri_inc_ARGS    := +seed=12 +scenario=inc
+timers_pri_slew_ARGS   := +seed=13 +scenario=slew
+timers_pri_step_ARGS   := +seed=14 +scenario=step
+timers_pri_random_ARGS := +seed=15 +scenario=random
+
+TIMERS_SEC_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv \
+	rtl/wtb_secondary_timer.sv rtl/chk/wtb_secondary_timer_chk.sv
+TIMERS_SEC_TESTS := timers_sec_basic timers_sec_ops timers_sec_reseed timers_sec_random
+
+TESTS += $(TIMERS_SEC_TESTS)
+
+$(foreach t,$(TIMERS_SEC_TESTS),$(eval $(t)_TOP := tb_secondary_timer))
+$(foreach t,$(TIMERS_SEC_TESTS),$(eval $(t)_SRCS := dv/unit/timers/tb_secondary_timer.sv))
+$(foreach t,$(TIMERS_SEC_TESTS),$(eval $(t)_RTL := $(TIMERS_SEC_RTL)))
+$(foreach t,$(TIMERS_SEC_TESTS),$(eval $(t)_VFLAGS := --timescale 1ns/1ps))
+
+timers_sec_basic_ARGS  := +seed=21 +scenario=basic
+timers_sec_ops_ARGS    := +seed=22 +scenario=ops
+timers_sec_reseed_ARGS := +seed=23 +scenario=reseed
+timers_sec_random_ARGS := +seed=24 +scenario=random
+
+# Both timers and the tick bridge
+TESTS += timers_align
+timers_align_TOP    := tb_timers_align
+timers_align_SRCS   := dv/unit/timers/tb_timers_align.sv
+timers_align_RTL    := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv \
+	rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_tick_bridge.sv rtl/wtb_primary_timer.sv \
+	rtl/wtb_secondary_timer.sv rtl/chk/wtb_primary_timer_chk.sv \
+	rtl/chk/wtb_secondary_timer_chk.sv
+timers_align_ARGS   := +seed=31
+timers_align_VFLAGS := --timescale 1ns/1ps

@@ -1,0 +1,100 @@
+// Assertions of the secondary timer
+module wtb_secondary_timer_chk
+  import wtb_pkg::*;
+(
+    input logic         clk_ref,
+    input logic         rst_n,
+    input logic  [11:0] n_q,
+    input logic         valid2_q,
+    input time_t        time2_q,
+    input logic         next_valid,
+    input time_t        next_sec_time,
+    input time_t        next_sec_next,
+    input logic         next_op_apply,
+    input logic         slew_run_q,
+    input logic         op_request,
+    input op_t          op,
+    input logic         step_take
+);
+
+  localparam int unsigned N_LIMIT = 2 ** 11;
+  localparam time_t HALF_RANGE = time_t'(1) << (TIME_W - 1);
+  localparam logic signed [63:0] SLEW_LIMIT = 64'sd2147483648;
+
+  // Rebase keeps the multiplier operand small
+  property n_below_limit;
+    @(posedge clk_ref) disable iff (!rst_n) n_q < 12'(N_LIMIT);
+  endproperty
+
+  assert property (n_below_limit)
+  else $error("ASSERTION FAILED: secondary tick distance n reached 2^11");
+
+  // Consecutive valid values never go backward (modulo 2^96). A step of 2^63 ns or more
+  // looks like a decrease in modulo arithmetic, so the tick a step lands on is left out.
+  property time_never_decreases;
+    @(posedge clk_ref) disable iff (!rst_n) valid2_q && $past(
+        valid2_q
+    ) && !$past(
+        step_take
+    ) && $past(
+        rst_n
+    ) |-> (time2_q - $past(
+        time2_q
+    )) < HALF_RANGE;
+  endproperty
+
+  assert property (time_never_decreases)
+  else $error("ASSERTION FAILED: secondary time decreased");
+
+  // The bundle of tick k+1 carries what the bundle of tick k sent as next
+  property bundle_chain;
+    @(posedge clk_ref) disable iff (!rst_n) next_valid && $past(
+        next_valid
+    ) && $past(
+        rst_n
+    ) |-> next_sec_time == $past(
+        next_sec_next
+    );
+  endproperty
+
+  assert property (bundle_chain)
+  else $error("ASSERTION FAILED: secondary bundle does not continue the previous sec_next");
+
+  // One apply tick per request, and none while a slew runs
+  property apply_one_tick;
+    @(posedge clk_ref) disable iff (!rst_n) next_op_apply |=> !next_op_apply;
+  endproperty
+
+  property no_request_while_slewing;
+    @(posedge clk_ref) disable iff (!rst_n) op_request && (op.kind != OP_NONE) |-> !slew_run_q;
+  endproperty
+
+  property slew_amount_in_range;
+    @(posedge clk_ref) disable iff (!rst_n) op_request && (op.kind == OP_SLEW) |->
+        (op.amount <= SLEW_LIMIT) && (op.amount >= -SLEW_LIMIT);
+  endproperty
+
+  assert property (apply_one_tick)
+  else $error("ASSERTION FAILED: secondary op_apply longer than one tick");
+  assert property (no_request_while_slewing)
+  else $error("ASSERTION FAILED: secondary operation request while a slew runs");
+  assert property (slew_amount_in_range)
+  else $error("ASSERTION FAILED: secondary slew amount outside +-2^31 ns");
+
+endmodule
+
+bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
+    .clk_ref      (clk),
+    .rst_n        (rst_n),
+    .n_q          (n_q),
+    .valid2_q     (valid2_q),
+    .time2_q      (time2_q),
+    .next_valid   (bundle_next.valid),
+    .next_sec_time(bundle_next.sec_time),
+    .next_sec_next(bundle_next.sec_next),
+    .next_op_apply(bundle_next.op_apply),
+    .slew_run_q   (slew_run_q),
+    .op_request   (op_request),
+    .op           (op),
+    .step_take    (step_take)
+);
