@@ -14,18 +14,35 @@ module wtb_lost_ref
     output logic            ref_stalled
 );
 
-  localparam int unsigned IDLE_W = LOST_REF_LIMIT_W;
+  // The first tick after a ref reset comes through the ref reset synchronizer and the
+  // bridge, some 25 sys cycles after clk_sys sees the pin rise, so until that tick a
+  // longer limit applies. A crystal that never starts is still flagged.
+  localparam int unsigned IDLE_W = 7;
+  localparam logic [IDLE_W-1:0] STARTUP_LIMIT = IDLE_W'(96);
 
   // Limit, kept inside its legal range
   logic [IDLE_W-1:0] limit;
+  logic              startup_q;
 
   always_comb begin
-    if (cfg.active.lost_ref_limit < LOST_REF_LIMIT_MIN) begin
-      limit = LOST_REF_LIMIT_MIN;
+    if (startup_q) begin
+      limit = STARTUP_LIMIT;
+    end else if (cfg.active.lost_ref_limit < LOST_REF_LIMIT_MIN) begin
+      limit = IDLE_W'(LOST_REF_LIMIT_MIN);
     end else if (cfg.active.lost_ref_limit > LOST_REF_LIMIT_MAX) begin
-      limit = LOST_REF_LIMIT_MAX;
+      limit = IDLE_W'(LOST_REF_LIMIT_MAX);
     end else begin
-      limit = cfg.active.lost_ref_limit;
+      limit = IDLE_W'(cfg.active.lost_ref_limit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      startup_q <= 1'b1;
+    end else if (tick.ref_in_reset) begin
+      startup_q <= 1'b1;
+    end else if (tick.tick) begin
+      startup_q <= 1'b0;
     end
   end
 
@@ -45,7 +62,7 @@ module wtb_lost_ref
     end else begin
       if (tick.tick || tick.ref_in_reset) begin
         idle_q <= '0;
-      end else if (idle_q != LOST_REF_LIMIT_MAX) begin
+      end else if (idle_q != STARTUP_LIMIT) begin
         idle_q <= idle_q + IDLE_W'(1);
       end
 

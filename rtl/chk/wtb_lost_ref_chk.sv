@@ -2,18 +2,19 @@
 module wtb_lost_ref_chk
   import wtb_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        tick,
-    input logic                        ref_in_reset,
-    input logic [LOST_REF_LIMIT_W-1:0] limit,
-    input logic                        clear,
-    input logic                        stalled_q,
-    input logic                        lost_q
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tick,
+    input logic       ref_in_reset,
+    input logic [6:0] limit,
+    input logic       startup,
+    input logic       clear,
+    input logic       stalled_q,
+    input logic       lost_q
 );
 
   // Own count of idle cycles since the last tick or ref reset
-  localparam int unsigned GAP_W = 6;
+  localparam int unsigned GAP_W = 7;
   logic [GAP_W-1:0] gap_q;
 
   always_ff @(posedge clk) begin
@@ -34,8 +35,13 @@ module wtb_lost_ref_chk
 
   // Detection bound independent of the programmed value
   a_lost_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gap_q > GAP_W'(LOST_REF_LIMIT_MAX) |-> stalled_q && lost_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      startup
+  ) && gap_q > GAP_W'(LOST_REF_LIMIT_MAX) |-> stalled_q && lost_q);
+
+  // A clk_ref that never starts after a reset is still caught
+  a_lost_at_startup :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_q > GAP_W'(96) |-> stalled_q && lost_q);
 
   a_lost_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) lost_q && !clear |=> lost_q);
@@ -45,7 +51,7 @@ module wtb_lost_ref_chk
 
   a_limit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (limit >= LOST_REF_LIMIT_MIN) && (limit <= LOST_REF_LIMIT_MAX));
+      startup ? (limit == 7'd96) : ((limit >= 7'(LOST_REF_LIMIT_MIN)) && (limit <= 7'(LOST_REF_LIMIT_MAX))));
 
 endmodule
 
@@ -55,6 +61,7 @@ bind wtb_lost_ref wtb_lost_ref_chk u_lost_ref_chk (
     .tick        (tick.tick),
     .ref_in_reset(tick.ref_in_reset),
     .limit       (limit),
+    .startup     (startup_q),
     .clear       (clear),
     .stalled_q   (stalled_q),
     .lost_q      (lost_q)
