@@ -92,6 +92,7 @@ module wtb_failover
   logic       switch_to_primary;
   logic       clear_offset;
   logic       reloading;
+  logic       stale;
   logic       holdover;
   logic       lockout;
   logic       ref_down;
@@ -106,6 +107,7 @@ module wtb_failover
       .clk                (clk_sys),
       .rst_n              (rst_n),
       .tick               (tick_in.tick),
+      .tick_skipped       (tick_in.skipped),
       .snap_tick          (snap_tick),
       .tick_valid         (tick_in.bundle.valid),
       .tick_slot          (tick_in.bundle.slot),
@@ -128,6 +130,7 @@ module wtb_failover
       .switch_to_primary  (switch_to_primary),
       .clear_offset       (clear_offset),
       .reloading          (reloading),
+      .stale              (stale),
       .reload_req         (reload_req),
       .restart_tgl        (xc_restart_tgl),
       .span               (span),
@@ -142,7 +145,7 @@ module wtb_failover
   // Output
   logic source_valid;
 
-  assign source_valid = on_secondary ? (secondary_valid && !ref_down) : !reloading;
+  assign source_valid = !stale && (on_secondary ? (secondary_valid && !ref_down) : !reloading);
 
   wtb_out_stage u_out (
       .clk                   (clk_sys),

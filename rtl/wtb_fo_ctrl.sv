@@ -3,7 +3,9 @@
 // failover request other than the cross-check band has been seen for a whole slot,
 // reload the primary at the next tick (re-phase) and restart the cross-check, then
 // count the lockout in slots. Failback, a manual switch back and a commit that selects
-// the primary all pass the same gate: lockout over, no request, no manual hold.
+// the primary all pass the same gate: lockout over, no request, no manual hold. The
+// primary is reloaded once per sys_reload episode, and after a skipped tick the output
+// stays invalid until that reload is done or eight ticks pass without one.
 module wtb_fo_ctrl
   import wtb_pkg::*;
 #(
@@ -13,6 +15,7 @@ module wtb_fo_ctrl
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  tick,
+    input  logic                  tick_skipped,
     input  logic                  snap_tick,
     input  logic                  tick_valid,
     input  logic                  tick_slot,
@@ -35,6 +38,7 @@ module wtb_fo_ctrl
     output logic                  switch_to_primary,
     output logic                  clear_offset,
     output logic                  reloading,
+    output logic                  stale,
     output logic                  reload_req,
     output logic                  restart_tgl,
     output logic                  span,
@@ -51,6 +55,14 @@ module wtb_fo_ctrl
   localparam int unsigned QUIET_W = $clog2(QUIET_SLOTS + 1);
   localparam int unsigned HOLD_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2;
   localparam int unsigned IGNORED_SLOTS = 2;
+  localparam int unsigned STALE_TICKS = 8;
+  localparam int unsigned STALE_W = $clog2(STALE_TICKS);
+
+  typedef enum logic [1:0] {
+    SKIP_IDLE   = 2'd0,
+    SKIP_WAIT   = 2'd1,
+    SKIP_RELOAD = 2'd2
+  } skip_state_e;
 
   typedef enum logic [2:0] {
     ST_PRIMARY  = 3'd0,
@@ -158,23 +170,69 @@ module wtb_fo_ctrl
     end
   end
 
-  // Reload after a lost clk_sys episode
+  // Reload after a lost clk_sys episode, on the first tick of the episode only. A
+  // skipped tick with sys_reload also counts as a first tick: the ticks it jumped over
+  // may have ended one episode and started the next.
   logic                reload_tick;
+  logic                last_reload_q;
   logic [SETTLE_W-1:0] reload_settle_q;
 
-  assign reload_tick = tick && tick_sys_reload;
+  assign reload_tick = tick && tick_sys_reload && (!last_reload_q || tick_skipped);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      last_reload_q   <= 1'b0;
       reload_settle_q <= '0;
-    end else if (reload_tick) begin
-      reload_settle_q <= SETTLE_W'(SETTLE_CYCLES);
-    end else if (reload_settle_q != '0) begin
-      reload_settle_q <= reload_settle_q - 1'b1;
+    end else begin
+      if (tick) begin
+        last_reload_q <= tick_sys_reload;
+      end
+      if (reload_tick) begin
+        reload_settle_q <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (reload_settle_q != '0) begin
+        reload_settle_q <= reload_settle_q - 1'b1;
+      end
     end
   end
 
   assign reloading = (reload_settle_q != '0) || !pri_valid;
+
+  // Stale time after a skipped tick
+  skip_state_e               skip_state_q;
+  logic        [STALE_W-1:0] skip_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skip_state_q <= SKIP_IDLE;
+      skip_count_q <= '0;
+    end else if (reload_tick) begin
+      skip_state_q <= (skip_state_q == SKIP_IDLE && !tick_skipped) ? SKIP_IDLE : SKIP_RELOAD;
+    end else if (tick && tick_skipped) begin
+      skip_state_q <= SKIP_WAIT;
+      skip_count_q <= '0;
+    end else begin
+      unique case (skip_state_q)
+        SKIP_IDLE: ;
+        SKIP_WAIT: begin
+          if (tick && !tick_sys_reload) begin
+            skip_count_q <= skip_count_q + 1'b1;
+            if (skip_count_q == STALE_W'(STALE_TICKS - 1)) begin
+              skip_state_q <= SKIP_IDLE;
+            end
+          end
+        end
+        SKIP_RELOAD: begin
+          if (!reloading) begin
+            skip_state_q <= SKIP_IDLE;
+          end
+        end
+        default:   skip_state_q <= SKIP_WAIT;
+      endcase
+    end
+  end
+
+  assign stale = (tick && tick_skipped) || (skip_state_q == SKIP_WAIT) ||
+      ((skip_state_q == SKIP_RELOAD) && reloading);
 
   // State machine
   state_e                 state_q;
@@ -193,7 +251,7 @@ module wtb_fo_ctrl
   // The band fault alone does not send us back: after a re-phase it stays set until the
   // restart has reached clk_ref and come back in the bundle. New excursions do.
   assign back_to_holdover = blocking || excursion;
-  assign gate_open = !fail_now && !hold_active && !reloading && !corr_next;
+  assign gate_open = !fail_now && !hold_active && !reloading && !stale && !corr_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

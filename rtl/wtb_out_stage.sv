@@ -40,6 +40,8 @@ module wtb_out_stage
   localparam int unsigned FAULT_STRETCH = 32;
   localparam int unsigned STRETCH_W = $clog2(FAULT_STRETCH + 1);
   localparam int unsigned ADV_W = INC_W;
+  localparam int unsigned ADV_MID_W = ADV_W - SEG_W;
+  localparam int unsigned ADV_HIGH_W = ADV_MID_W + 1;
   localparam logic [2*SEG_W-1:0] GAP_MAX = {2'b00, {(2 * SEG_W - 2) {1'b1}}};
   localparam logic [2*SEG_W-1:0] GAP_MIN = {2'b11, {(2 * SEG_W - 2) {1'b0}}};
 
@@ -185,10 +187,32 @@ module wtb_out_stage
     end
   end
 
-  // Full advance of the primary, from the low 40 bits
-  logic [ADV_W-1:0] pri_prev_q;
-  logic [ADV_W-1:0] pri_advance_q;
-  logic             pri_full_q    [2];
+  // Full advance of the primary, from the low 40 bits. The difference and the compare
+  // each take a 32-bit add whose carry picks one of two upper results formed beside it.
+  logic [     ADV_W-1:0] pri_prev_q;
+  logic [     ADV_W-1:0] pri_advance_q;
+  logic                  pri_full_q          [2];
+  logic [       SEG_W:0] advance_low;
+  logic [ ADV_MID_W-1:0] advance_high;
+  logic [ ADV_MID_W-1:0] advance_high_borrow;
+  logic [       SEG_W:0] short_low;
+  logic [ADV_HIGH_W-1:0] short_high;
+  logic [ADV_HIGH_W-1:0] short_high_borrow;
+  logic [     ADV_W-1:0] advance;
+  logic                  advance_short;
+
+  assign advance_low = {1'b0, pri_time[SEG_W-1:0]} - {1'b0, pri_prev_q[SEG_W-1:0]};
+  assign advance_high = pri_time[ADV_W-1:SEG_W] - pri_prev_q[ADV_W-1:SEG_W];
+  assign advance_high_borrow = advance_high - 1'b1;
+  assign advance = {
+    advance_low[SEG_W] ? advance_high_borrow : advance_high, advance_low[SEG_W-1:0]
+  };
+
+  assign short_low = {1'b0, pri_advance_q[SEG_W-1:0]} - {1'b0, inc[SEG_W-1:0]};
+  assign short_high = ADV_HIGH_W'(pri_advance_q[ADV_W-1:SEG_W]) - ADV_HIGH_W'(inc[ADV_W-1:SEG_W]);
+  assign short_high_borrow = short_high - 1'b1;
+  assign advance_short = short_low[SEG_W] ? short_high_borrow[ADV_HIGH_W-1] :
+      short_high[ADV_HIGH_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,8 +221,8 @@ module wtb_out_stage
       pri_full_q    <= '{default: 1'b0};
     end else begin
       pri_prev_q    <= pri_time[ADV_W-1:0];
-      pri_advance_q <= pri_time[ADV_W-1:0] - pri_prev_q;
-      pri_full_q[0] <= pri_advance_q >= inc;
+      pri_advance_q <= advance;
+      pri_full_q[0] <= !advance_short;
       pri_full_q[1] <= pri_full_q[0];
     end
   end
@@ -251,6 +275,9 @@ module wtb_out_stage
   logic               big_q;
   logic [QUIET_W-1:0] quiet_q;
   logic [STEP3_W-1:0] step3_q;
+  logic [ STEP_W-1:0] step_q;
+  logic [ STEP_W-1:0] step_negated_q;
+  logic               step_new_q;
   seg_t               high_prev;
   logic               negative;
   logic               full;
@@ -272,7 +299,7 @@ module wtb_out_stage
   assign full = control.on_secondary ? control.int_full : pri_full_q[1];
   assign corr_now = control.corr_apply && control.on_secondary && !control.to_secondary;
   assign event_now = control.clear || control.to_secondary || control.to_primary || corr_now ||
-      (step3_q != STEP3_W'(step) + STEP3_W'({step, 1'b0}));
+      step_new_q;
   assign decay = !event_now && full && (quiet_q == QUIET_W'(QUIET_CYCLES));
 
   always_comb begin
@@ -290,11 +317,11 @@ module wtb_out_stage
       add_carry_in = 1'b1;
       high_operand = ~corr_wide[2*SEG_W-1:SEG_W];
     end else if (decay && !negative) begin
-      add_operand  = ~step;
+      add_operand  = ~step_q;
       add_carry_in = 1'b1;
       high_operand = '1;
     end else if (decay) begin
-      add_operand = step;
+      add_operand = step_q;
     end
   end
 
@@ -303,14 +330,15 @@ module wtb_out_stage
   // Near zero the last step takes the exact remainder. The magnitude test looks three
   // cycles back with three steps of margin, so it never needs the high segment of the
   // current cycle. After any other change, a new slew step included, the decay waits
-  // until the test has settled.
+  // until the test has settled. A negative offset ends at zero when the sum passes 2^32,
+  // which we tell from the carry and a compare beside the adder.
   always_comb begin
     decay_to_zero = 1'b0;
     if (decay && !big_q) begin
       if (!negative) begin
         decay_to_zero = !low_sum[SEG_W];
       end else begin
-        decay_to_zero = (low_q == '0) || (low_sum[SEG_W] && (low_sum[SEG_W-1:0] != '0));
+        decay_to_zero = (low_q == '0) || (low_sum[SEG_W] && (low_q != step_negated_q));
       end
     end
   end
@@ -326,20 +354,26 @@ module wtb_out_stage
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      low_q        <= '0;
-      low_d_q      <= '0;
-      high_q       <= '0;
-      high_add_q   <= '0;
-      high_carry_q <= 1'b0;
-      high_zero_q  <= 1'b0;
-      big_q        <= 1'b0;
-      quiet_q      <= '0;
-      step3_q      <= '0;
+      low_q          <= '0;
+      low_d_q        <= '0;
+      high_q         <= '0;
+      high_add_q     <= '0;
+      high_carry_q   <= 1'b0;
+      high_zero_q    <= 1'b0;
+      big_q          <= 1'b0;
+      quiet_q        <= '0;
+      step3_q        <= '0;
+      step_q         <= '0;
+      step_negated_q <= '0;
+      step_new_q     <= 1'b0;
     end else begin
-      step3_q <= STEP3_W'(step) + STEP3_W'({step, 1'b0});
-      low_d_q <= low_q;
-      high_q  <= high_prev;
-      big_q   <= big_next;
+      step_q         <= step;
+      step_negated_q <= -step;
+      step_new_q     <= step != step_q;
+      step3_q        <= STEP3_W'(step_q) + STEP3_W'({step_q, 1'b0});
+      low_d_q        <= low_q;
+      high_q         <= high_prev;
+      big_q          <= big_next;
       if (event_now) begin
         quiet_q <= '0;
       end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin

@@ -114,5 +114,5 @@ bind wtb_failover wtb_failover_chk u_failover_chk (
     .quiet      (u_out.quiet_q),
     .offset_high(u_out.high_q),
     .offset_low (u_out.low_d_q),
-    .step       (step)
+    .step       (u_out.step_q)
 );

@@ -1,14 +1,19 @@
 // Unit test of the failover multiplexer with its own models of clk_ref, the secondary,
 // the tick crossing and the primary. +test selects the scenario.
 module tb_failover;
+  timeunit 1ns; timeprecision 1ps;
+
   import wtb_pkg::*;
 
   localparam int unsigned OUT_LATENCY = 9;
   localparam int unsigned LOAD_CYCLES = 1;
-  localparam int unsigned NEXT_READY_CYCLES = 4;
+  localparam int unsigned EARLY_CYCLES = 4;
+  localparam int unsigned NEXT_READY_CYCLES = 5;
+  localparam int unsigned RELOAD_SETTLE = 4;
+  localparam int unsigned STALE_TICKS = 8;
   localparam int unsigned HIST = 64;
-  localparam real SYS_PERIOD_PS = 2777.778;
-  localparam real REF_PERIOD_PS = 20000.0;
+  localparam real SYS_PERIOD_NS = 1000.0 / 360.0;
+  localparam real REF_PERIOD_NS = 20.0;
   localparam time_t NS = time_t'(1) << FRAC_W;
   localparam time_t TICK_STEP = 20 * NS;
   localparam longint unsigned WATCHDOG_CYCLES = 64'd4_000_000;
@@ -29,23 +34,22 @@ module tb_failover;
   endtask
 
   // Clocks
-  real  sys_period = SYS_PERIOD_PS;
-  real  ref_period = REF_PERIOD_PS;
-  logic sys_run = 1'b1;
-  logic ref_run = 1'b1;
+  real  sys_period = SYS_PERIOD_NS;
   logic clk_sys;
   logic clk_ref;
 
-  tb_fo_osc u_sys_osc (
-      .period_ps(sys_period),
-      .run      (sys_run),
-      .clk      (clk_sys)
+  wtb_osc #(
+      .PERIOD_NS(SYS_PERIOD_NS),
+      .SALT     (1)
+  ) u_sys_osc (
+      .clk(clk_sys)
   );
 
-  tb_fo_osc u_ref_osc (
-      .period_ps(ref_period),
-      .run      (ref_run),
-      .clk      (clk_ref)
+  wtb_osc #(
+      .PERIOD_NS(REF_PERIOD_NS),
+      .SALT     (2)
+  ) u_ref_osc (
+      .clk(clk_ref)
   );
 
   // DUT
@@ -176,12 +180,14 @@ module tb_failover;
     gray_meta <= gray_ref;
     gray_sync <= gray_meta;
     tick_if.tick <= 1'b0;
+    tick_if.skipped <= 1'b0;
     if (!rst_n) begin
-      // the tick bridge resets with clk_sys
-      tick_if.tick_num <= from_gray(gray_sync);
+      // the tick bridge resets with clk_sys, so its first tick after a reset is a jump
+      tick_if.tick_num <= '0;
       tick_if.bundle   <= '0;
     end else if (from_gray(gray_sync) != tick_if.tick_num) begin
       tick_if.tick <= 1'b1;
+      tick_if.skipped <= from_gray(gray_sync) != tick_num_t'(tick_if.tick_num + 1'b1);
       tick_if.tick_num <= from_gray(gray_sync);
       tick_if.bundle <= bundle_ref;
     end
@@ -190,19 +196,26 @@ module tb_failover;
 
   initial begin
     tick_if.tick = 1'b0;
+    tick_if.skipped = 1'b0;
     tick_if.tick_num = '0;
     tick_if.bundle = '0;
     tick_if.ref_in_reset = 1'b0;
   end
 
-  // Primary timer model: increment plus a drift, reload from the bundle at reload_req
+  // Primary timer model: increment plus a drift, reload from the bundle at reload_req and
+  // from the first valid bundle after a sys reset
   longint pri_drift = 0;
   int     pri_invalid_cycles = 0;
+  logic   pri_loaded = 1'b0;
   time_t  pri_model = time_t'(64'd1_000_000) * NS;
 
   always @(posedge clk_sys) begin
-    if (reload_req) begin
-      pri_model <= tick_if.bundle.sec_time + latency_wide + time_t'(inc);
+    if (!rst_n) begin
+      pri_loaded <= 1'b0;
+      pri_model  <= pri_model + time_t'(inc);
+    end else if (reload_req || (tick_if.tick && tick_if.bundle.valid && !pri_loaded)) begin
+      pri_model  <= tick_if.bundle.sec_time + latency_wide + time_t'(inc);
+      pri_loaded <= 1'b1;
       if (tick_if.bundle.sys_reload) pri_invalid_cycles <= 3;
     end else begin
       pri_model <= pri_model + time_t'(inc) + time_t'(pri_drift);
@@ -211,15 +224,18 @@ module tb_failover;
   end
 
   assign pri_time  = pri_model;
-  assign pri_valid = pri_invalid_cycles == 0;
+  assign pri_valid = pri_loaded && pri_invalid_cycles == 0;
 
   // Interpolator model: min(base + latency + n increments, next + latency) from the cycle
   // after the tick. A tick loads only if its value is the previous tick's next value and
-  // that tick came at least four cycles earlier.
+  // that tick came at least five cycles earlier. If the whole nanoseconds of next minus
+  // time, less one, do not cover four increments, or the tick brings a holdover correction,
+  // the value stays at the base for the first four cycles.
   typedef struct {
     longint unsigned at;
     time_t base;
     time_t clamp;
+    bit hold_early;
   } load_t;
 
   load_t           loads                     [$];
@@ -253,6 +269,13 @@ module tb_failover;
       if (tick_if.bundle.hold_corr_valid) begin
         l.clamp = l.clamp - (time_t'(signed'(tick_if.bundle.hold_corr)) << (FRAC_W - OFFSET_FRAC_W));
       end
+      begin
+        longint unsigned whole_ns;
+        longint unsigned four_inc_ns;
+        whole_ns = longint'(tick_if.bundle.sec_next[39:32] - tick_if.bundle.sec_time[39:32]);
+        four_inc_ns = (4 * longint'(inc) + (longint'(1) << FRAC_W) - 1) >> FRAC_W;
+        l.hold_early = tick_if.bundle.hold_corr_valid || whole_ns <= four_inc_ns;
+      end
       loads.push_back(l);
     end
   end
@@ -264,6 +287,7 @@ module tb_failover;
     if (idx < 0) return 1'b0;
     value = loads[idx].base + time_t'(c - loads[idx].at) * time_t'(inc);
     if (value > loads[idx].clamp) value = loads[idx].clamp;
+    if (loads[idx].hold_early && c - loads[idx].at <= EARLY_CYCLES) value = loads[idx].base;
     return 1'b1;
   endfunction
 
@@ -281,6 +305,91 @@ module tb_failover;
     int_hist[cycle%HIST]  <= v;
     int_known[cycle%HIST] <= known;
     while (loads.size() > 4 && loads[1].at + LOAD_CYCLES + 2 < cycle) void'(loads.pop_front());
+  end
+
+  // Reload and primary validity model. The primary is reloaded on the first tick of a
+  // sys_reload episode, or on a skipped tick with sys_reload. A skipped tick makes the
+  // output invalid until the next reload is done, or until eight more ticks without
+  // sys_reload have been observed.
+  logic            rule_last_reload = 1'b0;
+  bit              rule_wait_episode = 1'b0;
+  bit              rule_wait_reload = 1'b0;
+  int              rule_quiet_ticks = 0;
+  longint          rule_reload_at = -100;
+  longint unsigned rule_since_reset = 0;
+  bit              rule_valid_hist          [HIST];
+  bit              rule_stale_hist          [HIST];
+  bit              rule_known_hist          [HIST];
+  int              rule_reloads = 0;
+  int              dut_reloads = 0;
+  int              skipped_ticks = 0;
+
+  always @(posedge clk_sys) begin
+    bit first;
+    bit busy;
+    bit stale;
+    if (!rst_n) begin
+      rule_last_reload = 1'b0;
+      rule_wait_episode = 1'b0;
+      rule_wait_reload = 1'b0;
+      rule_since_reset = 0;
+      rule_known_hist[cycle%HIST] = 1'b0;
+    end else begin
+      first = tick_if.tick && tick_if.bundle.sys_reload && (!rule_last_reload || tick_if.skipped);
+      busy = (longint'(cycle) > rule_reload_at && longint'(cycle) <= rule_reload_at + longint'(RELOAD_SETTLE)) ||
+          !pri_valid;
+      stale = (tick_if.tick && tick_if.skipped) || rule_wait_episode || (rule_wait_reload && busy);
+      rule_valid_hist[cycle%HIST] = !stale && !busy;
+      rule_stale_hist[cycle%HIST] = stale;
+      rule_known_hist[cycle%HIST] = rule_since_reset > 2;
+      rule_since_reset++;
+
+      // reload requests from sys_reload ticks, against the rule
+      if (tick_if.tick && tick_if.bundle.sys_reload) begin
+        check(reload_req == first, $sformatf(
+              "reload_req %b on a sys_reload tick, rule says %b", reload_req, first));
+      end
+      if (!tick_if.tick) check(!reload_req, "reload_req outside a tick");
+      if (first) rule_reloads++;
+      if (reload_req && tick_if.tick && tick_if.bundle.sys_reload) dut_reloads++;
+      if (tick_if.tick && tick_if.skipped) skipped_ticks++;
+
+      // state for the next cycle
+      if (first) begin
+        rule_wait_reload  = rule_wait_episode || tick_if.skipped || rule_wait_reload;
+        rule_wait_episode = 1'b0;
+        rule_reload_at    = longint'(cycle);
+      end else if (tick_if.tick && tick_if.skipped) begin
+        rule_wait_episode = 1'b1;
+        rule_wait_reload  = 1'b0;
+        rule_quiet_ticks  = 0;
+      end else begin
+        if (rule_wait_episode && tick_if.tick && !tick_if.bundle.sys_reload) begin
+          rule_quiet_ticks++;
+          if (rule_quiet_ticks == STALE_TICKS) rule_wait_episode = 1'b0;
+        end
+        if (rule_wait_reload && !busy) rule_wait_reload = 1'b0;
+      end
+      if (tick_if.tick) rule_last_reload = tick_if.bundle.sys_reload;
+    end
+  end
+
+  // tb_valid against the model: exact on the primary, and low whenever the time is stale
+  int stale_outputs = 0;
+
+  always @(posedge clk_sys) begin
+    int back;
+    back = (cycle + HIST - OUT_LATENCY) % HIST;
+    if (rst_n && rule_since_reset > OUT_LATENCY + 2 && rule_known_hist[back]) begin
+      if (!tb_status.on_secondary) begin
+        check(tb_valid == rule_valid_hist[back], $sformatf(
+              "tb_valid %b on the primary, model says %b", tb_valid, rule_valid_hist[back]));
+      end
+      if (rule_stale_hist[back]) begin
+        check(!tb_valid, "tb_valid high while the time is stale");
+        stale_outputs++;
+      end
+    end
   end
 
   // Per-cycle checks
@@ -435,7 +544,7 @@ module tb_failover;
     while (tb_status.on_secondary != to_secondary) begin
       last = tb_time;
       @(posedge clk_sys);
-      #1;
+      #1ps;
     end
     latency = int'(cycle - start);
     worst   = 0.0;
@@ -446,7 +555,7 @@ module tb_failover;
       if (dev > worst) worst = dev;
       last = tb_time;
       @(posedge clk_sys);
-      #1;
+      #1ps;
     end
     discontinuity = worst;
   endtask
@@ -472,8 +581,8 @@ module tb_failover;
     wait_ticks(3000);
     check(tb_status.on_secondary, "manual switch to the secondary");
     $display("interpolator: sys period %0.1f ps, %0d clamped cycles, %0d forward steps",
-             sys_period, hold_cycles, forward_steps);
-    if (sys_period < SYS_PERIOD_PS)
+             sys_period * 1000.0, hold_cycles, forward_steps);
+    if (sys_period < SYS_PERIOD_NS)
       check(hold_cycles > 1000, "clk_sys fast: interpolator held at the clamp");
     else check(forward_steps > 1000, "clk_sys slow: interpolator stepped forward at the load");
   endtask
@@ -487,7 +596,7 @@ module tb_failover;
     drift_primary(300);
     @(posedge clk_sys);
     while (!(tick_if.tick)) @(posedge clk_sys);
-    #1;
+    #1ps;
     fo_req_drv = 1'b1;
     failover_req_other = 1'b1;
     @(posedge clk_sys);
@@ -524,22 +633,23 @@ module tb_failover;
       went_invalid = 1'b0;
       @(posedge clk_sys);
       while (!tick_if.tick) @(posedge clk_sys);
-      #1;
+      #1ps;
       sys_reload_drv = 1'b1;
       fork
         begin
           repeat (4) @(posedge clk_ref);
-          #1;
+          #1ps;
           sys_reload_drv = 1'b0;
         end
       join_none
       repeat (120) begin
         @(posedge clk_sys);
-        #1;
+        #1ps;
         if (reload_req) reloads++;
         if (!tb_valid) went_invalid = 1'b1;
       end
-      check(reloads == 4, $sformatf("four reloads from the bundle, saw %0d", reloads));
+      // four ticks carry sys_reload, and the episode reloads the primary once
+      check(reloads == 1, $sformatf("one reload per sys_reload episode, saw %0d", reloads));
       check(went_invalid, "output invalid during the reload");
       check(tb_valid, "output valid after the reload");
       check(tb_time == pri_hist[(cycle-OUT_LATENCY)%HIST], "output equals the reloaded primary");
@@ -566,7 +676,7 @@ module tb_failover;
       decay_check_en = 1'b0;
       repeat (400) begin
         @(posedge clk_sys);
-        #1;
+        #1ps;
         if (dut.int_corr_apply) apply_count++;
         if (prev_valid && (tb_time - prev_out) > worst) worst = tb_time - prev_out;
       end
@@ -625,7 +735,7 @@ module tb_failover;
     at   = 0;
     for (int n = 0; n < max_ticks * 8 && !seen; n++) begin
       @(posedge clk_sys);
-      #1;
+      #1ps;
       if (reload_req) begin
         seen = 1'b1;
         at   = cycle;
@@ -637,7 +747,7 @@ module tb_failover;
     slots = 0;
     while (tb_status.on_secondary || !tb_valid) begin
       @(posedge clk_sys);
-      #1;
+      #1ps;
       if (tick_if.tick && tick_if.bundle.slot) slots++;
       if (slots > 100) break;
     end
@@ -704,7 +814,7 @@ module tb_failover;
     @(negedge clk_sys);
     manual_to_primary = 1'b0;
     expect_reload(3 * 1024, seen, at);
-    check(seen, "re-phase offset_new the manual switch");
+    check(seen, "re-phase after the manual switch");
     check(on_secondary, "manual switch back deferred during the re-phase");
     wait_slot();
     check(on_secondary, "manual switch back deferred during the lockout");
@@ -718,10 +828,10 @@ module tb_failover;
     fo_req_drv = 1'b0;
     failover_req_other = 1'b0;
     expect_reload(3 * 1024, seen, at);
-    check(seen, "re-phase offset_new the request cleared");
+    check(seen, "re-phase after the request cleared");
     count_slots_to_failback(slots);
-    check(slots == int'(cfg_if.active.fo_lockout), "deferred switch back offset_new the lockout");
-    check(!on_secondary, "back on the primary offset_new the gate opened");
+    check(slots == int'(cfg_if.active.fo_lockout), "deferred switch back after the lockout");
+    check(!on_secondary, "back on the primary after the gate opened");
 
     // committed selection of the secondary and back
     reset_dut();
@@ -736,6 +846,133 @@ module tb_failover;
     check(on_secondary, "commit selecting the primary waits for the gate");
     count_slots_to_failback(slots);
     check(!on_secondary, "commit selecting the primary taken at the gate");
+  endtask
+
+  // clk_sys stall: the oscillator stops after its next falling edge
+  task automatic stall_sys(input real stall_ns);
+    u_sys_osc.stop();
+    #(stall_ns);
+    u_sys_osc.start();
+  endtask
+
+  // sys_reload for the given number of ref ticks, from the next clk_ref edge on
+  task automatic reload_episode(input int ticks);
+    @(posedge clk_ref);
+    #1ps;
+    sys_reload_drv = 1'b1;
+    repeat (ticks) @(posedge clk_ref);
+    #1ps;
+    sys_reload_drv = 1'b0;
+  endtask
+
+  task automatic wait_valid(input int limit_ticks, output bit seen);
+    seen = 1'b0;
+    for (int n = 0; n < limit_ticks * 8 && !seen; n++) begin
+      @(posedge clk_sys);
+      #1ps;
+      seen = tb_valid;
+    end
+  endtask
+
+  task automatic run_skipped();
+    int skipped_before;
+    int reloads_before;
+    int stale_before;
+    bit seen;
+    longint unsigned start;
+    time_t out_before;
+
+    // stall without a reload: invalid from the skipped tick for eight ticks
+    wait_ticks(20);
+    check(tb_valid, "valid before the stall");
+    skipped_before = skipped_ticks;
+    reloads_before = dut_reloads;
+    stale_before   = stale_outputs;
+    out_before     = tb_time;
+    stall_sys(70.0);
+    wait_ticks(STALE_TICKS + 3);
+    wait_sys(OUT_LATENCY + 2);
+    $display("stall of 70 ns: %0d skipped ticks, %0d stale output cycles",
+             skipped_ticks - skipped_before, stale_outputs - stale_before);
+    check(skipped_ticks - skipped_before == 1, "one skipped tick after the stall");
+    check(dut_reloads == reloads_before, "no reload without sys_reload");
+    check(stale_outputs - stale_before >= int'(STALE_TICKS) * 6,
+          "output invalid for about eight ticks");
+    check(tb_valid, "valid again after eight ticks without sys_reload");
+    check(tb_time > out_before, "output moved on after the stall");
+
+    // stall that ends in a sys_reload episode: the skipped tick carries it and reloads
+    skipped_before = skipped_ticks;
+    reloads_before = dut_reloads;
+    fork
+      stall_sys(100.0);
+      begin
+        #(60.0);
+        sys_reload_drv = 1'b1;
+      end
+    join
+    repeat (4) @(posedge clk_ref);
+    #1ps;
+    sys_reload_drv = 1'b0;
+    wait_ticks(4);
+    wait_sys(OUT_LATENCY + 2);
+    check(skipped_ticks - skipped_before == 1, "one skipped tick after the long stall");
+    check(dut_reloads - reloads_before == 1, $sformatf(
+          "one reload for the episode after the stall, saw %0d", dut_reloads - reloads_before));
+    check(tb_valid, "valid after the reload");
+    check(tb_time == pri_hist[(cycle-OUT_LATENCY)%HIST], "output equals the reloaded primary");
+
+    // stall, then the episode a few ticks later: invalid until that reload is done
+    wait_ticks(20);
+    skipped_before = skipped_ticks;
+    reloads_before = dut_reloads;
+    stall_sys(50.0);
+    wait_ticks(3);
+    check(!tb_valid, "still invalid while waiting for the episode");
+    start = cycle;
+    reload_episode(4);
+    wait_ticks(2);
+    wait_sys(OUT_LATENCY + 2);
+    check(dut_reloads - reloads_before == 1, "one reload for the late episode");
+    check(tb_valid, "valid after the late episode");
+    check(rule_reloads == dut_reloads, "reload count matches the rule");
+
+    // stall inside an episode after its reload: the skipped tick with sys_reload reloads
+    wait_ticks(20);
+    reloads_before = dut_reloads;
+    fork
+      reload_episode(8);
+      begin
+        wait_ticks(3);
+        stall_sys(45.0);
+      end
+    join
+    wait_ticks(4);
+    wait_sys(OUT_LATENCY + 2);
+    check(dut_reloads - reloads_before == 2, $sformatf(
+          "episode reload and one more at the skipped tick, saw %0d", dut_reloads - reloads_before
+          ));
+    check(tb_valid, "valid after the episode with a stall");
+
+    // on the secondary: a skipped tick drops tb_valid too
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b0;
+    wait_ticks(20);
+    check(on_secondary && tb_valid, "valid on the secondary before the stall");
+    stale_before = stale_outputs;
+    stall_sys(70.0);
+    wait_ticks(2);
+    wait_sys(OUT_LATENCY + 2);
+    check(!tb_valid, "invalid on the secondary after a skipped tick");
+    wait_valid(STALE_TICKS + 4, seen);
+    check(seen, "valid again on the secondary");
+    check(stale_outputs - stale_before >= int'(STALE_TICKS) * 6,
+          "invalid on the secondary for about eight ticks");
+    $display("%0d reloads, %0d by the rule, %0d skipped ticks", dut_reloads, rule_reloads,
+             skipped_ticks);
+    check(rule_reloads == dut_reloads, "reload count matches the rule");
   endtask
 
   // Snapshot model: src_time at the observation of a tick that is a multiple of 16
@@ -765,14 +1002,14 @@ module tb_failover;
 
     // ref-only reset: no ticks, then unseeded ticks until the first snapshot pair
     @(posedge clk_ref);
-    #1;
+    #1ps;
     ref_in_reset = 1'b1;
     sec_seeded = 1'b0;
     valid_dropped = 1'b0;
     repeat (10) @(posedge clk_ref);
-    #1;
+    #1ps;
     ref_in_reset = 1'b0;
-    // first snapshot tick offset_new the restart
+    // first snapshot tick after the restart
     @(posedge clk_sys);
     while (!(tick_if.tick && tick_if.tick_num[3:0] == 0)) begin
       @(posedge clk_sys);
@@ -781,10 +1018,10 @@ module tb_failover;
     snap_src = src_time;
     snap_out = tb_time;
     snap_k   = longint'(tick_if.tick_num);
-    check(!tick_if.bundle.valid, "bundle invalid offset_old the reseed");
+    check(!tick_if.bundle.valid, "bundle invalid before the reseed");
     // reseed: secondary(snap_k) = src_time minus the latency the interpolator adds back
     @(posedge clk_ref);
-    #1;
+    #1ps;
     sec_base   = snap_src - latency_wide;
     sec_base_k = snap_k;
     corr_total = '0;
@@ -798,7 +1035,7 @@ module tb_failover;
           "reseeded secondary plus latency equals src_time");
     wait_sys(20);
     check(valid_dropped, "tb_valid low while the secondary was not seeded");
-    check(tb_valid, "tb_valid back offset_new the reseed");
+    check(tb_valid, "tb_valid back after the reseed");
     check(on_secondary, "select kept through the ref reset");
     offset_after = offset_now;
     // the output holds while clk_ref is away, so it loses the outage but never gains
@@ -819,8 +1056,11 @@ module tb_failover;
     corr_amount_list[0] = 100 * NS;
     corr_amount_list[1] = -(time_t'(60) * NS);
     if (!$value$plusargs("test=%s", test_name)) test_name = "interp";
-    if ($test$plusargs("sys_fast")) sys_period = SYS_PERIOD_PS * 0.97;
-    if ($test$plusargs("sys_slow")) sys_period = SYS_PERIOD_PS * 1.03;
+    if ($test$plusargs("sys_fast")) sys_period = SYS_PERIOD_NS * 0.97;
+    if ($test$plusargs("sys_slow")) sys_period = SYS_PERIOD_NS * 1.03;
+    // after the oscillator has taken its own defaults at time 0
+    #1ps;
+    u_sys_osc.set_period(sys_period);
     wait_sys(40);
     @(negedge clk_sys);
     rst_n = 1'b1;
@@ -831,6 +1071,7 @@ module tb_failover;
       "decay_clamp": run_decay_clamp();
       "rephase": run_rephase();
       "refreset": run_refreset();
+      "skipped": run_skipped();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
