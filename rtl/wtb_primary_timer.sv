@@ -292,7 +292,7 @@ module wtb_primary_timer
   logic           valid_q;
 
   assign load_now = ticks.tick && ticks.bundle.valid &&
-      (ticks.bundle.sys_reload || reload_req || (!loaded_q && !ticks.bundle.op_apply));
+      (reload_req || (!loaded_q && !ticks.bundle.op_apply));
 
   assign lead_frac_sum = {1'b0, cfg.active.xc_latency[LAT_SHIFT-1:0], LAT_SHIFT'(0)} +
       {1'b0, cfg.active.pri_inc[FRAC_W-LOAD_LEAD_SHIFT-1:0], LOAD_LEAD_SHIFT'(0)};
@@ -338,7 +338,7 @@ module wtb_primary_timer
   assign time_valid  = valid_q;
   assign reload_done = reload_done_q;
 
-  // Accumulator segments
+  // Accumulator segments, held at zero until the first load after reset
   logic [SEG_W:0] frac_sum;
   logic [SEG_W:0] lo_sum;
   seg_t           hi_sum;
@@ -378,7 +378,7 @@ module wtb_primary_timer
       if (load_q1) begin
         frac_q       <= frac_load_sum[SEG_W-1:0];
         frac_carry_q <= 1'b0;
-      end else begin
+      end else if (loaded_q) begin
         frac_q       <= frac_sum[SEG_W-1:0];
         frac_carry_q <= frac_sum[SEG_W];
       end
@@ -386,14 +386,14 @@ module wtb_primary_timer
       if (load_q2) begin
         lo_q       <= lo_load_sum[SEG_W-1:0];
         lo_carry_q <= 1'b0;
-      end else begin
+      end else if (loaded_q) begin
         lo_q       <= lo_sum[SEG_W-1:0];
         lo_carry_q <= lo_sum[SEG_W];
       end
 
       if (load_q3) begin
         hi_q <= hi_load_sum;
-      end else begin
+      end else if (loaded_q) begin
         hi_q <= hi_sum;
       end
     end

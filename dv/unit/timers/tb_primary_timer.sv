@@ -160,7 +160,7 @@ module tb_primary_timer;
       // tick decode
       lat = wide_t'(cfg.active.xc_latency) << 16;
       load_now_m = ticks.tick && ticks.bundle.valid &&
-          (ticks.bundle.sys_reload || reload_req || (!model_loaded && !ticks.bundle.op_apply));
+          (reload_req || (!model_loaded && !ticks.bundle.op_apply));
       if (load_now_m) begin
         load_at[slot(cycle+LOAD_LAG)]    = 1'b1;
         load_value[slot(cycle+LOAD_LAG)] = wide_t'(ticks.bundle.sec_time) + lat + 4 * inc_hist[t];
@@ -302,7 +302,7 @@ module tb_primary_timer;
   task automatic operation(input op_kind_e kind, input longint amount, input bit reload = 1'b0);
     set_op(kind, amount);
     ticks_plain(2);
-    tick(.sec(rand96()), .op_apply(1'b1), .sys_reload(reload));
+    tick(.sec(rand96()), .op_apply(1'b1), .reload(reload));
     ticks_plain(1);
   endtask
 
@@ -338,11 +338,11 @@ module tb_primary_timer;
       c.pri_inc = (i % 2 == 0) ? PRI_INC_RESET : 40'hFF_FFFF_FFFF;
       load_now(c);
       wait_cycles(4);
-      tick(.sec(values[i]), .sys_reload(i % 2 == 0), .reload(i % 2 == 1));
+      tick(.sec(values[i]), .sys_reload(i % 3 == 0), .reload(i % 3 != 1));
       ticks_plain(6);
     end
     // long run across a 64-bit ns wrap with the largest increment
-    tick(.sec({32'hFFFF_FFFF, 32'hFFFF_FF00, 32'h0}), .sys_reload(1'b1));
+    tick(.sec({32'hFFFF_FFFF, 32'hFFFF_FF00, 32'h0}), .reload(1'b1));
     ticks_plain(40);
   endtask
 
@@ -368,7 +368,7 @@ module tb_primary_timer;
           load_now(c);
         end
         1: tick(.sec(rand96()), .do_load(1'b1), .load_cfg(c));
-        default: tick(.sec(rand96()), .sys_reload(1'b1), .do_load(1'b1), .load_cfg(c));
+        default: tick(.sec(rand96()), .reload(1'b1), .do_load(1'b1), .load_cfg(c));
       endcase
       ticks_plain(5);
     end
@@ -431,7 +431,7 @@ module tb_primary_timer;
     c.pri_inc = 40'h03_0000_0000;
     load_now(c);
     wait_cycles(30);
-    tick(.sec(rand96()), .sys_reload(1'b1));
+    tick(.sec(rand96()), .reload(1'b1));
     wait_slew();
     // largest magnitudes, ended early by a clk_ref reset
     operation(OP_SLEW, -64'sd2147483648);
@@ -502,7 +502,7 @@ module tb_primary_timer;
           c.xc_latency = $urandom();
           tick(.sec(rand96()), .do_load(1'b1), .load_cfg(c));
         end
-        3: tick(.sec(rand96()), .sys_reload(1'b1));
+        3: tick(.sec(rand96()), .reload(1'b1));
         4: tick(.sec(rand96()), .reload(1'b1));
         default: ticks_plain($urandom_range(1, 10));
       endcase
