@@ -1,0 +1,176 @@
+# Build and checks of wildebeest-tbm
+# The team tools are called through tools/tools.mk
+
+BUILD_DIR ?= build
+TOP       ?= wtb_top
+RTL_F     := rtl/wtb.f
+CHK_F     := rtl/wtb_chk.f
+
+# File lists, paths relative to the repository root
+read_list = $(filter %.sv %.svh %.v,$(shell sed -e 's://.*$$::' $(1) 2>/dev/null))
+RTL_ALL := $(call read_list,$(RTL_F))
+RTL_CHK := $(call read_list,$(CHK_F))
+
+# Shipped builds
+BUILDS         := default minimal
+PARAMS_default := -GEN_FRESH=1 -GEN_SELFTEST=1 -GEN_LOCKSTEP=1
+PARAMS_minimal := -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
+
+VERILATOR    ?= verilator
+SLANG        ?= slang
+VJOBS        ?= 2
+TEST_TIMEOUT ?= 600
+# The C++ compiler runs unoptimized, because some generated files take minutes at -Os
+# while the simulations are short.
+VOPT         ?= -O0
+VBUILD_FLAGS := --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial unique \
+	-MAKEFLAGS "OPT_FAST=$(VOPT) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(VOPT)"
+# Registers start random, so a missing reset shows up in simulation
+VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
+
+# make ci CI_EXTRA=sim-alt adds the second simulator
+CI_STEPS ?= lint elab mutants test
+CI_EXTRA ?=
+.DEFAULT_GOAL := ci
+
+TESTS :=
+KNOWN_FAIL :=
+include tools/tools.mk
+include $(wildcard dv/*/*/test.mk dv/*/test.mk)
+-include dv/known_fail.mk
+TESTS := $(sort $(TESTS))
+
+RESULTS := $(BUILD_DIR)/results
+LOGS    := $(BUILD_DIR)/logs
+
+.PHONY: ci lint elab test sim-alt mutants mutants-draw clean tools-check rtl-check FORCE
+ci:
+	@status=0; \
+	for step in $(CI_STEPS) $(CI_EXTRA); do \
+	  echo "== $$step"; \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	exit $$status
+
+tools-check:
+	@for tool in $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH" >&2; exit 1; }; \
+	  printf '%-10s ' $$tool; $$tool --version | head -n 1; \
+	done
+
+rtl-check:
+	@test -s $(RTL_F) || { echo "ERROR: $(RTL_F) is missing or empty, the design cannot be checked" >&2; exit 1; }
+	@test -n "$(RTL_ALL)" || { echo "ERROR: $(RTL_F) names no source file" >&2; exit 1; }
+	@grep -qw "module $(TOP)" $(RTL_ALL) || { echo "ERROR: no file of $(RTL_F) defines module $(TOP)" >&2; exit 1; }
+
+# Lint
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint-verilator-%: rtl-check
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) lint/verilator.vlt -f $(RTL_F)
+
+lint-slang-%: rtl-check
+	$(SLANG) --quiet -Werror --top $(TOP) $(PARAMS_$*) -f $(RTL_F)
+
+# Elaboration check by the synthesis tool
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+elab-%: rtl-check
+	$(call elab_check,$(TOP),$(PARAMS_$*),$(RTL_F))
+
+# Tests
+#
+# verdict: exit 0, a line starting TEST PASSED, and no error line in the log
+# $(1) log file, $(2) shell variable with the exit code
+verdict = if [ $$$(2) -eq 124 ] || [ $$$(2) -eq 137 ]; then echo "FAIL timeout"; \
+	elif [ $$$(2) -ne 0 ]; then echo "FAIL exit $$$(2)"; \
+	elif grep -qE '%Error|ASSERTION FAILED|TEST FAILED' $(1); then echo "FAIL error in log"; \
+	elif ! grep -q '^TEST PASSED' $(1); then echo "FAIL no TEST PASSED line"; \
+	else echo PASS; fi
+
+known_test = $(if $(filter $(1),$(TESTS)),,$(error $(1) is not a registered test))
+
+# Tests with the same top, sources and flags share one build, named after the first of them
+$(foreach t,$(TESTS),$(eval build_key := \
+  $(firstword $(shell echo '$($(t)_TOP) $($(t)_VFLAGS) $($(t)_RTL) $($(t)_SRCS)' | md5sum))) \
+  $(eval builder_$(build_key) ?= $(t)) \
+  $(eval $(t)_BUILD := $(builder_$(build_key))))
+
+$(BUILD_DIR)/%/build.status: FORCE
+	@mkdir -p $(BUILD_DIR)/$* $(LOGS)
+	@echo "build $*"
+	@if $(VERILATOR) $(VBUILD_FLAGS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/$* -o sim \
+	    $($*_VFLAGS) $($*_RTL) $($*_SRCS) > $(LOGS)/$*.build.log 2>&1; then \
+	  echo ok > $@; \
+	else \
+	  echo "FAIL build (see $(LOGS)/$*.build.log)" > $@; \
+	fi
+
+.SECONDEXPANSION:
+$(RESULTS)/%.res: $$(BUILD_DIR)/$$($$*_BUILD)/build.status FORCE
+	$(call known_test,$*)
+	@mkdir -p $(RESULTS)
+	@if [ "$$(cat $<)" = ok ]; then \
+	  echo "run   $*"; \
+	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(BUILD_DIR)/$($*_BUILD)/sim $(VRUN_FLAGS) $($*_ARGS) \
+	    > $(LOGS)/$*.log 2>&1 || rc=$$?; \
+	  $(call verdict,$(LOGS)/$*.log,rc) > $@; \
+	else \
+	  cat $< > $@; \
+	fi
+
+# $(1) tests, $(2) result suffix, $(3) name of the run
+define summary
+	@pass=0; fail=0; known=0; \
+	for t in $(1); do \
+	  r=$$(cat $(RESULTS)/$$t.$(2) 2>/dev/null || echo "FAIL no result"); \
+	  case "$$r" in \
+	    PASS*) pass=$$((pass + 1)); s=PASS; \
+	       if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then r="$$r, listed in KNOWN_FAIL"; fi ;; \
+	    *) if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known + 1)); s=KNOWN-FAIL; \
+	       else fail=$$((fail + 1)); s=FAIL; fi ;; \
+	  esac; \
+	  printf '%-36s %-10s %s\n' "$$t" "$$s" "$$r"; \
+	done; \
+	if [ -z "$(strip $(1))" ]; then echo "ERROR: no $(3) registered" >&2; fi; \
+	if [ $$known -gt 0 ]; then echo "known failing: $$known (see doc/known_issues.rst)"; fi; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
+endef
+
+test: $(TESTS:%=$(RESULTS)/%.res)
+	$(call summary,$(TESTS),res,test)
+
+test-%: $(RESULTS)/%.res
+	@cat $<
+	@grep -q '^PASS' $<
+
+# Second simulator, top-level tests by default
+SIM_ALT_TESTS ?= $(foreach t,$(TESTS),$(if $(filter dv/top/%,$($(t)_SRCS)),$(t)))
+
+$(RESULTS)/%.alt: FORCE
+	$(call known_test,$*)
+	@mkdir -p $(RESULTS) $(LOGS)
+	@echo "alt   $*"
+	@rc=0; timeout -k 10 $(TEST_TIMEOUT) $(call alt_sim,$($*_TOP),$($*_RTL) $($*_SRCS),$(filter -G% -D% +define+%,$($*_VFLAGS)) $($*_ARGS),$(BUILD_DIR)/alt/$*) \
+	  > $(LOGS)/$*.alt.log 2>&1 || rc=$$?; \
+	$(call verdict,$(LOGS)/$*.alt.log,rc) > $@
+
+sim-alt: $(SIM_ALT_TESTS:%=$(RESULTS)/%.alt)
+	$(call summary,$(SIM_ALT_TESTS),alt,top-level test for the second simulator)
+
+# Mutants: deliberate bugs planted in copies of rtl/
+# as many rows at once as make -j allows
+make_jobs   := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
+MUTANT_JOBS ?= $(or $(make_jobs),1)
+
+mutants:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh
+
+mutants-draw:
+	@test -n "$(COUNT)" -a -n "$(TEST)" -a -n "$(FILES)" || \
+	  { echo "usage: make mutants-draw COUNT=n TEST=test FILES='rtl/wtb_x.sv ..'" >&2; exit 1; }
+	scripts/mutants_draw.sh $(COUNT) $(TEST) $(FILES)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,13 @@
+// Bound assertion checkers, simulation only
+rtl/chk/wtb_tick_bridge_chk.sv
+rtl/chk/wtb_snap_bridge_chk.sv
+rtl/chk/wtb_primary_timer_chk.sv
+rtl/chk/wtb_secondary_timer_chk.sv
+rtl/chk/wtb_xcheck_chk.sv
+rtl/chk/wtb_det_check_chk.sv
+rtl/chk/wtb_detector_chk.sv
+rtl/chk/wtb_lost_ref_chk.sv
+rtl/chk/wtb_failover_chk.sv
+rtl/chk/wtb_fault_chk.sv
+rtl/chk/wtb_regs_chk.sv
+rtl/chk/wtb_cfg_ref_chk.sv
