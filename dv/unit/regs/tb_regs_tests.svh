@@ -1,0 +1,1050 @@
+// Tests of tb_regs, included in the module
+
+// Expected sys registers after reset
+function automatic void sys_table(ref reg_entry_t entries[$]);
+  logic [31:0] build;
+  build   = {13'd0, EN_LOCKSTEP, EN_SELFTEST, EN_FRESH, VERSION_VALUE};
+  entries = {};
+  entries.push_back('{R_ID, ID_VALUE, K_RO, '0, 1'b0});
+  entries.push_back('{R_BUILD, build, K_RO, '0, 1'b0});
+  entries.push_back('{R_LOCK, 32'h0, K_LOCK, '0, 1'b0});
+  entries.push_back('{R_CTRL, 32'h0, K_CMD, '0, 1'b1});
+  entries.push_back('{R_STATUS, 32'h0, K_RO, '0, 1'b0});
+  entries.push_back('{R_SYS_FAULT, 32'h0, K_W1C, 32'hFF, 1'b0});
+  entries.push_back('{R_SYS_IRQ_EN, 32'h1, K_RW, 32'hFF, 1'b1});
+  entries.push_back('{R_COMMIT_TIMEOUT, 32'd1024, K_RW, 32'hFFFF, 1'b1});
+  entries.push_back('{R_OP_AMOUNT_LO, 32'h0, K_RW, 32'hFFFF_FFFF, 1'b1});
+  entries.push_back('{R_OP_AMOUNT_HI, 32'h0, K_RW, 32'hFFFF_FFFF, 1'b1});
+  entries.push_back('{R_OP_CTRL, 32'h0, K_CMD, '0, 1'b1});
+  entries.push_back('{R_OP_STATUS, 32'h0, K_RO, '0, 1'b0});
+  entries.push_back('{R_TIME_LO, out_time[31:0], K_RO, '0, 1'b0});
+  entries.push_back('{R_TIME_MID, out_time[63:32], K_RO, '0, 1'b0});
+  entries.push_back('{R_TIME_HI, out_time[95:64], K_RO, '0, 1'b0});
+  entries.push_back('{R_OUT_STATUS, {23'd0, tb_valid, 2'd0, tb_status}, K_RO, '0, 1'b0});
+  entries.push_back('{R_REF_TIMEOUT, 32'd64, K_RW, 32'hFFFF, 1'b1});
+  entries.push_back('{R_HEARTBEAT, 32'h0, K_CMD, '0, 1'b0});
+  entries.push_back('{R_FRESH_STATUS, EN_FRESH ? fresh_status : 32'h0, K_RO, '0, 1'b0});
+  for (int ch = 0; ch < FRESH_N; ch++) begin
+    entries.push_back('{R_FRESH_LAST_BASE + reg_addr_t'(4 * ch), EN_FRESH ? fresh_last[ch] : 32'h0,
+                      K_RO, '0, 1'b0});
+  end
+endfunction
+
+function automatic bit is_mapped(reg_addr_t addr, const ref reg_entry_t entries[$]);
+  int unsigned offset;
+  foreach (entries[i]) if (entries[i].addr == addr) return 1'b1;
+  if (addr >= REF_BASE && addr <= REF_END) return 1'b1;
+  foreach (entries[i]) if (entries[i].addr == addr) return 1'b1;
+  for (int set = 0; set < 3; set++) begin
+    offset = int'(addr) - int'(R_PRI_INC_LO) - set * int'(ACTIVE_OFS);
+    if (offset >= 0 && offset < 4 * CFG_WORDS && cfg_word_mask(offset / 4) != '0) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic test_map();
+  reg_entry_t entries[$];
+  logic [31:0] data;
+  bit err;
+  int unsigned unmapped_bad;
+  int unsigned unmapped_count;
+  sys_table(entries);
+
+  // Reset values
+  foreach (entries[i]) rd_expect(entries[i].addr, entries[i].reset, "reset value");
+  check_set_reads(model_shadow, 12'h000, "shadow reset");
+  check_set_reads(model_active, ACTIVE_OFS, "active reset");
+  check_set_reads(model_lkg, LKG_OFS, "LKG reset");
+
+  // Unmapped and misaligned addresses, read and write
+  unmapped_bad   = 0;
+  unmapped_count = 0;
+  for (int a = 0; a < 4096; a += 4) begin
+    if (!is_mapped(reg_addr_t'(a), entries)) begin
+      unmapped_count++;
+      rd(reg_addr_t'(a), data, err);
+      if (!err || data != 0) unmapped_bad++;
+      wr(reg_addr_t'(a), 32'hFFFF_FFFF, err);
+      if (!err) unmapped_bad++;
+    end
+  end
+  check(unmapped_count > 500 && unmapped_bad == 0, $sformatf(
+        "%0d unmapped addresses, %0d answered OKAY", unmapped_count, unmapped_bad));
+  rd(R_ID + 12'h1, data, err);
+  check(err, "misaligned read gets PSLVERR");
+  rd(R_ID + 12'h2, data, err);
+  check(err, "misaligned read gets PSLVERR");
+
+  // Access types, unlocked so only the type decides
+  clear_sys_faults();
+  unlock();
+  foreach (entries[i]) begin
+    logic [31:0] value;
+    value = $urandom();
+    case (entries[i].kind)
+      K_RO: begin
+        wr_expect(entries[i].addr, value, 1'b1, "write to read-only register");
+        rd_expect(entries[i].addr, entries[i].reset, "read-only register unchanged",
+                  entries[i].addr == R_STATUS ? 32'hFFFF_FEFF : 32'hFFFF_FFFF);
+      end
+      K_RW: begin
+        wr_expect(entries[i].addr, value, 1'b0, "read/write register");
+        rd_expect(entries[i].addr, value & entries[i].mask, "read/write register read back");
+        wr_expect(entries[i].addr, entries[i].reset, 1'b0, "read/write register restore");
+      end
+      K_CMD:   rd_expect(entries[i].addr, 32'h0, "command register reads zero");
+      default: ;
+    endcase
+  end
+  for (int i = 0; i < CFG_WORDS; i++) begin
+    if (cfg_word_mask(i) != '0) begin
+      wr_expect(word_addr(i) + ACTIVE_OFS, $urandom(), 1'b1, "write to active copy");
+      wr_expect(word_addr(i) + LKG_OFS, $urandom(), 1'b1, "write to LKG copy");
+    end
+  end
+  check_set_reads(model_active, ACTIVE_OFS, "active after refused writes");
+  check_set_reads(model_lkg, LKG_OFS, "LKG after refused writes");
+
+  // Writable bits of every shadow word
+  for (int i = 0; i < CFG_WORDS; i++) begin
+    if (cfg_word_mask(i) != '0) begin
+      wr_expect(word_addr(i), 32'hFFFF_FFFF, 1'b0, "shadow all ones");
+      rd_expect(word_addr(i), cfg_word_mask(i), $sformatf("shadow word %0d writable bits", i));
+      wr_expect(word_addr(i), 32'h0, 1'b0, "shadow all zeros");
+      rd_expect(word_addr(i), 32'h0, "shadow word zero");
+      wr_expect(word_addr(i), model_shadow[i], 1'b0, "shadow restore");
+    end
+  end
+  check_set_reads(model_shadow, 12'h000, "shadow restored");
+  rd_expect(R_SYS_FAULT, 32'h0, "no fault from legal accesses", 32'hFE);
+endtask
+
+task automatic test_lock();
+  logic [31:0] data;
+  bit err;
+  logic [31:0] saved;
+
+  // Locked writes
+  rd(R_SYS_IRQ_EN, saved, err);
+  wr_expect(R_SYS_IRQ_EN, 32'hFF, 1'b1, "protected write while locked");
+  rd_expect(R_SYS_IRQ_EN, saved, "locked write has no effect");
+  rd_expect(R_SYS_FAULT, 32'h2, "access fault after locked write", 32'h2);
+  check(fault_access, "fault_access level after locked write");
+  wr_expect(R_SYS_FAULT, 32'h2, 1'b0, "W1C needs no unlock");
+  rd_expect(R_SYS_FAULT, 32'h0, "access fault cleared", 32'h2);
+  wait_sys(2);
+  check(!fault_access, "fault_access level cleared");
+  wr_expect(word_addr(0), 32'h1234, 1'b1, "shadow write while locked");
+  wr_expect(R_CTRL, 32'h1, 1'b1, "commit while locked");
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "operation while locked");
+
+  // Wrong sequences
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2 alone");
+  rd_expect(R_LOCK, 32'h0, "key 2 alone leaves it locked");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1");
+  rd_expect(R_LOCK, 32'h2, "key 1 seen");
+  wr_expect(R_SYS_FAULT, 32'h0, 1'b0, "other write between the keys");
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2 after the other write");
+  rd_expect(R_LOCK, 32'h0, "other write in between relocks");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1");
+  wr_expect(R_SYS_IRQ_EN, 32'h3, 1'b1, "protected write between the keys");
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2 after the protected write");
+  rd_expect(R_LOCK, 32'h0, "protected write in between relocks");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b1, "key 1 with partial strobe", 4'h7);
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2");
+  rd_expect(R_LOCK, 32'h0, "partial key 1 does not count");
+  wr_expect(R_LOCK, UNLOCK_KEY1 ^ 32'h1, 1'b0, "wrong key 1");
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2");
+  rd_expect(R_LOCK, 32'h0, "wrong key 1 does not count");
+
+  // Right sequences, reads in between do not matter
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1");
+  rd_expect(R_ID, ID_VALUE, "read between the keys");
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2");
+  rd_expect(R_LOCK, 32'h1, "unlocked");
+  rd_expect(R_STATUS, 32'h100, "STATUS shows unlocked", 32'h100);
+  wr_expect(R_SYS_IRQ_EN, 32'h3, 1'b0, "protected write when unlocked");
+  wr_expect(R_COMMIT_TIMEOUT, 32'd500, 1'b0, "second protected write");
+  wr_expect(R_SYS_FAULT, 32'h0, 1'b0, "unprotected write");
+  rd_expect(R_LOCK, 32'h1, "still unlocked");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "other value to LOCK");
+  rd_expect(R_LOCK, 32'h0, "other value relocks");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1 again");
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2");
+  rd_expect(R_LOCK, 32'h1, "repeated key 1 then key 2 unlocks");
+  commit_expect(1'b0, "commit of the reset set");
+  rd_expect(R_LOCK, 32'h0, "commit relocks");
+  wait_slots(2);
+
+  // Unprivileged accesses
+  clear_sys_faults();
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "unprivileged key 1", 4'hF, USER);
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "unprivileged key 2", 4'hF, USER);
+  rd_expect(R_LOCK, 32'h1, "unprivileged unlock works");
+  wr_expect(R_SYS_IRQ_EN, 32'h7, 1'b1, "unprivileged protected write", 4'hF, USER);
+  rd_expect(R_SYS_IRQ_EN, 32'h3, "unprivileged write has no effect");
+  rd_expect(R_SYS_FAULT, 32'h2, "access fault after unprivileged write", 32'h2);
+  wr_expect(R_SYS_FAULT, 32'h2, 1'b1, "unprivileged W1C", 4'hF, USER);
+  rd_expect(R_SYS_FAULT, 32'h2, "unprivileged W1C has no effect", 32'h2);
+  rd(R_ID, data, err, USER);
+  check(!err && data == ID_VALUE, "unprivileged read");
+  clear_sys_faults();
+
+  // Strobes
+  unlock();
+  wr_expect(R_CTRL, 32'h1, 1'b1, "commit with partial strobe", 4'h1);
+  expect_commit_code(CS_OK, 1'b0, "partial commit starts nothing");
+  wr_expect(R_SYS_FAULT, 32'hFF, 1'b1, "W1C with partial strobe", 4'h1);
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "operation with partial strobe", 4'h3);
+  wr_expect(R_HEARTBEAT, 32'h1, 1'b1, "heartbeat with partial strobe", 4'h1);
+  wr_expect(R_REF_SCRATCH, 32'h1, 1'b1, "ref window write with partial strobe", 4'h1);
+  wr_expect(word_addr(5), 32'h1122_3344, 1'b0, "shadow full write");
+  wr_expect(word_addr(5), 32'hAABB_CCDD, 1'b0, "shadow byte merge", 4'b0101);
+  rd_expect(word_addr(5), 32'h11BB_33DD, "shadow bytes merged");
+  wr_expect(word_addr(5), 32'hFFFF_FFFF, 1'b0, "shadow no strobe", 4'h0);
+  rd_expect(word_addr(5), 32'h11BB_33DD, "shadow write without strobe changes nothing");
+  wr_expect(word_addr(5), model_shadow[5], 1'b0, "shadow restore");
+  wr_expect(R_OP_AMOUNT_LO, 32'h1122_3344, 1'b0, "amount full write");
+  wr_expect(R_OP_AMOUNT_LO, 32'hAABB_CCDD, 1'b0, "amount byte merge", 4'b1010);
+  rd_expect(R_OP_AMOUNT_LO, 32'hAA22_CC44, "amount bytes merged");
+  wr_expect(R_SYS_IRQ_EN, 32'hFF00, 1'b0, "control register byte merge", 4'b0010);
+  rd_expect(R_SYS_IRQ_EN, 32'h3, "byte lane 1 of SYS_IRQ_EN holds no bits");
+
+  // Interrupt
+  wr_expect(R_SYS_IRQ_EN, 32'h2, 1'b0, "enable access interrupt");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  check(!sys_irq, "no interrupt saved the fault");
+  wr_expect(R_SYS_IRQ_EN, 32'h0, 1'b1, "locked write raises the access fault");
+  wait_sys(3);
+  check(sys_irq, "sys_irq follows an enabled SYS_FAULT bit");
+  clear_sys_faults();
+  wait_sys(3);
+  check(!sys_irq, "sys_irq falls when the bit is cleared");
+endtask
+
+// Commit of a set, then wait until clk_sys has taken it
+task automatic commit_and_wait(input cfg_t c, input string what);
+  int unsigned loads_before;
+  logic [31:0] data;
+  bit err;
+  int unsigned polls;
+  loads_before = sys_cfg_loads;
+  unlock();
+  write_set(c);
+  commit_expect(1'b0, what);
+  polls = 0;
+  do begin
+    wait_sys(200);
+    rd(R_STATUS, data, err);
+    polls++;
+  end while (data[4] && polls < 200);
+  check(!data[4] && data[3:0] == CS_OK, $sformatf("%s: commit completed, STATUS 0x%03h", what, data
+        ));
+  check(sys_cfg_loads == loads_before + 1, $sformatf("%s: one cfg_load tick", what));
+  model_active = model_shadow;
+endtask
+
+task automatic expect_bad_commit(input int unsigned word, input logic [31:0] value,
+                                 input commit_status_e code, input string what);
+  logic [31:0] keep;
+  keep = model_shadow[word];
+  unlock();
+  wr_expect(word_addr(word), value, 1'b0, what);
+  clear_sys_faults();
+  unlock();
+  commit_expect(1'b1, what);
+  expect_commit_code(code, 1'b0, what);
+  rd_expect(R_SYS_FAULT, 32'h10, {what, ": commit refused fault"}, 32'h10);
+  unlock();
+  wr_expect(word_addr(word), keep, 1'b0, "restore");
+endtask
+
+task automatic test_commit();
+  cfg_t set_a;
+  cfg_t set_b;
+  int unsigned sys_pulses;
+  int unsigned ref_pulses;
+  words_t w;
+
+  set_a = test_set(1);
+  set_b = test_set(2);
+
+  // Commit lands at the next slot boundary in both domains
+  wait_slots(1);
+  sys_pulses = sys_load_pulses;
+  ref_pulses = ref_load_pulses;
+  unlock();
+  write_set(set_a);
+  check_set_reads(model_shadow, 12'h000, "shadow holds set A");
+  check_set_reads(model_active, ACTIVE_OFS, "active unchanged saved commit");
+  commit_expect(1'b0, "commit set A");
+  expect_commit_code(CS_PENDING, 1'b1, "commit pending");
+  wr_expect(word_addr(3), 32'h0, 1'b1, "shadow write while pending");
+  wr_expect(word_addr(3), 32'h0, 1'b1, "shadow write while pending (relocked)");
+  unlock();
+  wr_expect(word_addr(3), 32'h0, 1'b1, "shadow write while pending, unlocked");
+  commit_expect(1'b1, "second commit while pending");
+  expect_commit_code(CS_BUSY, 1'b1, "busy commit code");
+  wait_sys(100);
+  check(same_words(cfg_ref_if.active, cfg_words(cfg_reset())),
+        "ref copy unchanged inside the slot");
+  check(same_words(cfg_sys.active, cfg_words(cfg_reset())), "sys active unchanged inside the slot");
+  wait_slots(1);
+  expect_commit_code(CS_OK, 1'b0, "commit done");
+  model_active = model_shadow;
+  check_set_reads(model_active, ACTIVE_OFS, "active holds set A");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds set A");
+  check(same_words(cfg_sys.active, model_active), "sys cfg bus holds set A");
+  check(xfer.active == cfg_sys.active, "active bus to clk_ref is the sys active set");
+  check(sys_load_pulses == sys_pulses + 1, "one sys load pulse");
+  check(ref_load_pulses == ref_pulses + 1, "one ref load pulse");
+  check(sys_cfg_loads == 1, "one cfg_load tick");
+  check_set_reads(model_lkg, LKG_OFS, "LKG unchanged during grace");
+
+  // Grace of two slots ends clean
+  wait_slots(2);
+  check(sys_lkg_updates == 1, "lkg_update after the grace period");
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds set A");
+
+  // Refused commits, one per rule
+  w = cfg_words(set_a);
+  expect_bad_commit(6, {19'd0, 5'd15, 3'd0, 5'd9}, CS_BAD_WINDOW, "fast window 9");
+  expect_bad_commit(6, {19'd0, 5'd17, 3'd0, 5'd11}, CS_BAD_WINDOW, "slow window 17");
+  expect_bad_commit(7, {16'd80, 16'd80}, CS_BAD_THRESH, "fast off equal to on");
+  expect_bad_commit(9, {16'd301, 16'd300}, CS_BAD_THRESH, "phase off above on");
+  expect_bad_commit(11, w[11] & ~32'hF, CS_BAD_NOFM, "fast N zero");
+  expect_bad_commit(11, (w[11] & ~32'hFF) | 32'h36, CS_BAD_NOFM, "fast N above M");
+  expect_bad_commit(15, 32'h91, CS_BAD_NOFM, "cross-check M nine");
+  expect_bad_commit(4, 32'd0, CS_BAD_SLEW, "slew rate zero");
+  expect_bad_commit(4, 32'd1049, CS_BAD_SLEW, "slew rate 1049");
+  expect_bad_commit(12, 32'(LOST_REF_LIMIT_MIN) - 1, CS_BAD_LOST, "lost_ref_limit below its range");
+  expect_bad_commit(12, 32'(LOST_REF_LIMIT_MAX) + 1, CS_BAD_LOST, "lost_ref_limit above its range");
+  expect_bad_commit(18, 32'd0, CS_BAD_SERVO, "servo clamp zero");
+  expect_bad_commit(FRESH_WORD0 + 3 * 1, 32'd6000, CS_BAD_FRESH,
+                    "enabled channel with min above max");
+  expect_bad_commit(FRESH_WORD0 + 3 * 1, 32'd5000 + 32'd1, CS_BAD_FRESH,
+                    "min interval equal to max");
+  unlock();
+  wr_expect(word_addr(0), 32'h0, 1'b0, "pri_inc zero, low");
+  expect_bad_commit(1, 32'h0, CS_BAD_INC, "pri_inc zero");
+  unlock();
+  wr_expect(word_addr(0), model_active[0], 1'b0, "restore pri_inc low");
+
+  // Limits of every range are accepted
+  set_b.det_fast_win = 5'd10;
+  set_b.det_slow_win = 5'd16;
+  set_b.slew_rate = 11'd1;
+  set_b.lost_ref_limit = LOST_REF_LIMIT_MIN;
+  set_b.det_fast_n = 4'd8;
+  set_b.det_fast_m = 4'd8;
+  set_b.det_fast_on = 16'd1;
+  set_b.det_fast_off = 16'd0;
+  commit_and_wait(set_b, "commit at the lower limits");
+  check_set_reads(model_active, ACTIVE_OFS, "active holds the limit set");
+  set_b.slew_rate = SLEW_RATE_MAX;
+  set_b.lost_ref_limit = LOST_REF_LIMIT_MAX;
+  commit_and_wait(set_b, "commit at the upper limits");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds the upper limit set");
+  check_set_reads(model_active, ACTIVE_OFS, "active holds the upper limit set");
+endtask
+
+task automatic confirm_fault(input int unsigned id);
+  @(negedge clk_ref);
+  fault_confirm[id] = 1'b1;
+  @(negedge clk_ref);
+  fault_confirm[id] = 1'b0;
+endtask
+
+task automatic test_rollback();
+  cfg_t set_a;
+  cfg_t set_b;
+  cfg_t set_c;
+  bit saw_rollback_level;
+  int unsigned rollbacks;
+  int unsigned updates;
+
+  set_a = test_set(3);
+  set_a.grace_slots = 16'd2;
+  commit_and_wait(set_a, "commit set A");
+  wait_slots(3);
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds set A");
+
+  // A cfg_sensitive fault inside the grace period rolls back
+  set_b = test_set(4);
+  set_b.grace_slots = 16'd4;
+  rollbacks = sys_lkg_loads;
+  commit_and_wait(set_b, "commit set B");
+  wait_sys(500);
+  saw_rollback_level = 1'b0;
+  fork
+    confirm_fault(F_FAST);
+    begin
+      repeat (20) begin
+        @(posedge clk_ref);
+        saw_rollback_level |= fault_rollback;
+      end
+    end
+  join
+  check(saw_rollback_level, "rollback fault level raised");
+  wait_slots(1);
+  check(sys_lkg_loads == rollbacks + 1, "one lkg_load tick");
+  expect_commit_code(CS_ROLLED_BACK, 1'b0, "rolled back code");
+  rd_expect(R_SYS_FAULT, 32'h80, "rollback in SYS_FAULT", 32'h80);
+  model_active = model_lkg;
+  check_set_reads(model_active, ACTIVE_OFS, "active is set A again");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy is set A again");
+  check(!fault_rollback, "rollback level falls after the rollback");
+  check_set_reads(model_lkg, LKG_OFS, "LKG still set A");
+
+  // A confirmation in the load cycle and one of a non-sensitive fault do not count
+  set_c = test_set(5);
+  set_c.grace_slots = 16'd3;
+  rollbacks = sys_lkg_loads;
+  updates = sys_lkg_updates;
+  unlock();
+  write_set(set_c);
+  commit_expect(1'b0, "commit set C");
+  @(negedge clk_ref);
+  while (!dut_ref.do_commit) @(negedge clk_ref);
+  @(posedge clk_ref);
+  #1ns;
+  fault_confirm[F_SLOW] = 1'b1;
+  @(negedge clk_ref);
+  check(cfg_ref_if.load, "confirmation placed in the load cycle");
+  @(posedge clk_ref);
+  #1ns;
+  fault_confirm[F_SLOW] = 1'b0;
+  model_active = model_shadow;
+  wait_sys(2000);
+  confirm_fault(F_ACCESS);
+  wait_slots(4);
+  check(sys_lkg_loads == rollbacks, "no rollback for the load-cycle or non-sensitive fault");
+  check(sys_lkg_updates == updates + 1, "grace of set C ended clean");
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds set C");
+  check_set_reads(model_active, ACTIVE_OFS, "active holds set C");
+endtask
+
+task automatic test_timeout();
+  cfg_t set_a;
+  cfg_t set_b;
+  cfg_t set_c;
+  int unsigned loads;
+  logic [31:0] data;
+  bit err;
+  apb_result_t r;
+
+  unlock();
+  wr_expect(R_COMMIT_TIMEOUT, 32'd200, 1'b0, "short commit timeout");
+
+  // clk_ref stopped: sys applies after the timeout, clk_ref follows on return
+  set_a = test_set(6);
+  unlock();
+  write_set(set_a);
+  u_osc_ref.stop();
+  wait (lost_ref);
+  loads = sys_cfg_loads;
+  agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+  check(r.err && r.waits == 0, "ref window answers at once while clk_ref is lost");
+  unlock();
+  commit_expect(1'b0, "commit while clk_ref is lost");
+  wait_sys(150);
+  check(same_words(cfg_sys.active, model_active), "active kept saved the timeout");
+  wait_sys(100);
+  model_active = model_shadow;
+  check(same_words(cfg_sys.active, model_active), "active applied by the timeout");
+  rd(R_STATUS, data, err);
+  check(data[3:0] == CS_OK && data[4] && data[5] && data[7], $sformatf(
+        "STATUS after timeout 0x%03h", data));
+  rd_expect(R_SYS_FAULT, 32'h21, "timeout and lost clk_ref in SYS_FAULT", 32'h21);
+  unlock();
+  wr_expect(word_addr(2), 32'h0, 1'b1, "shadow stays frozen until clk_ref confirms");
+  u_osc_ref.start();
+  wait_slots(2);
+  rd(R_STATUS, data, err);
+  check(!data[4] && data[5], $sformatf("commit confirmed by clk_ref, STATUS 0x%03h", data));
+  check(sys_cfg_loads == loads + 1, "clk_ref presented the commit after its return");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds set A");
+  check_set_reads(model_active, ACTIVE_OFS, "active holds set A");
+  clear_sys_faults();
+  rd_expect(R_SYS_FAULT, 32'h0, "lost clk_ref cleared", 32'h1);
+
+  // Ref-only reset longer than the timeout
+  set_b = test_set(7);
+  unlock();
+  write_set(set_b);
+  rst_ref_pin_n = 1'b0;
+  wait (tick_if.ref_in_reset);
+  unlock();
+  commit_expect(1'b0, "commit during ref reset");
+  wait_sys(300);
+  model_active = model_shadow;
+  check(same_words(cfg_sys.active, model_active), "timeout applied during ref reset");
+  rst_ref_pin_n = 1'b1;
+  wait_slots(2);
+  rd(R_STATUS, data, err);
+  check(!data[4], "commit confirmed after the ref reset");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds set B after its reset");
+
+  // Ref-only reset shorter than the timeout: clk_ref takes the commit itself
+  unlock();
+  wr_expect(R_COMMIT_TIMEOUT, 32'd20000, 1'b0, "long commit timeout");
+  set_c = test_set(8);
+  unlock();
+  write_set(set_c);
+  loads = sys_cfg_loads;
+  rst_ref_pin_n = 1'b0;
+  wait (tick_if.ref_in_reset);
+  unlock();
+  commit_expect(1'b0, "commit during a short ref reset");
+  wait_sys(40);
+  rst_ref_pin_n = 1'b1;
+  wait_slots(2);
+  model_active = model_shadow;
+  rd(R_STATUS, data, err);
+  check(!data[4] && !data[5] && data[3:0] == CS_OK, $sformatf(
+        "commit through clk_ref after a short reset, STATUS 0x%03h", data));
+  check(sys_cfg_loads == loads + 1, "cfg_load tick after the short reset");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds set C");
+  check(same_words(cfg_sys.active, model_active), "sys active holds set C");
+
+  // A stall with nothing pending reloads the ref copy from the active bus
+  u_osc_ref.stop();
+  wait (lost_ref);
+  wait_sys(50);
+  u_osc_ref.start();
+  wait_slots(2);
+  check(same_words(cfg_ref_if.active, model_active), "ref copy after a stall");
+  clear_sys_faults();
+endtask
+
+// Expected ref window registers for the fixed status values
+task automatic ref_table(ref reg_addr_t addrs[$], ref logic [31:0] values[$]);
+  addrs  = {};
+  values = {};
+  addrs.push_back(R_FAULT_STATUS_LO);
+  values.push_back(stat.fault_status[31:0]);
+  addrs.push_back(R_FAULT_STATUS_HI);
+  values.push_back(stat.fault_status[63:32]);
+  addrs.push_back(R_FAULT_LIVE_LO);
+  values.push_back(stat.fault_live[31:0]);
+  addrs.push_back(R_FAULT_LIVE_HI);
+  values.push_back(stat.fault_live[63:32]);
+  addrs.push_back(R_FAULT_REACT);
+  values.push_back({27'd0, stat.react_level});
+  addrs.push_back(R_LOG_STATUS);
+  values.push_back({8'd0, stat.log_next_seq, stat.log_overflow, 3'd0, stat.log_count});
+  addrs.push_back(R_LOG_INDEX);
+  values.push_back(32'(stat.log_index));
+  addrs.push_back(R_LOG_RETIRE);
+  values.push_back(32'h0);
+  addrs.push_back(R_LOG_VEC_LO);
+  values.push_back(stat.log_vec[31:0]);
+  addrs.push_back(R_LOG_VEC_HI);
+  values.push_back(stat.log_vec[63:32]);
+  addrs.push_back(R_LOG_TIME_LO);
+  values.push_back(stat.log_time[31:0]);
+  addrs.push_back(R_LOG_TIME_HI);
+  values.push_back(stat.log_time[63:32]);
+  addrs.push_back(R_LOG_SEQ);
+  values.push_back({24'd0, stat.log_seq});
+  addrs.push_back(R_DET_STATUS);
+  values.push_back({24'd0, stat.det_status});
+  addrs.push_back(R_DET_FAST_VAL);
+  values.push_back(stat.det_fast_val);
+  addrs.push_back(R_DET_SLOW_VAL);
+  values.push_back(stat.det_slow_val);
+  addrs.push_back(R_DET_PHASE_VAL);
+  values.push_back(stat.det_phase_val);
+  addrs.push_back(R_DET_SLOT_DEV);
+  values.push_back(stat.det_slot_dev);
+  addrs.push_back(R_XC_OFFSET_LO);
+  values.push_back(stat.xc_offset[31:0]);
+  addrs.push_back(R_XC_OFFSET_HI);
+  values.push_back({{16{stat.xc_offset[47]}}, stat.xc_offset[47:32]});
+  addrs.push_back(R_XC_STATUS);
+  values.push_back({24'd0, stat.xc_status});
+  addrs.push_back(R_SERVO_TRIM);
+  values.push_back(stat.manual_trim);
+  addrs.push_back(R_SERVO_STATUS);
+  values.push_back({24'd0, stat.servo_status});
+  addrs.push_back(R_SERVO_TRIM_ACT);
+  values.push_back(stat.servo_trim);
+  addrs.push_back(R_SELFTEST_STATUS);
+  values.push_back(stat.selftest_status);
+  addrs.push_back(R_SEC_TIME_LO);
+  values.push_back(stat.sec_time[31:0]);
+  addrs.push_back(R_SEC_TIME_MID);
+  values.push_back(stat.sec_time[63:32]);
+  addrs.push_back(R_SEC_TIME_HI);
+  values.push_back(stat.sec_time[95:64]);
+endtask
+
+task automatic test_refwin();
+  reg_addr_t addrs[$];
+  logic [31:0] values[$];
+  apb_result_t r;
+  logic [31:0] data;
+  bit err;
+  int unsigned clears;
+  int unsigned retires;
+  bit mapped;
+
+  // Every ref register, PREADY low until the answer
+  ref_table(addrs, values);
+  foreach (addrs[i]) begin
+    agent.transfer(1'b0, addrs[i], '0, 4'h0, PRIV, r);
+    check(!r.err && r.rdata == values[i] && r.waits > 4, $sformatf(
+          "ref register 0x%03h = 0x%08h err=%0d waits=%0d, expected 0x%08h",
+          addrs[i],
+          r.rdata,
+          r.err,
+          r.waits,
+          values[i]
+          ));
+  end
+  rd_expect(R_REF_SCRATCH, 32'h0, "scratch reset value");
+  for (int a = REF_BASE; a <= REF_END; a += 4) begin
+    mapped = (a == R_REF_SCRATCH);
+    foreach (addrs[i]) if (addrs[i] == a) mapped = 1'b1;
+    if (!mapped) begin
+      rd(reg_addr_t'(a), data, err);
+      check(err, $sformatf("unmapped ref address 0x%03h gets PSLVERR", a));
+    end
+  end
+
+  // Writes
+  clear_sys_faults();
+  wr_expect(R_REF_SCRATCH, 32'h5555_AAAA, 1'b1, "ref write while locked");
+  rd_expect(R_SYS_FAULT, 32'h2, "access fault from a locked ref write", 32'h2);
+  unlock();
+  wr_expect(R_REF_SCRATCH, 32'h5555_AAAA, 1'b0, "scratch write");
+  rd_expect(R_REF_SCRATCH, 32'h5555_AAAA, "scratch read back");
+  wr_expect(R_SERVO_TRIM, 32'hFFFF_FF00, 1'b0, "manual trim write");
+  rd_expect(R_SERVO_TRIM, 32'hFFFF_FF00, "manual trim read back");
+  check(stat.manual_trim == trim_t'(32'hFFFF_FF00), "manual trim reaches the secondary");
+  wr_expect(R_LOG_INDEX, 32'hFFFF_FFF5, 1'b0, "log index write");
+  rd_expect(R_LOG_INDEX, 32'h5, "log index read back");
+  check(stat.log_index == 4'h5, "log index reaches the fault unit");
+  clears = fault_clear_pulses;
+  wr_expect(R_FAULT_STATUS_HI, 32'h8000_0001, 1'b0, "fault status W1C");
+  repeat (2) @(posedge clk_ref);
+  check(fault_clear_pulses == clears + 1 && fault_clear_seen == {32'h8000_0001, 32'h0},
+        "one fault_clear pulse with the written bits");
+  retires = log_retires;
+  wr_expect(R_LOG_RETIRE, 32'h1, 1'b0, "log retire");
+  repeat (2) @(posedge clk_ref);
+  check(log_retires == retires + 1, "one log_retire pulse");
+  wr_expect(R_DET_STATUS, 32'h1, 1'b1, "write to a read-only ref register");
+  wr_expect(12'hA34, 32'h1, 1'b1, "write to an unmapped ref address");
+  wr_expect(R_REF_SCRATCH, 32'h1, 1'b1, "unprivileged ref write", 4'hF, USER);
+  rd_expect(R_REF_SCRATCH, 32'h5555_AAAA, "refused writes leave scratch alone");
+  rd(R_REF_SCRATCH, data, err, USER);
+  check(!err && data == 32'h5555_AAAA, "unprivileged ref read");
+  check(fault_clear_pulses == clears + 1 && log_retires == retires + 1,
+        "reads have no side effects");
+
+  // Answer timeout, then the late answer is dropped
+  clear_sys_faults();
+  unlock();
+  wr_expect(R_REF_TIMEOUT, 32'd3, 1'b0, "short ref timeout");
+  agent.transfer(1'b0, R_SEC_TIME_LO, '0, 4'h0, PRIV, r);
+  check(r.err && r.waits >= 3 && r.waits < 10, $sformatf("ref access times out, waits=%0d", r.waits
+        ));
+  rd_expect(R_SYS_FAULT, 32'h40, "ref timeout in SYS_FAULT", 32'h40);
+  unlock();
+  wr_expect(R_REF_TIMEOUT, 32'd64, 1'b0, "default ref timeout");
+  for (int i = 0; i < 4; i++) rd_expect(R_REF_SCRATCH, 32'h5555_AAAA, "access after a timeout");
+  unlock();
+  wr_expect(R_REF_TIMEOUT, 32'd3, 1'b0, "short ref timeout");
+  wr_expect(R_REF_SCRATCH, 32'h1234_5678, 1'b1, "ref write times out");
+  unlock();
+  wr_expect(R_REF_TIMEOUT, 32'd64, 1'b0, "default ref timeout");
+  rd_expect(R_REF_SCRATCH, 32'h1234_5678, "timed-out write still lands once");
+
+  // Back to back, mixed with sys registers
+  agent.keep_selected = 1'b1;
+  for (int i = 0; i < 20; i++) begin
+    int unsigned pick;
+    pick = $urandom_range(addrs.size() - 1);
+    if (i % 3 == 0) begin
+      rd_expect(R_ID, ID_VALUE, "back-to-back sys read");
+    end else if (addrs[pick] != R_SERVO_TRIM && addrs[pick] != R_LOG_INDEX) begin
+      rd_expect(addrs[pick], values[pick], "back-to-back ref read");
+    end
+  end
+  agent.keep_selected = 1'b0;
+  agent.idle(1);
+
+  // ref reset: immediate error, then the first access after it
+  rst_ref_pin_n = 1'b0;
+  wait (tick_if.ref_in_reset);
+  agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+  check(r.err && r.waits == 0, "ref window answers at once while clk_ref is in reset");
+  rd_expect(R_ID, ID_VALUE, "sys register during ref reset");
+  rst_ref_pin_n = 1'b1;
+  wait_slots(1);
+  clear_sys_faults();
+  rd_expect(R_REF_SCRATCH, 32'h0, "scratch reset by the ref reset");
+  clear_sys_faults();
+endtask
+
+task automatic test_integrity();
+  logic [31:0] data;
+  bit err;
+  cfg_t set_a;
+
+  check(!fault_reg_integrity_sys && !fault_reg_integrity_ref, "no integrity fault at start");
+
+  // Shadow word
+  force dut.u_sets.g_word[5].g_used.u_word.cpl_q = dut.u_sets.g_word[5].g_used.u_word.value_q;
+  wait_sys(4);
+  check(fault_reg_integrity_sys, "shadow pair mismatch raises the sys integrity level");
+  rd_expect(R_SYS_FAULT, 32'h4, "integrity in SYS_FAULT", 32'h4);
+  release dut.u_sets.g_word[5].g_used.u_word.cpl_q;
+  unlock();
+  wr_expect(word_addr(5), model_shadow[5], 1'b0, "rewrite the shadow word");
+  wait_sys(4);
+  check(!fault_reg_integrity_sys, "rewrite clears the mismatch");
+  clear_sys_faults();
+  rd_expect(R_SYS_FAULT, 32'h0, "integrity bit cleared", 32'h4);
+
+  // Active, LKG and control registers
+  force dut.u_sets.u_active.cpl_q = dut.u_sets.u_active.value_q;
+  wait_sys(4);
+  check(fault_reg_integrity_sys, "active pair mismatch");
+  release dut.u_sets.u_active.cpl_q;
+  force dut.u_sets.u_lkg.cpl_q = dut.u_sets.u_lkg.value_q;
+  wait_sys(4);
+  check(fault_reg_integrity_sys, "LKG pair mismatch");
+  release dut.u_sets.u_lkg.cpl_q;
+  force dut.u_ref_timeout.cpl_q = dut.u_ref_timeout.value_q;
+  wait_sys(4);
+  check(fault_reg_integrity_sys, "control register pair mismatch");
+  release dut.u_ref_timeout.cpl_q;
+  unlock();
+  wr_expect(R_REF_TIMEOUT, 32'd64, 1'b0, "rewrite REF_TIMEOUT");
+
+  // Ref copy and manual trim
+  force dut_ref.u_copy.cpl_q = dut_ref.u_copy.value_q;
+  repeat (4) @(posedge clk_ref);
+  check(fault_reg_integrity_ref, "ref copy pair mismatch raises the ref integrity level");
+  release dut_ref.u_copy.cpl_q;
+  force dut_ref.u_window.u_manual_trim.cpl_q = dut_ref.u_window.u_manual_trim.value_q;
+  repeat (4) @(posedge clk_ref);
+  check(fault_reg_integrity_ref, "manual trim pair mismatch");
+  release dut_ref.u_window.u_manual_trim.cpl_q;
+  unlock();
+  wr_expect(R_SERVO_TRIM, 32'h0, 1'b0, "rewrite the manual trim");
+
+  // A commit rewrites active (and the ref copy), the grace end rewrites LKG
+  set_a = test_set(9);
+  set_a.grace_slots = 16'd1;
+  commit_and_wait(set_a, "commit after corruption");
+  wait_slots(2);
+  wait_sys(4);
+  check(!fault_reg_integrity_ref, "ref integrity level clears after the reload");
+  check(!fault_reg_integrity_sys, "sys integrity level clears after commit and LKG update");
+  clear_sys_faults();
+  rd(R_SYS_FAULT, data, err);
+  check(!err && data[2] == 1'b0, "integrity bit stays clear");
+endtask
+
+task automatic test_ops();
+  logic [31:0] data;
+  bit err;
+  int unsigned seen;
+
+  // Step
+  unlock();
+  wr_expect(R_OP_AMOUNT_LO, 32'd1000, 1'b0, "step amount low");
+  wr_expect(R_OP_AMOUNT_HI, 32'd0, 1'b0, "step amount high");
+  seen = op_requests_seen;
+  wr_expect(R_OP_CTRL, 32'h1, 1'b0, "step request");
+  rd_expect(R_OP_STATUS, 32'h11, "step busy");
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "second request while busy");
+  rd_expect(R_OP_STATUS, 32'h11, "busy refusal keeps the status");
+  wait_sys(200);
+  check(op_requests_seen == seen + 1, "clk_ref saw one request");
+  check(op_last_seen.kind == OP_STEP && op_last_seen.amount == 64'sd1000, "held operation value");
+  rd_expect(R_OP_STATUS, 32'h14, "step applied, not busy");
+
+  // Refused values
+  clear_sys_faults();
+  unlock();
+  wr_expect(R_OP_AMOUNT_LO, 32'hFFFF_FFFB, 1'b0, "negative amount low");
+  wr_expect(R_OP_AMOUNT_HI, 32'hFFFF_FFFF, 1'b0, "negative amount high");
+  seen = op_requests_seen;
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "negative step");
+  rd_expect(R_OP_STATUS, 32'h2, "negative step refused", 32'h3);
+  rd_expect(R_SYS_FAULT, 32'h8, "step refused in SYS_FAULT", 32'h8);
+  wr_expect(R_OP_CTRL, 32'h0, 1'b1, "operation kind none");
+  wr_expect(R_OP_CTRL, 32'h3, 1'b1, "operation kind 3");
+  wr_expect(R_OP_AMOUNT_LO, 32'h8000_0001, 1'b0, "slew amount 2^31 + 1");
+  wr_expect(R_OP_AMOUNT_HI, 32'h0, 1'b0, "slew amount high");
+  wr_expect(R_OP_CTRL, 32'h2, 1'b1, "slew out of range");
+  wr_expect(R_OP_AMOUNT_LO, 32'h7FFF_FFFF, 1'b0, "slew amount -2^31 - 1");
+  wr_expect(R_OP_AMOUNT_HI, 32'hFFFF_FFFF, 1'b0, "slew amount high");
+  wr_expect(R_OP_CTRL, 32'h2, 1'b1, "slew out of range, negative");
+  wait_sys(200);
+  check(op_requests_seen == seen, "refused operations never crossed");
+
+  // Slew at the negative limit, busy until the primary is done
+  wr_expect(R_OP_AMOUNT_LO, 32'h8000_0000, 1'b0, "slew amount -2^31");
+  wr_expect(R_OP_CTRL, 32'h2, 1'b0, "slew request");
+  wait_sys(200);
+  check(
+      op_requests_seen == seen + 1 && op_last_seen.kind == OP_SLEW &&
+        op_last_seen.amount == -64'sd2147483648,
+      "slew held value");
+  rd_expect(R_OP_STATUS, 32'h25, "slew applied and still busy");
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "step while the slew runs");
+  @(negedge clk_sys);
+  slew_done = 1'b1;
+  @(negedge clk_sys);
+  slew_done = 1'b0;
+  rd_expect(R_OP_STATUS, 32'h24, "slew done");
+  wr_expect(R_OP_AMOUNT_LO, 32'h8000_0000, 1'b0, "slew amount 2^31");
+  wr_expect(R_OP_AMOUNT_HI, 32'h0, 1'b0, "slew amount high");
+  wr_expect(R_OP_CTRL, 32'h2, 1'b0, "slew at the positive limit");
+  wait_sys(200);
+  slew_done = 1'b1;
+  @(negedge clk_sys);
+  slew_done = 1'b0;
+
+  // Dropped by a ref-only reset
+  wr_expect(R_OP_AMOUNT_LO, 32'd7, 1'b0, "step amount");
+  seen = op_requests_seen;
+  wr_expect(R_OP_CTRL, 32'h1, 1'b0, "step just before a ref reset");
+  rst_ref_pin_n = 1'b0;
+  wait (tick_if.ref_in_reset);
+  wait_sys(5);
+  rd_expect(R_OP_STATUS, 32'h18, "step aborted by the ref reset");
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "step during the ref reset");
+  rd_expect(R_OP_STATUS, 32'h1A, "step refused during the ref reset");
+  rst_ref_pin_n = 1'b1;
+  wait_slots(1);
+  rd_expect(R_OP_STATUS, 32'h1A, "aborted step never applied");
+  check(op_requests_seen == seen || op_requests_seen == seen + 1,
+        "at most the one request crossed");
+
+  // Manual switch pulses
+  fork
+    wr_expect(R_CTRL, 32'h2, 1'b0, "switch to secondary");
+    begin
+      @(posedge manual_to_secondary);
+      check(1'b1, "manual_to_secondary pulse");
+    end
+  join
+  fork
+    wr_expect(R_CTRL, 32'h4, 1'b0, "switch to primary");
+    begin
+      @(posedge manual_to_primary);
+      check(1'b1, "manual_to_primary pulse");
+    end
+  join
+  wr_expect(R_CTRL, 32'h6, 1'b1, "both switch bits");
+  rd_expect(R_OP_STATUS, 32'h1A, "status unchanged by CTRL");
+  if (EN_FRESH) begin
+    fork
+      wr_expect(R_HEARTBEAT, 32'h81, 1'b0, "heartbeat");
+      begin
+        @(heartbeat);
+        check(heartbeat == 8'h81, "heartbeat pulse bits");
+      end
+    join
+  end
+  clear_sys_faults();
+endtask
+
+task automatic test_resets();
+  cfg_t set_a;
+  logic [31:0] data;
+  bit err;
+  bit quiet;
+  apb_result_t r;
+
+  set_a = test_set(10);
+  commit_and_wait(set_a, "commit saved the resets");
+
+  // sys reset in mid-traffic: outputs idle throughout
+  fork
+    begin
+      for (int i = 0; i < 40; i++) begin
+        agent.transfer(1'b0, R_ID, '0, 4'h0, PRIV, r);
+        if (!rst_sys_n) break;
+      end
+    end
+    begin
+      wait_sys($urandom_range(30, 80));
+      rst_sys_pin_n = 1'b0;
+    end
+  join_any
+  wait (!rst_sys_n);
+  disable fork;
+  agent.reset_pins();
+  quiet = 1'b1;
+  repeat (20) begin
+    @(negedge clk_sys);
+    port.psel = 1'b1;
+    port.penable = ~port.penable;
+    #1ps;
+    quiet &= (port.pready === 1'b0) && (port.pslverr === 1'b0);
+  end
+  check(quiet, "PREADY and PSLVERR low while clk_sys is in reset");
+
+  // setup phase in the last reset cycle, access phase in the first cycle after it
+  @(negedge clk_sys);
+  port.psel = 1'b0;
+  port.penable = 1'b0;
+  rst_sys_pin_n = 1'b1;
+  while (1) begin
+    @(negedge clk_sys);
+    if (u_sys_reset.stage_q == 2'b01) break;
+  end
+  port.psel = 1'b1;
+  port.penable = 1'b0;
+  port.pwrite = 1'b0;
+  port.paddr = R_ID;
+  @(negedge clk_sys);
+  check(rst_sys_n, "access phase in the first cycle after reset");
+  port.penable = 1'b1;
+  #1ps;
+  while (port.pready !== 1'b1) begin
+    @(negedge clk_sys);
+    #1ps;
+  end
+  check(port.prdata == ID_VALUE && !port.pslverr, "access straddling the reset release");
+  @(negedge clk_sys);
+  port.psel = 1'b0;
+  port.penable = 1'b0;
+
+  // setup phase in the first cycle after the reset
+  rst_sys_pin_n = 1'b0;
+  wait (!rst_sys_n);
+  wait_sys(3);
+  rst_sys_pin_n = 1'b1;
+  @(posedge rst_sys_n);
+  agent.transfer(1'b0, R_COMMIT_TIMEOUT, '0, 4'h0, PRIV, r);
+  check(!r.err && r.rdata == 32'd1024 && r.waits == 0, "first access after sys reset");
+  rd_expect(R_LOCK, 32'h0, "locked after sys reset");
+  model_shadow = cfg_words(cfg_reset());
+  model_active = model_shadow;
+  model_lkg = model_shadow;
+  check_set_reads(model_shadow, 12'h000, "shadow reset by the sys reset");
+  check_set_reads(model_active, ACTIVE_OFS, "active reset by the sys reset");
+  wait_slots(2);
+  check(same_words(cfg_ref_if.active, model_active), "ref copy reloaded after the sys reset");
+
+  // ref reset in the middle of a ref window access
+  unlock();
+  wr_expect(R_REF_SCRATCH, 32'hCAFE_0001, 1'b0, "scratch saved the ref reset");
+  set_a = test_set(11);
+  commit_and_wait(set_a, "commit saved the ref reset");
+  fork
+    agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+    begin
+      wait (dut.u_ref_access.busy);
+      rst_ref_pin_n = 1'b0;
+    end
+  join
+  check(r.err, "ref window access cut by the ref reset gets PSLVERR");
+  rd_expect(R_ID, ID_VALUE, "sys registers answer during the ref reset");
+  rst_ref_pin_n = 1'b1;
+  @(negedge tick_if.ref_in_reset);
+  agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+  check(!r.err && r.rdata == 32'h0, "first ref access after the ref reset");
+  agent.transfer(1'b0, R_STATUS, '0, 4'h0, PRIV, r);
+  check(!r.err && r.waits == 0 && r.rdata[6] == 1'b0, "STATUS after the ref reset");
+  wait_slots(2);
+  check(same_words(cfg_ref_if.active, model_active),
+        "ref copy reloaded from active after its reset");
+  unlock();
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+endtask
+
+task automatic test_traffic();
+  int unsigned ops;
+  logic [31:0] data;
+  logic [31:0] value;
+  logic [31:0] lanes;
+  logic [3:0] strb;
+  bit err;
+  int unsigned index;
+
+  unlock();
+  for (ops = 0; ops < 3000; ops++) begin
+    agent.idle_max = (ops / 500) % 2 == 0 ? 0 : 3;
+    agent.keep_selected = (ops / 250) % 2 == 0;
+    index = $urandom_range(CFG_WORDS - 1);
+    case ($urandom_range(
+        5
+    ))
+      0, 1: begin
+        if (cfg_word_mask(index) != '0) begin
+          value = $urandom();
+          strb  = 4'($urandom());
+          wr(word_addr(index), value, err, strb);
+          for (int b = 0; b < 4; b++) lanes[8*b+:8] = {8{strb[b]}};
+          model_shadow[index] = ((model_shadow[index] & ~lanes) | (value & lanes)) &
+              cfg_word_mask(index);
+          check(!err, "random shadow write");
+        end
+      end
+      2, 3: begin
+        rd(word_addr(index), data, err);
+        check(err == (cfg_word_mask(index) == '0) && (err || data == model_shadow[index]),
+              $sformatf("random shadow read word %0d", index));
+      end
+      4: begin
+        rd(word_addr(index) + ACTIVE_OFS, data, err);
+        check(err == (cfg_word_mask(index) == '0) && (err || data == model_active[index]),
+              $sformatf("random active read word %0d", index));
+      end
+      default: begin
+        if (index % 2 == 0) begin
+          rd_expect(R_REF_SCRATCH, 32'h0, "random ref read");
+        end else begin
+          rd_expect(R_TIME_MID, out_time[63:32], "random time read");
+        end
+      end
+    endcase
+  end
+  agent.keep_selected = 1'b0;
+  agent.idle_max = 0;
+  agent.idle(1);
+  check_set_reads(model_shadow, 12'h000, "shadow after random traffic");
+endtask
+
+// First accesses after a ref-only reset with the reset configuration
+task automatic test_ref_reset();
+  apb_result_t r;
+  bit saw_lost;
+
+  unlock();
+  wr_expect(R_REF_SCRATCH, 32'h0000_ABCD, 1'b0, "scratch before the ref reset");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  for (int round = 0; round < 4; round++) begin
+    rst_ref_pin_n = 1'b0;
+    wait (tick_if.ref_in_reset);
+    wait_sys($urandom_range(10, 200));
+    rst_ref_pin_n = 1'b1;
+    @(negedge tick_if.ref_in_reset);
+    saw_lost = 1'b0;
+    fork
+      agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+      repeat (200) begin
+        @(posedge clk_sys);
+        saw_lost |= lost_ref;
+      end
+    join
+    check(!r.err && r.rdata == 32'h0, $sformatf("first ref access after ref reset %0d", round));
+    check(!saw_lost, $sformatf("no lost clk_ref declared after ref reset %0d", round));
+    agent.transfer(1'b0, R_ID, '0, 4'h0, PRIV, r);
+    check(!r.err && r.rdata == ID_VALUE && r.waits == 0, "sys register after the ref reset");
+    clear_sys_faults();
+  end
+endtask

@@ -1,0 +1,32 @@
+# Register unit and clk_ref configuration copy
+REGS_RTL := rtl/wtb_pkg.sv rtl/wtb_apb_if.sv rtl/wtb_cfg_if.sv rtl/wtb_xfer_if.sv rtl/wtb_tick_if.sv \
+	rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_reset_sync.sv rtl/wtb_cpl_reg.sv \
+	rtl/wtb_cfg_sets.sv rtl/wtb_commit_ctrl.sv rtl/wtb_op_ctrl.sv rtl/wtb_ref_access.sv rtl/wtb_regs.sv \
+	rtl/wtb_ref_regs.sv rtl/wtb_cfg_ref.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
+	rtl/wtb_lost_ref.sv rtl/chk/wtb_regs_chk.sv rtl/chk/wtb_cfg_ref_chk.sv
+REGS_SRCS := dv/common/wtb_osc.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_tb_pkg.sv \
+	dv/unit/regs/tb_regs.sv
+
+REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
+	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic
+TESTS += $(REGS_TESTS)
+
+$(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
+$(foreach t,$(REGS_TESTS),$(eval $(t)_SRCS := $(REGS_SRCS)))
+$(foreach t,$(REGS_TESTS),$(eval $(t)_RTL := $(REGS_RTL)))
+$(foreach t,$(REGS_TESTS),$(eval $(t)_VFLAGS := -Idv/unit/regs))
+
+regs_map_minimal_VFLAGS := -Idv/unit/regs -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
+
+regs_map_ARGS         := +seed=11 +test=map
+regs_map_minimal_ARGS := +seed=12 +test=map
+regs_lock_ARGS        := +seed=13 +test=lock
+regs_commit_ARGS      := +seed=14 +test=commit
+regs_rollback_ARGS    := +seed=15 +test=rollback
+regs_timeout_ARGS     := +seed=16 +test=timeout
+regs_refwin_ARGS      := +seed=17 +test=refwin
+regs_integrity_ARGS   := +seed=18 +test=integrity
+regs_ops_ARGS         := +seed=19 +test=ops
+regs_resets_ARGS      := +seed=20 +test=resets
+regs_ref_reset_ARGS   := +seed=22 +test=ref_reset
+regs_traffic_ARGS     := +seed=21 +test=traffic

@@ -1,0 +1,185 @@
+// clk_ref side of the ref register window
+module wtb_ref_regs
+  import wtb_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // request from clk_sys, fields held while the toggle is unanswered
+    input  logic                       req_tgl,
+    input  reg_addr_t                  req_addr,
+    input  logic                       req_write,
+    input  logic                [31:0] req_wdata,
+    input  logic                [ 3:0] req_strb,
+    output logic                       ack_tgl,
+    output logic                [31:0] ack_rdata,
+    output logic                       ack_err,
+    // ref units
+           wtb_ref_stat_if.regs        stat,
+    output logic                       integrity_error
+);
+
+  // LOG_STATUS fields
+  localparam int unsigned LOG_COUNT_LSB = 0;
+  localparam int unsigned LOG_OVERFLOW_LSB = 8;
+  localparam int unsigned LOG_NEXT_SEQ_LSB = 16;
+
+  // A request is due while the synchronized toggle differs from the last one answered. The
+  // answer copies the request parity, so the two registers restart together from 0 after a
+  // reset of either side.
+  logic                       req_sync;
+  logic                       seen_q;
+  logic                       due;
+  logic       [         31:0] read_data;
+  logic                       read_err;
+  logic                       write_err;
+  logic                       write_ok;
+  logic       [         31:0] ack_rdata_q;
+  logic                       ack_err_q;
+  logic       [LOG_IDX_W-1:0] log_index_q;
+  fault_vec_t                 fault_clear_q;
+  logic                       log_retire_q;
+  logic       [         31:0] manual_trim;
+  logic       [         31:0] scratch;
+  logic                       trim_mismatch;
+  logic                       scratch_mismatch;
+  logic                       integrity_q;
+
+  wtb_sync #(
+      .WIDTH(1)
+  ) u_req_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (req_tgl),
+      .q    (req_sync)
+  );
+
+  assign due = req_sync != seen_q;
+
+  // Read mux, no side effects
+  always_comb begin
+    read_data = '0;
+    read_err  = 1'b0;
+    case (req_addr)
+      R_FAULT_STATUS_LO: read_data = stat.fault_status[31:0];
+      R_FAULT_STATUS_HI: read_data = stat.fault_status[63:32];
+      R_FAULT_LIVE_LO: read_data = stat.fault_live[31:0];
+      R_FAULT_LIVE_HI: read_data = stat.fault_live[63:32];
+      R_FAULT_REACT: read_data[REACT_W-1:0] = stat.react_level;
+      R_LOG_STATUS: begin
+        read_data[LOG_COUNT_LSB+:LOG_IDX_W+1]  = stat.log_count;
+        read_data[LOG_OVERFLOW_LSB+:LOG_OVF_W] = stat.log_overflow;
+        read_data[LOG_NEXT_SEQ_LSB+:LOG_SEQ_W] = stat.log_next_seq;
+      end
+      R_LOG_INDEX: read_data[LOG_IDX_W-1:0] = log_index_q;
+      R_LOG_RETIRE: read_data = '0;
+      R_LOG_VEC_LO: read_data = stat.log_vec[31:0];
+      R_LOG_VEC_HI: read_data = stat.log_vec[63:32];
+      R_LOG_TIME_LO: read_data = stat.log_time[31:0];
+      R_LOG_TIME_HI: read_data = stat.log_time[63:32];
+      R_LOG_SEQ: read_data[LOG_SEQ_W-1:0] = stat.log_seq;
+      R_DET_STATUS: read_data[7:0] = stat.det_status;
+      R_DET_FAST_VAL: read_data = stat.det_fast_val;
+      R_DET_SLOW_VAL: read_data = stat.det_slow_val;
+      R_DET_PHASE_VAL: read_data = stat.det_phase_val;
+      R_DET_SLOT_DEV: read_data = stat.det_slot_dev;
+      R_XC_OFFSET_LO: read_data = stat.xc_offset[31:0];
+      R_XC_OFFSET_HI: read_data = 32'(signed'(stat.xc_offset[OFFSET_W-1:32]));
+      R_XC_STATUS: read_data[7:0] = stat.xc_status;
+      R_SERVO_TRIM: read_data = manual_trim;
+      R_SERVO_STATUS: read_data[7:0] = stat.servo_status;
+      R_SERVO_TRIM_ACT: read_data = stat.servo_trim;
+      R_SELFTEST_STATUS: read_data = stat.selftest_status;
+      R_SEC_TIME_LO: read_data = stat.sec_time[31:0];
+      R_SEC_TIME_MID: read_data = stat.sec_time[63:32];
+      R_SEC_TIME_HI: read_data = stat.sec_time[95:64];
+      R_REF_SCRATCH: read_data = scratch;
+      default: read_err = 1'b1;
+    endcase
+  end
+
+  // Writable registers
+  always_comb begin
+    case (req_addr)
+      R_FAULT_STATUS_LO, R_FAULT_STATUS_HI, R_LOG_INDEX, R_LOG_RETIRE, R_SERVO_TRIM, R_REF_SCRATCH:
+      write_err = req_strb != 4'hF;
+      default: write_err = 1'b1;
+    endcase
+  end
+
+  assign write_ok = due && req_write && !write_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_q      <= 1'b0;
+      ack_rdata_q <= '0;
+      ack_err_q   <= 1'b0;
+    end else if (due) begin
+      seen_q      <= req_sync;
+      ack_rdata_q <= req_write ? '0 : read_data;
+      ack_err_q   <= req_write ? write_err : read_err;
+    end
+  end
+
+  // Write effects
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_index_q   <= '0;
+      fault_clear_q <= '0;
+      log_retire_q  <= 1'b0;
+    end else begin
+      fault_clear_q <= '0;
+      log_retire_q  <= 1'b0;
+      if (write_ok) begin
+        case (req_addr)
+          R_FAULT_STATUS_LO: fault_clear_q[31:0] <= req_wdata;
+          R_FAULT_STATUS_HI: fault_clear_q[63:32] <= req_wdata;
+          R_LOG_INDEX: log_index_q <= req_wdata[LOG_IDX_W-1:0];
+          R_LOG_RETIRE: log_retire_q <= req_wdata[0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  wtb_cpl_reg #(
+      .WIDTH      (TRIM_W),
+      .RESET_VALUE('0)
+  ) u_manual_trim (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (write_ok && req_addr == R_SERVO_TRIM),
+      .d       (req_wdata),
+      .q       (manual_trim),
+      .mismatch(trim_mismatch)
+  );
+
+  wtb_cpl_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_scratch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (write_ok && req_addr == R_REF_SCRATCH),
+      .d       (req_wdata),
+      .q       (scratch),
+      .mismatch(scratch_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      integrity_q <= 1'b0;
+    end else begin
+      integrity_q <= trim_mismatch || scratch_mismatch;
+    end
+  end
+
+  assign ack_tgl = seen_q;
+  assign ack_rdata = ack_rdata_q;
+  assign ack_err = ack_err_q;
+  assign stat.log_index = log_index_q;
+  assign stat.fault_clear = fault_clear_q;
+  assign stat.log_retire = log_retire_q;
+  assign stat.manual_trim = manual_trim;
+  assign integrity_error = integrity_q;
+
+endmodule
