@@ -185,10 +185,10 @@ package wtb_pkg;
   localparam logic [31:0] XC_BAND_RESET = 32'h01F4_0000;
 
   // Servo gains are mantissa times 2^-shift; clamp is 200 ppm of 20 ns in 2^-32 ns
-  localparam logic [GAIN_W-1:0] SERVO_KP_RESET = 16'd8;
-  localparam logic [GAIN_SHIFT_W-1:0] SERVO_KP_SHIFT_RESET = 5'd0;
-  localparam logic [GAIN_W-1:0] SERVO_KI_RESET = 16'd1;
-  localparam logic [GAIN_SHIFT_W-1:0] SERVO_KI_SHIFT_RESET = 5'd1;
+  localparam logic [GAIN_W-1:0] SERVO_KP_RESET = 16'd16384;
+  localparam logic [GAIN_SHIFT_W-1:0] SERVO_KP_SHIFT_RESET = 5'd10;
+  localparam logic [GAIN_W-1:0] SERVO_KI_RESET = 16'd16384;
+  localparam logic [GAIN_SHIFT_W-1:0] SERVO_KI_SHIFT_RESET = 5'd14;
   localparam logic [TRIM_W-1:0] SERVO_CLAMP_RESET = 32'd17179869;
 
   // Tick bundle, written on the ref edge of tick k and held for the whole tick
