@@ -3,27 +3,32 @@
 // increment plus the trim. We rebase after every slot boundary and every increment
 // change, so n stays small and the 12 x 40 multiply fits two pipeline stages. The
 // pipeline runs four ticks ahead of the counter, so the bundle of the next tick can
-// carry its own value and the one after. Steps and slews are folded into the base.
+// carry its own value and the one after. Steps, slews and the servo's base corrections
+// are folded into the base.
 module wtb_secondary_timer
   import wtb_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
-           wtb_cfg_if.dst                       cfg,
-    input  trim_t                               trim,
-    input  op_t                                 op,
-    input  logic                                op_tgl,
-           wtb_snap_if.sink                     snap_in,
-    input  logic                                reseed_req,
-    output logic               [RAW_TICK_W-1:0] tick_count,
-    output logic                                slot_next,
-    output logic                                snap_tick_next,
-    output tick_num_t                           tick_num_next,
-    output time_t                               sec_time,
-    output logic                                sec_valid,
-    output tick_bundle_t                        bundle_next,
-    output logic                                op_busy,
-           wtb_ref_stat_if.sec                  stat
+#(
+    parameter int unsigned BASE_CORR_W = 48
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           wtb_cfg_if.dst                        cfg,
+    input  trim_t                                trim,
+    input  logic signed        [BASE_CORR_W-1:0] base_corr,
+    input  logic                                 base_corr_valid,
+    input  op_t                                  op,
+    input  logic                                 op_tgl,
+           wtb_snap_if.sink                      snap_in,
+    input  logic                                 reseed_req,
+    output logic               [ RAW_TICK_W-1:0] tick_count,
+    output logic                                 slot_next,
+    output logic                                 snap_tick_next,
+    output tick_num_t                            tick_num_next,
+    output time_t                                sec_time,
+    output logic                                 sec_valid,
+    output tick_bundle_t                         bundle_next,
+    output logic                                 op_busy,
+           wtb_ref_stat_if.sec                   stat
 );
 
   localparam int unsigned N_W = 12;
@@ -147,15 +152,15 @@ module wtb_secondary_timer
 
   assign op_busy = op_apply_q || slew_run_q;
 
-  // Base adjustment of the index in the final stage
-  time_t adjust;
+  // Operation share of the base
+  time_t op_adjust;
 
   always_comb begin
-    adjust = '0;
+    op_adjust = '0;
     if (step_take) begin
-      adjust = time_t'(op.amount) << FRAC_W;
+      op_adjust = time_t'(op.amount) << FRAC_W;
     end else if (slew_active) begin
-      adjust = slew_neg_now ? -time_t'(slew_term) : time_t'(slew_term);
+      op_adjust = slew_neg_now ? -time_t'(slew_term) : time_t'(slew_term);
     end
   end
 
@@ -250,6 +255,20 @@ module wtb_secondary_timer
   logic               valid2_q;
   logic               valid1_out_q;
   logic               valid0_q;
+
+  // Base correction
+  //
+  // The correction enters with the value of tick count + 3, like a step, and the servo sends
+  // its hold_corr in the bundle of tick count + 2. We drop it while that bundle cannot be valid
+  // (unseeded, and in the seed cycle and the one after), because the failover would never
+  // see the matching hold_corr.
+  logic               corr_take;
+  time_t              corr_adjust;
+  time_t              adjust;
+
+  assign corr_take     = base_corr_valid && valid2_q;
+  assign corr_adjust   = corr_take ? time_t'(base_corr) : '0;
+  assign adjust        = op_adjust + corr_adjust;
 
   assign product       = PROD_W'(part_lo_q) + (PROD_W'(part_hi_q) << N_HALF_W);
   assign base_adjusted = base_q + adjust;

@@ -14,7 +14,8 @@ module wtb_secondary_timer_chk
     input logic         slew_run_q,
     input logic         op_request,
     input op_t          op,
-    input logic         step_take
+    input logic         step_take,
+    input time_t        corr_adjust
 );
 
   localparam int unsigned N_LIMIT = 2 ** 11;
@@ -31,6 +32,7 @@ module wtb_secondary_timer_chk
 
   // Consecutive valid values never go backward (modulo 2^96). A step of 2^63 ns or more
   // looks like a decrease in modulo arithmetic, so the tick a step lands on is left out.
+  // A base correction may move time back, so its amount is taken out before the compare.
   property time_never_decreases;
     @(posedge clk_ref) disable iff (!rst_n) valid2_q && $past(
         valid2_q
@@ -40,6 +42,8 @@ module wtb_secondary_timer_chk
         rst_n
     ) |-> (time2_q - $past(
         time2_q
+    ) - $past(
+        corr_adjust
     )) < HALF_RANGE;
   endproperty
 
@@ -96,5 +100,6 @@ bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
     .slew_run_q   (slew_run_q),
     .op_request   (op_request),
     .op           (op),
-    .step_take    (step_take)
+    .step_take    (step_take),
+    .corr_adjust  (corr_adjust)
 );

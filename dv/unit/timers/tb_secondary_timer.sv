@@ -1,35 +1,39 @@
 // Unit test of the secondary timer against a tick-by-tick model in plain 96-bit arithmetic
 module tb_secondary_timer;
-  import wtb_pkg::*;
-
   timeunit 1ns; timeprecision 1ps;
+
+  import wtb_pkg::*;
 
   localparam int unsigned HIST = 64;
   localparam int unsigned LEAD = 4;
   localparam longint unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned BASE_CORR_W = 48;
 
   typedef logic [95:0] wide_t;
+  typedef logic signed [BASE_CORR_W-1:0] corr_t;
 
   // Clock, reset and the unit
-  logic                  clk_ref;
-  logic                  rst_n;
-  trim_t                 trim;
-  op_t                   op;
-  logic                  op_tgl;
-  logic                  reseed_req;
-  logic [RAW_TICK_W-1:0] tick_count;
-  logic                  slot_next;
-  logic                  snap_tick_next;
-  tick_num_t             tick_num_next;
-  time_t                 sec_time;
-  logic                  sec_valid;
-  time_t                 next_sec_time;
-  time_t                 next_sec_next;
-  logic                  next_valid;
-  logic                  next_slot;
-  logic                  next_op_apply;
-  logic                  op_busy;
-  tick_bundle_t          bundle_next;
+  logic                          clk_ref;
+  logic                          rst_n;
+  trim_t                         trim;
+  corr_t                         base_corr;
+  logic                          base_corr_valid;
+  op_t                           op;
+  logic                          op_tgl;
+  logic                          reseed_req;
+  logic         [RAW_TICK_W-1:0] tick_count;
+  logic                          slot_next;
+  logic                          snap_tick_next;
+  tick_num_t                     tick_num_next;
+  time_t                         sec_time;
+  logic                          sec_valid;
+  time_t                         next_sec_time;
+  time_t                         next_sec_next;
+  logic                          next_valid;
+  logic                          next_slot;
+  logic                          next_op_apply;
+  logic                          op_busy;
+  tick_bundle_t                  bundle_next;
 
   wtb_cfg_if cfg ();
   wtb_snap_if snaps ();
@@ -47,26 +51,29 @@ module tb_secondary_timer;
   end
 
   wtb_secondary_timer u_dut (
-      .clk           (clk_ref),
-      .rst_n         (rst_n),
-      .cfg           (cfg.dst),
-      .trim          (trim),
-      .op            (op),
-      .op_tgl        (op_tgl),
-      .snap_in       (snaps.sink),
-      .reseed_req    (reseed_req),
-      .tick_count    (tick_count),
-      .slot_next     (slot_next),
-      .snap_tick_next(snap_tick_next),
-      .tick_num_next (tick_num_next),
-      .sec_time      (sec_time),
-      .sec_valid     (sec_valid),
-      .bundle_next   (bundle_next),
-      .op_busy       (op_busy),
-      .stat          (stat.sec)
+      .clk            (clk_ref),
+      .rst_n          (rst_n),
+      .cfg            (cfg.dst),
+      .trim           (trim),
+      .base_corr      (base_corr),
+      .base_corr_valid(base_corr_valid),
+      .op             (op),
+      .op_tgl         (op_tgl),
+      .snap_in        (snaps.sink),
+      .reseed_req     (reseed_req),
+      .tick_count     (tick_count),
+      .slot_next      (slot_next),
+      .snap_tick_next (snap_tick_next),
+      .tick_num_next  (tick_num_next),
+      .sec_time       (sec_time),
+      .sec_valid      (sec_valid),
+      .bundle_next    (bundle_next),
+      .op_busy        (op_busy),
+      .stat           (stat.sec)
   );
 
   // Check bookkeeping
+  longint unsigned model_k;
   longint unsigned checks;
   longint unsigned errors;
   longint unsigned value_checks;
@@ -85,13 +92,16 @@ module tb_secondary_timer;
   // the cycle with tick count x and term(m) is the operation share of tick m. A request
   // seen in cycle c (two cycles after the toggle) sets op_apply in cycle c+1, a step is
   // the term of tick c+3, and a slew gives min(remainder, s(m-4)) to each tick from c+3
-  // on. A pair that arrives in cycle c for tick j seeds secondary(c+3) =
-  // src - lat + (c+3-j) * inc(c).
-  longint unsigned model_k;
-  wide_t           inc_vis      [HIST];
-  wide_t           step_vis     [HIST];
-  wide_t           value        [HIST];
-  bit              valid        [HIST];
+  // on. A base correction in cycle c is added to tick c+3 as well, but only if
+  // secondary(c+2) is valid then. A pair that arrives in cycle c for tick j seeds
+  // secondary(c+3) = src - lat + (c+3-j) * inc(c).
+  wide_t           inc_vis        [HIST];
+  wide_t           step_vis       [HIST];
+  wide_t           value          [HIST];
+  bit              valid          [HIST];
+  wide_t           plain_delta    [HIST];
+  wide_t           corr_at        [HIST];
+  bit              corr_flag      [HIST];
   bit              model_seeded;
   bit              tgl_meta;
   bit              tgl_sync;
@@ -104,6 +114,11 @@ module tb_secondary_timer;
   longint unsigned steps;
   longint unsigned slews;
   longint unsigned applies;
+  longint unsigned corrections;
+  longint unsigned corr_dropped;
+  longint unsigned corr_with_step;
+  longint unsigned corr_with_slew;
+  longint unsigned corr_checks;
 
   function automatic int unsigned slot(longint unsigned at);
     return int'(at % HIST);
@@ -119,9 +134,10 @@ module tb_secondary_timer;
       slew_on      = 1'b0;
       apply_next   = 1'b0;
       for (int i = 0; i < HIST; i++) begin
-        valid[i]    = 1'b0;
-        inc_vis[i]  = '0;
-        step_vis[i] = '0;
+        valid[i]     = 1'b0;
+        inc_vis[i]   = '0;
+        step_vis[i]  = '0;
+        corr_flag[i] = 1'b0;
       end
     end else begin
       automatic longint unsigned k = model_k;
@@ -135,6 +151,8 @@ module tb_secondary_timer;
       automatic bit slew_cancel;
       automatic wide_t term = '0;
       automatic bit term_neg = 1'b0;
+      automatic bit corr = base_corr_valid && valid[slot(k+2)];
+      automatic wide_t corr_amount = '0;
 
       // counter and tick flags
       check(tick_count == k, $sformatf("tick_count %0d", tick_count));
@@ -148,24 +166,34 @@ module tb_secondary_timer;
       check(next_valid == (valid[slot(k+1)] && valid[slot(k+2)]), $sformatf(
             "next_valid %0b", next_valid));
       if (sec_valid && valid[slot(k)]) begin
-        check(sec_time == value[slot(k)], $sformatf("sec_time %h expected %h", sec_time,
-                                                    value[slot(k)]));
+        check(sec_time == value[slot(k)], $sformatf(
+              "sec_time %h expected %h", sec_time, value[slot(k)]));
         value_checks++;
       end
       if (next_valid && valid[slot(k+1)] && valid[slot(k+2)]) begin
-        check(next_sec_time == value[slot(k+1)], $sformatf("next_sec_time %h expected %h",
-                                                           next_sec_time, value[slot(k+1)]));
-        check(next_sec_next == value[slot(k+2)], $sformatf("next_sec_next %h expected %h",
-                                                           next_sec_next, value[slot(k+2)]));
+        check(next_sec_time == value[slot(k+1)], $sformatf(
+              "next_sec_time %h expected %h", next_sec_time, value[slot(k+1)]));
+        check(next_sec_next == value[slot(k+2)], $sformatf(
+              "next_sec_next %h expected %h", next_sec_next, value[slot(k+2)]));
         value_checks++;
+        // first corrected value: sec_time has no share of it, sec_next all of it
+        if (corr_flag[slot(k+2)]) begin
+          automatic wide_t seen = next_sec_next - next_sec_time;
+          automatic wide_t expected = plain_delta[slot(k+2)] + corr_at[slot(k+2)];
+          check(seen == expected, $sformatf("corrected step %h expected %h", seen, expected));
+          corr_checks++;
+        end
       end
       check(next_op_apply == apply_next, $sformatf("next_op_apply %0b", next_op_apply));
       check(stat.sec_time == sec_time, "stat.sec_time");
-      check(bundle_next.cfg_load == 1'b0 && bundle_next.sys_reload == 1'b0 &&
-            bundle_next.failover_req == 1'b0, "bundle fields of other units");
+      check(
+          bundle_next.cfg_load == 1'b0 && bundle_next.sys_reload == 1'b0 &&
+            bundle_next.failover_req == 1'b0,
+          "bundle fields of other units");
       check(op_busy == (apply_next || slew_on), $sformatf("op_busy %0b", op_busy));
 
       // inputs of this cycle
+      if (corr) corr_amount = {{(96 - BASE_CORR_W) {base_corr[BASE_CORR_W-1]}}, base_corr};
       inc_vis[slot(k)] = inc_now;
       step_vis[slot(k)] = (wide_t'(cfg.active.sec_inc) * wide_t'(cfg.active.slew_rate)) >> 20;
       request = tgl_sync != tgl_seen;
@@ -174,6 +202,11 @@ module tb_secondary_timer;
       slew_cancel = reseed_req || seed || snaps.sys_in_reset;
       apply_next = take;
       if (take) applies++;
+      if (base_corr_valid && !corr) corr_dropped++;
+      if (corr) begin
+        corrections++;
+        if (take && op.kind == OP_STEP) corr_with_step++;
+      end
 
       // operation term of tick m = k + 3
       if (take && op.kind == OP_STEP && op.amount >= 0) begin
@@ -196,23 +229,28 @@ module tb_secondary_timer;
         term_neg = slew_neg;
         slew_rem = slew_rem - share;
         if (slew_rem == 0) slew_on = 1'b0;
+        if (corr) corr_with_slew++;
       end
 
       // value of tick m
       if (seed) begin
         automatic tick_num_t age = tick_num_t'(k) - snaps.snap.tick;
-        automatic wide_t seed_base = (!snaps.snap.src_valid || wide_t'(snaps.snap.src_time) < lat) ?
-            wide_t'(0) : wide_t'(snaps.snap.src_time) - lat;
+        automatic bit from_zero = !snaps.snap.src_valid || wide_t'(snaps.snap.src_time) < lat;
+        automatic wide_t seed_base = from_zero ? wide_t'(0) : wide_t'(snaps.snap.src_time) - lat;
         value[slot(m)] = seed_base + wide_t'(age + 3) * inc_now;
-        model_seeded = 1'b1;
+        model_seeded   = 1'b1;
         seeds++;
       end else begin
         value[slot(m)] = value[slot(m-1)] + inc_vis[slot(k+HIST-1)];
       end
       value[slot(m)] = term_neg ? value[slot(m)] - term : value[slot(m)] + term;
+      plain_delta[slot(m)] = value[slot(m)] - value[slot(m-1)];
+      value[slot(m)] = value[slot(m)] + corr_amount;
+      corr_at[slot(m)] = corr_amount;
+      corr_flag[slot(m)] = corr;
       valid[slot(m)] = seeded_before && !reseed_req;
       if (reseed_req) begin
-        model_seeded   = 1'b0;
+        model_seeded = 1'b0;
         valid[slot(m-1)] = 1'b0;
         valid[slot(m-2)] = 1'b0;
         valid[slot(k+1)] = 1'b0;
@@ -262,9 +300,9 @@ module tb_secondary_timer;
   // A pair for a tick age ticks back from the current count
   task automatic pair(input int unsigned age, input wide_t src);
     @(negedge clk_ref);
-    snaps.snap_valid    = 1'b1;
-    snaps.snap.tick     = tick_num_t'(tick_count) - tick_num_t'(age);
-    snaps.snap.src_time = src;
+    snaps.snap_valid     = 1'b1;
+    snaps.snap.tick      = tick_num_t'(tick_count) - tick_num_t'(age);
+    snaps.snap.src_time  = src;
     // one pair in eight has no valid source, one in eight a source below the latency
     snaps.snap.src_valid = ($urandom % 8) != 0;
     if (($urandom % 8) == 0) snaps.snap.src_time = time_t'($urandom % 4) << 32;
@@ -287,6 +325,47 @@ module tb_secondary_timer;
     op_tgl = !op_tgl;
     wait_cycles(6);
   endtask
+
+  // Base correction in the cycle sampled by the next edge, from a negedge. The amount
+  // is random while not valid.
+  task automatic pulse_correction(input corr_t amount);
+    base_corr       = amount;
+    base_corr_valid = 1'b1;
+    @(negedge clk_ref);
+    base_corr_valid = 1'b0;
+    base_corr       = corr_t'({$urandom(), $urandom()});
+  endtask
+
+  task automatic correction(input corr_t amount);
+    @(negedge clk_ref);
+    pulse_correction(amount);
+  endtask
+
+  task automatic correction_at_count(input logic [SLOT_TICKS_LOG2-1:0] low, input corr_t amount);
+    @(negedge clk_ref);
+    while (tick_count[SLOT_TICKS_LOG2-1:0] != low) @(negedge clk_ref);
+    pulse_correction(amount);
+  endtask
+
+  // An operation and a correction lag cycles after the cycle that sees the request
+  // (lag >= -2)
+  task automatic operation_corrected(input op_kind_e kind, input longint amount, input int lag,
+                                     input corr_t corr_amount);
+    @(negedge clk_ref);
+    op.kind   = kind;
+    op.amount = amount;
+    wait_cycles(2);
+    op_tgl = !op_tgl;
+    wait_cycles(2 + lag);
+    pulse_correction(corr_amount);
+    wait_cycles(6);
+  endtask
+
+  // Mostly a few ns, sometimes anything the servo can send
+  function automatic corr_t random_correction();
+    if (($urandom % 4) == 0) return corr_t'({$urandom(), $urandom()}) & ~corr_t'(16'hFFFF);
+    return corr_t'(longint'($urandom_range(0, 2 ** 14)) - 2 ** 13) <<< 26;
+  endfunction
 
   task automatic wait_ops();
     int unsigned guard;
@@ -400,7 +479,7 @@ module tb_secondary_timer;
     // request seen in the seed cycle: toggle two cycles before the pair
     reseed();
     @(negedge clk_ref);
-    op.kind = OP_STEP;
+    op.kind   = OP_STEP;
     op.amount = 4242;
     wait_cycles(2);
     op_tgl = !op_tgl;
@@ -409,7 +488,7 @@ module tb_secondary_timer;
     wait_cycles(30);
     reseed();
     @(negedge clk_ref);
-    op.kind = OP_SLEW;
+    op.kind   = OP_SLEW;
     op.amount = -1;
     wait_cycles(2);
     op_tgl = !op_tgl;
@@ -418,11 +497,107 @@ module tb_secondary_timer;
     wait_ops();
   endtask
 
+  task automatic scenario_corr();
+    cfg_t c;
+    int   slew_lags[6] = '{0, 1, 500, 1022, 1023, 1024};
+    // unseeded, then in and right after the seed cycle
+    correction(corr_t'(5) <<< 32);
+    for (int lag = 0; lag < 5; lag++) begin
+      fork
+        pair(2, rand96());
+        begin
+          @(negedge clk_ref);
+          wait_cycles(lag);
+          pulse_correction(corr_t'(lag + 1) <<< 32);
+        end
+      join
+      wait_cycles(20);
+      if (lag < 4) reseed();
+    end
+    // both signs, the servo's extremes, below one increment and back-to-back
+    correction(corr_t'(172) <<< 32);
+    wait_cycles(7);
+    correction(-(corr_t'(140) <<< 32));
+    wait_cycles(7);
+    correction(-(corr_t'(3) <<< 30));
+    wait_cycles(7);
+    correction({1'b0, {(BASE_CORR_W - 17) {1'b1}}, 16'h0000});
+    wait_cycles(7);
+    correction({1'b1, {(BASE_CORR_W - 1) {1'b0}}});
+    wait_cycles(7);
+    correction(-corr_t'(1));
+    wait_cycles(7);
+    @(negedge clk_ref);
+    for (int i = 0; i < 4; i++) pulse_correction(random_correction());
+    wait_cycles(7);
+    // with steps, from two cycles before the request to after the step lands
+    for (int lag = -2; lag <= 4; lag++) begin
+      operation_corrected(OP_STEP, 1000 + lag, lag,
+                          (lag % 2 == 0) ? -(corr_t'(77) <<< 32) : corr_t'(55) <<< 32);
+    end
+    operation_corrected(OP_STEP, -5, 0, corr_t'(9) <<< 32);
+    for (int i = 0; i < 4; i++) begin
+      operation_corrected(OP_STEP, longint'($urandom()) << (i * 8), 0, random_correction());
+    end
+    // with slews at 1 ns per 1,024 ticks: first term, middle, last term and after
+    c = cfg_now;
+    c.sec_inc = 40'h01_0000_0000;
+    c.slew_rate = 11'd1024;
+    load(c);
+    wait_cycles(5);
+    foreach (slew_lags[i]) begin
+      operation_corrected(OP_SLEW, (i % 2 == 0) ? 64'sd1 : -64'sd1, slew_lags[i],
+                          (i % 3 == 0) ? -(corr_t'(2) <<< 32) : corr_t'(7) <<< 31);
+      wait_ops();
+    end
+    // around slot boundaries, alone and with a trim change in the same cycle
+    for (int i = 0; i < 7; i++) begin
+      correction_at_count(SLOT_TICKS_LOG2'(1019 + i), random_correction());
+      fork
+        correction_at_count(SLOT_TICKS_LOG2'(1019 + i), random_correction());
+        begin
+          @(negedge clk_ref);
+          while (tick_count[SLOT_TICKS_LOG2-1:0] != SLOT_TICKS_LOG2'(1019 + i)) @(negedge clk_ref);
+          trim = $urandom();
+        end
+      join
+    end
+    // with a load that changes the increment, and in a reseed cycle
+    c = cfg_now;
+    c.sec_inc = SEC_INC_RESET;
+    c.slew_rate = SLEW_RATE_RESET;
+    fork
+      load(c);
+      correction(-(corr_t'(11) <<< 32));
+    join
+    wait_cycles(10);
+    fork
+      reseed();
+      correction(corr_t'(13) <<< 32);
+    join
+    correction(corr_t'(17) <<< 32);
+    wait_cycles(5);
+    pair(3, rand96());
+    wait_cycles(10);
+    correction(corr_t'(19) <<< 32);
+    wait_cycles(20);
+  endtask
+
   task automatic scenario_random();
+    bit done = 1'b0;
     pair(1, rand96());
+    // corrections at random times, over operations, loads and reseeds
+    fork
+      while (!done) begin
+        wait_cycles($urandom_range(0, 40));
+        pulse_correction(random_correction());
+      end
+    join_none
     for (int i = 0; i < 80; i++) begin
       cfg_t c;
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: operation(OP_STEP, longint'({$urandom(), $urandom()}) >>> $urandom_range(1, 40));
         1: begin
           operation(OP_SLEW, longint'($urandom_range(0, 4)) - 2);
@@ -443,6 +618,7 @@ module tb_secondary_timer;
         default: wait_cycles($urandom_range(1, 300));
       endcase
     end
+    done = 1'b1;
     wait_cycles(20);
   endtask
 
@@ -454,6 +630,11 @@ module tb_secondary_timer;
     steps = 0;
     slews = 0;
     applies = 0;
+    corrections = 0;
+    corr_dropped = 0;
+    corr_with_step = 0;
+    corr_with_slew = 0;
+    corr_checks = 0;
     cycle = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
@@ -463,6 +644,8 @@ module tb_secondary_timer;
     cfg.active = cfg_now;
     cfg.load = 1'b0;
     trim = '0;
+    base_corr = '0;
+    base_corr_valid = 1'b0;
     op = '{kind: OP_NONE, amount: '0};
     op_tgl = 1'b0;
     reseed_req = 1'b0;
@@ -479,14 +662,29 @@ module tb_secondary_timer;
       "ops": scenario_ops();
       "reseed": scenario_reseed();
       "random": scenario_random();
+      "corr": scenario_corr();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");
       end
     endcase
     wait_cycles(10);
-    $display("scenario %s: %0d checks, %0d value checks, %0d seeds, %0d applies, %0d steps, %0d slews",
-             scenario, checks, value_checks, seeds, applies, steps, slews);
+    $display(
+        "scenario %s: %0d checks, %0d value checks, %0d seeds, %0d applies, %0d steps, %0d slews",
+        scenario, checks, value_checks, seeds, applies, steps, slews);
+    $display(
+        "corrections: %0d taken, %0d dropped, %0d with a step, %0d in a slew, %0d checked on the bundle",
+        corrections, corr_dropped, corr_with_step, corr_with_slew, corr_checks);
+    // the correction scenarios must have reached every case they aim at
+    if (scenario == "corr" && !(corr_checks > 30 && corr_dropped > 2 && corr_with_step > 4 &&
+                                corr_with_slew > 4)) begin
+      errors++;
+      $display("TEST FAILED: correction cases not reached");
+    end
+    if (scenario == "random" && corr_checks < 50) begin
+      errors++;
+      $display("TEST FAILED: too few random corrections checked");
+    end
     if (errors == 0 && value_checks > 100 && seeds > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -43,23 +43,25 @@ module tb_timers_align;
   end
 
   wtb_secondary_timer u_secondary (
-      .clk           (clk_ref),
-      .rst_n         (rst_ref_n),
-      .cfg           (ref_cfg.dst),
-      .trim          ('0),
-      .op            (op),
-      .op_tgl        (op_tgl),
-      .snap_in       (snaps.sink),
-      .reseed_req    (1'b0),
-      .tick_count    (),
-      .slot_next     (),
-      .snap_tick_next(),
-      .tick_num_next (tick_num_next),
-      .sec_time      (),
-      .sec_valid     (),
-      .bundle_next   (bundle_next),
-      .op_busy       (),
-      .stat          (stat.sec)
+      .clk            (clk_ref),
+      .rst_n          (rst_ref_n),
+      .cfg            (ref_cfg.dst),
+      .trim           ('0),
+      .op             (op),
+      .op_tgl         (op_tgl),
+      .snap_in        (snaps.sink),
+      .reseed_req     (1'b0),
+      .base_corr      ('0),
+      .base_corr_valid(1'b0),
+      .tick_count     (),
+      .slot_next      (),
+      .snap_tick_next (),
+      .tick_num_next  (tick_num_next),
+      .sec_time       (),
+      .sec_valid      (),
+      .bundle_next    (bundle_next),
+      .op_busy        (),
+      .stat           (stat.sec)
   );
 
   wtb_tick_bridge u_bridge (
