@@ -2,8 +2,9 @@
 module wtb_cfg_sets
   import wtb_pkg::*;
 #(
-    parameter int unsigned WORDS   = 128,
-    parameter int unsigned INDEX_W = 7
+    parameter bit          EN_FRESH = 1'b1,
+    parameter int unsigned WORDS    = 128,
+    parameter int unsigned INDEX_W  = 7
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -127,41 +128,124 @@ module wtb_cfg_sets
     return c;
   endfunction
 
+  // Ranges of the commit rules
+  localparam inc_t PRI_INC_MIN = 40'h02_B000_0000;
+  localparam inc_t PRI_INC_MAX = 40'h02_E000_0000;
+  localparam inc_t SEC_INC_MIN = 40'h13_0000_0000;
+  localparam inc_t SEC_INC_MAX = 40'h15_0000_0000;
+  localparam logic [31:0] DET_EXPECT_MIN = 32'h1770_0000;
+  localparam logic [31:0] DET_EXPECT_MAX = 32'h2328_0000;
+  localparam int unsigned ERR_PERIOD_MIN = 2;
+  localparam logic [TRIM_W-1:0] SERVO_CLAMP_MAX = 32'd85_899_345;
+
+  function automatic logic bad_nofm_pair(logic [NOFM_W-1:0] n, logic [NOFM_W-1:0] m);
+    return n == '0 || n > m || 32'(m) > NOFM_MAX;
+  endfunction
+
+  function automatic logic bad_thresh_pair(logic [THR_W-1:0] on, logic [THR_W-1:0] off);
+    return on == '0 || off >= on;
+  endfunction
+
+  function automatic logic bad_window(logic [WIN_W-1:0] w);
+    return 32'(w) < WIN_LOG2_MIN || 32'(w) > WIN_LOG2_MAX;
+  endfunction
+
   // Static validation, first failing rule wins. The rules read only some fields of the set.
+  // zero_step is the primary slew step rule, which is computed apart (see below).
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic commit_status_e check_set(cfg_t c);
+  function automatic commit_status_e check_set(cfg_t c, logic zero_step);
+    logic bad_inc;
+    logic bad_win;
+    logic bad_thresh;
     logic bad_nofm;
+    logic bad_slew;
+    logic bad_lost;
     logic bad_fresh;
-    bad_nofm = 1'b0;
-    bad_nofm |= c.det_fast_n == '0 || c.det_fast_n > c.det_fast_m || 32'(c.det_fast_m) > NOFM_MAX;
-    bad_nofm |= c.det_slow_n == '0 || c.det_slow_n > c.det_slow_m || 32'(c.det_slow_m) > NOFM_MAX;
-    bad_nofm |= c.det_phase_n == '0 || c.det_phase_n > c.det_phase_m || 32'(c.det_phase_m) > NOFM_MAX;
-    bad_nofm |= c.xc_n == '0 || c.xc_n > c.xc_m || 32'(c.xc_m) > NOFM_MAX;
+    logic bad_servo;
+    bad_inc = c.pri_inc < PRI_INC_MIN || c.pri_inc > PRI_INC_MAX || c.sec_inc < SEC_INC_MIN ||
+        c.sec_inc > SEC_INC_MAX;
+    bad_win = bad_window(c.det_fast_win) || bad_window(c.det_slow_win);
+    bad_win |= c.det_expect < DET_EXPECT_MIN || c.det_expect > DET_EXPECT_MAX;
+    bad_thresh = bad_thresh_pair(c.det_fast_on, c.det_fast_off);
+    bad_thresh |= bad_thresh_pair(c.det_slow_on, c.det_slow_off);
+    bad_thresh |= bad_thresh_pair(c.det_phase_on, c.det_phase_off);
+    bad_thresh |= c.xc_band == '0 || c.fo_lockout == '0 || c.grace_slots == '0;
+    bad_thresh |= 32'(c.err_period) < ERR_PERIOD_MIN;
+    bad_nofm = bad_nofm_pair(c.det_fast_n, c.det_fast_m);
+    bad_nofm |= bad_nofm_pair(c.det_slow_n, c.det_slow_m);
+    bad_nofm |= bad_nofm_pair(c.det_phase_n, c.det_phase_m);
+    bad_nofm |= bad_nofm_pair(c.xc_n, c.xc_m);
+    bad_slew  = c.slew_rate == '0 || c.slew_rate > SLEW_RATE_MAX || zero_step;
+    bad_lost  = c.lost_ref_limit < LOST_REF_LIMIT_MIN || c.lost_ref_limit > LOST_REF_LIMIT_MAX;
     bad_fresh = 1'b0;
     for (int unsigned ch = 0; ch < FRESH_N; ch++) begin
-      bad_fresh |= c.fresh[ch].enable && c.fresh[ch].min_interval >= c.fresh[ch].max_interval;
+      bad_fresh |= c.fresh[ch].enable &&
+          (c.fresh[ch].min_interval >= c.fresh[ch].max_interval || c.fresh[ch].crc_limit == '0);
     end
-    if (c.pri_inc == '0 || c.sec_inc == '0) return CS_BAD_INC;
-    if (32'(c.det_fast_win) < WIN_LOG2_MIN || 32'(c.det_fast_win) > WIN_LOG2_MAX ||
-        32'(c.det_slow_win) < WIN_LOG2_MIN || 32'(c.det_slow_win) > WIN_LOG2_MAX)
-      return CS_BAD_WINDOW;
-    if (c.det_fast_off >= c.det_fast_on || c.det_slow_off >= c.det_slow_on ||
-        c.det_phase_off >= c.det_phase_on)
-      return CS_BAD_THRESH;
+    bad_servo = c.servo_clamp == '0 || c.servo_clamp > SERVO_CLAMP_MAX;
+
+    if (bad_inc) return CS_BAD_INC;
+    if (bad_win) return CS_BAD_WINDOW;
+    if (bad_thresh) return CS_BAD_THRESH;
     if (bad_nofm) return CS_BAD_NOFM;
-    if (c.slew_rate == '0 || c.slew_rate > SLEW_RATE_MAX) return CS_BAD_SLEW;
-    if (c.lost_ref_limit < LOST_REF_LIMIT_MIN || c.lost_ref_limit > LOST_REF_LIMIT_MAX)
-      return CS_BAD_LOST;
-    if (bad_fresh) return CS_BAD_FRESH;
-    if (c.servo_clamp == '0) return CS_BAD_SERVO;
+    if (bad_slew) return CS_BAD_SLEW;
+    if (bad_lost) return CS_BAD_LOST;
+    if (EN_FRESH && bad_fresh) return CS_BAD_FRESH;
+    if (bad_servo) return CS_BAD_SERVO;
     return CS_OK;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The zero-step rule needs PRI_INC * SLEW_RATE, which we do not want as one multiplier in a
+  // single clk_sys cycle. We take it in two cycles instead. Two partial products, one per half of
+  // the rate, are registered from the next shadow values in the write cycle itself, and their sum
+  // is compared in the following cycle together with the other rules. So the result is as fresh
+  // as the rest of the validation, and a commit right after the last shadow write sees it. With a
+  // nonzero rate only increments below 2^20 give a zero step, so the partial products use the low
+  // 20 bits. With the PRI_INC range rule ahead of it the rule never decides on its own, but it
+  // keeps the step nonzero should that range ever be widened.
+  localparam int unsigned STEP_P_W = SLEW_RATE_SHIFT;
+  localparam int unsigned RATE_LO_W = SLEW_RATE_W / 2;
+  localparam int unsigned RATE_HI_W = SLEW_RATE_W - RATE_LO_W;
+  localparam int unsigned PART_LO_W = STEP_P_W + RATE_LO_W;
+  localparam int unsigned PART_HI_W = STEP_P_W + RATE_HI_W;
+  localparam int unsigned STEP_SUM_W = STEP_P_W + SLEW_RATE_W;
+
+  typedef struct packed {
+    logic                 no_rate;
+    logic                 big;
+    logic [PART_LO_W-1:0] low;
+    logic [PART_HI_W-1:0] high;
+  } step_parts_t;
+
+  function automatic step_parts_t step_parts(inc_t pri_inc, logic [SLEW_RATE_W-1:0] rate);
+    step_parts_t s;
+    logic [STEP_P_W-1:0] p;
+    p = pri_inc[STEP_P_W-1:0];
+    s.no_rate = rate == '0;
+    s.big = pri_inc[INC_W-1:STEP_P_W] != '0;
+    s.low = '0;
+    s.high = '0;
+    for (int unsigned j = 0; j < RATE_LO_W; j++) begin
+      if (rate[j]) s.low = s.low + (PART_LO_W'(p) << j);
+    end
+    for (int unsigned j = 0; j < RATE_HI_W; j++) begin
+      if (rate[RATE_LO_W+j]) s.high = s.high + (PART_HI_W'(p) << j);
+    end
+    return s;
+  endfunction
+
+  function automatic logic zero_step_of(step_parts_t s);
+    logic [STEP_SUM_W-1:0] sum;
+    sum = STEP_SUM_W'(s.low) + (STEP_SUM_W'(s.high) << RATE_LO_W);
+    return s.no_rate || (!s.big && sum < STEP_SUM_W'(1 << STEP_P_W));
+  endfunction
+
   localparam cfg_t RESET_SET = cfg_reset();
   localparam words_t RESET_WORDS = cfg_to_words(RESET_SET);
   localparam words_t WORD_MASK = cfg_to_words('1);
-  localparam commit_status_e RESET_CODE = check_set(RESET_SET);
+  localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
+  localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
 
   // Shadow words
   words_t             shadow_words;
@@ -244,6 +328,47 @@ module wtb_cfg_sets
   assign read_active = active_words[read_index];
   assign read_lkg = lkg_words[read_index];
 
+  // Next values of the words behind the slew step
+  localparam int unsigned PRI_LO_WORD = 32'(R_PRI_INC_LO - R_PRI_INC_LO) / 4;
+  localparam int unsigned PRI_HI_WORD = 32'(R_PRI_INC_HI - R_PRI_INC_LO) / 4;
+  localparam int unsigned SLEW_WORD = 32'(R_SLEW_RATE - R_PRI_INC_LO) / 4;
+
+  function automatic logic [31:0] word_next(int unsigned i, words_t words, logic we,
+                                            logic [INDEX_W-1:0] index, logic [31:0] data,
+                                            logic [31:0] mask);
+    if (we && index == INDEX_W'(i)) begin
+      return ((words[i] & ~mask) | (data & mask)) & WORD_MASK[i];
+    end
+    return words[i];
+  endfunction
+
+  logic        [           31:0] pri_lo_next;
+  logic        [INC_W-SEG_W-1:0] pri_hi_next;
+  logic        [SLEW_RATE_W-1:0] slew_next;
+  step_parts_t                   parts_q;
+
+  assign pri_lo_next = word_next(
+      PRI_LO_WORD, shadow_words, write_en, write_index, write_data, strb_mask
+  );
+  assign pri_hi_next = (INC_W - SEG_W)'(word_next(
+      PRI_HI_WORD, shadow_words, write_en, write_index, write_data, strb_mask
+  ));
+  assign slew_next = SLEW_RATE_W'(word_next(
+      SLEW_WORD, shadow_words, write_en, write_index, write_data, strb_mask
+  ));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parts_q <= RESET_PARTS;
+    end else begin
+      parts_q <= step_parts({pri_hi_next, pri_lo_next}, slew_next);
+    end
+  end
+
+  logic zero_step;
+
+  assign zero_step = zero_step_of(parts_q);
+
   // Validation and integrity, registered
   commit_status_e check_q;
   logic           integrity_q;
@@ -253,7 +378,7 @@ module wtb_cfg_sets
       check_q     <= RESET_CODE;
       integrity_q <= 1'b0;
     end else begin
-      check_q     <= check_set(shadow);
+      check_q     <= check_set(shadow, zero_step);
       integrity_q <= (|shadow_mismatch) || active_mismatch || lkg_mismatch;
     end
   end

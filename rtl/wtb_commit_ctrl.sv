@@ -114,14 +114,16 @@ module wtb_commit_ctrl
       applied_q    <= 1'b0;
       load_q       <= 1'b0;
     end else begin
+      // The code stays CS_PENDING (or CS_BUSY after a refused second commit) until clk_ref loads
+      // the commit, also across a timeout apply and a rollback of the previous set.
       if (commit_refuse) begin
         code_q <= refuse_code;
       end else if (commit_start) begin
         code_q <= CS_PENDING;
-      end else if (lkg_load_seen) begin
-        code_q <= CS_ROLLED_BACK;
-      end else if (cfg_load_seen || timeout_hit) begin
+      end else if (cfg_load_seen) begin
         code_q <= CS_OK;
+      end else if (lkg_load_seen && !pending_q) begin
+        code_q <= CS_ROLLED_BACK;
       end
 
       if (commit_start) begin

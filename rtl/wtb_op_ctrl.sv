@@ -47,6 +47,7 @@ module wtb_op_ctrl
   logic               consumed_q;
   logic               tgl_q;
   logic               value_err;
+  logic               no_op;
   logic               accept;
   logic               refuse;
   logic               apply_seen;
@@ -77,10 +78,12 @@ module wtb_op_ctrl
     endcase
   end
 
-  // An operation cannot cross while clk_ref is in reset, so it is refused there
-  assign request_err = busy_q || value_err || ref_in_reset;
-  assign accept = request && !request_err;
-  assign refuse = request && !busy_q && (value_err || ref_in_reset);
+  // Kind 0 is a write that does nothing. An operation cannot cross while clk_ref is in reset,
+  // so it is refused there. Refusals come before the busy check.
+  assign no_op = request_kind == OP_NONE;
+  assign request_err = !no_op && (busy_q || value_err || ref_in_reset);
+  assign accept = request && !no_op && !request_err;
+  assign refuse = request && !no_op && (value_err || ref_in_reset);
   assign apply_seen = tick && tick_op_apply && sent_q;
 
   // The toggle is consumed parity XOR sent, as for commits

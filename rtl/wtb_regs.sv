@@ -421,7 +421,7 @@ module wtb_regs
         end else begin
           lock_q <= LS_LOCKED;
         end
-      end else if (lock_q == LS_KEY1 || commit_start || commit_refuse) begin
+      end else if (lock_q == LS_KEY1 || commit_start) begin
         lock_q <= LS_LOCKED;
       end
     end
@@ -503,7 +503,8 @@ module wtb_regs
   assign set_index = set_offset[INDEX_W+1:2];
 
   wtb_cfg_sets #(
-      .INDEX_W(INDEX_W)
+      .EN_FRESH(EN_FRESH),
+      .INDEX_W (INDEX_W)
   ) u_sets (
       .clk            (clk),
       .rst_n          (rst_n),

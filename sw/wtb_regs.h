@@ -66,6 +66,22 @@
 #define WTB_CS_BUSY             10u
 #define WTB_CS_ROLLED_BACK      11u
 
+/* Commit validation limits, inclusive (increments are 8 ns bits above 32 fraction bits) */
+#define WTB_PRI_INC_MIN         0x02B0000000ull
+#define WTB_PRI_INC_MAX         0x02E0000000ull
+#define WTB_SEC_INC_MIN         0x1300000000ull
+#define WTB_SEC_INC_MAX         0x1500000000ull
+#define WTB_DET_EXPECT_MIN      0x17700000u
+#define WTB_DET_EXPECT_MAX      0x23280000u
+#define WTB_DET_WIN_MIN         10u
+#define WTB_DET_WIN_MAX         16u
+#define WTB_NOFM_M_MAX          8u
+#define WTB_ERR_PERIOD_MIN      2u
+#define WTB_SLEW_RATE_MAX       1048u
+#define WTB_LOST_REF_MIN        10u
+#define WTB_LOST_REF_MAX        24u
+#define WTB_SERVO_CLAMP_MAX     85899345u
+
 /* SYS_FAULT (write 1 to clear) and SYS_IRQ_EN */
 #define WTB_SF_LOST_REF         (1u << 0)
 #define WTB_SF_ACCESS           (1u << 1)
@@ -82,6 +98,7 @@
 
 /* OP_CTRL and OP_STATUS */
 #define WTB_OP_KIND_MASK        0x00000003u
+#define WTB_OP_KIND_NONE        0u
 #define WTB_OP_KIND_STEP        1u
 #define WTB_OP_KIND_SLEW        2u
 #define WTB_OP_STATUS_BUSY      (1u << 0)

@@ -1,42 +1,58 @@
 // Assertions of the register unit
 module wtb_regs_chk
   import wtb_pkg::*;
-(
-    input logic             clk,
-    input logic             rst_n,
+#(
+    parameter bit EN_FRESH = 1'b1
+) (
+    input logic                         clk,
+    input logic                         rst_n,
     // APB
-    input reg_addr_t        paddr,
-    input logic             psel,
-    input logic             penable,
-    input logic             pwrite,
-    input logic      [31:0] pwdata,
-    input logic      [ 3:0] pstrb,
-    input logic      [ 2:0] pprot,
-    input logic             pready,
-    input logic             pslverr,
+    input reg_addr_t                    paddr,
+    input logic                         psel,
+    input logic                         penable,
+    input logic                         pwrite,
+    input logic           [       31:0] pwdata,
+    input logic           [        3:0] pstrb,
+    input logic           [        2:0] pprot,
+    input logic                         pready,
+    input logic                         pslverr,
+    input logic           [       31:0] prdata,
+    // other outputs, for their reset values
+    input logic                         sys_irq,
+    input logic                         lost_ref_clear,
+    input logic                         manual_to_secondary,
+    input logic                         manual_to_primary,
+    input logic                         fault_access,
+    input logic                         fault_reg_integrity,
+    input logic           [FRESH_N-1:0] heartbeat,
+    input logic                         cfg_load,
+    input logic                         commit_tgl,
+    // validation
+    input commit_status_e               check_code,
+    input logic                         zero_step,
     // sets
-    input cfg_t             shadow,
-    input cfg_t             active,
-    input cfg_t             lkg,
-    input logic             active_we,
-    input logic             active_from_lkg,
-    input logic             lkg_we,
-    input logic             commit_pending,
-    input logic             tick,
-    input logic             tick_cfg_load,
-    input logic             tick_lkg_load,
-    input logic             tick_lkg_update,
-    input logic             commit_timeout_event,
+    input cfg_t                         shadow,
+    input cfg_t                         active,
+    input cfg_t                         lkg,
+    input logic                         active_we,
+    input logic                         active_from_lkg,
+    input logic                         lkg_we,
+    input logic                         commit_pending,
+    input logic                         tick,
+    input logic                         tick_cfg_load,
+    input logic                         tick_lkg_load,
+    input logic                         tick_lkg_update,
+    input logic                         commit_timeout_event,
     // crossings
-    input logic             ref_in_reset,
-    input logic             reg_req_tgl,
-    input logic             reg_ack_sync,
-    input reg_addr_t        reg_addr,
-    input logic             reg_write,
-    input logic      [31:0] reg_wdata,
-    input logic      [ 3:0] reg_strb,
-    input op_t              op,
-    input logic             op_tgl
+    input logic                         ref_in_reset,
+    input logic                         reg_req_tgl,
+    input logic                         reg_ack_sync,
+    input reg_addr_t                    reg_addr,
+    input logic                         reg_write,
+    input logic           [       31:0] reg_wdata,
+    input logic           [        3:0] reg_strb,
+    input op_t                          op,
+    input logic                         op_tgl
 );
 
   // APB requester rules, checked on the inputs
@@ -74,6 +90,83 @@ module wtb_regs_chk
 
   assert property (idle_in_reset)
   else $error("ASSERTION FAILED: PREADY or PSLVERR high while clk_sys is in reset");
+
+  // From the first edge of a reset on, every output holds its reset value
+  property outputs_reset;
+    @(posedge clk) !rst_n && $past(
+        !rst_n
+    ) |-> prdata == '0 && !sys_irq && !lost_ref_clear && !manual_to_secondary &&
+        !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
+        !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == cfg_reset() &&
+        lkg == cfg_reset() && shadow == cfg_reset();
+  endproperty
+
+  assert property (outputs_reset)
+  else $error("ASSERTION FAILED: register unit output away from its reset value in reset");
+
+  // Reference validation with a plain product for the slew step rule, one cycle behind the shadow
+  function automatic commit_status_e ref_check(cfg_t c);
+    logic [INC_W+SLEW_RATE_W-1:0] product;
+    logic bad_thresh;
+    logic bad_nofm;
+    logic bad_fresh;
+    product = (INC_W + SLEW_RATE_W)'(c.pri_inc) * (INC_W + SLEW_RATE_W)'(c.slew_rate);
+    bad_thresh = c.xc_band == 0 || c.fo_lockout == 0 || c.grace_slots == 0 || c.err_period < 2;
+    bad_nofm = 1'b0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      logic [NOFM_W-1:0] n;
+      logic [NOFM_W-1:0] m;
+      logic [ THR_W-1:0] on;
+      logic [ THR_W-1:0] off;
+      case (k)
+        0: {n, m, on, off} = {c.det_fast_n, c.det_fast_m, c.det_fast_on, c.det_fast_off};
+        1: {n, m, on, off} = {c.det_slow_n, c.det_slow_m, c.det_slow_on, c.det_slow_off};
+        2: {n, m, on, off} = {c.det_phase_n, c.det_phase_m, c.det_phase_on, c.det_phase_off};
+        default: {n, m, on, off} = {c.xc_n, c.xc_m, 16'd1, 16'd0};
+      endcase
+      if (n == 0 || n > m || int'(m) > 8) bad_nofm = 1'b1;
+      if (on == 0 || off >= on) bad_thresh = 1'b1;
+    end
+    bad_fresh = 1'b0;
+    for (int unsigned ch = 0; ch < FRESH_N; ch++) begin
+      if (c.fresh[ch].enable && (c.fresh[ch].min_interval >= c.fresh[ch].max_interval ||
+                                 c.fresh[ch].crc_limit == 0))
+        bad_fresh = 1'b1;
+    end
+    if (c.pri_inc < 40'h02_B000_0000 || c.pri_inc > 40'h02_E000_0000) return CS_BAD_INC;
+    if (c.sec_inc < 40'h13_0000_0000 || c.sec_inc > 40'h15_0000_0000) return CS_BAD_INC;
+    if (int'(c.det_fast_win) < 10 || int'(c.det_fast_win) > 16) return CS_BAD_WINDOW;
+    if (int'(c.det_slow_win) < 10 || int'(c.det_slow_win) > 16) return CS_BAD_WINDOW;
+    if (c.det_expect < 32'h1770_0000 || c.det_expect > 32'h2328_0000) return CS_BAD_WINDOW;
+    if (bad_thresh) return CS_BAD_THRESH;
+    if (bad_nofm) return CS_BAD_NOFM;
+    if (c.slew_rate == 0 || int'(c.slew_rate) > 1048 || product < (1 << SLEW_RATE_SHIFT))
+      return CS_BAD_SLEW;
+    if (int'(c.lost_ref_limit) < 10 || int'(c.lost_ref_limit) > 24) return CS_BAD_LOST;
+    if (EN_FRESH && bad_fresh) return CS_BAD_FRESH;
+    if (c.servo_clamp == 0 || c.servo_clamp > 32'd85_899_345) return CS_BAD_SERVO;
+    return CS_OK;
+  endfunction
+
+  property validation_follows_shadow;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> check_code == ref_check(
+        $past(shadow)
+    );
+  endproperty
+
+  // The two-cycle slew step product tracks the shadow set in every cycle
+  property zero_step_follows_shadow;
+    @(posedge clk) disable iff (!rst_n) zero_step == ((INC_W + SLEW_RATE_W)'(shadow.pri_inc) *
+        (INC_W + SLEW_RATE_W)'(shadow.slew_rate) < (1 << SLEW_RATE_SHIFT));
+  endproperty
+
+  assert property (zero_step_follows_shadow)
+  else $error("ASSERTION FAILED: zero slew step flag differs from the shadow product");
+
+  assert property (validation_follows_shadow)
+  else $error("ASSERTION FAILED: commit validation differs from the reference rules");
   assert property (error_only_with_ready)
   else $error("ASSERTION FAILED: PSLVERR outside a completing access phase");
 
@@ -174,7 +267,9 @@ module wtb_regs_chk
 
 endmodule
 
-bind wtb_regs wtb_regs_chk u_regs_chk (
+bind wtb_regs wtb_regs_chk #(
+    .EN_FRESH(EN_FRESH)
+) u_regs_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .paddr               (apb.paddr),
@@ -186,6 +281,18 @@ bind wtb_regs wtb_regs_chk u_regs_chk (
     .pprot               (apb.pprot),
     .pready              (pready),
     .pslverr             (pslverr),
+    .prdata              (apb.prdata),
+    .sys_irq             (sys_irq),
+    .lost_ref_clear      (lost_ref_clear),
+    .manual_to_secondary (manual_to_secondary),
+    .manual_to_primary   (manual_to_primary),
+    .fault_access        (fault_access),
+    .fault_reg_integrity (fault_reg_integrity),
+    .heartbeat           (heartbeat),
+    .cfg_load            (cfg.load),
+    .commit_tgl          (xfer.commit_tgl),
+    .check_code          (check_code),
+    .zero_step           (u_sets.zero_step),
     .shadow              (xfer.shadow),
     .active              (cfg.active),
     .lkg                 (xfer.lkg),

@@ -295,7 +295,13 @@ module tb_regs #(
     end
   end
 
+  // Ticks that carried the last commit load and LKG update
+  longint unsigned cfg_load_tick;
+  longint unsigned lkg_update_tick;
+
   always @(posedge clk_ref) begin
+    if (rst_ref_n && cfg_load_next) cfg_load_tick <= k_q + 1;
+    if (rst_ref_n && lkg_update_next) lkg_update_tick <= k_q + 1;
     if (rst_ref_n && cfg_ref_if.load) ref_load_pulses <= ref_load_pulses + 1;
     if (rst_ref_n && stat.fault_clear != '0) begin
       fault_clear_pulses <= fault_clear_pulses + 1;
@@ -533,6 +539,7 @@ module tb_regs #(
       "resets": test_resets();
       "ref_reset": test_ref_reset();
       "traffic": test_traffic();
+      "grace": test_grace();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

@@ -173,6 +173,12 @@ task automatic test_lock();
   wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1 again");
   wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2");
   rd_expect(R_LOCK, 32'h1, "repeated key 1 then key 2 unlocks");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1 while unlocked");
+  rd_expect(R_LOCK, 32'h2, "key 1 while unlocked relocks with key 1 seen");
+  wr_expect(R_SYS_IRQ_EN, 32'h3, 1'b1, "protected write after key 1");
+  wr_expect(R_LOCK, UNLOCK_KEY1, 1'b0, "key 1 while unlocked");
+  wr_expect(R_LOCK, UNLOCK_KEY2, 1'b0, "key 2 right after it");
+  rd_expect(R_LOCK, 32'h1, "key 1 seen while unlocked counts for the sequence");
   commit_expect(1'b0, "commit of the reset set");
   rd_expect(R_LOCK, 32'h0, "commit relocks");
   wait_slots(2);
@@ -189,7 +195,44 @@ task automatic test_lock();
   rd_expect(R_SYS_FAULT, 32'h2, "unprivileged W1C has no effect", 32'h2);
   rd(R_ID, data, err, USER);
   check(!err && data == ID_VALUE, "unprivileged read");
+  begin
+    reg_addr_t targets[$];
+    targets = '{
+        R_ID,
+        R_STATUS,
+        R_OP_STATUS,
+        R_TIME_LO,
+        R_CTRL,
+        R_OP_CTRL,
+        R_HEARTBEAT,
+        R_OP_AMOUNT_LO,
+        word_addr(5),
+        word_addr(5) + ACTIVE_OFS,
+        word_addr(5) + LKG_OFS,
+        R_REF_SCRATCH,
+        R_DET_STATUS,
+        12'h158,
+        12'hFFC,
+        R_LOCK + 12'h1
+    };
+    foreach (targets[i]) begin
+      clear_sys_faults();
+      wr_expect(targets[i], 32'h0, 1'b1, "unprivileged write", 4'hF, USER);
+      rd_expect(R_SYS_FAULT, 32'h2, $sformatf(
+                "access fault from an unprivileged write to 0x%03h", targets[i]), 32'h2);
+    end
+    rd_expect(R_LOCK, 32'h1, "refused writes leave the unit unlocked");
+    rd_expect(word_addr(5), model_shadow[5], "unprivileged shadow write has no effect");
+    rd_expect(R_OP_AMOUNT_LO, 32'h0, "unprivileged amount write has no effect");
+  end
   clear_sys_faults();
+
+  // Locked writes to read-only or unmapped addresses are refused without an access fault
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  wr_expect(R_ID, 32'h0, 1'b1, "locked write to a read-only register");
+  wr_expect(word_addr(5) + ACTIVE_OFS, 32'h0, 1'b1, "locked write to the active copy");
+  wr_expect(12'h158, 32'h0, 1'b1, "locked write to an unmapped address");
+  rd_expect(R_SYS_FAULT, 32'h0, "no access fault for read-only or unmapped targets", 32'h2);
 
   // Strobes
   unlock();
@@ -199,6 +242,32 @@ task automatic test_lock();
   wr_expect(R_OP_CTRL, 32'h1, 1'b1, "operation with partial strobe", 4'h3);
   wr_expect(R_HEARTBEAT, 32'h1, 1'b1, "heartbeat with partial strobe", 4'h1);
   wr_expect(R_REF_SCRATCH, 32'h1, 1'b1, "ref window write with partial strobe", 4'h1);
+  wr_expect(R_CTRL, 32'h2, 1'b1, "switch with no strobe", 4'h0);
+  wr_expect(R_SYS_FAULT, 32'hFF, 1'b1, "W1C with no strobe", 4'h0);
+  wr_expect(R_LOCK, 32'h0, 1'b1, "LOCK with partial strobe", 4'hE);
+  rd_expect(R_LOCK, 32'h0, "an erroneous LOCK write relocks");
+  unlock();
+  begin
+    reg_addr_t addrs[$];
+    logic [31:0] values[$];
+    logic req_before;
+    apb_result_t r;
+    int unsigned late;
+    ref_table(addrs, values);
+    addrs.push_back(R_REF_SCRATCH);
+    addrs.push_back(12'hA34);
+    req_before = xfer.reg_req_tgl;
+    late = 0;
+    foreach (addrs[i]) begin
+      agent.transfer(1'b1, addrs[i], 32'hFFFF_FFFF, 4'(1 << (i % 4)) | 4'(i % 3 == 0 ? 8 : 0), PRIV,
+                     r);
+      if (!r.err || r.waits != 0) late++;
+    end
+    check(late == 0, $sformatf("%0d ref window writes with partial strobe not refused at once", late
+          ));
+    check(xfer.reg_req_tgl == req_before, "no partial-strobe write reached clk_ref");
+    rd_expect(R_LOCK, 32'h1, "strobe errors leave the unit unlocked");
+  end
   wr_expect(word_addr(5), 32'h1122_3344, 1'b0, "shadow full write");
   wr_expect(word_addr(5), 32'hAABB_CCDD, 1'b0, "shadow byte merge", 4'b0101);
   rd_expect(word_addr(5), 32'h11BB_33DD, "shadow bytes merged");
@@ -256,6 +325,7 @@ task automatic expect_bad_commit(input int unsigned word, input logic [31:0] val
   commit_expect(1'b1, what);
   expect_commit_code(code, 1'b0, what);
   rd_expect(R_SYS_FAULT, 32'h10, {what, ": commit refused fault"}, 32'h10);
+  rd_expect(R_LOCK, 32'h1, {what, ": refused commit leaves the unit unlocked"});
   unlock();
   wr_expect(word_addr(word), keep, 1'b0, "restore");
 endtask
@@ -286,6 +356,8 @@ task automatic test_commit();
   wr_expect(word_addr(3), 32'h0, 1'b1, "shadow write while pending, unlocked");
   commit_expect(1'b1, "second commit while pending");
   expect_commit_code(CS_BUSY, 1'b1, "busy commit code");
+  rd_expect(R_LOCK, 32'h1, "busy commit leaves the unit unlocked");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   wait_sys(100);
   check(same_words(cfg_ref_if.active, cfg_words(cfg_reset())),
         "ref copy unchanged inside the slot");
@@ -331,6 +403,70 @@ task automatic test_commit();
   expect_bad_commit(1, 32'h0, CS_BAD_INC, "pri_inc zero");
   unlock();
   wr_expect(word_addr(0), model_active[0], 1'b0, "restore pri_inc low");
+  expect_bad_commit(0, 32'hAFFF_FFFF, CS_BAD_INC, "pri_inc just below its range");
+  expect_bad_commit(0, 32'hE000_0001, CS_BAD_INC, "pri_inc just above its range");
+  expect_bad_commit(1, 32'h3, CS_BAD_INC, "pri_inc of 3 ns");
+  expect_bad_commit(3, 32'h12, CS_BAD_INC, "sec_inc below its range");
+  expect_bad_commit(3, 32'h15, CS_BAD_INC, "sec_inc just above its range");
+  expect_bad_commit(5, 32'h176F_FFFF, CS_BAD_WINDOW, "det_expect just below its range");
+  expect_bad_commit(5, 32'h2328_0001, CS_BAD_WINDOW, "det_expect just above its range");
+  expect_bad_commit(8, {16'd0, 16'd0}, CS_BAD_THRESH, "slow on and off zero");
+  expect_bad_commit(14, 32'h0, CS_BAD_THRESH, "cross-check band zero");
+  expect_bad_commit(19, 32'h1_0000, CS_BAD_THRESH, "lockout zero");
+  expect_bad_commit(20, 32'h0, CS_BAD_THRESH, "grace zero");
+  expect_bad_commit(21, {w[21][31:16], 16'd1}, CS_BAD_THRESH, "error period 1");
+  expect_bad_commit(18, 32'd85_899_346, CS_BAD_SERVO, "servo clamp above its range");
+  if (EN_FRESH) begin
+    expect_bad_commit(FRESH_WORD0 + 3 * 1 + 2, w[FRESH_WORD0+3*1+2] & ~32'hFF00, CS_BAD_FRESH,
+                      "crc_limit zero on an enabled channel");
+  end
+
+  // The first failing rule is reported
+  unlock();
+  wr_expect(word_addr(12), 32'd2, 1'b0, "lost_ref_limit 2");
+  expect_bad_commit(20, 32'h0, CS_BAD_THRESH, "grace zero ahead of lost_ref_limit 2");
+  unlock();
+  wr_expect(word_addr(12), w[12], 1'b0, "restore lost_ref_limit");
+
+  // Zero primary slew step, computed from the shadow in the cycle after each write. The
+  // increment range rule comes first, so these sets are refused with CS_BAD_INC.
+  begin
+    logic [39:0] pri[$];
+    logic [10:0] rate[$];
+    logic [50:0] product;
+    pri = '{
+        40'hF_FFFF,
+        40'h10_0000,
+        40'd1000,
+        40'd1001,
+        40'd349525,
+        40'd349526,
+        40'd0,
+        40'd1,
+        40'h1_0000_0000
+    };
+    rate = '{11'd1, 11'd1, 11'd1048, 11'd1048, 11'd3, 11'd3, 11'd5, 11'd1048, 11'd1};
+    foreach (pri[i]) begin
+      unlock();
+      wr_expect(word_addr(1), 32'(pri[i][39:32]), 1'b0, "pri_inc ns");
+      wr_expect(word_addr(0), pri[i][31:0], 1'b0, "pri_inc fraction");
+      wr_expect(word_addr(4), 32'(rate[i]), 1'b0, "slew rate");
+      product = 51'(pri[i]) * 51'(rate[i]);
+      check(dut.u_sets.zero_step == (product < 51'h10_0000), $sformatf(
+            "zero slew step flag %0d for pri_inc 0x%010h and rate %0d",
+            dut.u_sets.zero_step,
+            pri[i],
+            rate[i]
+            ));
+      commit_expect(1'b1, "commit with a small pri_inc");
+      expect_commit_code(CS_BAD_INC, 1'b0, "small pri_inc is refused by its range");
+    end
+    unlock();
+    wr_expect(word_addr(0), w[0], 1'b0, "restore pri_inc fraction");
+    wr_expect(word_addr(1), w[1], 1'b0, "restore pri_inc ns");
+    wr_expect(word_addr(4), w[4], 1'b0, "restore slew rate");
+    wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  end
 
   // Limits of every range are accepted
   set_b.det_fast_win = 5'd10;
@@ -341,10 +477,22 @@ task automatic test_commit();
   set_b.det_fast_m = 4'd8;
   set_b.det_fast_on = 16'd1;
   set_b.det_fast_off = 16'd0;
+  set_b.pri_inc = 40'h02_B000_0000;
+  set_b.sec_inc = 40'h13_0000_0000;
+  set_b.det_expect = 32'h1770_0000;
+  set_b.err_period = 16'd2;
+  set_b.fo_lockout = 16'd1;
+  set_b.grace_slots = 16'd1;
+  set_b.xc_band = 32'd1;
+  set_b.servo_clamp = 32'd1;
   commit_and_wait(set_b, "commit at the lower limits");
   check_set_reads(model_active, ACTIVE_OFS, "active holds the limit set");
   set_b.slew_rate = SLEW_RATE_MAX;
   set_b.lost_ref_limit = LOST_REF_LIMIT_MAX;
+  set_b.pri_inc = 40'h02_E000_0000;
+  set_b.sec_inc = 40'h15_0000_0000;
+  set_b.det_expect = 32'h2328_0000;
+  set_b.servo_clamp = 32'd85_899_345;
   commit_and_wait(set_b, "commit at the upper limits");
   check(same_words(cfg_ref_if.active, model_active), "ref copy holds the upper limit set");
   check_set_reads(model_active, ACTIVE_OFS, "active holds the upper limit set");
@@ -426,6 +574,31 @@ task automatic test_rollback();
   model_lkg = model_active;
   check_set_reads(model_lkg, LKG_OFS, "LKG holds set C");
   check_set_reads(model_active, ACTIVE_OFS, "active holds set C");
+
+  // A rollback while a new commit is pending: the commit waits one slot and the code stays
+  // CS_PENDING across the rollback
+  set_b = test_set(12);
+  set_b.grace_slots = 16'd4;
+  commit_and_wait(set_b, "commit set D");
+  wait_sys(500);
+  rollbacks = sys_lkg_loads;
+  confirm_fault(F_PHASE);
+  set_c = test_set(13);
+  unlock();
+  write_set(set_c);
+  clear_sys_faults();
+  commit_expect(1'b0, "commit set E during the rollback request");
+  wait_slots(1);
+  check(sys_lkg_loads == rollbacks + 1, "rollback at the next boundary");
+  expect_commit_code(CS_PENDING, 1'b1, "code stays pending across the rollback");
+  rd_expect(R_SYS_FAULT, 32'h80, "rollback in SYS_FAULT while pending", 32'h80);
+  check_set_reads(model_lkg, ACTIVE_OFS, "active rolled back to set C");
+  wait_slots(1);
+  expect_commit_code(CS_OK, 1'b0, "set E applied one slot after the rollback");
+  model_active = model_shadow;
+  check_set_reads(model_active, ACTIVE_OFS, "active holds set E");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds set E");
+  clear_sys_faults();
 endtask
 
 task automatic test_timeout();
@@ -457,15 +630,20 @@ task automatic test_timeout();
   model_active = model_shadow;
   check(same_words(cfg_sys.active, model_active), "active applied by the timeout");
   rd(R_STATUS, data, err);
-  check(data[3:0] == CS_OK && data[4] && data[5] && data[7], $sformatf(
+  check(data[3:0] == CS_PENDING && data[4] && data[5] && data[7], $sformatf(
         "STATUS after timeout 0x%03h", data));
   rd_expect(R_SYS_FAULT, 32'h21, "timeout and lost clk_ref in SYS_FAULT", 32'h21);
   unlock();
   wr_expect(word_addr(2), 32'h0, 1'b1, "shadow stays frozen until clk_ref confirms");
+  commit_expect(1'b1, "commit while the timed-out one is pending");
+  expect_commit_code(CS_BUSY, 1'b1, "busy after a timeout apply");
+  rd_expect(R_LOCK, 32'h1, "busy commit leaves the unit unlocked");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   u_osc_ref.start();
   wait_slots(2);
   rd(R_STATUS, data, err);
-  check(!data[4] && data[5], $sformatf("commit confirmed by clk_ref, STATUS 0x%03h", data));
+  check(!data[4] && data[5] && data[3:0] == CS_OK, $sformatf(
+        "commit confirmed by clk_ref, STATUS 0x%03h", data));
   check(sys_cfg_loads == loads + 1, "clk_ref presented the commit after its return");
   check(same_words(cfg_ref_if.active, model_active), "ref copy holds set A");
   check_set_reads(model_active, ACTIVE_OFS, "active holds set A");
@@ -483,6 +661,7 @@ task automatic test_timeout();
   wait_sys(300);
   model_active = model_shadow;
   check(same_words(cfg_sys.active, model_active), "timeout applied during ref reset");
+  expect_commit_code(CS_PENDING, 1'b1, "pending code kept across the timeout apply");
   rst_ref_pin_n = 1'b1;
   wait_slots(2);
   rd(R_STATUS, data, err);
@@ -767,6 +946,8 @@ task automatic test_ops();
   rd_expect(R_OP_STATUS, 32'h11, "step busy");
   wr_expect(R_OP_CTRL, 32'h1, 1'b1, "second request while busy");
   rd_expect(R_OP_STATUS, 32'h11, "busy refusal keeps the status");
+  wr_expect(R_OP_CTRL, 32'h0, 1'b0, "kind 0 while busy");
+  rd_expect(R_OP_STATUS, 32'h11, "kind 0 changes nothing");
   wait_sys(200);
   check(op_requests_seen == seen + 1, "clk_ref saw one request");
   check(op_last_seen.kind == OP_STEP && op_last_seen.amount == 64'sd1000, "held operation value");
@@ -781,7 +962,8 @@ task automatic test_ops();
   wr_expect(R_OP_CTRL, 32'h1, 1'b1, "negative step");
   rd_expect(R_OP_STATUS, 32'h2, "negative step refused", 32'h3);
   rd_expect(R_SYS_FAULT, 32'h8, "step refused in SYS_FAULT", 32'h8);
-  wr_expect(R_OP_CTRL, 32'h0, 1'b1, "operation kind none");
+  wr_expect(R_OP_CTRL, 32'h0, 1'b0, "operation kind 0");
+  rd_expect(R_OP_STATUS, 32'h16, "kind 0 leaves OP_STATUS");
   wr_expect(R_OP_CTRL, 32'h3, 1'b1, "operation kind 3");
   wr_expect(R_OP_AMOUNT_LO, 32'h8000_0001, 1'b0, "slew amount 2^31 + 1");
   wr_expect(R_OP_AMOUNT_HI, 32'h0, 1'b0, "slew amount high");
@@ -801,12 +983,22 @@ task automatic test_ops();
         op_last_seen.amount == -64'sd2147483648,
       "slew held value");
   rd_expect(R_OP_STATUS, 32'h25, "slew applied and still busy");
-  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "step while the slew runs");
+  wr_expect(R_OP_CTRL, 32'h0, 1'b0, "kind 0 while the slew runs");
+  clear_sys_faults();
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "negative step while the slew runs");
+  rd_expect(R_OP_STATUS, 32'h27, "value error refused even while busy");
+  rd_expect(R_SYS_FAULT, 32'h8, "refused step in SYS_FAULT while busy", 32'h8);
+  clear_sys_faults();
+  wr_expect(R_OP_AMOUNT_LO, 32'd5, 1'b0, "positive step amount low");
+  wr_expect(R_OP_AMOUNT_HI, 32'd0, 1'b0, "positive step amount high");
+  wr_expect(R_OP_CTRL, 32'h1, 1'b1, "valid step while the slew runs");
+  rd_expect(R_OP_STATUS, 32'h27, "busy refusal changes nothing");
+  rd_expect(R_SYS_FAULT, 32'h0, "busy refusal sets no fault", 32'h8);
   @(negedge clk_sys);
   slew_done = 1'b1;
   @(negedge clk_sys);
   slew_done = 1'b0;
-  rd_expect(R_OP_STATUS, 32'h24, "slew done");
+  rd_expect(R_OP_STATUS, 32'h26, "slew done, refused kept");
   wr_expect(R_OP_AMOUNT_LO, 32'h8000_0000, 1'b0, "slew amount 2^31");
   wr_expect(R_OP_AMOUNT_HI, 32'h0, 1'b0, "slew amount high");
   wr_expect(R_OP_CTRL, 32'h2, 1'b0, "slew at the positive limit");
@@ -870,6 +1062,14 @@ task automatic test_resets();
   set_a = test_set(10);
   commit_and_wait(set_a, "commit saved the resets");
 
+  // Raise sys_irq and the access fault level, so the reset has something to clear
+  unlock();
+  wr_expect(R_SYS_IRQ_EN, 32'h3, 1'b0, "enable the access interrupt");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  wr_expect(R_SYS_IRQ_EN, 32'h0, 1'b1, "locked write raises the access fault");
+  wait_sys(3);
+  check(sys_irq && fault_access, "sys_irq and fault_access high before the reset");
+
   // sys reset in mid-traffic: outputs idle throughout
   fork
     begin
@@ -887,6 +1087,7 @@ task automatic test_resets();
   disable fork;
   agent.reset_pins();
   quiet = 1'b1;
+  @(posedge clk_sys);
   repeat (20) begin
     @(negedge clk_sys);
     port.psel = 1'b1;
@@ -895,6 +1096,16 @@ task automatic test_resets();
     quiet &= (port.pready === 1'b0) && (port.pslverr === 1'b0);
   end
   check(quiet, "PREADY and PSLVERR low while clk_sys is in reset");
+  check(
+      port.prdata === 32'h0 && sys_irq === 1'b0 && fault_access === 1'b0 &&
+        fault_reg_integrity_sys === 1'b0 && lost_ref_clear === 1'b0 &&
+        manual_to_secondary === 1'b0 && manual_to_primary === 1'b0 && heartbeat === '0,
+      "every register unit output at its reset value while clk_sys is in reset");
+  check(
+      xfer.commit_tgl === 1'b0 && xfer.op_tgl === 1'b0 && xfer.reg_req_tgl === 1'b0 &&
+        cfg_sys.load === 1'b0 && same_words(
+      cfg_sys.active, cfg_words(cfg_reset())),
+      "crossing outputs at their reset values while clk_sys is in reset");
 
   // setup phase in the last reset cycle, access phase in the first cycle after it
   @(negedge clk_sys);
@@ -1047,4 +1258,52 @@ task automatic test_ref_reset();
     check(!r.err && r.rdata == ID_VALUE && r.waits == 0, "sys register after the ref reset");
     clear_sys_faults();
   end
+endtask
+
+// Grace periods that end clean, with the LKG update on the exact boundary
+task automatic test_grace();
+  cfg_t set_a;
+  cfg_t set_b;
+  int unsigned updates;
+  int unsigned rollbacks;
+  longint unsigned load_tick;
+
+  // The reset GRACE of 64 slots
+  set_a = test_set(14);
+  set_a.grace_slots = cfg_reset().grace_slots;
+  updates = sys_lkg_updates;
+  rollbacks = sys_lkg_loads;
+  clear_sys_faults();
+  commit_and_wait(set_a, "commit with the reset grace");
+  load_tick = cfg_load_tick;
+  check(load_tick % SLOT_TICKS == 0, $sformatf("commit loaded at tick %0d", load_tick));
+  wait_slots(63);
+  check(sys_lkg_updates == updates, "no LKG update inside the grace period");
+  check_set_reads(model_lkg, LKG_OFS, "LKG unchanged inside the grace period");
+  wait_slots(1);
+  check(sys_lkg_updates == updates + 1, "one LKG update when the grace period ends");
+  check(lkg_update_tick == load_tick + 64 * SLOT_TICKS, $sformatf(
+        "lkg_update at tick %0d, load at tick %0d", lkg_update_tick, load_tick));
+  check(sys_lkg_loads == rollbacks, "no rollback in a clean grace period");
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds the committed set");
+  check_set_reads(model_active, ACTIVE_OFS, "active unchanged by the LKG update");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy unchanged by the LKG update");
+  expect_commit_code(CS_OK, 1'b0, "commit status after a clean grace");
+  rd_expect(R_SYS_FAULT, 32'h0, "no rollback fault after a clean grace", 32'h80);
+  wait_slots(3);
+  check(sys_lkg_updates == updates + 1, "one update per grace period");
+
+  // A grace period of one slot
+  set_b = test_set(15);
+  set_b.grace_slots = 16'd1;
+  commit_and_wait(set_b, "commit with a grace of one slot");
+  load_tick = cfg_load_tick;
+  check_set_reads(model_lkg, LKG_OFS, "LKG still holds the previous set");
+  wait_slots(1);
+  check(sys_lkg_updates == updates + 2, "LKG update one slot after the load");
+  check(lkg_update_tick == load_tick + SLOT_TICKS, $sformatf(
+        "lkg_update at tick %0d, load at tick %0d", lkg_update_tick, load_tick));
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds the one-slot set");
 endtask

@@ -8,7 +8,7 @@ REGS_SRCS := dv/common/wtb_osc.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_
 	dv/unit/regs/tb_regs.sv
 
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
-	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic
+	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -30,3 +30,4 @@ regs_ops_ARGS         := +seed=19 +test=ops
 regs_resets_ARGS      := +seed=20 +test=resets
 regs_ref_reset_ARGS   := +seed=22 +test=ref_reset
 regs_traffic_ARGS     := +seed=21 +test=traffic
+regs_grace_ARGS       := +seed=23 +test=grace
