@@ -27,6 +27,10 @@ rtl/wtb_det_check.sv
 rtl/wtb_detector.sv
 rtl/wtb_lost_ref.sv
 
+// Discipline servo
+rtl/wtb_trim_hist.sv
+rtl/wtb_servo.sv
+
 // Failover multiplexer
 rtl/wtb_slew_step.sv
 rtl/wtb_interp.sv

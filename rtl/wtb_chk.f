@@ -7,6 +7,7 @@ rtl/chk/wtb_xcheck_chk.sv
 rtl/chk/wtb_det_check_chk.sv
 rtl/chk/wtb_detector_chk.sv
 rtl/chk/wtb_lost_ref_chk.sv
+rtl/chk/wtb_servo_chk.sv
 rtl/chk/wtb_failover_chk.sv
 rtl/chk/wtb_fault_chk.sv
 rtl/chk/wtb_regs_chk.sv

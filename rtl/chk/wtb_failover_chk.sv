@@ -72,7 +72,16 @@ module wtb_failover_chk
 
   a_interp_clamp :
   assert property (@(posedge clk) disable iff (!rst_n) int_loaded && bundle.valid && !tick |-> int_time <= clamp)
-  else $error("ASSERTION FAILED: interpolator passed its clamp");
+  else
+    $error(
+        "ASSERTION FAILED: interpolator passed its clamp (value %h, clamp %h)",
+        $sampled(
+            int_time
+        ),
+        $sampled(
+            clamp
+        )
+    );
 
   // Offset decays toward zero by at most one slew step per cycle
   offset_wide_t offset;

@@ -1,0 +1,490 @@
+// Safety timebase top level. Flat ports outside, interfaces between the units inside.
+// clk_sys carries the primary timer, the register unit and the output multiplexer,
+// clk_ref carries the secondary timer and every unit that judges the two timers.
+module wtb_top
+  import wtb_pkg::*;
+#(
+    parameter bit EN_FRESH    = 1'b1,
+    parameter bit EN_SELFTEST = 1'b1,
+    parameter bit EN_LOCKSTEP = 1'b1
+) (
+    input  logic                     clk_sys,
+    input  logic                     rst_sys_n,
+    input  logic                     clk_ref,
+    input  logic                     rst_ref_n,
+    input  logic  [  APB_ADDR_W-1:0] paddr,
+    input  logic                     psel,
+    input  logic                     penable,
+    input  logic                     pwrite,
+    input  logic  [            31:0] pwdata,
+    input  logic  [             3:0] pstrb,
+    input  logic  [             2:0] pprot,
+    output logic  [            31:0] prdata,
+    output logic                     pready,
+    output logic                     pslverr,
+    input  logic  [ FAULT_EXT_N-1:0] fault_in,
+    input  logic  [     FRESH_N-1:0] fresh_evt_tgl,
+    input  logic  [ (FRESH_N*8)-1:0] fresh_evt_seq,
+    input  logic  [(FRESH_N*32)-1:0] fresh_evt_crc,
+    output logic                     irq,
+    output logic                     nmi,
+    output logic                     reset_req,
+    output logic                     safe_state,
+    output logic                     error_out,
+    output logic                     sys_irq,
+    output time_t                    tb_time,
+    output logic                     tb_valid,
+    output logic  [ TB_STATUS_W-1:0] tb_status
+);
+
+  // Resets
+  logic rst_sys_sync_n;
+  logic rst_ref_sync_n;
+
+  wtb_reset_sync u_sys_reset_sync (
+      .clk      (clk_sys),
+      .rst_pin_n(rst_sys_n),
+      .rst_n    (rst_sys_sync_n)
+  );
+
+  wtb_reset_sync u_ref_reset_sync (
+      .clk      (clk_ref),
+      .rst_pin_n(rst_ref_n),
+      .rst_n    (rst_ref_sync_n)
+  );
+
+  // Interfaces between units
+  wtb_apb_if apb_if ();
+  wtb_tick_if tick_if ();
+  wtb_snap_if snap_if ();
+  wtb_cfg_if sys_cfg_if ();
+  wtb_cfg_if ref_cfg_if ();
+  wtb_xfer_if xfer_if ();
+  wtb_ref_stat_if stat_if ();
+
+  // APB port
+  assign apb_if.paddr   = paddr;
+  assign apb_if.psel    = psel;
+  assign apb_if.penable = penable;
+  assign apb_if.pwrite  = pwrite;
+  assign apb_if.pwdata  = pwdata;
+  assign apb_if.pstrb   = pstrb;
+  assign apb_if.pprot   = pprot;
+  assign prdata         = apb_if.prdata;
+  assign pready         = apb_if.pready;
+  assign pslverr        = apb_if.pslverr;
+
+  // ---------------------------------------------------------------------------
+  // clk_ref units
+  // ---------------------------------------------------------------------------
+
+  // Secondary timer
+  logic         [RAW_TICK_W-1:0] tick_count;
+  logic                          slot_next;
+  time_t                         sec_time;
+  logic                          sec_valid;
+  tick_bundle_t                  sec_bundle;
+  tick_num_t                     tick_num_next;
+
+  // Live failover requests of the fault unit
+  logic                          failover_req;
+  logic                          failover_req_other;
+
+  // Servo outputs used by the secondary and the bundle
+  trim_t                         servo_trim;
+  logic signed  [          47:0] base_corr;
+  logic                          base_corr_valid;
+  logic signed  [          31:0] hold_corr;
+  logic                          hold_corr_valid;
+  logic                          servo_sat;
+
+  // A pair that says clk_ref was lost restarts the secondary from the next pair
+  logic                          reseed_req;
+
+  assign reseed_req = snap_if.snap_valid && snap_if.snap.ref_lost;
+
+  wtb_secondary_timer u_secondary (
+      .clk            (clk_ref),
+      .rst_n          (rst_ref_sync_n),
+      .cfg            (ref_cfg_if),
+      .trim           (servo_trim),
+      .base_corr      (base_corr),
+      .base_corr_valid(base_corr_valid),
+      .op             (xfer_if.op),
+      .op_tgl         (xfer_if.op_tgl),
+      .snap_in        (snap_if),
+      .reseed_req     (reseed_req),
+      .tick_count     (tick_count),
+      .slot_next      (slot_next),
+      .snap_tick_next (),
+      .tick_num_next  (tick_num_next),
+      .sec_time       (sec_time),
+      .sec_valid      (sec_valid),
+      .bundle_next    (sec_bundle),
+      .op_busy        (),
+      .stat           (stat_if)
+  );
+
+
+
+  // Self-test is not built
+  assign stat_if.selftest_status = '0;
+
+  // Cross-check
+  logic      xc_restart_tgl;
+  logic      xc_restart_tgl_ref;
+  logic      xc_band;
+  logic      xc_missing;
+  logic      xc_excursion_tgl;
+  logic      xc_excursion_tgl_sys;
+  offset_t   xc_offset;
+  logic      xc_offset_valid;
+  tick_num_t xc_offset_tick;
+  logic      xc_offset_on_secondary;
+
+  wtb_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_xc_restart_sync (
+      .clk  (clk_ref),
+      .rst_n(rst_ref_sync_n),
+      .d    (xc_restart_tgl),
+      .q    (xc_restart_tgl_ref)
+  );
+
+  wtb_xcheck u_xcheck (
+      .clk                (clk_ref),
+      .rst_n              (rst_ref_sync_n),
+      .cfg                (ref_cfg_if),
+      .snap_in            (snap_if),
+      .sec_time           (sec_time),
+      .tick_count         (tick_count[TICK_CNT_W-1:0]),
+      .sec_valid          (sec_valid),
+      .restart_tgl        (xc_restart_tgl_ref),
+      .selftest_req       (1'b0),
+      .selftest_offset    ('0),
+      .selftest_done      (),
+      .selftest_over      (),
+      .band_fault         (xc_band),
+      .missing_fault      (xc_missing),
+      .excursion_tgl      (xc_excursion_tgl),
+      .offset             (xc_offset),
+      .offset_valid       (xc_offset_valid),
+      .offset_tick        (xc_offset_tick),
+      .offset_on_secondary(xc_offset_on_secondary),
+      .stat               (stat_if)
+  );
+
+  // Deviation detector
+  logic det_fast;
+  logic det_slow;
+  logic det_phase;
+  logic det_lost_sys;
+  logic det_sys_reset;
+  logic det_sys_reload;
+  logic [15:0] first_fast_slot;
+  logic [15:0] first_slow_slot;
+  logic [15:0] first_phase_slot;
+
+  wtb_detector u_detector (
+      .clk             (clk_ref),
+      .rst_n           (rst_ref_sync_n),
+      .cfg             (ref_cfg_if),
+      .snap            (snap_if),
+      .tick_count      (tick_count[SLOT_TICKS_LOG2+15:0]),
+      .stat            (stat_if),
+      .fault_fast      (det_fast),
+      .fault_slow      (det_slow),
+      .fault_phase     (det_phase),
+      .lost_sys        (det_lost_sys),
+      .sys_reset       (det_sys_reset),
+      .sys_reload      (det_sys_reload),
+      .eval            (),
+      .first_fast_slot (first_fast_slot),
+      .first_slow_slot (first_slow_slot),
+      .first_phase_slot(first_phase_slot),
+      .inj_valid       (1'b0),
+      .inj_ready       (),
+      .inj_check       ('0),
+      .inj_value       ('0),
+      .inj_done        (),
+      .inj_over        (),
+      .inj_under       ()
+  );
+
+  // Discipline servo
+  wtb_servo u_servo (
+      .clk                (clk_ref),
+      .rst_n              (rst_ref_sync_n),
+      .cfg                (ref_cfg_if),
+      .tick_count         (tick_count[SLOT_TICKS_LOG2+15:0]),
+      .offset             (xc_offset),
+      .offset_valid       (xc_offset_valid),
+      .offset_tick        (xc_offset_tick),
+      .offset_on_secondary(xc_offset_on_secondary),
+      .failover_req       (failover_req),
+      .fault_fast         (det_fast),
+      .fault_slow         (det_slow),
+      .fault_phase        (det_phase),
+      .first_fast_slot    (first_fast_slot),
+      .first_slow_slot    (first_slow_slot),
+      .first_phase_slot   (first_phase_slot),
+      .trim               (servo_trim),
+      .base_corr          (base_corr),
+      .base_corr_valid    (base_corr_valid),
+      .hold_corr          (hold_corr),
+      .hold_corr_valid    (hold_corr_valid),
+      .holdover           (),
+      .sat_fault          (servo_sat),
+      .stat               (stat_if)
+  );
+
+  // Ref configuration copy and ref register window
+  fault_vec_t fault_confirm;
+  logic       cfg_load_next;
+  logic       lkg_load_next;
+  logic       lkg_update_next;
+  logic       ref_rollback;
+  logic       ref_integrity;
+
+  wtb_cfg_ref u_cfg_ref (
+      .clk                (clk_ref),
+      .rst_n              (rst_ref_sync_n),
+      .xfer               (xfer_if),
+      .cfg                (ref_cfg_if),
+      .snap               (snap_if),
+      .stat               (stat_if),
+      .slot_next          (slot_next),
+      .fault_confirm      (fault_confirm),
+      .cfg_load           (cfg_load_next),
+      .lkg_load           (lkg_load_next),
+      .lkg_update         (lkg_update_next),
+      .fault_rollback     (ref_rollback),
+      .fault_reg_integrity(ref_integrity)
+  );
+
+  // Fault unit
+  fault_vec_t ref_faults;
+
+  always_comb begin
+    ref_faults                  = '0;
+    ref_faults[F_LOST_SYS]      = det_lost_sys;
+    ref_faults[F_SYS_RESET]     = det_sys_reset;
+    ref_faults[F_FAST]          = det_fast;
+    ref_faults[F_SLOW]          = det_slow;
+    ref_faults[F_PHASE]         = det_phase;
+    ref_faults[F_XC_BAND]       = xc_band;
+    ref_faults[F_XC_MISSING]    = xc_missing;
+    ref_faults[F_SERVO_SAT]     = servo_sat;
+    ref_faults[F_ROLLBACK]      = ref_rollback;
+    ref_faults[F_REG_INTEGRITY] = ref_integrity;
+  end
+
+  wtb_fault u_fault (
+      .clk               (clk_ref),
+      .rst_n             (rst_ref_sync_n),
+      .ref_faults        (ref_faults),
+      .fault_in          (fault_in),
+      .sec_time          (sec_time),
+      .snap_if           (snap_if),
+      .cfg_if            (ref_cfg_if),
+      .stat_if           (stat_if),
+      .fault_levels      (),
+      .confirm           (fault_confirm),
+      .confirm_sensitive (),
+      .irq               (irq),
+      .nmi               (nmi),
+      .reset_req         (reset_req),
+      .safe_state        (safe_state),
+      .error_out         (error_out),
+      .failover_req      (failover_req),
+      .failover_req_other(failover_req_other)
+  );
+
+  // Tick bundle of the next tick
+  tick_bundle_t bundle_next;
+
+  always_comb begin
+    bundle_next                    = sec_bundle;
+    bundle_next.cfg_load           = cfg_load_next;
+    bundle_next.lkg_load           = lkg_load_next;
+    bundle_next.lkg_update         = lkg_update_next;
+    bundle_next.sys_reload         = det_sys_reload;
+    bundle_next.failover_req       = failover_req;
+    bundle_next.failover_req_other = failover_req_other;
+    bundle_next.hold_corr_valid    = hold_corr_valid;
+    bundle_next.hold_corr          = hold_corr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossings
+  // ---------------------------------------------------------------------------
+
+  wtb_tick_bridge u_tick_bridge (
+      .clk_ref      (clk_ref),
+      .rst_ref_n    (rst_ref_sync_n),
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (rst_sys_sync_n),
+      .rst_ref_pin_n(rst_ref_n),
+      .bundle_next  (bundle_next),
+      .tick_num_next(tick_num_next),
+      .tick_out     (tick_if)
+  );
+
+  time_t      pri_time;
+  logic       pri_valid;
+  time_t      src_time;
+  logic       on_secondary;
+  logic       span;
+  logic       ref_stalled;
+  fault_vec_t sys_faults;
+
+  wtb_snap_bridge u_snap_bridge (
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (rst_sys_sync_n),
+      .clk_ref      (clk_ref),
+      .rst_ref_n    (rst_ref_sync_n),
+      .rst_sys_pin_n(rst_sys_n),
+      .tick_in      (tick_if),
+      .pri_time     (pri_time),
+      .src_time     (src_time),
+      .on_secondary (on_secondary),
+      .span         (span),
+      .ref_lost     (ref_stalled),
+      .src_valid    (on_secondary || pri_valid),
+      .sys_faults   (sys_faults),
+      .snap_out     (snap_if)
+  );
+
+  wtb_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_xc_excursion_sync (
+      .clk  (clk_sys),
+      .rst_n(rst_sys_sync_n),
+      .d    (xc_excursion_tgl),
+      .q    (xc_excursion_tgl_sys)
+  );
+
+  // ---------------------------------------------------------------------------
+  // clk_sys units
+  // ---------------------------------------------------------------------------
+
+  // Lost clk_ref
+  logic lost_ref;
+  logic lost_ref_clear;
+
+  wtb_lost_ref u_lost_ref (
+      .clk        (clk_sys),
+      .rst_n      (rst_sys_sync_n),
+      .cfg        (sys_cfg_if),
+      .tick       (tick_if),
+      .clear      (lost_ref_clear),
+      .lost_ref   (lost_ref),
+      .ref_stalled(ref_stalled)
+  );
+
+  // Primary timer
+  logic slew_done;
+  logic reload_req;
+
+  wtb_primary_timer u_primary (
+      .clk_sys    (clk_sys),
+      .rst_n      (rst_sys_sync_n),
+      .ticks      (tick_if),
+      .cfg        (sys_cfg_if),
+      .op         (xfer_if.op),
+      .reload_req (reload_req),
+      .time_out   (pri_time),
+      .time_valid (pri_valid),
+      .slew_busy  (),
+      .slew_done  (slew_done),
+      .reload_done()
+  );
+
+  // Register unit
+  logic manual_to_secondary;
+  logic manual_to_primary;
+  logic sys_access;
+  logic sys_integrity;
+  tb_status_t tb_status_q;
+
+  wtb_regs #(
+      .EN_FRESH   (EN_FRESH),
+      .EN_SELFTEST(EN_SELFTEST),
+      .EN_LOCKSTEP(EN_LOCKSTEP)
+  ) u_regs (
+      .clk                (clk_sys),
+      .rst_n              (rst_sys_sync_n),
+      .apb                (apb_if),
+      .cfg                (sys_cfg_if),
+      .xfer               (xfer_if),
+      .ticks              (tick_if),
+      .lost_ref           (lost_ref),
+      .ref_stalled        (ref_stalled),
+      .lost_ref_clear     (lost_ref_clear),
+      .slew_done          (slew_done),
+      .out_time           (tb_time),
+      .tb_valid           (tb_valid),
+      .tb_status          (tb_status_q),
+      .fresh_status       ('0),
+      .fresh_last         ('0),
+      .heartbeat          (),
+      .manual_to_secondary(manual_to_secondary),
+      .manual_to_primary  (manual_to_primary),
+      .sys_irq            (sys_irq),
+      .fault_access       (sys_access),
+      .fault_reg_integrity(sys_integrity)
+  );
+
+  // Failover multiplexer
+  logic monotonic_fault;
+  logic both_bad;
+
+  always_comb begin
+    sys_faults                  = '0;
+    sys_faults[F_LOST_REF]      = lost_ref;
+    sys_faults[F_REG_INTEGRITY] = sys_integrity;
+    sys_faults[F_ACCESS]        = sys_access;
+    sys_faults[F_MONOTONIC]     = monotonic_fault;
+    sys_faults[F_BOTH_BAD]      = both_bad;
+  end
+
+  wtb_failover u_failover (
+      .clk_sys            (clk_sys),
+      .rst_n              (rst_sys_sync_n),
+      .tick_in            (tick_if),
+      .cfg                (sys_cfg_if),
+      .pri_time           (pri_time),
+      .pri_valid          (pri_valid),
+      .lost_ref           (lost_ref),
+      .sys_faults         (sys_faults),
+      .failover_req_other (tick_if.bundle.failover_req_other),
+      .excursion_tgl      (xc_excursion_tgl_sys),
+      .manual_to_secondary(manual_to_secondary),
+      .manual_to_primary  (manual_to_primary),
+      .tb_time            (tb_time),
+      .tb_valid           (tb_valid),
+      .tb_status          (tb_status_q),
+      .src_time           (src_time),
+      .on_secondary       (on_secondary),
+      .span               (span),
+      .reload_req         (reload_req),
+      .xc_restart_tgl     (xc_restart_tgl),
+      .monotonic_fault    (monotonic_fault),
+      .both_bad           (both_bad)
+  );
+
+  assign tb_status = tb_status_q;
+
+  // Freshness monitors are not built, so their event inputs are unused
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    fresh_evt_tgl,
+    fresh_evt_seq,
+    fresh_evt_crc,
+    
+    tick_count[RAW_TICK_W-1:SLOT_TICKS_LOG2+16]
+  };
+
+endmodule
