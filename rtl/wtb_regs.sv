@@ -308,7 +308,9 @@ module wtb_regs
   logic base_ok;
   logic access_violation;
 
-  assign access = apb.psel && apb.penable && dec_valid_q;
+  // The reset asserts before the first clock edge of the reset, and the decode register
+  // is only cleared at that edge, so the reset itself gates the access phase.
+  assign access = rst_n && apb.psel && apb.penable && dec_valid_q;
   assign first = access && !ref_busy;
   assign ref_down = lost_ref || ticks.ref_in_reset;
   assign wr = apb.pwrite;
