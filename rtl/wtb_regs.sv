@@ -155,6 +155,16 @@ module wtb_regs
     return kind;
   endfunction
 
+  // Writable offsets of the ref window, so a locked write elsewhere in the window is an
+  // ordinary error and not an access violation
+  function automatic logic ref_writable(reg_addr_t addr);
+    case (addr)
+      R_FAULT_STATUS_LO, R_FAULT_STATUS_HI, R_LOG_INDEX, R_LOG_RETIRE, R_SERVO_TRIM, R_REF_SCRATCH:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Only HEARTBEAT, SYS_FAULT and LOCK may be written without the unlock
   function automatic logic protected_of(reg_addr_t addr, reg_kind_e kind);
     return !(addr == R_HEARTBEAT || kind == RK_W1C || kind == RK_LOCK);
@@ -326,7 +336,10 @@ module wtb_regs
   assign err_frozen = wr && dec_kind_q == RK_SHADOW && commit_pending;
   assign err_base = err_unmapped || err_priv || err_ro || err_lock || err_strb || err_frozen;
   assign base_ok = first && wr && !err_base;
-  assign access_violation = first && wr && (err_priv || (err_lock && !err_unmapped && !err_ro));
+  assign access_violation = first && wr && (err_priv || (err_lock && !err_unmapped && !err_ro &&
+      (dec_kind_q != RK_REF || ref_writable(
+      apb.paddr
+  ))));
 
   // Register selects
   logic sel_lock;
