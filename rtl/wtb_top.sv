@@ -450,6 +450,8 @@ module wtb_top
     sys_faults[F_BOTH_BAD]      = both_bad;
   end
 
+  // The failover follows the live clk_ref stall, so the output resumes once clk_ref runs
+  // again. The sticky lost flag is for software and the register window.
   wtb_failover u_failover (
       .clk_sys            (clk_sys),
       .rst_n              (rst_sys_sync_n),
@@ -457,7 +459,7 @@ module wtb_top
       .cfg                (sys_cfg_if),
       .pri_time           (pri_time),
       .pri_valid          (pri_valid),
-      .lost_ref           (lost_ref),
+      .lost_ref           (ref_stalled),
       .sys_faults         (sys_faults),
       .failover_req_other (tick_if.bundle.failover_req_other),
       .excursion_tgl      (xc_excursion_tgl_sys),
