@@ -72,6 +72,7 @@ module tb_lost_ref;
   logic clear;
   logic lost_ref;
   logic ref_stalled;
+  bit   awaiting_first_tick;
 
   wtb_lost_ref dut (
       .clk        (clk_sys),
@@ -106,11 +107,17 @@ module tb_lost_ref;
       $fatal(1, "watchdog after %0d cycles", sys_cycles);
     end
     if (tick.tick || tick.ref_in_reset) last_tick <= sys_cycles;
+    if (tick.ref_in_reset) awaiting_first_tick <= 1'b1;
+    else if (tick.tick) awaiting_first_tick <= 1'b0;
     if (rst_n) begin
-      // Never stalled before the limit, always stalled after it
+      // Never stalled before the limit, always stalled after it, except that the count
+      // waits for the first tick after a ref reset
       if (ref_stalled) `CHECK(sys_cycles - last_tick > limit, "stalled before the limit");
-      if (sys_cycles - last_tick > limit + 1 && !tick.ref_in_reset) begin
+      if (sys_cycles - last_tick > limit + 1 && !tick.ref_in_reset && !awaiting_first_tick) begin
         `CHECK(ref_stalled, "not stalled after the limit");
+      end
+      if (awaiting_first_tick) begin
+        `CHECK(!ref_stalled, "stalled before the first tick after a ref reset");
       end
       if (ref_stalled) `CHECK(lost_ref, "lost flag follows a stall");
     end
@@ -192,6 +199,7 @@ module tb_lost_ref;
     last_ref_edge = 0;
     checks = 0;
     errors = 0;
+    awaiting_first_tick = 0;
     clear = 1'b0;
     cfg.load = 1'b0;
     set_limit(16);
@@ -237,6 +245,26 @@ module tb_lost_ref;
     ref_reset = 0;
     sys_wait(500);
     `CHECK(!lost_ref, "no lost flag after a ref reset");
+
+    // clk_ref starts well after the ref reset ends: no count until its first tick
+    clear_flag();
+    ref_reset = 1;
+    sys_wait(20);
+    ref_run = 0;
+    sys_wait(20);
+    ref_reset = 0;
+    sys_wait(3 * limit);
+    `CHECK(!lost_ref, "no lost flag while waiting for the first tick after a ref reset");
+    ref_run = 1;
+    sys_wait(100);
+    `CHECK(!lost_ref, "no lost flag after the late first tick");
+    ref_run = 0;
+    sys_wait(limit + 8);
+    `CHECK(lost_ref, "the limit applies again from the first tick");
+    ref_run = 1;
+    sys_wait(30);
+    clear_flag();
+    `CHECK(!lost_ref, "software clear after the stop");
 
     $display(
         "TARGET lost_ref: worst %0d sys cycles from the last clk_ref edge to the flag at limit 24 (%0d at 16, %0d at 10) over %0d stops (requirement <= %0d) %s",

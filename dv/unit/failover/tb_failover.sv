@@ -392,6 +392,53 @@ module tb_failover;
     end
   end
 
+  // Span flag at each snapshot tick: set if the clk_sys reset ended, clk_ref went down or
+  // the primary was reloaded since the previous snapshot. A snapshot tick that has such an
+  // event in its own cycle is not checked.
+  bit   span_pending = 1'b1;
+  logic ref_down_prev = 1'b0;
+  int   span_checks = 0;
+
+  always @(posedge clk_sys) begin
+    bit ref_down_now;
+    bit event_now;
+    ref_down_now = lost_ref || tick_if.ref_in_reset;
+    event_now = reload_req || (ref_down_now && !ref_down_prev);
+    if (!rst_n) begin
+      span_pending = 1'b1;
+    end else begin
+      if (tick_if.tick && tick_if.tick_num[3:0] == 0) begin
+        if (!event_now) begin
+          check(span == span_pending, $sformatf(
+                "span %b at snapshot tick %0d, model %b", span, tick_if.tick_num, span_pending));
+          span_checks++;
+        end
+        span_pending = event_now;
+      end else if (event_now) begin
+        span_pending = 1'b1;
+      end
+    end
+    ref_down_prev = rst_n && ref_down_now;
+  end
+
+  // A full step of the interpolator advances it by at least one increment. The load that
+  // takes up a holdover correction also moves it by the correction, which the output offset
+  // absorbs, so that amount is taken out first.
+  time_t int_prev_value;
+  bit    int_prev_ok = 1'b0;
+
+  always @(posedge clk_sys) begin
+    if (rst_n && int_prev_ok && dut.int_full) begin
+      time_t advance;
+      advance = dut.int_time - int_prev_value;
+      if (dut.int_corr_apply) advance = advance - corr_amount;
+      check(!advance[TIME_W-1] && advance >= time_t'(inc), $sformatf(
+            "interpolator full step from %h to %h", int_prev_value, dut.int_time));
+    end
+    int_prev_value = dut.int_time;
+    int_prev_ok = rst_n;
+  end
+
   // Per-cycle checks
   bit    interp_check_en = 1'b1;
   bit    decay_check_en = 1'b1;

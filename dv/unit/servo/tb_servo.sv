@@ -748,6 +748,13 @@ module tb_servo;
               "trim %0d differs from the model %.2f by %.2f LSB", trim, m_trim, diff));
       end
     end
+    // First cycle after the reset, before any clock edge has updated the flags
+    if (k == 0) begin
+      check(sat_fault == (abs_real(m_trim) >= model_limit()), $sformatf(
+            "saturation fault %0d out of reset, model trim %.2f", sat_fault, m_trim));
+      check(!holdover, "holdover out of reset");
+      check(stat_if.servo_status[1] == sat_fault, "status saturation bit out of reset");
+    end
     if (phase == 5) begin
       check(trim <= trim_t'(model_limit()) && trim >= -trim_t'(model_limit()),
             "trim outside the clamp");

@@ -110,6 +110,8 @@ module tb_xcheck;
   typedef logic signed [TIME_W-1:0] wide_t;
   bit history[$];
   bit fault_model = 1'b0;
+  bit last_over_model = 1'b0;
+  bit last_over_known = 1'b1;
 
   function automatic offset_t model_offset(time_t pri, time_t sec, logic [31:0] latency);
     wide_t exact;
@@ -170,8 +172,15 @@ module tb_xcheck;
       check(offset_valid, "offset valid for a usable pair");
       check(offset == expected, $sformatf("offset %0d, model %0d", offset, expected));
       check(offset_tick == tick_num_t'(k), "offset tick");
+      last_over_model = model_over(expected, cfg.xc_band);
+      last_over_known = 1'b1;
     end else begin
       check(!offset_valid, "no offset for an ignored pair");
+    end
+    // status bit 2 follows the last usable pair and ignores the others
+    if (last_over_known) begin
+      check(stat_if.xc_status[2] == last_over_model, $sformatf(
+            "last pair over the band %b, model %b", stat_if.xc_status[2], last_over_model));
     end
     @(posedge clk);
     #1;
@@ -194,6 +203,9 @@ module tb_xcheck;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    // status out of reset: no pair seen, pairs being ignored, no fault
+    check(stat_if.xc_status == 8'h08, $sformatf("status %h after the reset", stat_if.xc_status));
 
     // the first two pairs after the reset are ignored
     send_pair('0, 1'b0, 1'b0, expected);
@@ -254,6 +266,7 @@ module tb_xcheck;
     check(!band_fault, "restart clears the band fault");
     history.delete();
     fault_model = 1'b0;
+    last_over_known = 1'b0;
     send_pair(ns(900), 1'b0, 1'b0, expected);
     check(excursion_tgl == tgl_before, "no excursion from the pair after a restart");
     send_pair(ns(900), 1'b0, 1'b1, expected);
