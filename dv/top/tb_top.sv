@@ -1,0 +1,465 @@
+// Top-level testbench of wtb_top
+module tb_top;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import wtb_model_pkg::*;
+  import wtb_top_tb_pkg::*;
+
+  parameter bit EN_FRESH = 1'b1;
+  parameter bit EN_SELFTEST = 1'b1;
+  parameter bit EN_LOCKSTEP = 1'b1;
+
+  // Clocks, resets and event inputs
+  logic         clk_sys;
+  logic         clk_ref;
+  // The pins start high and fall at once, so the reset synchronizers assert on a real
+  // falling edge before the first clock edge samples the random start state.
+  logic         rst_sys_n = 1'b1;
+  logic         rst_ref_n = 1'b1;
+  logic [31:0]  fault_in = '0;
+  logic [7:0]   fresh_evt_tgl = '0;
+  logic [63:0]  fresh_evt_seq = '0;
+  logic [255:0] fresh_evt_crc = '0;
+  logic         irq;
+  logic         nmi;
+  logic         reset_req;
+  logic         safe_state;
+  logic         error_out;
+  logic         sys_irq;
+  logic [95:0]  tb_time;
+  logic         tb_valid;
+  logic [5:0]   tb_status;
+
+  wtb_osc #(
+      .PERIOD_NS(1000.0 / 360.0),
+      .SALT(11)
+  ) u_osc_sys (
+      .clk(clk_sys)
+  );
+
+  wtb_osc #(
+      .PERIOD_NS(20.0),
+      .SALT(23)
+  ) u_osc_ref (
+      .clk(clk_ref)
+  );
+
+  wtb_apb_vif apb (.clk(clk_sys));
+
+  wtb_top #(
+      .EN_FRESH(EN_FRESH),
+      .EN_SELFTEST(EN_SELFTEST),
+      .EN_LOCKSTEP(EN_LOCKSTEP)
+  ) dut (
+      .clk_sys(clk_sys),
+      .rst_sys_n(rst_sys_n),
+      .clk_ref(clk_ref),
+      .rst_ref_n(rst_ref_n),
+      .paddr(apb.paddr),
+      .psel(apb.psel),
+      .penable(apb.penable),
+      .pwrite(apb.pwrite),
+      .pwdata(apb.pwdata),
+      .pstrb(apb.pstrb),
+      .pprot(apb.pprot),
+      .prdata(apb.prdata),
+      .pready(apb.pready),
+      .pslverr(apb.pslverr),
+      .fault_in(fault_in),
+      .fresh_evt_tgl(fresh_evt_tgl),
+      .fresh_evt_seq(fresh_evt_seq),
+      .fresh_evt_crc(fresh_evt_crc),
+      .irq(irq),
+      .nmi(nmi),
+      .reset_req(reset_req),
+      .safe_state(safe_state),
+      .error_out(error_out),
+      .sys_irq(sys_irq),
+      .tb_time(tb_time),
+      .tb_valid(tb_valid),
+      .tb_status(tb_status)
+  );
+
+  bind wtb_top wtb_top_chk u_chk (
+      .clk_sys(clk_sys),
+      .rst_sys_n(rst_sys_n),
+      .clk_ref(clk_ref),
+      .rst_ref_n(rst_ref_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .fault_in(fault_in),
+      .irq(irq),
+      .nmi(nmi),
+      .reset_req(reset_req),
+      .safe_state(safe_state),
+      .error_out(error_out),
+      .tb_time(tb_time),
+      .tb_valid(tb_valid),
+      .tb_status(tb_status)
+  );
+
+  // Testbench state
+  wtb_model    model;
+  apb_agent    agent;
+  int unsigned seed;
+  string       test_name;
+  int          checks = 0;
+  int          errors = 0;
+  longint      watchdog_limit;
+  longint      sys_edges = 0;
+  longint      ref_edges_since_release = 0;
+  bit          ref_logic_running = 1'b0;
+  longint      boundary_sys_edges = 0;
+  bit          have_boundary = 1'b0;
+  int          slot_number = 0;
+  int          slots_since_reset = 0;
+  bit          slot_disturbed = 1'b0;
+  int          measured_last = 0;
+  // clk_ref edge of the detector confirmation the model predicts, and the clk_sys cycle of it
+  longint      confirm_tick_due = -1;
+  longint      confirm_sys_cycle = -1;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ASSERTION FAILED: %s at %0t", message, $realtime);
+    end
+  endfunction
+
+  function automatic real ns_of(logic [95:0] value);
+    return time_to_ns(value);
+  endfunction
+
+  // Cycle watchdog
+  always @(posedge clk_sys) begin
+    sys_edges++;
+    if (watchdog_limit > 0 && sys_edges > watchdog_limit) begin
+      $display("TEST FAILED: watchdog after %0d clk_sys cycles", sys_edges);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Tick count, model clock and detector slot counts
+  always @(posedge clk_ref or negedge rst_ref_n) begin
+    if (!rst_ref_n) begin
+      ref_edges_since_release = 0;
+      ref_logic_running = 1'b0;
+    end else begin
+      ref_edges_since_release++;
+      // the logic leaves reset on the second edge, and the count moves from the third
+      if (ref_edges_since_release >= 3 && model != null) begin
+        ref_logic_running = 1'b1;
+        model.ref_edge(fault_in);
+        if (model.tick == confirm_tick_due) confirm_sys_cycle = dut.u_chk.sys_cycle;
+        if (model.tick % SLOT_TICKS == 0) begin
+          if (have_boundary) begin
+            int  measured;
+            bit  excluded;
+            measured = int'(sys_edges - boundary_sys_edges);
+            measured_last = measured;
+            slots_since_reset++;
+            excluded = (slots_since_reset <= 2) || slot_disturbed;
+            begin
+              int confirmed_before;
+              confirmed_before = model.det.confirmations[0] + model.det.confirmations[1] +
+                  model.det.confirmations[2];
+              model.det.evaluate(measured, excluded, int'(model.tick / SLOT_TICKS));
+              // the fault unit confirms a check fault at the edge of S + 17
+              if (model.det.confirmations[0] + model.det.confirmations[1] + model.det.confirmations[2] !=
+                  confirmed_before)
+                confirm_tick_due = model.tick + 17;
+            end
+          end
+          have_boundary = 1'b1;
+          boundary_sys_edges = sys_edges;
+          slot_disturbed = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Helpers
+
+  task automatic wait_ticks(int count);
+    repeat (count) @(posedge clk_ref);
+  endtask
+
+  task automatic wait_sys(int count);
+    repeat (count) @(posedge clk_sys);
+  endtask
+
+  task automatic wait_tick_phase(int phase);
+    do @(posedge clk_ref); while (!ref_logic_running || int'(model.tick % SLOT_TICKS) != phase);
+  endtask
+
+  task automatic wait_slots(int count);
+    repeat (count) wait_tick_phase(0);
+  endtask
+
+  task automatic power_on();
+    rst_sys_n = 1'b0;
+    rst_ref_n = 1'b0;
+    agent.driver.idle();
+    #200;
+    model.sys_reset_event();
+    model.ref_reset_event();
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    rst_sys_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+    fork
+      begin
+        wait (tb_valid === 1'b1);
+      end
+      begin
+        #20us;
+        check(1'b0, "tb_valid did not rise within 20 us of power-on");
+      end
+    join_any
+    disable fork;
+    // the secondary starts from zero, so the first output is small
+    check(ns_of(tb_time) < 2000.0, $sformatf("first valid tb_time %.1f ns after power-on", ns_of(tb_time)));
+    @(posedge clk_sys);
+    dut.u_chk.calibrate();
+  endtask
+
+  // Reads and writes with the result returned
+  task automatic rd(input logic [11:0] address, output logic [31:0] data);
+    agent.read(address, data);
+  endtask
+
+  task automatic wr(input logic [11:0] address, input logic [31:0] data);
+    agent.write(address, data);
+  endtask
+
+  task automatic wr_expect(input logic [11:0] address, input logic [31:0] data, input bit expect_error,
+                           input string what);
+    bit error;
+    agent.write_err(address, data, error);
+    check(error == expect_error, $sformatf("%s: PSLVERR %0d, expected %0d", what, error, expect_error));
+  endtask
+
+  task automatic clear_fault_status();
+    wr(A_FAULT_STATUS_LO, 32'hFFFF_FFFF);
+    wr(A_FAULT_STATUS_HI, 32'hFFFF_FFFF);
+    wr(A_SYS_FAULT, 32'hFFFF_FFFF);
+  endtask
+
+  // Write shadow words and commit; returns the PSLVERR of the commit
+  typedef struct {
+    logic [11:0] address;
+    logic [31:0] value;
+  } cfg_write_t;
+
+  typedef struct {
+    logic [11:0]    address;
+    logic [31:0]    value;
+    commit_status_e code;
+  } bad_cfg_t;
+
+  task automatic commit(input cfg_write_t writes[$], output bit error);
+    logic [31:0] data;
+    agent.unlock();
+    foreach (writes[i]) wr(writes[i].address, writes[i].value);
+    agent.write_err(A_CTRL, 32'h1, error);
+    agent.unlock();
+  endtask
+
+  task automatic wait_commit_done(input int max_slots, output longint done_tick);
+    logic [31:0] status;
+    longint limit;
+    limit = model.tick + longint'(max_slots) * SLOT_TICKS;
+    done_tick = -1;
+    forever begin
+      rd(A_STATUS, status);
+      if (!status[STATUS_PENDING]) begin
+        done_tick = model.tick;
+        break;
+      end
+      if (model.tick > limit) break;
+      wait_ticks(2);
+    end
+    check(done_tick >= 0, "commit still pending");
+  endtask
+
+  function automatic cfg_write_t cw(logic [11:0] address, logic [31:0] value);
+    cfg_write_t w;
+    w.address = address;
+    w.value = value;
+    return w;
+  endfunction
+
+  // Read the whole log; entries are retired as they are read
+  typedef struct {
+    logic [63:0] vector;
+    logic [63:0] time_ns;
+    logic [7:0]  sequence_number;
+  } dut_log_t;
+
+  dut_log_t log_read[$];
+
+  task automatic drain_log();
+    logic [31:0] status;
+    logic [31:0] data;
+    dut_log_t entry;
+    rd(A_LOG_STATUS, status);
+    check(status[15:8] == 8'h0, $sformatf("log overflow count %0d", status[15:8]));
+    for (int i = 0; i < int'(status[4:0]); i++) begin
+      wr(A_LOG_INDEX, 32'h0);
+      rd(A_LOG_VEC_LO, data);
+      entry.vector[31:0] = data;
+      rd(A_LOG_VEC_HI, data);
+      entry.vector[63:32] = data;
+      rd(A_LOG_TIME_LO, data);
+      entry.time_ns[31:0] = data;
+      rd(A_LOG_TIME_HI, data);
+      entry.time_ns[63:32] = data;
+      rd(A_LOG_SEQ, data);
+      entry.sequence_number = data[7:0];
+      if (log_read.size() > 0)
+        check(entry.sequence_number == log_read[$].sequence_number + 8'd1,
+              $sformatf("log sequence %0d after %0d", entry.sequence_number,
+                        log_read[$].sequence_number));
+      log_read.push_back(entry);
+      wr(A_LOG_RETIRE, 32'h1);
+    end
+  endtask
+
+  // Failover latency, from the rise of irq to the select move. The clk_sys cycle of the
+  // confirmation edge the detector model predicts is printed next to it.
+  task automatic measure_failover(input int timeout_slots, output int cycles_from_irq);
+    longint irq_cycle;
+    longint switch_cycle;
+    int measured;
+    measured = -1;
+    confirm_sys_cycle = -1;
+    fork
+      begin
+        @(posedge irq);
+        irq_cycle = dut.u_chk.sys_cycle;
+        wait (tb_status[0] === 1'b1);
+        switch_cycle = dut.u_chk.sys_cycle;
+        measured = int'(switch_cycle - irq_cycle);
+        // the checker takes the discontinuity over the cycles around the switch
+        wait_sys(6);
+      end
+      begin
+        wait_slots(timeout_slots);
+      end
+    join_any
+    disable fork;
+    cycles_from_irq = measured;
+    if (measured >= 0 && confirm_sys_cycle >= 0)
+      $display("failover: select moved %0d clk_sys cycles after the confirmation edge the detector model predicts",
+               switch_cycle - confirm_sys_cycle);
+    else if (measured >= 0)
+      $display("failover: no detector confirmation predicted before the switch");
+  endtask
+
+  // Access right after rst_sys_n rises: the setup phase is sampled at the given rising edge
+  // after the pin rose. The logic leaves reset at edge 2, so a setup phase at edge 2 falls into
+  // the reset and one at edge 3 is in the first cycle after it.
+  task automatic first_cycle_access(input logic [11:0] address, output logic [31:0] data,
+                                    output bit error, output bit ready_first, input int setup_edge = 3,
+                                    output int waits);
+    apb_txn t;
+    repeat (setup_edge - 1) @(posedge clk_sys);
+    @(negedge clk_sys);
+    apb.psel    <= 1'b1;
+    apb.penable <= 1'b0;
+    apb.pwrite  <= 1'b0;
+    apb.paddr   <= address;
+    apb.pstrb   <= 4'h0;
+    apb.pprot   <= 3'b001;
+    @(negedge clk_sys);
+    apb.penable <= 1'b1;
+    #0.05;
+    ready_first = apb.pready;
+    waits = 0;
+    while (apb.pready !== 1'b1) begin
+      @(negedge clk_sys);
+      #0.05;
+      waits++;
+    end
+    data  = apb.prdata;
+    error = apb.pslverr;
+    @(posedge clk_sys);
+    #0.05;
+    agent.driver.idle();
+    t = new();
+    t.address = address;
+    t.write = 1'b0;
+    t.rdata = data;
+    t.error = error;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    agent.board.check(t);
+  endtask
+
+  `include "tb_top_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reg_access";
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4_000_000;
+    void'($urandom(seed));
+    model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP);
+    agent = new(apb, model, seed);
+    agent.driver.idle();
+    $display("test %s seed %0d", test_name, seed);
+    power_on();
+    case (test_name)
+      "reg_access": test_reg_access();
+      "unlock": test_unlock();
+      "commit": test_commit();
+      "ref_window": test_ref_window();
+      "step_slew": test_step_slew();
+      "time_bound": test_time_bound();
+      "transient_recovery": test_transient_recovery();
+      "ref_stall": test_ref_stall();
+      "sys_stall": test_sys_stall();
+      "sys_reset": test_sys_reset();
+      "ref_reset": test_ref_reset();
+      "clamp_decay": test_clamp_decay();
+      "commit_fault_same_cycle": test_commit_fault_same_cycle();
+      "flapping_primary": test_flapping_primary();
+      "manual_switch": test_manual_switch();
+      "random": test_random();
+      "sys_fault_failover": test_sys_fault_failover();
+      "step_failback": test_step_failback();
+      "fault_log": test_fault_log();
+      "error_out": test_error_out();
+      "minimal": test_minimal();
+      "discontinuity": test_discontinuity();
+      default: check(1'b0, $sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  task automatic finish_test();
+    int total_checks;
+    int total_errors;
+    total_checks = checks + agent.board.checks + dut.u_chk.checks;
+    total_errors = errors + agent.board.errors + dut.u_chk.failures;
+    $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",
+             checks, agent.board.checks, dut.u_chk.checks, agent.transfers);
+    $display("output: max error against true time %.3f ns, switches %0d, max discontinuity %.3f ns",
+             dut.u_chk.max_error_ns, dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns);
+    if (total_errors == 0 && total_checks > 0) $display("TEST PASSED: %s, %0d checks", test_name, total_checks);
+    else $display("TEST FAILED: %s, %0d errors, %0d checks", test_name, total_errors, total_checks);
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,1683 @@
+// Test sequences of tb_top
+
+// Every register's reset value and access type
+task automatic test_reg_access();
+  logic [31:0] data;
+  bit error;
+  // reset values of the whole map, unmapped offsets included
+  for (int offset = 0; offset < 4096; offset += 4) begin
+    if (offset >= 'hA00 && offset <= 'hAFC) continue;
+    rd(12'(offset), data);
+  end
+  // ref window reads: mapped ones answer, the others end with an error
+  for (int offset = 'hA00; offset <= 'hAFC; offset += 4) rd(12'(offset), data);
+
+  // writes to read-only registers and unmapped offsets
+  agent.unlock();
+  wr_expect(A_ID, 32'h1234_5678, 1'b1, "write to ID");
+  wr_expect(A_STATUS, 32'h1, 1'b1, "write to STATUS");
+  wr_expect(A_TIME_MID, 32'h1, 1'b1, "write to TIME_MID");
+  agent.unlock();
+  wr_expect(A_PRI_INC_LO + ACTIVE_OFFSET, 32'h1, 1'b1, "write to the active set");
+  agent.unlock();
+  wr_expect(A_PRI_INC_LO + LKG_OFFSET, 32'h1, 1'b1, "write to the LKG set");
+  agent.unlock();
+  wr_expect(12'h158, 32'h1, 1'b1, "write to an unmapped shadow offset");
+  agent.unlock();
+  wr_expect(12'hC00, 32'h1, 1'b1, "write to an unmapped offset");
+
+  // every shadow word takes random data under its field mask
+  agent.unlock();
+  for (int offset = 'h100; offset < 'h300; offset += 4) begin
+    logic [31:0] value;
+    value = $urandom();
+    agent.access(12'(offset), 1'b1, value, data, error);
+  end
+  for (int offset = 'h100; offset < 'h300; offset += 4) rd(12'(offset), data);
+  for (int offset = 'h400; offset < 'h600; offset += 4) rd(12'(offset), data);
+
+  // partial strobes merge bytes on read-write registers
+  agent.access(A_SERVO_CLAMP, 1'b1, 32'hAABB_CCDD, data, error, 4'b0101);
+  agent.access(A_OP_AMOUNT_LO, 1'b1, 32'h1122_3344, data, error, 4'b1010);
+  agent.access(A_COMMIT_TIMEOUT, 1'b1, 32'h0000_1234, data, error, 4'b0001);
+  rd(A_SERVO_CLAMP, data);
+  rd(A_OP_AMOUNT_LO, data);
+  rd(A_COMMIT_TIMEOUT, data);
+  // and are refused on command, W1C, LOCK and ref-window registers
+  agent.access(A_CTRL, 1'b1, 32'h0, data, error, 4'b0001);
+  agent.access(A_SYS_FAULT, 1'b1, 32'h0, data, error, 4'b0011);
+  agent.access(A_REF_SCRATCH, 1'b1, 32'h55, data, error, 4'b0111);
+  agent.access(A_LOCK, 1'b1, 32'h0, data, error, 4'b0111);
+
+  // unprivileged writes raise the access violation, LOCK excepted
+  agent.unlock();
+  agent.access(A_SYS_IRQ_EN, 1'b1, 32'h0, data, error, 4'hF, 3'b000);
+  rd(A_SYS_FAULT, data);
+  check(data[SF_ACCESS], "SYS_FAULT access violation after an unprivileged write");
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  // also to a read-only and an unmapped offset
+  agent.access(A_STATUS, 1'b1, 32'h0, data, error, 4'hF, 3'b000);
+  rd(A_SYS_FAULT, data);
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  agent.access(12'hC00, 1'b1, 32'h0, data, error, 4'hF, 3'b000);
+  rd(A_SYS_FAULT, data);
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  // a locked write to a read-only register is no access violation
+  wr(A_LOCK, 32'h0);
+  wr_expect(A_STATUS, 32'h0, 1'b1, "locked write to STATUS");
+  rd(A_SYS_FAULT, data);
+  check(!data[SF_ACCESS], "no access violation for a locked write to STATUS");
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  wr_expect(A_PRI_INC_LO + ACTIVE_OFFSET, 32'h0, 1'b1, "locked write to the active set");
+  rd(A_SYS_FAULT, data);
+  check(!data[SF_ACCESS], "no access violation for a locked write to the active set");
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  wr_expect(A_FAULT_LIVE_LO, 32'h0, 1'b1, "locked write to a read-only window register");
+  rd(A_SYS_FAULT, data);
+  check(!data[SF_ACCESS], "no access violation for a locked write to a read-only window register");
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  wr_expect(12'hAFC, 32'h0, 1'b1, "locked write to an unmapped window offset");
+  rd(A_SYS_FAULT, data);
+  check(!data[SF_ACCESS], "no access violation for a locked write to an unmapped window offset");
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  rd(A_SYS_FAULT, data);
+  agent.access(A_LOCK, 1'b1, UNLOCK_KEY1, data, error, 4'hF, 3'b000);
+  agent.access(A_LOCK, 1'b1, UNLOCK_KEY2, data, error, 4'hF, 3'b000);
+  rd(A_LOCK, data);
+  // CTRL with two command bits
+  agent.access(A_CTRL, 1'b1, 32'h6, data, error);
+  // reads have no side effect: a second pass agrees with the model
+  for (int offset = 0; offset < 'h48; offset += 4) rd(12'(offset), data);
+  rd(A_REF_SCRATCH, data);
+  rd(A_SERVO_TRIM, data);
+  rd(A_LOG_INDEX, data);
+endtask
+
+// Unlock sequence, right and wrong
+task automatic test_unlock();
+  logic [31:0] data;
+  rd(A_LOCK, data);
+  check(data == 32'h0, "locked after reset");
+  wr_expect(A_GRACE, 32'h5, 1'b1, "shadow write while locked");
+  rd(A_SYS_FAULT, data);
+  check(data[SF_ACCESS], "access violation after a locked write");
+
+  wr(A_LOCK, UNLOCK_KEY1);
+  rd(A_LOCK, data);
+  check(data == 32'h2, "key 1 seen");
+  wr(A_LOCK, UNLOCK_KEY2);
+  rd(A_LOCK, data);
+  check(data == 32'h1, "unlocked after both keys");
+  wr_expect(A_GRACE, 32'h5, 1'b0, "shadow write while unlocked");
+  wr_expect(A_XC_BAND, 32'h0100_0000, 1'b0, "second protected write while unlocked");
+  wr(A_LOCK, 32'h0);
+  wr_expect(A_GRACE, 32'h6, 1'b1, "write after relock by LOCK");
+
+  // an interposed write relocks
+  wr(A_LOCK, UNLOCK_KEY1);
+  wr(A_SYS_FAULT, 32'h0);
+  wr(A_LOCK, UNLOCK_KEY2);
+  rd(A_LOCK, data);
+  check(data[0] == 1'b0, "interposed write keeps the unit locked");
+  wr_expect(A_GRACE, 32'h7, 1'b1, "write after an interrupted sequence");
+
+  // an interposed write to an unmapped address relocks too
+  wr(A_LOCK, UNLOCK_KEY1);
+  wr_expect(12'hFF0, 32'h0, 1'b1, "unmapped write");
+  wr(A_LOCK, UNLOCK_KEY2);
+  rd(A_LOCK, data);
+  check(data[0] == 1'b0, "interposed erroneous write keeps the unit locked");
+
+  // key 2 first, wrong key 2, key 1 twice, a read in between
+  wr(A_LOCK, UNLOCK_KEY2);
+  rd(A_LOCK, data);
+  check(data == 32'h0, "key 2 alone");
+  wr(A_LOCK, UNLOCK_KEY1);
+  wr(A_LOCK, UNLOCK_KEY2 ^ 32'h1);
+  rd(A_LOCK, data);
+  check(data == 32'h0, "wrong key 2");
+  wr(A_LOCK, UNLOCK_KEY1);
+  wr(A_LOCK, UNLOCK_KEY1);
+  rd(A_STATUS, data);
+  wr(A_LOCK, UNLOCK_KEY2);
+  rd(A_LOCK, data);
+  check(data == 32'h1, "key 1 restarts, reads do not interrupt");
+  rd(A_STATUS, data);
+  check(data[STATUS_UNLOCKED], "STATUS.unlocked");
+
+  // a valid commit relocks
+  begin
+    bit error;
+    agent.write_err(A_CTRL, 32'h1, error);
+    check(!error, "commit of the reset set accepted");
+    rd(A_LOCK, data);
+    check(data == 32'h0, "commit relocks");
+  end
+  // unprivileged writes to LOCK are allowed
+  begin
+    bit error;
+    agent.access(A_LOCK, 1'b1, UNLOCK_KEY1, data, error, 4'hF, 3'b000);
+    agent.access(A_LOCK, 1'b1, UNLOCK_KEY2, data, error, 4'hF, 3'b000);
+  end
+  rd(A_LOCK, data);
+  check(data == 32'h1, "unprivileged unlock");
+  wr_expect(A_CTRL, 32'h2 | 32'h4, 1'b1, "two command bits");
+endtask
+
+// Validation codes, pending freeze, load at the slot boundary, LKG, commit timeout
+task automatic test_commit();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  longint boundary;
+  cfg_write_t none[$];
+  bad_cfg_t bad[$];
+  bad.push_back('{A_PRI_INC_HI, 32'h3, CS_BAD_INC});
+  bad.push_back('{A_SEC_INC_HI, 32'h12, CS_BAD_INC});
+  bad.push_back('{A_DET_WIN, 32'h1009, CS_BAD_WINDOW});
+  bad.push_back('{A_DET_WIN, 32'h110C, CS_BAD_WINDOW});
+  bad.push_back('{A_DET_EXPECT, 32'h1000_0000, CS_BAD_WINDOW});
+  bad.push_back('{A_DET_FAST_THR, 32'h004A_004A, CS_BAD_THRESH});
+  bad.push_back('{A_DET_PHASE_THR, 32'h0080_0000, CS_BAD_THRESH});
+  bad.push_back('{A_XC_BAND, 32'h0, CS_BAD_THRESH});
+  bad.push_back('{A_FO_CTRL, 32'h1_0000, CS_BAD_THRESH});
+  bad.push_back('{A_GRACE, 32'h0, CS_BAD_THRESH});
+  bad.push_back('{A_ERR_OUT, 32'h0002_0001, CS_BAD_THRESH});
+  bad.push_back('{A_DET_NOFM, 32'h0011_3234, CS_BAD_NOFM});
+  bad.push_back('{A_DET_NOFM, 32'h0011_9232, CS_BAD_NOFM});
+  bad.push_back('{A_XC_NOFM, 32'h30, CS_BAD_NOFM});
+  bad.push_back('{A_SLEW_RATE, 32'h0, CS_BAD_SLEW});
+  bad.push_back('{A_SLEW_RATE, 32'd1049, CS_BAD_SLEW});
+  bad.push_back('{A_LOST_REF, 32'd9, CS_BAD_LOST});
+  bad.push_back('{A_LOST_REF, 32'd25, CS_BAD_LOST});
+  if (EN_FRESH) bad.push_back('{A_FRESH + 12'd8, 32'h0000_0001, CS_BAD_FRESH});
+  bad.push_back('{A_SERVO_CLAMP, 32'd85_899_346, CS_BAD_SERVO});
+
+  foreach (bad[i]) begin
+    bit mapped;
+    logic [31:0] mask;
+    logic [31:0] reset_value;
+    cfg_write_t writes[$];
+    writes.push_back(cw(bad[i].address, bad[i].value));
+    commit(writes, error);
+    check(error, $sformatf("commit with 0x%03h = %h refused", bad[i].address, bad[i].value));
+    rd(A_STATUS, data);
+    check(data[3:0] == 4'(bad[i].code), $sformatf("commit_status %0d, expected %0d for 0x%03h = %h",
+                                                   data[3:0], bad[i].code, bad[i].address,
+                                                   bad[i].value));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_COMMIT_REFUSED], "SYS_FAULT commit refused");
+    // a refused commit leaves the lock as it was
+    rd(A_LOCK, data);
+    wr(A_SYS_FAULT, 32'h1 << SF_COMMIT_REFUSED);
+    // restore the word
+    cfg_word_info(cfg_index(bad[i].address), mapped, mask, reset_value);
+    agent.unlock();
+    wr(bad[i].address, reset_value);
+  end
+  // two faults report the first rule in order
+  begin
+    cfg_write_t writes[$];
+    writes.push_back(cw(A_LOST_REF, 32'd2));
+    writes.push_back(cw(A_GRACE, 32'd0));
+    commit(writes, error);
+    rd(A_STATUS, data);
+    check(data[3:0] == 4'(CS_BAD_THRESH), "first failing rule reported");
+    agent.unlock();
+    wr(A_LOST_REF, 32'h10);
+    wr(A_GRACE, 32'h40);
+  end
+
+  // a valid commit in mid-slot
+  wait_tick_phase(300);
+  begin
+    cfg_write_t writes[$];
+    writes.push_back(cw(A_XC_BAND, 32'h0190_0000));
+    writes.push_back(cw(A_SERVO_KP, 32'h0002_0010));
+    writes.push_back(cw(A_GRACE, 32'd2));
+    writes.push_back(cw(A_FO_CTRL, 32'd8));
+    commit(writes, error);
+  end
+  check(!error, "valid commit accepted");
+  boundary = model.commit_boundary;
+  rd(A_STATUS, data);
+  check(data[STATUS_PENDING] && data[3:0] == 4'(CS_PENDING), "pending after the commit");
+  wr_expect(A_XC_BAND, 32'h0200_0000, 1'b1, "shadow write while pending");
+  agent.write_err(A_CTRL, 32'h1, error);
+  rd(A_STATUS, data);
+  rd(A_XC_BAND + ACTIVE_OFFSET, data);
+  check(data == 32'h01F4_0000, "active set unchanged before the boundary");
+  wait_commit_done(2, done_tick);
+  $display("commit: boundary tick %0d, pending cleared at tick %0d", boundary, done_tick);
+  check(done_tick >= boundary && done_tick <= boundary + 4,
+        $sformatf("commit applied at tick %0d, boundary %0d", done_tick, boundary));
+  rd(A_XC_BAND + ACTIVE_OFFSET, data);
+  rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+  rd(A_FO_CTRL + ACTIVE_OFFSET, data);
+  rd(A_XC_BAND + LKG_OFFSET, data);
+  rd(A_STATUS, data);
+  // the LKG set keeps the old set during the grace period of 2 slots
+  wait_slots(1);
+  wait_ticks(8);
+  rd(A_XC_BAND + LKG_OFFSET, data);
+  check(data == 32'h01F4_0000, "LKG set unchanged during the grace period");
+  // and takes the active set when it ends clean
+  wait_slots(1);
+  wait_ticks(8);
+  rd(A_STATUS, data);
+  rd(A_XC_BAND + LKG_OFFSET, data);
+  check(data == 32'h0190_0000, $sformatf("LKG XC_BAND %h after a clean grace period", data));
+  rd(A_SERVO_KP + LKG_OFFSET, data);
+
+  // commit timeout with clk_ref stopped
+  agent.unlock();
+  wr(A_COMMIT_TIMEOUT, 32'd200);
+  begin
+    cfg_write_t writes[$];
+    u_osc_ref.stop();
+    model.ref_stop_event();
+    model.ref_state_unknown($realtime + 1us);
+    wait_sys(60);
+    model.ref_declared_event();
+    writes.push_back(cw(A_XC_BAND, 32'h01C2_0000));
+    commit(writes, error);
+    check(!error, "commit with clk_ref stopped accepted");
+    rd(A_STATUS, data);
+    check(data[STATUS_PENDING] && data[STATUS_REF_LOST], "pending with clk_ref lost");
+    wait_sys(260);
+    // the timeout copies the set, and the commit stays pending until clk_ref loads it
+    model.commit_timeout_event();
+    rd(A_STATUS, data);
+    check(data[STATUS_PENDING] && data[STATUS_TIMEOUT_APPLIED] && data[3:0] == 4'(CS_PENDING),
+          $sformatf("STATUS %h after the commit timeout", data));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_TIMEOUT_APPLIED], "SYS_FAULT commit applied by the timeout");
+    rd(A_XC_BAND + ACTIVE_OFFSET, data);
+    check(data == 32'h01C2_0000, "active set copied by the commit timeout");
+    rd(A_XC_BAND + LKG_OFFSET, data);
+    wr_expect(A_XC_BAND, 32'h01C2_0000, 1'b1, "shadow write while the timed-out commit is pending");
+    u_osc_ref.start();
+    model.ref_start_event();
+    slot_disturbed = 1'b1;
+    model.ref_state_unknown($realtime + 1us);
+    wait_ticks(100);
+    rd(A_XC_BAND + LKG_OFFSET, data);
+    check(data == 32'h0190_0000, "a timeout apply does not update the LKG set");
+    // the ref window stays closed until software clears the lost flag
+    rd(A_REF_SCRATCH, data);
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+    rd(A_REF_SCRATCH, data);
+    // clk_ref loads the set at a slot boundary, which ends the commit and starts the grace period
+    wait_commit_done(2, done_tick);
+    rd(A_STATUS, data);
+    wait_slots(3);
+    wait_ticks(8);
+    rd(A_XC_BAND + LKG_OFFSET, data);
+    check(data == 32'h01C2_0000, "LKG set updated after the grace period of the timed-out commit");
+  end
+endtask
+
+// Ref window: wait states, timeout, errors when clk_ref is gone
+task automatic test_ref_window();
+  logic [31:0] data;
+  bit error;
+  agent.unlock();
+  wr(A_REF_SCRATCH, 32'hCAFE_F00D);
+  rd(A_REF_SCRATCH, data);
+  wr(A_SERVO_TRIM, 32'hFFFF_FF00);
+  rd(A_SERVO_TRIM, data);
+  // wait states of a normal access
+  begin
+    apb_txn t;
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b0;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    agent.driver.run(t);
+    agent.board.check(t);
+    $display("ref window read took %0d wait states", t.waits);
+    check(t.waits >= 2 && t.waits < 64, $sformatf("ref window wait states %0d", t.waits));
+  end
+  // unmapped offset inside the window
+  agent.access(12'hAFC, 1'b0, 32'h0, data, error);
+  // partial strobe and locked write end at once
+  begin
+    apb_txn t;
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b1;
+    t.wdata = 32'h1;
+    t.strobe = 4'h3;
+    t.prot = 3'b001;
+    agent.driver.run(t);
+    agent.board.check(t);
+    check(t.waits == 0, $sformatf("partial strobe on the ref window waited %0d cycles", t.waits));
+  end
+  // timeout
+  agent.unlock();
+  wr(A_REF_TIMEOUT, 32'd4);
+  model.sys_fault[SF_REF_TIMEOUT] = 1'b1;
+  begin
+    apb_txn t;
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b0;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    agent.driver.run(t);
+    $display("ref window access with REF_TIMEOUT 4 ended after %0d wait states, PSLVERR %0d", t.waits,
+             t.error);
+    check(t.error && t.rdata == 32'h0, "ref window timeout ends with PSLVERR and zero data");
+    check(t.waits >= 3 && t.waits <= 7, $sformatf("timeout after %0d wait states", t.waits));
+    agent.transfers++;
+  end
+  rd(A_SYS_FAULT, data);
+  check(data[SF_REF_TIMEOUT], "SYS_FAULT ref-window timeout");
+  wr(A_REF_TIMEOUT, 32'd64);
+  // the late answer is dropped, the next access sees its own data
+  wait_ticks(10);
+  rd(A_REF_SCRATCH, data);
+  wr(A_REF_SCRATCH, 32'h1357_9BDF);
+  rd(A_REF_SCRATCH, data);
+
+  // clk_ref stopped: errors without a wait state
+  u_osc_ref.stop();
+  model.ref_stop_event();
+  model.ref_state_unknown($realtime + 200.0);
+  wait_sys(60);
+  model.ref_declared_event();
+  begin
+    apb_txn t;
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b0;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    agent.driver.run(t);
+    agent.board.check(t);
+    check(t.error && t.waits == 0, $sformatf("ref window while lost: err %0d waits %0d", t.error, t.waits));
+  end
+  rd(A_STATUS, data);
+  check(data[STATUS_REF_LOST], "STATUS.clk_ref lost");
+  u_osc_ref.start();
+  model.ref_start_event();
+  slot_disturbed = 1'b1;
+  model.ref_state_unknown($realtime + 500.0);
+  wait_ticks(40);
+  // the lost flag is sticky, so the window answers only after it is cleared
+  begin
+    apb_txn t;
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b0;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    agent.driver.run(t);
+    agent.board.check(t);
+    check(t.error && t.waits == 0, $sformatf("ref window with the lost flag set: err %0d waits %0d", t.error,
+                                             t.waits));
+  end
+  rd(A_SYS_FAULT, data);
+  check(data[SF_REF_LOST], "SYS_FAULT clk_ref lost");
+  wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+  rd(A_STATUS, data);
+  rd(A_REF_SCRATCH, data);
+
+  // access waiting when clk_ref enters reset
+  fork
+    begin
+      rd(A_REF_SCRATCH, data);
+    end
+    begin
+      wait (apb.psel && apb.penable);
+      @(posedge clk_sys);
+      rst_ref_n = 1'b0;
+      model.ref_reset_event();
+    end
+  join
+  // during the reset
+  rd(A_REF_SCRATCH, data);
+  wait_ticks(5);
+  rd(A_REF_SCRATCH, data);
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+  wait_ticks(30);
+  // reset value after the clk_ref reset
+  rd(A_REF_SCRATCH, data);
+  rd(A_SERVO_TRIM, data);
+  rd(A_REF_SCRATCH, data);
+  rd(A_LOG_INDEX, data);
+endtask
+
+// Step, slew, refused and busy operations
+task automatic test_step_slew();
+  logic [31:0] data;
+  bit error;
+  logic [95:0] expected_sum;
+  logic [95:0] step_limit;
+  wait_slots(3);
+  agent.unlock();
+  dut.u_chk.pri_inc = model.pri_inc();
+  dut.u_chk.exact_rate = 1'b1;
+  wait_sys(100);
+
+  // step of 1000 ns
+  dut.u_chk.step_pending = 96'(1000) << 32;
+  dut.u_chk.step_seen = 1'b0;
+  wr(A_OP_AMOUNT_LO, 32'd1000);
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr(A_OP_CTRL, 32'd1);
+  rd(A_OP_STATUS, data);
+  check(data[OP_BUSY] && data[5:4] == 2'd1, $sformatf("OP_STATUS %h after a step", data));
+  agent.write_err(A_OP_CTRL, 32'd1, error);
+  check(error, "second step while pending is busy");
+  wait_ticks(12);
+  rd(A_OP_STATUS, data);
+  check(!data[OP_BUSY] && data[OP_APPLIED], $sformatf("OP_STATUS %h after the step applied", data));
+  check(dut.u_chk.step_seen, "the output stepped by exactly 1000 ns once");
+  dut.u_chk.step_pending = '0;
+  // both timers stepped at one tick: the cross-check sees no offset
+  wait_ticks(64);
+  rd(A_XC_OFFSET_LO, data);
+  begin
+    logic [31:0] high;
+    longint offset;
+    rd(A_XC_OFFSET_HI, high);
+    offset = longint'({high, data});
+    $display("cross-check offset after the step: %.3f ns", real'(offset) / 65536.0);
+    check(offset > -longint'(20) * 65536 && offset < longint'(20) * 65536,
+          $sformatf("cross-check offset %.3f ns after a step", real'(offset) / 65536.0));
+  end
+
+  // negative step refused, nothing changes
+  wr(A_OP_AMOUNT_LO, 32'hFFFF_FC18);
+  wr(A_OP_AMOUNT_HI, 32'hFFFF_FFFF);
+  agent.write_err(A_OP_CTRL, 32'd1, error);
+  check(error, "negative step refused");
+  rd(A_OP_STATUS, data);
+  check(data[OP_REFUSED], "OP_STATUS.refused");
+  rd(A_SYS_FAULT, data);
+  check(data[SF_STEP_REFUSED], "SYS_FAULT step refused");
+  agent.write_err(A_OP_CTRL, 32'd3, error);
+  check(error, "kind 3 refused");
+  agent.write_err(A_OP_CTRL, 32'd0, error);
+  check(!error, "kind 0 completes");
+  wait_ticks(20);
+
+  // slew of +500 ns
+  dut.u_chk.exact_rate = 1'b0;
+  step_limit = model.pri_slew_step();
+  dut.u_chk.slew_step_limit = step_limit;
+  dut.u_chk.slew_extra_sum = '0;
+  dut.u_chk.slew_cycles = 0;
+  dut.u_chk.slew_watch = 1'b1;
+  wr(A_OP_AMOUNT_LO, 32'd500);
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr(A_OP_CTRL, 32'd2);
+  rd(A_OP_STATUS, data);
+  check(data[OP_BUSY] && !data[OP_REFUSED] && data[5:4] == 2'd2, $sformatf("OP_STATUS %h after a slew", data));
+  agent.write_err(A_OP_CTRL, 32'd1, error);
+  check(error, "step while a slew is running is busy");
+  do begin
+    wait_ticks(50);
+    rd(A_OP_STATUS, data);
+  end while (data[OP_BUSY] && dut.u_chk.slew_cycles < 400000);
+  wait_sys(20);
+  dut.u_chk.slew_watch = 1'b0;
+  expected_sum = 96'(500) << 32;
+  $display("slew +500 ns: %0d cycles, extra %h, expected %h", dut.u_chk.slew_cycles,
+           dut.u_chk.slew_extra_sum, expected_sum);
+  check(dut.u_chk.slew_extra_sum == expected_sum, "slew absorbed exactly +500 ns");
+  check(dut.u_chk.slew_cycles == longint'(((96'(500) << 32) + step_limit - 1) / step_limit),
+        $sformatf("slew took %0d cycles", dut.u_chk.slew_cycles));
+
+  // slew of -300 ns
+  dut.u_chk.slew_extra_sum = '0;
+  dut.u_chk.slew_cycles = 0;
+  dut.u_chk.slew_watch = 1'b1;
+  wr(A_OP_AMOUNT_LO, 32'hFFFF_FED4);
+  wr(A_OP_AMOUNT_HI, 32'hFFFF_FFFF);
+  wr(A_OP_CTRL, 32'd2);
+  do begin
+    wait_ticks(50);
+    rd(A_OP_STATUS, data);
+  end while (data[OP_BUSY] && dut.u_chk.slew_cycles < 400000);
+  wait_sys(20);
+  dut.u_chk.slew_watch = 1'b0;
+  expected_sum = -(96'(300) << 32);
+  $display("slew -300 ns: %0d cycles, extra %h, expected %h", dut.u_chk.slew_cycles,
+           dut.u_chk.slew_extra_sum, expected_sum);
+  check(dut.u_chk.slew_extra_sum == expected_sum, "slew absorbed exactly -300 ns");
+  dut.u_chk.exact_rate = 1'b1;
+  wait_ticks(200);
+  // slew amount out of range
+  wr(A_OP_AMOUNT_LO, 32'h0000_0001);
+  wr(A_OP_AMOUNT_HI, 32'h0000_0001);
+  agent.write_err(A_OP_CTRL, 32'd2, error);
+  check(error, "slew above 2^31 ns refused");
+endtask
+
+// End-to-end time on the primary within its bound of true time
+task automatic test_time_bound();
+  logic [31:0] data;
+  u_osc_sys.set_ppm(30.0);
+  u_osc_sys.set_jitter_bound(20.0);
+  u_osc_ref.set_jitter_bound(50.0);
+  dut.u_chk.pri_inc = model.pri_inc();
+  dut.u_chk.exact_rate = 1'b1;
+  for (int i = 0; i < 40; i++) begin
+    logic [95:0] time_before_read;
+    logic [31:0] mid;
+    wait_ticks(1000 + int'($urandom_range(0, 100)));
+    time_before_read = tb_time;
+    rd(A_TIME_MID, mid);
+    check(mid - time_before_read[63:32] <= 32'd20, $sformatf("TIME_MID %0d, tb_time before the read %0d", mid,
+                                                   time_before_read[63:32]));
+  end
+  rd(A_OUT_STATUS, data);
+  check(data[OUT_VALID] && data[5:0] == 6'h0, $sformatf("OUT_STATUS %h on the primary", data));
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[6:3] == 4'h0, $sformatf("no detector or band fault at 30 ppm, FAULT_STATUS %h", data));
+  $display("time bound: max error %.3f ns after %0d slots", dut.u_chk.max_error_ns, 40);
+endtask
+
+// Configuration used by the failover tests: short lockout and grace, slow window of 16 slots
+task automatic failover_setup(input int lockout_slots, input logic [31:0] leak);
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  wait_slots(3);
+  wait_tick_phase(200);
+  writes.push_back(cw(A_FO_CTRL, 32'(lockout_slots)));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  writes.push_back(cw(A_DET_WIN, 32'h0E0C));
+  writes.push_back(cw(A_DET_PHASE_LEAK, leak));
+  // servo saturation keeps its log entry but drops its irq, so irq marks a failover confirmation
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 8), 32'h001));
+  commit(writes, error);
+  check(!error, "failover configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+  clear_fault_status();
+  wait_ticks(20);
+  check(!irq, "irq low after clearing the fault status");
+  drain_log();
+  log_read.delete();
+endtask
+
+function automatic int count_log(int fault);
+  int count;
+  count = 0;
+  foreach (log_read[i]) if (log_read[i].vector[fault]) count++;
+  return count;
+endfunction
+
+// DR-1: clk_sys 0.5% fast for 10 slots, then nominal
+task automatic test_transient_recovery();
+  logic [31:0] data;
+  int latency;
+  int predicted_fast;
+  int predicted_slow;
+  longint onset_tick;
+  realtime switch_time;
+  agent.unlock();
+  failover_setup(4, 32'h1000);
+  dut.u_chk.pri_inc = model.pri_inc();
+  wait_tick_phase(512);
+  onset_tick = model.tick;
+  u_osc_sys.set_ppm(5000.0);
+  measure_failover(8, latency);
+  $display("transient: select moved %0d clk_sys cycles after irq rose (bound 32 from the confirmation)",
+           latency);
+  check(latency >= 0 && latency <= 32, $sformatf("failover %0d cycles after irq", latency));
+  $display("transient: discontinuity at the failover %.3f ns (limit 40 ns)",
+           dut.u_chk.last_discontinuity_ns);
+  check(tb_status[5] && tb_status[0], "holdover and on_secondary after the failover");
+  // recovery after 10 slots of deviation
+  do @(posedge clk_ref); while (model.tick < onset_tick + 10 * SLOT_TICKS);
+  u_osc_sys.set_ppm(0.0);
+  // re-phase, lockout, failback
+  fork
+    begin
+      wait (tb_status[4] === 1'b1);
+      $display("transient: lockout started at tick %0d", model.tick);
+      wait (tb_status[0] === 1'b0);
+      wait_sys(6);
+      $display("transient: failback at tick %0d, discontinuity %.3f ns", model.tick,
+               dut.u_chk.last_discontinuity_ns);
+    end
+    begin
+      wait_slots(60);
+    end
+  join_any
+  disable fork;
+  check(!tb_status[0], "failed back within 60 slots of the recovery");
+  check(!tb_status[5], "holdover cleared at failback");
+  rd(A_XC_OFFSET_LO, data);
+  // model predictions of the detector
+  predicted_fast = model.det.confirmations[0];
+  predicted_slow = model.det.confirmations[1];
+  wait_ticks(100);
+  drain_log();
+  $display("transient: model predicts %0d fast and %0d slow confirmations (marginal evaluations %0d), log has %0d and %0d",
+           predicted_fast, predicted_slow, model.det.marginal, count_log(3), count_log(4));
+  check(count_log(3) == predicted_fast, "fast confirmations logged as predicted");
+  check(count_log(4) == predicted_slow, "slow confirmations logged as predicted");
+  // after the decay the output runs at the primary rate again
+  wait (tb_status[3] === 1'b0);
+  wait_sys(10);
+  dut.u_chk.exact_rate = 1'b1;
+  wait_ticks(500);
+  dut.u_chk.exact_rate = 1'b0;
+endtask
+
+// DR-6: clk_ref stop and restart, on the primary and on the secondary
+task automatic test_ref_stall();
+  logic [31:0] data;
+  longint stall_end_tick;
+  realtime stop_time;
+  longint stop_cycle;
+  agent.unlock();
+  wait_slots(4);
+  clear_fault_status();
+  wait_ticks(10);
+  // on the primary
+  @(posedge clk_ref);
+  stop_time = $realtime;
+  stop_cycle = dut.u_chk.sys_cycle;
+  u_osc_ref.stop();
+  model.ref_stop_event();
+  model.ref_state_unknown($realtime + 2us);
+  fork
+    begin
+      wait (sys_irq === 1'b1);
+      $display("ref stall: sys_irq %0d clk_sys cycles after the last clk_ref edge",
+               dut.u_chk.sys_cycle - stop_cycle);
+      check(dut.u_chk.sys_cycle - stop_cycle <= 32, "lost clk_ref flagged within 32 clk_sys cycles");
+    end
+    begin
+      #500;
+      check(1'b0, "lost clk_ref not flagged");
+    end
+  join_any
+  disable fork;
+  model.ref_declared_event();
+  rd(A_STATUS, data);
+  check(data[STATUS_REF_LOST], "STATUS.clk_ref lost");
+  #1us;
+  u_osc_ref.start();
+  model.ref_start_event();
+  slot_disturbed = 1'b1;
+  wait_slots(6);
+  rd(A_SYS_FAULT, data);
+  check(data[SF_REF_LOST], "SYS_FAULT lost clk_ref");
+  wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[5:3] == 3'h0, $sformatf("no frequency fault after a clk_ref stall, FAULT_STATUS %h", data));
+  check(!tb_status[0], "still on the primary after a clk_ref stall");
+  rd(A_XC_OFFSET_LO, data);
+  begin
+    logic [31:0] high;
+    longint offset;
+    rd(A_XC_OFFSET_HI, high);
+    offset = longint'({high, data});
+    $display("ref stall: cross-check offset after the restart %.3f ns", real'(offset) / 65536.0);
+    check(offset > -longint'(30) * 65536 && offset < longint'(30) * 65536,
+          "secondary re-phased after the stall");
+  end
+
+  // on the secondary, manual switch
+  wr(A_CTRL, 32'h2);
+  wait_ticks(20);
+  check(tb_status[0] && !tb_status[5], "manual switch to the secondary");
+  wait_slots(2);
+  u_osc_ref.stop();
+  model.ref_stop_event();
+  model.ref_state_unknown($realtime + 2us);
+  wait_sys(60);
+  model.ref_declared_event();
+  #800;
+  check(!tb_valid && tb_status[1], "tb_valid low and both_bad while the secondary has failed");
+  u_osc_ref.start();
+  model.ref_start_event();
+  stall_end_tick = model.tick;
+  // the output resumes from the frozen value and lags true time by the outage
+  dut.u_chk.shift_true(-1000.0);
+  slot_disturbed = 1'b1;
+  fork
+    begin
+      wait (tb_valid === 1'b1);
+      $display("ref stall: tb_valid back %0d clk_ref cycles after the restart, tb_status %h", model.tick - stall_end_tick,
+               tb_status);
+    end
+    wait_slots(3);
+  join_any
+  disable fork;
+  check(tb_valid && tb_status[0], $sformatf("output valid on the secondary after the restart, tb_valid %0d tb_status %h",
+                                            tb_valid, tb_status));
+  if (!tb_valid) begin
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+    wait_slots(1);
+    $display("ref stall: after clearing the lost flag tb_valid %0d tb_status %h", tb_valid, tb_status);
+  end
+  wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[13], "fault 13 both sources distrusted confirmed");
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[5:3] == 3'h0, $sformatf("no frequency fault after the second stall, FAULT_STATUS %h", data));
+endtask
+
+// clk_sys stop and restart without reset
+task automatic test_sys_stall();
+  logic [31:0] data;
+  logic [95:0] time_before;
+  agent.unlock();
+  wait_slots(4);
+  clear_fault_status();
+  wait_ticks(10);
+  time_before = tb_time;
+  u_osc_sys.stop();
+  slot_disturbed = 1'b1;
+  #1us;
+  u_osc_sys.start();
+  // the output may hold its stale value until clk_sys sees the skipped tick and drops tb_valid
+  fork
+    wait (tb_valid === 1'b0);
+    wait_sys(40);
+  join_any
+  disable fork;
+  $display("sys stall: tb_valid %0d, %0d cycles with the stale output after the restart (limit 16)", tb_valid,
+           dut.u_chk.max_stale_cycles);
+  check(!tb_valid, "tb_valid dropped after the clk_sys restart");
+  check(dut.u_chk.max_stale_cycles <= 16, "stale output at most 16 clk_sys cycles after the restart");
+  fork
+    begin
+      wait (tb_valid === 1'b1);
+    end
+    begin
+      wait_ticks(40);
+      check(1'b0, "tb_valid did not return after the clk_sys stall");
+    end
+  join_any
+  disable fork;
+  $display("sys stall: output %.1f ns after the restart, %.1f ns before the stop", ns_of(tb_time),
+           ns_of(time_before));
+  wait_slots(5);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[0], "fault 0 lost clk_sys confirmed");
+  check(data[5:3] == 3'h0, $sformatf("no frequency fault after a clk_sys stall, FAULT_STATUS %h", data));
+  drain_log();
+  foreach (log_read[i]) begin
+    if (log_read[i].vector[0]) begin
+      real delay;
+      delay = real'(log_read[i].time_ns) - ns_of(time_before);
+      $display("sys stall: fault 0 logged %.1f ns after the last output before the stop", delay);
+      check(delay >= 0.0 && delay <= 4 * 20.0 + 40.0, "lost clk_sys within 4 clk_ref cycles");
+    end
+  end
+  check(!tb_status[0], "still on the primary after the clk_sys stall");
+endtask
+
+// clk_sys reset alone in mid-traffic, and an access in the first cycle after it
+task automatic test_sys_reset();
+  logic [31:0] data;
+  int waits;
+  bit error;
+  bit ready_first;
+  agent.unlock();
+  wr(A_SYS_IRQ_EN, 32'h7E);
+  wr(A_REF_SCRATCH, 32'hA5A5_0001);
+  wait_slots(3);
+  fork
+    begin
+      repeat (200) begin
+        rd(12'(4 * $urandom_range(0, 17)), data);
+      end
+    end
+    begin
+      wait_ticks(50);
+      rst_sys_n = 1'b0;
+      model.sys_reset_event();
+      slot_disturbed = 1'b1;
+      #100;
+      @(negedge clk_sys);
+      rst_sys_n = 1'b1;
+    end
+  join
+  // second reset, with the first-cycle access
+  wait_ticks(30);
+  rst_sys_n = 1'b0;
+  model.sys_reset_event();
+  slot_disturbed = 1'b1;
+  #100;
+  @(negedge clk_sys);
+  rst_sys_n = 1'b1;
+  first_cycle_access(A_SYS_IRQ_EN, data, error, ready_first, 3, waits);
+  check(ready_first, "no wait state for a setup phase in the first cycle after the clk_sys reset");
+  check(!error && data == SYS_IRQ_EN_RESET, $sformatf("SYS_IRQ_EN %h after the clk_sys reset", data));
+  // third reset, with the setup phase in the last reset cycle: one wait state
+  wait_ticks(30);
+  rst_sys_n = 1'b0;
+  model.sys_reset_event();
+  slot_disturbed = 1'b1;
+  #100;
+  @(negedge clk_sys);
+  rst_sys_n = 1'b1;
+  first_cycle_access(A_COMMIT_TIMEOUT, data, error, ready_first, 2, waits);
+  $display("sys reset: setup phase in the reset took %0d wait states", waits);
+  check(!ready_first && waits == 1, $sformatf("%0d wait states for a setup phase in the reset", waits));
+  check(!error && data == 32'h400, $sformatf("COMMIT_TIMEOUT %h after the clk_sys reset", data));
+  // the secondary kept running, so the reloaded output is on true time
+  wait (tb_valid === 1'b1);
+  wait_sys(5);
+  $display("sys reset: output error against true time %.3f ns after the reload", dut.u_chk.last_error_ns);
+  rd(A_REF_SCRATCH, data);
+  check(data == 32'hA5A5_0001, "clk_ref register kept across the clk_sys reset");
+  wait_slots(5);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[2], "fault 2 clk_sys reset seen by clk_ref");
+  check(data[5:3] == 3'h0, $sformatf("no frequency fault after the clk_sys reset, FAULT_STATUS %h", data));
+  rd(A_STATUS, data);
+endtask
+
+// DR-7: clk_ref reset alone in mid-traffic, on the primary and after a failover
+task automatic test_ref_reset();
+  logic [31:0] data;
+  bit error;
+  agent.unlock();
+  wait_slots(3);
+  wr(A_REF_SCRATCH, 32'h0BAD_CAFE);
+  fork
+    begin
+      repeat (60) begin
+        rd(($urandom_range(0, 1) == 0) ? A_REF_SCRATCH : A_STATUS, data);
+      end
+    end
+    begin
+      wait_ticks(40);
+      rst_ref_n = 1'b0;
+      model.ref_reset_event();
+      #200;
+      @(negedge clk_ref);
+      rst_ref_n = 1'b1;
+      model.ref_release_event();
+      slots_since_reset = 0;
+      have_boundary = 1'b0;
+    end
+  join
+  // access right after the clk_ref reset: error or reset value
+  rd(A_REF_SCRATCH, data);
+  wait_ticks(30);
+  rd(A_REF_SCRATCH, data);
+  check(data == 32'h0, "REF_SCRATCH reset by the clk_ref reset");
+  check(!tb_status[0], "still on the primary after the clk_ref reset");
+
+  // after a failover on a sustained fault, a clk_ref reset must not fail back
+  failover_setup(2, 32'h0180);
+  dut.u_chk.pri_inc = model.pri_inc();
+  wait_tick_phase(512);
+  u_osc_sys.set_ppm(5000.0);
+  fork
+    wait (tb_status[0] === 1'b1);
+    wait_slots(10);
+  join_any
+  disable fork;
+  check(tb_status[0], "failed over on the 0.5% deviation");
+  wait_slots(1);
+  rst_ref_n = 1'b0;
+  model.ref_reset_event();
+  #200;
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+  // the output lags by the reset while on the secondary
+  dut.u_chk.bound_ns = dut.u_chk.bound_ns + 300.0;
+  for (int i = 0; i < 10; i++) begin
+    wait_slots(1);
+    check(tb_status[0], $sformatf("no failback onto the bad primary %0d slots after the clk_ref reset", i + 1));
+  end
+  u_osc_sys.set_ppm(0.0);
+endtask
+
+// clk_sys 3% fast while the interpolator is clamped and the offset decays
+task automatic test_clamp_decay();
+  logic [31:0] data;
+  int latency;
+  agent.unlock();
+  failover_setup(4, 32'h0180);
+  dut.u_chk.pri_inc = model.pri_inc();
+  u_osc_sys.set_ppm(30000.0);
+  measure_failover(4, latency);
+  $display("clamp: select moved %0d clk_sys cycles after irq rose, discontinuity %.3f ns", latency,
+           dut.u_chk.last_discontinuity_ns);
+  check(latency >= 0 && latency <= 32, $sformatf("failover %0d cycles after irq", latency));
+  $display("clamp: tb_status.decaying set %0d clk_sys cycles after on_secondary rose", dut.u_chk.decaying_lag);
+  check(dut.u_chk.decaying_lag == 0, "offset decaying in the cycle of the failover");
+  // the offset decays only while the source advances, the output never decreases
+  for (int i = 0; i < 8; i++) begin
+    wait_slots(1);
+    check(!tb_status[2], "no guard hold while clamped");
+  end
+  rd(A_FAULT_STATUS_LO, data);
+  check(!data[12], "monotonic guard fault not raised");
+  $display("clamp: error against true time %.3f ns, max %.3f ns", dut.u_chk.last_error_ns,
+           dut.u_chk.max_error_ns);
+  u_osc_sys.set_ppm(0.0);
+endtask
+
+// A commit load aimed at the tick of a fault_in confirmation, swept over the alignment
+task automatic test_commit_fault_same_cycle();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  bit rolled_back[7];
+  cfg_write_t writes[$];
+  agent.unlock();
+  wait_slots(3);
+  // fault 32 sensitive, fault 33 not
+  wait_tick_phase(100);
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 32), 32'h10B));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "setup commit accepted");
+  wait_commit_done(2, done_tick);
+  // wait for its grace period of one slot
+  wait_slots(2);
+  model.rollback_possible = 1'b1;
+  for (int d = -3; d <= 3; d++) begin
+    longint boundary;
+    longint target;
+    writes.delete();
+    wait_tick_phase(300);
+    writes.push_back(cw(A_SERVO_KP, 32'(d + 100)));
+    commit(writes, error);
+    check(!error, "commit accepted");
+    boundary = model.commit_boundary;
+    // confirmation edge = first sampling edge + 2
+    target = boundary + d - 2;
+    do @(negedge clk_ref); while (model.tick + 1 < target);
+    fault_in[0] = 1'b1;
+    wait_ticks(6);
+    fault_in[0] = 1'b0;
+    wait_slots(1);
+    wait_ticks(20);
+    rd(A_STATUS, data);
+    rolled_back[d+3] = (data[3:0] == 4'(CS_ROLLED_BACK));
+    $display("same cycle: confirmation at boundary %0d ticks -> commit_status %0d", d, data[3:0]);
+    check(data[3:0] == 4'(CS_ROLLED_BACK) || data[3:0] == 4'(CS_OK), "commit_status OK or rolled back");
+    // keep the model in step with what the design did
+    if (rolled_back[d+3]) begin
+      model.active = model.lkg;
+      model.commit_status = CS_ROLLED_BACK;
+    end
+    model.grace_running = 1'b0;
+    wait_slots(2);
+  end
+  // outcome must be one step from kept to rolled back, with the step at the load tick
+  begin
+    int first_rollback;
+    first_rollback = 99;
+    for (int i = 6; i >= 0; i--) if (rolled_back[i]) first_rollback = i - 3;
+    for (int i = 0; i < 7; i++)
+      check(rolled_back[i] == (i - 3 >= first_rollback), "rollback only for confirmations after the load");
+    $display("same cycle: first rolled-back offset %0d (expected 1, TB tick alignment allows 0 to 2)",
+             first_rollback);
+    check(first_rollback >= 0 && first_rollback <= 2, "a confirmation in the load cycle requests no rollback");
+  end
+  drain_log();
+  begin
+    int rollbacks;
+    rollbacks = 0;
+    foreach (rolled_back[i]) rollbacks += rolled_back[i];
+    check(count_log(9) == rollbacks, $sformatf("fault 9 logged %0d times for %0d rollbacks", count_log(9),
+                                               rollbacks));
+    check(count_log(32) == 7, $sformatf("fault 32 logged %0d times, 7 pulses", count_log(32)));
+  end
+endtask
+
+// DR-3: clk_sys flapping around the fast threshold
+task automatic test_flapping_primary();
+  logic [31:0] data;
+  agent.unlock();
+  wait_slots(4);
+  clear_fault_status();
+  wait_ticks(20);
+  drain_log();
+  log_read.delete();
+  for (int i = 0; i < 4; i++) begin
+    wait_tick_phase(512);
+    u_osc_sys.set_ppm(8000.0);
+    wait_slots(3);
+    wait_tick_phase(512);
+    u_osc_sys.set_ppm(0.0);
+    wait_slots(8);
+    drain_log();
+  end
+  wait_slots(1);
+  wait_ticks(100);
+  drain_log();
+  for (int c = 0; c < 3; c++) begin
+    int logged;
+    logged = count_log(3 + c);
+    $display("flapping: fault %0d predicted %0d confirmations, logged %0d", 3 + c,
+             model.det.confirmations[c], logged);
+    check(logged == model.det.confirmations[c],
+          $sformatf("fault %0d: %0d entries, model %0d", 3 + c, logged, model.det.confirmations[c]));
+  end
+  check(model.det.confirmations[0] >= 2, "the fast check confirmed more than once");
+  // timestamps: one entry per confirmation, at the slot the model predicts
+  begin
+    int index;
+    real first_time;
+    index = 0;
+    foreach (log_read[i]) begin
+      if (log_read[i].vector[3] && index < model.det.confirm_slot[0].size()) begin
+        if (index == 0) first_time = real'(log_read[i].time_ns);
+        else begin
+          real slots;
+          slots = (real'(log_read[i].time_ns) - first_time) / (SLOT_TICKS * 20.0);
+          check(slots > real'(model.det.confirm_slot[0][index] - model.det.confirm_slot[0][0]) - 0.2 &&
+                slots < real'(model.det.confirm_slot[0][index] - model.det.confirm_slot[0][0]) + 0.2,
+                $sformatf("fast confirmation %0d logged %.2f slots after the first, model %0d", index,
+                          slots, model.det.confirm_slot[0][index] - model.det.confirm_slot[0][0]));
+        end
+        index++;
+      end
+    end
+  end
+  $display("flapping: marginal evaluations %0d", model.det.marginal);
+endtask
+
+// DR-8: a manual switch back is deferred until the gate opens
+task automatic test_manual_switch();
+  logic [31:0] data;
+  agent.unlock();
+  failover_setup(3, 32'h1000);
+  dut.u_chk.pri_inc = model.pri_inc();
+  // healthy: to the secondary at once, back only after the lockout
+  wr(A_CTRL, 32'h2);
+  wait_sys(40);
+  check(tb_status[0] && !tb_status[5], "manual switch to the secondary is immediate, no holdover");
+  $display("manual: discontinuity %.3f ns", dut.u_chk.last_discontinuity_ns);
+  wr(A_CTRL, 32'h4);
+  rd(A_OUT_STATUS, data);
+  check(data[5:0] == tb_status && data[OUT_VALID] == tb_valid, $sformatf("OUT_STATUS %h, pins %h", data,
+                                                                          {tb_valid, 2'b00, tb_status}));
+  wait_sys(40);
+  check(tb_status[0], "switch back deferred during the re-phase and lockout");
+  fork
+    wait (tb_status[0] === 1'b0);
+    wait_slots(12);
+  join_any
+  disable fork;
+  check(!tb_status[0], "switched back after the lockout");
+
+  // a later request for the secondary cancels the deferred one
+  wr(A_CTRL, 32'h2);
+  wait_sys(40);
+  wr(A_CTRL, 32'h4);
+  wait_sys(40);
+  wr(A_CTRL, 32'h2);
+  wait_slots(8);
+  check(tb_status[0], "deferred switch back cancelled by a later request");
+  wr(A_CTRL, 32'h4);
+  fork
+    wait (tb_status[0] === 1'b0);
+    wait_slots(12);
+  join_any
+  disable fork;
+  check(!tb_status[0], "switched back");
+
+  // during an active fault
+  wait_slots(2);
+  wait_tick_phase(512);
+  u_osc_sys.set_ppm(5000.0);
+  fork
+    wait (tb_status[0] === 1'b1);
+    wait_slots(10);
+  join_any
+  disable fork;
+  check(tb_status[0] && tb_status[5], "failover on the deviation");
+  wr(A_CTRL, 32'h2);
+  wr(A_CTRL, 32'h4);
+  for (int i = 0; i < 5; i++) begin
+    wait_slots(1);
+    check(tb_status[0], "switch back deferred while the fault is active");
+  end
+  u_osc_sys.set_ppm(0.0);
+  fork
+    wait (tb_status[0] === 1'b0);
+    wait_slots(40);
+  join_any
+  disable fork;
+  check(!tb_status[0], "switched back once the gate opened");
+endtask
+
+// Random traffic, fault_in pulses and clock behaviour within tolerance
+task automatic test_random();
+  logic [31:0] data;
+  bit error;
+  logic [11:0] addresses[$];
+  int pulses;
+  addresses = '{A_ID, A_BUILD, A_LOCK, A_STATUS, A_SYS_FAULT, A_SYS_IRQ_EN, A_COMMIT_TIMEOUT,
+                A_OP_AMOUNT_LO, A_OP_STATUS, A_TIME_LO, A_OUT_STATUS, A_REF_TIMEOUT, A_GRACE,
+                A_XC_BAND, A_SERVO_KP, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET, 12'h158,
+                12'hC00, A_REF_SCRATCH, A_SERVO_TRIM, A_LOG_INDEX, A_FAULT_STATUS_HI, A_FAULT_LIVE_LO,
+                A_SERVO_STATUS};
+  u_osc_sys.set_ppm(real'($urandom_range(0, 160)) - 80.0);
+  u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
+  u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
+  u_osc_ref.set_jitter_bound(real'($urandom_range(0, 200)));
+  dut.u_chk.bound_ns = 800.0;
+  // fault_in 8 to 15 get an irq reaction
+  agent.unlock();
+  begin
+    cfg_write_t writes[$];
+    longint done_tick;
+    wait_tick_phase(100);
+    for (int i = 8; i < 16; i++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * (32 + i)), 32'h00B));
+    commit(writes, error);
+    wait_commit_done(2, done_tick);
+  end
+  dut.u_chk.react_irq_mask = 32'h0000_FF00;
+  dut.u_chk.reaction_enable = 1'b1;
+  agent.driver.max_gap = 6;
+  pulses = 0;
+  fork
+    begin
+      repeat (600) begin
+        logic [11:0] address;
+        logic [31:0] value;
+        int kind;
+        address = addresses[$urandom_range(0, addresses.size() - 1)];
+        value = $urandom();
+        kind = $urandom_range(0, 9);
+        if (kind < 6) rd(address, data);
+        else if (kind < 8) agent.access(address, 1'b1, value, data, error, 4'(1 + $urandom_range(0, 14)));
+        else if (kind == 8) agent.unlock();
+        else agent.access(address, 1'b1, value, data, error, 4'hF, 3'(1 + $urandom_range(0, 6)));
+      end
+    end
+    begin
+      repeat (30) begin
+        int bit_index;
+        wait_ticks($urandom_range(20, 300));
+        bit_index = $urandom_range(0, 31);
+        @(negedge clk_ref);
+        fault_in[bit_index] = 1'b1;
+        pulses++;
+        wait_ticks($urandom_range(2, 20));
+        @(negedge clk_ref);
+        fault_in[bit_index] = 1'b0;
+      end
+    end
+  join
+  dut.u_chk.reaction_enable = 1'b0;
+  $display("random: %0d fault_in pulses, %0d transfers", pulses, agent.transfers);
+  agent.unlock();
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[6:3] == 4'h0, $sformatf("no detector or band fault in tolerance, FAULT_STATUS %h", data));
+  check(!tb_status[0], "no failover in tolerance");
+endtask
+
+// DR-4: a clk_sys fault with the failover reaction switches the output directly
+task automatic test_sys_fault_failover();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  int cycles;
+  cfg_write_t writes[$];
+  agent.unlock();
+  wait_slots(3);
+  wait_tick_phase(200);
+  // fault 11 (access violation): enable, severity 1, irq and failover
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 11), 32'h02B));
+  writes.push_back(cw(A_FO_CTRL, 32'd2));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "fault 11 failover configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+  clear_fault_status();
+  wait_ticks(20);
+  drain_log();
+  log_read.delete();
+  dut.u_chk.pri_inc = model.pri_inc();
+  wr(A_LOCK, 32'h0);
+  check(!tb_status[0], "on the primary before the access violation");
+
+  // count clk_sys edges from the one completing the PSLVERR transfer to on_secondary
+  cycles = -1;
+  fork
+    begin
+      @(posedge clk_sys iff (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 &&
+                             apb.pslverr === 1'b1));
+      cycles = 0;
+      while (tb_status[0] !== 1'b1 && cycles < 2000) begin
+        @(posedge clk_sys);
+        cycles++;
+      end
+    end
+    begin
+      wr_expect(A_GRACE, 32'h5, 1'b1, "locked shadow write");
+      wait_sys(2100);
+    end
+  join_any
+  disable fork;
+  wait_sys(6);
+  $display("sys fault failover: on_secondary %0d clk_sys cycles after the PSLVERR transfer (requirement 32)",
+           cycles);
+  $display("sys fault failover: discontinuity %.3f ns (limit 40 ns)", dut.u_chk.last_discontinuity_ns);
+  check(cycles >= 0 && cycles <= 32, $sformatf("failover %0d clk_sys cycles after the access violation", cycles));
+  check(tb_status[0] && tb_status[5], "holdover on the secondary after the access violation");
+  rd(A_SYS_FAULT, data);
+  check(data[SF_ACCESS], "SYS_FAULT access violation");
+
+  // the level stays while SYS_FAULT bit 1 is set, so the controller stays in holdover
+  wait_slots(3);
+  check(tb_status[0] && tb_status[5], "still in holdover while the access violation is set");
+  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  fork
+    wait (tb_status[0] === 1'b0);
+    wait_slots(10);
+  join_any
+  disable fork;
+  check(!tb_status[0], "failed back after the access violation was cleared");
+  wait_sys(6);
+  $display("sys fault failover: failback discontinuity %.3f ns", dut.u_chk.last_discontinuity_ns);
+  wait_ticks(40);
+  drain_log();
+  check(count_log(11) == 1, $sformatf("fault 11 logged %0d times, expected once", count_log(11)));
+endtask
+
+// A software step while the offset decays after a failback
+task automatic test_step_failback();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  longint onset_tick;
+  real error_before;
+  real error_after;
+  cfg_write_t writes[$];
+  agent.unlock();
+  // a slow slew rate keeps the failover offset alive until well after the failback
+  wait_slots(3);
+  wait_tick_phase(200);
+  writes.push_back(cw(A_FO_CTRL, 32'd2));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  writes.push_back(cw(A_DET_WIN, 32'h0E0C));
+  writes.push_back(cw(A_DET_PHASE_LEAK, 32'h1000));
+  writes.push_back(cw(A_SLEW_RATE, 32'd32));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 8), 32'h001));
+  commit(writes, error);
+  check(!error, "configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+  clear_fault_status();
+  dut.u_chk.pri_inc = model.pri_inc();
+
+  // clk_sys 0.5% fast for 8 slots
+  wait_tick_phase(512);
+  onset_tick = model.tick;
+  u_osc_sys.set_ppm(5000.0);
+  fork
+    wait (tb_status[0] === 1'b1);
+    wait_slots(10);
+  join_any
+  disable fork;
+  check(tb_status[0], "failed over on the 0.5% deviation");
+  do @(posedge clk_ref); while (model.tick < onset_tick + 8 * SLOT_TICKS);
+  u_osc_sys.set_ppm(0.0);
+  fork
+    wait (tb_status[0] === 1'b0);
+    wait_slots(40);
+  join_any
+  disable fork;
+  check(!tb_status[0], "failed back after the recovery");
+  wait_sys(200);
+  $display("step failback: tb_status %h after the failback", tb_status);
+  check(tb_status[3], "offset still decaying after the failback");
+
+  // step of 1000 ns in the decay
+  error_before = dut.u_chk.last_error_ns;
+  dut.u_chk.step_pending = 96'(1000) << 32;
+  dut.u_chk.step_seen = 1'b0;
+  dut.u_chk.step_count = 0;
+  dut.u_chk.step_watch = 1'b1;
+  wr(A_OP_AMOUNT_LO, 32'd1000);
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr(A_OP_CTRL, 32'd1);
+  wait_ticks(20);
+  wait_sys(5);
+  error_after = dut.u_chk.last_error_ns;
+  dut.u_chk.step_watch = 1'b0;
+  rd(A_OP_STATUS, data);
+  begin
+    real extra_ns;
+    extra_ns = ns_of(dut.u_chk.step_advance - 96'(dut.u_chk.pri_inc));
+    $display("step failback: %0d step cycles, extra %.6f ns, error against true time %.3f ns before, %.3f ns after",
+             dut.u_chk.step_count, extra_ns, error_before, error_after);
+    check(dut.u_chk.step_count == 1, $sformatf("the output stepped %0d times", dut.u_chk.step_count));
+    check(extra_ns > 999.9 && extra_ns < 1000.1, $sformatf("step of %.6f ns at the output", extra_ns));
+    // both sources stepped, so the offset and the error against true time are unchanged
+    check(error_after - error_before < 1.0 && error_before - error_after < 1.0,
+          "error against true time unchanged by the step");
+  end
+  check(tb_status[3] && !tb_status[0], "still decaying on the primary after the step");
+  dut.u_chk.step_pending = '0;
+  wait_ticks(64);
+  rd(A_XC_OFFSET_LO, data);
+  begin
+    logic [31:0] high;
+    longint offset;
+    rd(A_XC_OFFSET_HI, high);
+    offset = longint'({high, data});
+    $display("step failback: cross-check offset after the step %.3f ns", real'(offset) / 65536.0);
+    check(offset > -longint'(20) * 65536 && offset < longint'(20) * 65536, "both timers stepped at one tick");
+  end
+endtask
+
+// Log full and overflow, read through the ref window
+task automatic test_fault_log();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  logic [7:0] first_sequence;
+  logic [63:0] time_ns[$];
+  cfg_write_t writes[$];
+  agent.unlock();
+  wait_slots(3);
+  wait_tick_phase(100);
+  // fault_in 0 to 7 enabled, severity 1, no reaction
+  for (int i = 0; i < 8; i++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * (32 + i)), 32'h003));
+  commit(writes, error);
+  check(!error, "log configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(1);
+  clear_fault_status();
+  drain_log();
+  log_read.delete();
+  model.log_entries.delete();
+  rd(A_LOG_STATUS, data);
+  check(data[4:0] == 5'd0, $sformatf("log empty after draining, LOG_STATUS %h", data));
+  first_sequence = data[23:16];
+
+  // 20 confirmations, 4 of them with the log full
+  for (int i = 0; i < 20; i++) begin
+    @(negedge clk_ref);
+    fault_in[i % 8] = 1'b1;
+    wait_ticks(3);
+    @(negedge clk_ref);
+    fault_in[i % 8] = 1'b0;
+    wait_ticks(4 + i);
+  end
+  wait_ticks(10);
+  rd(A_LOG_STATUS, data);
+  $display("fault log: LOG_STATUS %h after 20 confirmations", data);
+  check(data[4:0] == 5'd16, $sformatf("log holds %0d entries, expected 16", data[4:0]));
+  check(data[15:8] == 8'd4, $sformatf("overflow count %0d, expected 4", data[15:8]));
+  check(data[23:16] == first_sequence + 8'd16, $sformatf("next sequence %0d, expected %0d", data[23:16],
+                                                         first_sequence + 8'd16));
+  check(model.log_entries.size() == 16 && model.log_overflow == 4, "model log full with 4 dropped");
+
+  // every entry against the model, without retiring
+  for (int i = 0; i < 16; i++) begin
+    logic [63:0] vector;
+    logic [63:0] entry_time;
+    wr(A_LOG_INDEX, 32'(i));
+    rd(A_LOG_VEC_LO, data);
+    vector[31:0] = data;
+    rd(A_LOG_VEC_HI, data);
+    vector[63:32] = data;
+    rd(A_LOG_TIME_LO, data);
+    entry_time[31:0] = data;
+    rd(A_LOG_TIME_HI, data);
+    entry_time[63:32] = data;
+    rd(A_LOG_SEQ, data);
+    check(vector == model.log_entries[i].vector, $sformatf("entry %0d vector %h, expected %h", i, vector,
+                                                           model.log_entries[i].vector));
+    check(data[7:0] == first_sequence + 8'(i), $sformatf("entry %0d sequence %0d", i, data[7:0]));
+    time_ns.push_back(entry_time);
+    if (i > 0) begin
+      longint expected_ns;
+      longint seen_ns;
+      // 20 ns per tick; the servo trim moves it by far less than a nanosecond here
+      expected_ns = (model.log_entries[i].tick - model.log_entries[i-1].tick) * 20;
+      seen_ns = longint'(time_ns[i] - time_ns[i-1]);
+      check(seen_ns >= expected_ns - 1 && seen_ns <= expected_ns + 1,
+            $sformatf("entry %0d logged %0d ns after the previous, model %0d ns", i, seen_ns, expected_ns));
+    end
+  end
+  // a position at or above the count reads zero
+  wr(A_LOG_INDEX, 32'd15);
+  wr(A_LOG_RETIRE, 32'h1);
+  rd(A_LOG_STATUS, data);
+  check(data[4:0] == 5'd15, "one entry retired");
+  rd(A_LOG_VEC_HI, data);
+  check(data == 32'h0, "position at the entry count reads zero");
+  // room again: the next confirmation is stored with the next sequence number
+  @(negedge clk_ref);
+  fault_in[3] = 1'b1;
+  wait_ticks(3);
+  @(negedge clk_ref);
+  fault_in[3] = 1'b0;
+  wait_ticks(10);
+  rd(A_LOG_STATUS, data);
+  check(data[4:0] == 5'd16 && data[15:8] == 8'd4 && data[23:16] == first_sequence + 8'd17,
+        $sformatf("LOG_STATUS %h after a retire and a new confirmation", data));
+  wr(A_LOG_INDEX, 32'd15);
+  rd(A_LOG_VEC_HI, data);
+  check(data == 32'h8, $sformatf("newest entry vector %h", data));
+  rd(A_LOG_SEQ, data);
+  check(data[7:0] == first_sequence + 8'd16, $sformatf("newest entry sequence %0d", data[7:0]));
+
+  // W1C is ignored while the input is high
+  @(negedge clk_ref);
+  fault_in[5] = 1'b1;
+  wait_ticks(6);
+  wr(A_FAULT_STATUS_HI, 32'h20);
+  rd(A_FAULT_STATUS_HI, data);
+  check(data[5], "status bit kept by a W1C while its input is high");
+  @(negedge clk_ref);
+  fault_in[5] = 1'b0;
+  wait_ticks(6);
+  wr(A_FAULT_STATUS_HI, 32'h20);
+  rd(A_FAULT_STATUS_HI, data);
+  check(!data[5], "status bit cleared once its input is low");
+  // the retires empty the log
+  for (int i = 0; i < 17; i++) wr(A_LOG_RETIRE, 32'h1);
+  rd(A_LOG_STATUS, data);
+  // the confirmation of the W1C check found the log full
+  check(data[4:0] == 5'd0 && data[15:8] == 8'(model.log_overflow) && model.log_overflow == 5,
+        $sformatf("LOG_STATUS %h after retiring every entry, model overflow %0d", data, model.log_overflow));
+endtask
+
+// error_out toggles at the programmed period and freezes at the programmed severity
+task automatic count_error_out(input int edges, output int toggles, output int first_interval,
+                               output bit intervals_exact, input int period);
+  logic previous;
+  int since_toggle;
+  toggles = 0;
+  first_interval = -1;
+  intervals_exact = 1'b1;
+  since_toggle = -1;
+  previous = error_out;
+  repeat (edges) begin
+    @(posedge clk_ref);
+    #0.1;
+    if (since_toggle >= 0) since_toggle++;
+    if (error_out !== previous) begin
+      if (since_toggle >= 0 && since_toggle != period) intervals_exact = 1'b0;
+      if (toggles == 0) first_interval = since_toggle;
+      toggles++;
+      since_toggle = 0;
+      previous = error_out;
+    end
+  end
+endtask
+
+task automatic test_error_out();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  int toggles;
+  int first_interval;
+  bit exact;
+  cfg_write_t writes[$];
+  localparam int PERIOD = 50;
+  agent.unlock();
+  wait_slots(3);
+  wait_tick_phase(100);
+  writes.push_back(cw(A_ERR_OUT, 32'h0002_0000 | PERIOD));
+  // fault_in 1 severity 3, fault_in 2 severity 1, fault_in 3 severity 2
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 33), 32'h007));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 34), 32'h003));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 35), 32'h005));
+  commit(writes, error);
+  check(!error, "error_out configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(1);
+  clear_fault_status();
+  wait_ticks(4 * PERIOD);
+
+  count_error_out(10 * PERIOD, toggles, first_interval, exact, PERIOD);
+  $display("error_out: %0d toggles in %0d clk_ref cycles, exact period %0d", toggles, 10 * PERIOD, exact);
+  check(toggles >= 9 && toggles <= 10 && exact, $sformatf("error_out toggles every %0d cycles", PERIOD));
+
+  // below the severity: keeps toggling
+  @(negedge clk_ref);
+  fault_in[2] = 1'b1;
+  count_error_out(6 * PERIOD, toggles, first_interval, exact, PERIOD);
+  check(toggles >= 5 && exact, $sformatf("error_out keeps toggling with a severity 1 fault, %0d toggles", toggles));
+
+  // at and above the severity: frozen, then the first toggle one period after the clear
+  for (int f = 3; f >= 1; f -= 2) begin
+    logic level;
+    realtime clear_time;
+    int edges_after_clear;
+    @(negedge clk_ref);
+    fault_in[f] = 1'b1;
+    wait_ticks(4);
+    level = error_out;
+    count_error_out(5 * PERIOD, toggles, first_interval, exact, PERIOD);
+    $display("error_out: %0d toggles with a severity %0d fault set", toggles, (f == 1) ? 3 : 2);
+    check(toggles == 0 && error_out == level, "error_out frozen while the fault status is set");
+    @(negedge clk_ref);
+    fault_in[f] = 1'b0;
+    wait_ticks(4);
+    wr(A_FAULT_STATUS_HI, 32'h1 << f);
+    edges_after_clear = 0;
+    while (error_out === level && edges_after_clear < 4 * PERIOD) begin
+      @(posedge clk_ref);
+      #0.1;
+      edges_after_clear++;
+    end
+    $display("error_out: first toggle %0d clk_ref edges after the clearing write completed", edges_after_clear);
+    // the write reaches clk_ref within a few edges, and the count starts at the clearing edge
+    check(edges_after_clear >= PERIOD - 4 && edges_after_clear <= PERIOD,
+          $sformatf("first toggle %0d edges after the clear, period %0d", edges_after_clear, PERIOD));
+  end
+  @(negedge clk_ref);
+  fault_in[2] = 1'b0;
+endtask
+
+// Minimal build: BUILD bits and the registers of absent units read zero
+task automatic test_minimal();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  check(!EN_FRESH && !EN_SELFTEST && !EN_LOCKSTEP, "built without the optional units");
+  rd(A_BUILD, data);
+  check(data == 32'h0000_0100, $sformatf("BUILD %h in the minimal build", data));
+  test_reg_access();
+  rd(A_FRESH_STATUS, data);
+  for (int c = 0; c < 8; c++) rd(A_FRESH_LAST + 12'(4 * c), data);
+  rd(A_SELFTEST_STATUS, data);
+  // a freshness channel that would be refused in the default build is taken as written
+  agent.unlock();
+  for (int i = 'h100; i < 'h300; i += 4) begin
+    bit mapped;
+    logic [31:0] mask;
+    logic [31:0] reset_value;
+    cfg_word_info(cfg_index(12'(i)), mapped, mask, reset_value);
+    if (mapped) wr(12'(i), reset_value);
+  end
+  wait_tick_phase(100);
+  writes.push_back(cw(A_FRESH, 32'd100));
+  writes.push_back(cw(A_FRESH + 12'd4, 32'd50));
+  writes.push_back(cw(A_FRESH + 12'd8, 32'h0000_0403));
+  commit(writes, error);
+  check(!error, "freshness fields are not validated in the minimal build");
+  wait_commit_done(2, done_tick);
+  wait_slots(1);
+  clear_fault_status();
+  // events and heartbeats are ignored
+  for (int i = 0; i < 40; i++) begin
+    wait_sys(20);
+    fresh_evt_seq[7:0] = 8'(3 * i);
+    fresh_evt_crc[31:0] = 32'h0;
+    wait_sys(4);
+    fresh_evt_tgl = fresh_evt_tgl ^ 8'hFF;
+    wr(A_HEARTBEAT, 32'hFF);
+  end
+  wait_ticks(200);
+  rd(A_FRESH_STATUS, data);
+  for (int c = 0; c < 8; c++) rd(A_FRESH_LAST + 12'(4 * c), data);
+  rd(A_SELFTEST_STATUS, data);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[25:14] == 12'h0, $sformatf("no fault of an absent unit, FAULT_STATUS_LO %h", data));
+  rd(A_FAULT_LIVE_LO, data);
+  check(data[25:14] == 12'h0, $sformatf("inputs of absent units tied low, FAULT_LIVE_LO %h", data));
+endtask
+
+// Failover latency and discontinuity at a 0.5% clk_sys fault after 64 disciplined slots
+task automatic test_discontinuity();
+  logic [31:0] data;
+  int latency;
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  agent.unlock();
+  wait_slots(3);
+  wait_tick_phase(200);
+  // servo saturation keeps its log entry but drops its irq, so irq marks the failover confirmation
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 8), 32'h001));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "configuration accepted");
+  wait_commit_done(2, done_tick);
+  // clk_sys 20 ppm fast, so the servo has a frequency to follow
+  u_osc_sys.set_ppm(20.0);
+  wait_slots(64);
+  rd(A_SERVO_STATUS, data);
+  $display("discontinuity: SERVO_STATUS %h after 64 slots", data);
+  check(data[2] && !data[0], "servo drives the trim and is not in holdover");
+  rd(A_XC_OFFSET_LO, data);
+  begin
+    logic [31:0] high;
+    longint offset;
+    rd(A_XC_OFFSET_HI, high);
+    offset = longint'({high, data});
+    $display("discontinuity: cross-check offset %.3f ns after 64 disciplined slots", real'(offset) / 65536.0);
+  end
+  clear_fault_status();
+  wait_ticks(20);
+  check(!irq, "irq low before the deviation");
+  dut.u_chk.pri_inc = model.pri_inc();
+  wait_tick_phase(512);
+  u_osc_sys.set_ppm(5000.0);
+  measure_failover(10, latency);
+  $display("discontinuity: select moved %0d clk_sys cycles after irq rose (requirement 32)", latency);
+  $display("discontinuity: output discontinuity at the failover %.3f ns (requirement 40 ns)",
+           dut.u_chk.last_discontinuity_ns);
+  check(latency >= 0 && latency <= 32, $sformatf("failover %0d cycles after the confirmation", latency));
+  check(dut.u_chk.switch_count == 1, $sformatf("%0d switches", dut.u_chk.switch_count));
+  u_osc_sys.set_ppm(0.0);
+endtask
