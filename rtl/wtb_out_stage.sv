@@ -422,7 +422,7 @@ module wtb_out_stage
   logic           out_carry1_q;
   logic           offset_sign_q;
   seg_t           out2_q;
-  logic           nonzero_q     [3];
+  logic           nonzero_q     [2];
 
   assign out0_sum = {1'b0, source0_q[3]} + {1'b0, low_q};
   assign out1_sum = {1'b0, source1_q[4]} + {1'b0, high_q} + (SEG_W + 1)'(out_carry0_q);
@@ -446,9 +446,9 @@ module wtb_out_stage
       offset_sign_q <= high_q[SEG_W-1];
       out1_q[1]     <= out1_q[0];
       out2_q        <= source2_q[5] + {SEG_W{offset_sign_q}} + SEG_W'(out_carry1_q);
+      // The offset in high_q and low_d_q reaches the candidate two cycles later
       nonzero_q[0]  <= (high_q != '0) || (low_d_q != '0);
       nonzero_q[1]  <= nonzero_q[0];
-      nonzero_q[2]  <= nonzero_q[1];
     end
   end
 
@@ -497,7 +497,7 @@ module wtb_out_stage
       out_status.both_bad     <= candidate_tag.status[1];
       out_status.holdover     <= candidate_tag.status[2];
       out_status.lockout      <= candidate_tag.status[3];
-      out_status.decaying     <= nonzero_q[2];
+      out_status.decaying     <= nonzero_q[1];
       out_status.guard_hold   <= hold;
       if (hold) begin
         stretch_q <= STRETCH_W'(FAULT_STRETCH);

@@ -35,7 +35,8 @@ module wtb_ref_access
   // a timeout leaves ack != req, so the next access first waits in STALE until the old answer
   // has come in and is dropped, and only then toggles the request again. The request fields
   // change only with the toggle and are taken from the APB inputs, which the requester holds
-  // for the whole access.
+  // for the whole access. The answer is held for the completing cycle only, because the APB
+  // front also shows rdata for window accesses that end at once and never reach clk_ref.
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_STALE,
@@ -108,6 +109,11 @@ module wtb_ref_access
             rdata_q <= ack_rdata;
             state_q <= ST_DONE;
           end
+        end
+        ST_DONE: begin
+          state_q <= ST_IDLE;
+          rdata_q <= '0;
+          err_q   <= 1'b0;
         end
         default: begin
           state_q <= ST_IDLE;

@@ -451,6 +451,8 @@ module tb_failover;
   bit    offset_prev_known = 1'b0;
   logic  prev_on_secondary = 1'b0;
   int    decay_cycles = 0;
+  int    status_checks = 0;
+  int    status_switch_checks = 0;
   int    hold_cycles = 0;
   int    forward_steps = 0;
   int    mono_faults = 0;
@@ -497,6 +499,18 @@ module tb_failover;
       offset_known = tb_valid && (!tb_status.on_secondary || int_known[back]) && cycle > 2 * HIST;
       offset_now = tb_time - source;
       if (tb_status.on_secondary != prev_on_secondary || !tb_valid) event_quiet = 6;
+
+      // on_secondary and decaying describe the output of this same cycle
+      if (offset_known && !tb_status.guard_hold) begin
+        check(tb_status.decaying == (offset_now != '0), $sformatf(
+              "decaying %b with the output offset %h (on_secondary %b)",
+              tb_status.decaying,
+              offset_now,
+              tb_status.on_secondary
+              ));
+        status_checks++;
+        if (tb_status.on_secondary != prev_on_secondary) status_switch_checks++;
+      end
       if (decay_check_en && offset_known && offset_prev_known && event_quiet == 0) begin
         time_t change;
         change = abs_t(offset_prev) - abs_t(offset_now);
@@ -655,6 +669,7 @@ module tb_failover;
     check(latency <= 32, "failover latency within 32 sys cycles");
     check(disc <= 40.0, "discontinuity within 40 ns");
     check(tb_status.decaying, "offset nonzero after the switch");
+    check(status_switch_checks > 0, "status bits compared in the cycle of the switch");
 
     // sys-side fault with the primary 300 ns behind
     reset_dut();

@@ -1232,8 +1232,11 @@ endtask
 
 // First accesses after a ref-only reset with the reset configuration
 task automatic test_ref_reset();
+  localparam logic [31:0] SCRATCH_VALUE = 32'h1357_9BDF;
   apb_result_t r;
   bit saw_lost;
+  int aborted;
+  int answered;
 
   unlock();
   wr_expect(R_REF_SCRATCH, 32'h0000_ABCD, 1'b0, "scratch before the ref reset");
@@ -1258,6 +1261,53 @@ task automatic test_ref_reset();
     check(!r.err && r.rdata == ID_VALUE && r.waits == 0, "sys register after the ref reset");
     clear_sys_faults();
   end
+
+  // A read cut by a ref reset after 0 to 36 cycles of its access phase. Whichever way it
+  // ends, nothing of it may come back: errors read zero, and after the reset the scratch
+  // register reads its reset value.
+  aborted  = 0;
+  answered = 0;
+  for (int delay = 0; delay <= 36; delay += 3) begin
+    unlock();
+    wr_expect(R_REF_SCRATCH, SCRATCH_VALUE, 1'b0, "scratch before the cut read");
+    rd_expect(R_REF_SCRATCH, SCRATCH_VALUE, "scratch before the cut read");
+    fork
+      agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+      begin
+        wait (port.psel && port.penable);
+        repeat (delay + 1) @(posedge clk_sys);
+        rst_ref_pin_n = 1'b0;
+      end
+    join
+    if (r.err) begin
+      aborted++;
+      check(r.rdata == 32'h0 && r.waits <= delay + 6, $sformatf(
+            "read cut by the ref reset after %0d cycles: 0x%08h after %0d waits",
+            delay,
+            r.rdata,
+            r.waits
+            ));
+    end else begin
+      answered++;
+      check(r.rdata == SCRATCH_VALUE, $sformatf(
+            "read answered before the ref reset after %0d cycles: 0x%08h", delay, r.rdata));
+    end
+    wait (tick_if.ref_in_reset);
+    agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+    check(r.err && r.waits == 0 && r.rdata == 32'h0, $sformatf(
+          "read in the ref reset: 0x%08h err=%0d waits=%0d", r.rdata, r.err, r.waits));
+    repeat (6) @(posedge clk_ref);
+    @(negedge clk_ref);
+    rst_ref_pin_n = 1'b1;
+    repeat (30) @(posedge clk_ref);
+    rd_expect(R_REF_SCRATCH, 32'h0, $sformatf("first read after the cut at %0d cycles", delay));
+    rd_expect(R_REF_SCRATCH, 32'h0, $sformatf("second read after the cut at %0d cycles", delay));
+    clear_sys_faults();
+  end
+  $display("reads cut by a ref reset: %0d ended with PSLVERR, %0d answered first", aborted,
+           answered);
+  check(aborted > 0 && answered > 0, $sformatf(
+        "cut reads cover both outcomes: %0d ended by the reset, %0d answered", aborted, answered));
 endtask
 
 // Grace periods that end clean, with the LKG update on the exact boundary
