@@ -1,0 +1,171 @@
+=============
+Design review
+=============
+
+The architecture plan was reviewed before any design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it step
+by step and reported only faults they could show with a failing case. The plan
+was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
+the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
+the design decisions.
+
+Each row gives the failing case, its severity, the fix, and the test or run that
+covers it. A row whose test does not exist yet says so. A unit test named in a
+row exercises the case at its unit's interfaces. Test results are reported by
+``make test`` and are not recorded here. The rules of every fix are stated in
+the specification (wildebeest-tbm interface), and the tests are described in the
+verification plan.
+
+The reviewers also recomputed the budgets that had no finding, and they close:
+detection takes 83 us in the worst case against 164 us and 0.92 ms against 2.62
+ms, an in-tolerance offset gives 3 counts against a threshold of 74 and 47
+against 94, a lost clk_ref is declared within 22 clk_sys cycles (30 with the
+limit at 24), a lost clk_sys within exactly 4 clk_ref cycles with no margin, and
+a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - clk_sys runs 0.5% fast for 1 ms and then recovers. The output fails
+       over, but nothing brings the primary back in phase, so the cross-check
+       offset stays near 5 us. With the band fault on failover the output never
+       fails back, and without it failback slews onto a primary 5 us off.
+     - High
+     - While the output is on the secondary and the failover request has been
+       low for a slot, the primary is reloaded from the secondary (re-phase) and
+       the cross-check history restarts. The lockout starts after the re-phase,
+       restarts on a band excursion, and failback needs it to expire.
+     - top_transient_recovery, failover_rephase (unit)
+   * - DR-2
+     - clk_sys drifts by 300 ppm. The slow check confirms about 45 slots later,
+       when the servo has already followed the primary to its 200 ppm clamp.
+       Restoring the trim from two slots before the confirmation keeps that
+       error, and the holdover output runs 200 ppm fast.
+     - High
+     - A per-slot trim history 2^(W-10) + M + 4 entries deep. Holdover restores
+       the trim from before the window of the first over-threshold evaluation
+       and corrects the secondary base by the phase the excess trim added.
+     - servo_hold_slow and servo_hold_fast (unit, with models of the
+       secondary and detector). Top level not yet covered (planned: top_holdover_rate)
+   * - DR-3
+     - A primary flaps at the fast threshold. The second confirmation arrives
+       while the sticky status is still set, so it has no status edge, no log
+       entry and no timestamp.
+     - High
+     - A confirmation is the rising edge of the enabled live input, and it
+       writes the log even when the status bit is already set.
+     - top_flapping_primary, fault_flapping (unit)
+   * - DR-4
+     - A clk_sys fault programmed for failover (monotonic guard, clk_sys
+       register integrity, freshness) travels to clk_ref, through the fault unit
+       and back. That takes 37 to 44 clk_sys cycles, past the 32-cycle bound.
+     - High
+     - The clk_sys active set holds the failover reaction bits of the clk_sys
+       faults, and the failover controller acts on them directly. The fault unit
+       still logs them.
+     - top_sys_fault_failover (access violation), failover_switch (unit,
+       monotonic guard)
+   * - DR-5
+     - A 0.5% fault is confirmed 62 to 83 us after onset, so the primary is 300
+       to 400 ns off when the output switches. Switching to the secondary value
+       steps or holds the output by that much, past the 40 ns limit.
+     - High
+     - At a failover the output offset takes up output minus secondary and
+       decays at the slew rate, as at failback. The output never steps.
+     - top_discontinuity (0.5% fault after 64 disciplined slots),
+       top_transient_recovery, failover_switch (unit, primary 300 ns ahead and
+       behind). A 300 ppm fault and a manual switch are not yet covered at the
+       top level
+   * - DR-6
+     - clk_ref stalls for 1 us without a reset. The slot that spans the stall
+       counts 360 extra clk_sys cycles, the fast and phase checks confirm a
+       clk_sys fault, and the output fails over to a secondary 1 us behind that
+       nothing re-phases.
+     - High
+     - A slot that spans a lost-clock episode or a reset contributes zero
+       deviation. The end of a clk_ref stall is handled like a clk_ref reset, and
+       the secondary is reseeded from the selected source time of the first pair.
+     - top_ref_stall, detector_directed (unit), bridges_stall (unit)
+   * - DR-7
+     - A clk_ref reset while the output is on the secondary and the primary is
+       5 ms ahead. The secondary reseeds from the primary and the output jumps
+       5 ms forward. The reset fault unit also drops the failover request, and a
+       failback onto the bad primary follows.
+     - High
+     - clk_sys synchronizes rst_ref_n itself. The secondary is seeded from the
+       selected source time, never from the primary. The failover controller
+       keeps its select and the last failover request until a full slow window
+       of fresh evaluations exists.
+     - top_ref_reset, failover_refreset (unit)
+   * - DR-8
+     - Software switches back to the primary one slot after a fast-fault
+       failover while clk_sys is still 0.5% fast. The manual switch back and a
+       commit that selects the primary skipped the trust check and the lockout.
+     - Medium
+     - A manual switch back and a source-selection commit go through the
+       failback gate. A manual switch to the secondary stays immediate.
+     - top_manual_switch, failover_rephase (unit)
+   * - SR-1
+     - clk_sys stops and restarts without a reset. The secondary was reseeded
+       from the output time, which is stale by the length of the stop, so both
+       timers ended up behind true time.
+     - High
+     - The secondary keeps running. clk_ref marks the next 4 ticks with
+       sys_reload, clk_sys reloads the primary from the secondary, clears the
+       output offset and holds tb_valid low until the reload is done.
+     - top_sys_stall, in part: it checks that tb_valid returns and that no
+       frequency fault follows, but not the output against true time after the
+       restart
+   * - SR-2
+     - After a failover on a frequency fault, the band fault stays confirmed
+       because the primary is off. The re-phase waited for every failover
+       request to fall, including the band fault, and the band fault could only
+       clear after a re-phase, so failback never happened.
+     - High
+     - The re-phase waits only for the failover request of faults other than
+       the band fault. It clears the band history, and a pair that leaves the
+       band during the lockout triggers a new re-phase.
+     - top_transient_recovery, failover_rephase (unit)
+   * - SR-3
+     - The holdover base correction of the secondary reaches the output after
+       the switch and steps it by up to 184 ns.
+     - High
+     - The correction is sent in the tick bundle with the first corrected
+       value, and the failover controller subtracts it from the output offset
+       when the interpolator loads that value.
+     - servo_case3 (unit, with a model of the failover offset). Top level
+       not yet covered
+       (planned: top_holdover_correction)
+   * - SR-4
+     - A positive output offset decays while the interpolator is clamped (clk_sys
+       fast). The source stands still and the output decreases by the decrement.
+     - High
+     - The offset decays only in cycles in which the source advances by at least
+       the slew step plus the decrement, and by at most the slew step.
+     - top_clamp_decay, failover_decay_clamp (unit)
+   * - SR-5
+     - A clk_ref reset during an offset decay. The secondary was seeded from the
+       output time, which already contains the offset, and the offset was then
+       added again, so the output stepped by the offset.
+     - High
+     - The secondary is seeded from the selected source time (output minus
+       offset), and the interpolator holds until the seeded value arrives.
+     - failover_refreset (unit). Top level not yet covered: top_ref_reset
+       resets clk_ref during a failover but not during a decay
+   * - SR-6
+     - A load changes the nominal secondary increment and the servo absorbs the
+       change in its integrator. A later holdover restores a trim from before the
+       load, which belongs to the old nominal increment, and the secondary runs
+       off by the change.
+     - High
+     - The load applies the same trim shift to the history entries from before
+       it, so a restored trim belongs to the new nominal increment.
+     - servo_case6 (unit). Top level not yet covered (planned:
+       top_holdover_nominal_change)

@@ -1,0 +1,1769 @@
+===========================
+wildebeest-tbm interface
+===========================
+
+wildebeest-tbm keeps the safe time of the chip. Two timers produce it. The
+primary timer adds an increment on every clk_sys cycle. The secondary timer
+counts clk_ref cycles and multiplies the count by its own increment, so no
+arithmetic is shared between them. Coincident snapshots of both timers are
+brought into clk_ref, where the cross-check, the deviation detector, the servo
+and the fault unit judge them. The failover multiplexer in clk_sys drives the
+output from exactly one source and never lets it run backward.
+
+All judgement happens in clk_ref because the crystal is the clock we trust. A
+frequency deviation between the two clocks is attributed to clk_sys. A dead
+clk_ref stops the fault unit, and error_out then stops toggling, which the
+external PMIC catches.
+
+This document specifies everything seen at the ports and registers of the first
+release. A limit named here is the specification's. The reference model and the
+top-level tests are written from it.
+
+
+Builds and parameters
+=====================
+
+wtb_top has three bit parameters. Each includes an optional unit.
+
+============  =======  ===============================================
+Parameter     Default  Unit
+============  =======  ===============================================
+EN_FRESH      1        Eight event-freshness channels
+EN_SELFTEST   1        Latent-fault self-test of detector and cross-check
+EN_LOCKSTEP   1        Delayed copies of the failover controller and fault core
+============  =======  ===============================================
+
+Two builds are shipped and both are linted, tested and timed. The default build
+sets all three parameters and the minimal build clears all three. When a unit is
+absent its status registers read as zero, its inputs are ignored, and its fault
+inputs are tied low. Its configuration fields stay in the configuration sets and
+can be written and read back, but they have no effect. The BUILD
+register tells software which units are present.
+
+
+Clocks and resets
+=================
+
+clk_sys runs at 360 MHz (2.778 ns) and clk_ref at 50 MHz (20 ns). They are
+asynchronous to each other. The APB port and the timebase output run on clk_sys.
+The fault reaction outputs run on clk_ref.
+
+Each domain has its own active-low reset pin. The pin asserts the domain's reset
+at once and is released through a two-stage synchronizer, so the logic leaves
+reset on the second rising edge of its clock after the pin rises. Each reset pin
+must be held low for at least 3 clk_ref cycles, so that the other domain is sure
+to see it. A reset of one domain alone leaves the other running, as described in
+`Resets and lost clocks`_.
+
+
+Ports
+=====
+
+Every output takes the listed reset value at the first rising edge of its
+domain's clock after the domain's reset pin falls, and holds it until the domain
+leaves reset.
+
+=================  ====  =====  ==========  ===========  =======================================
+Port               Dir   Width  Domain      Reset value  Description
+=================  ====  =====  ==========  ===========  =======================================
+clk_sys            in    1      \-          \-           System clock, 360 MHz
+rst_sys_n          in    1      async       \-           clk_sys domain reset, active low
+clk_ref            in    1      \-          \-           Reference clock, 50 MHz crystal
+rst_ref_n          in    1      async       \-           clk_ref domain reset, active low
+paddr              in    12     sys         \-           APB address (byte address, bits 1:0 ignored)
+psel               in    1      sys         \-           APB select
+penable            in    1      sys         \-           APB enable
+pwrite             in    1      sys         \-           APB write
+pwdata             in    32     sys         \-           APB write data
+pstrb              in    4      sys         \-           APB write strobes
+pprot              in    3      sys         \-           APB protection, bit 0 privileged
+prdata             out   32     sys         0            APB read data
+pready             out   1      sys         0            APB ready
+pslverr            out   1      sys         0            APB error
+fault_in           in    32     async       \-           External faults, active high levels (faults 32 to 63)
+fresh_evt_tgl      in    8      async       \-           Freshness event toggle per channel
+fresh_evt_seq      in    64     async       \-           Channel c sequence in bits 8c+7:8c
+fresh_evt_crc      in    256    async       \-           Channel c frame CRC in bits 32c+31:32c
+irq                out   1      ref         0            Fault interrupt
+nmi                out   1      ref         0            Fault non-maskable interrupt
+reset_req          out   1      ref         0            Reset request to the system
+safe_state         out   1      ref         0            Safe state, latched until clk_ref reset
+error_out          out   1      ref         0            Heartbeat pin to the PMIC
+sys_irq            out   1      sys         0            Interrupt of the clk_sys fault status
+tb_time            out   96     sys         0            Safe timebase, ns in 95:32, fraction in 31:0
+tb_valid           out   1      sys         0            tb_time is running on a trusted source
+tb_status          out   6      sys         0            Output status, see `Output status`_
+=================  ====  =====  ==========  ===========  =======================================
+
+fault_in is synchronized in clk_ref by two stages. A fault_in level must stay
+high for at least two clk_ref cycles to be seen. fresh_evt_seq and fresh_evt_crc
+of a channel must be stable from two clk_sys cycles before a toggle of its
+fresh_evt_tgl bit until eight clk_sys cycles after it, and a channel's toggle
+must not change again within eight clk_sys cycles.
+
+
+Time formats
+============
+
+Time is 96 bits, 64 bits of nanoseconds above 32 bits of fraction, so one LSB is
+2^-32 ns. All time arithmetic is modulo 2^96 two's complement.
+
+An increment is 40 bits, 8 bits of nanoseconds above 32 bits of fraction. The
+reset increments are:
+
+==========  ===============  =====================
+Timer       Register value   Meaning
+==========  ===============  =====================
+Primary     0x02_C71C71C7    2.777777777 ns
+Secondary   0x14_00000000    20 ns exactly
+==========  ===============  =====================
+
+Signed offsets of the cross-check are Q32.16 (48 bits, LSB 2^-16 ns). Latency
+and band registers are unsigned Q16.16 ns. The servo trim is a signed 32-bit
+number in 2^-32 ns, added to the secondary increment.
+
+A slew rate is given in units of 2^-20 of the increment (about 0.954 ppm). Its
+maximum, 1,048, is 999.45 ppm. The slew step of a timer is its increment times
+the rate, shifted right by 20 (truncated). At reset the primary slew step is
+11,923,911 LSB (2.776 ps per clk_sys cycle) and the secondary slew step is
+85,852,160 LSB (19.99 ps per reference tick).
+
+
+Ticks, slots and snapshots
+==========================
+
+A reference tick is one clk_ref cycle. The secondary timer keeps a 64-bit tick
+count k, which is zero in reset and counts every clk_ref cycle after it. With
+the two-stage reset synchronizer, k becomes 1 at the third rising edge of
+clk_ref after rst_ref_n rises. Tick k occurs at the clk_ref edge at which the
+count becomes k. A slot is 1,024 ticks (20.48 us), and tick k is a slot boundary
+when k is a multiple of 1,024. Every sixteenth tick (k a multiple of 16) is a
+snapshot tick.
+
+clk_sys observes each tick 2 to 3 clk_sys cycles after its clk_ref edge, through
+a Gray-coded count. With each tick it receives a bundle, written on the same
+edge, that carries the secondary time of this tick and of the next one and the
+actions that happen at this tick (configuration load, timebase operation, reload
+of the primary). Every tick action in this document is therefore seen by clk_sys
+in the cycle in which it observes that tick. If clk_sys misses ticks (it was
+stopped or in reset) it observes only the newest one.
+
+When clk_sys observes a snapshot tick it captures, in that cycle, the primary
+time, the selected source time (tb_time before the output offset is added), a
+free-running 32-bit clk_sys cycle count and the source select, tagged with the
+tick number. Three flags describe what happened since the previous snapshot. The
+span flag is set when the clk_sys reset ended, clk_ref was declared lost or was
+in reset, or the primary was reloaded or re-phased. The ref_lost flag is set
+when clk_ref was declared lost. The src_valid flag is set when the selected
+source is valid, that is, the primary has been loaded or the interpolator is
+running. clk_ref reads the snapshot and pairs it with the secondary time of the
+same tick. The pair is held for 16 ticks, so one pair arrives every 16 ticks.
+
+The observation delay is 2.5 clk_sys cycles on average. The register XC_LATENCY
+(reset 6.944 ns, 0x0006_F1C7) compensates it wherever the two timers are
+compared or one is loaded from the other. In this document ``lat`` is XC_LATENCY
+shifted left by 16, in time LSB.
+
+
+Primary timer
+=============
+
+The primary timer adds the active primary increment PRI_INC to its time on every
+clk_sys cycle. A slew adds or removes the slew step per cycle, and a step adds a
+whole number of nanoseconds once (see `Timebase operations`_). Its value is seen
+only as the output source while the output is on the primary.
+
+The primary is loaded from the secondary at an observed tick whose bundle
+reports a valid secondary, in these cases:
+
+* after a clk_sys reset, at the first observed tick whose bundle says the
+  secondary is valid
+* at the first observed tick of a sys_reload episode (after clk_sys stopped and
+  restarted), that is, a tick whose bundle carries sys_reload after a tick
+  without it, as the first tick after the clk_sys reset, or as a skipped tick
+  (see `Output status`_), because the ticks it jumped over may have ended one
+  episode and started the next
+* at the re-phase (see `Re-phase, lockout and failback`_).
+
+Later ticks of the same sys_reload episode do not load the primary again. The
+first load after a clk_sys reset skips a tick whose bundle carries op_apply,
+because the register unit no longer holds that operation. Until its first load
+after a clk_sys reset the primary holds zero, so tb_time is zero and tb_valid is
+low.
+
+A load behaves as if the primary were set to ``sec_time + lat`` in the cycle T
+that observes the tick and counted on from there with PRI_INC. The loaded value
+appears in cycle T + 4, so the primary time is ``sec_time + lat + 4 * PRI_INC``
+in that cycle, and the primary is not valid in cycles T + 1 to T + 3. A new
+PRI_INC applied in cycle L first shows in the advance from cycle L + 3 to L + 4.
+
+
+Secondary timer
+===============
+
+The secondary time at tick k is ``secondary(k) = secondary(k-1) + inc(k)`` where
+``inc(k) = SEC_INC + trim`` is the increment in force at tick k, or the next
+value of a slew. The implementation computes this as a base plus ticks times the
+increment and rebases at every slot boundary and increment change, which gives
+the same exact sum. Because it computes four ticks ahead, a change of SEC_INC
+loaded at slot boundary S first applies to ``secondary(S+4)``, and a change of
+the trim seen in clk_ref cycle x first applies to ``secondary(x+4)``. The trim
+comes from the servo (see `Discipline servo and holdover`_).
+
+The secondary is unseeded after a clk_ref reset. It is seeded from the first
+snapshot that arrives after the reset, and after a clk_ref stall from the first
+snapshot that carries the ref_lost flag (clk_ref was declared lost in clk_sys
+since the previous snapshot). Other causes of a span never reseed it. The seed
+depends on the snapshot's src_valid flag, which is set while the selected source
+(the loaded primary or the running interpolator) is valid:
+
+* with src_valid set, ``secondary(j) = max(src_time - lat, 0)``, where j is the
+  snapshot tick and src_time the snapshot's selected source time. The secondary
+  extrapolates from there with the increment in force when the snapshot arrives,
+  and its first valid value is for the tick four cycles after that arrival
+* with src_valid clear (both domains were reset together), the secondary starts
+  from zero at once.
+
+The secondary is never seeded from the primary time, because the primary may be
+the distrusted source. With the snapshot arriving in clk_ref cycle c, the first
+valid value is secondary(c + 4), and the bundle reports the secondary as valid
+from tick c + 4 on.
+
+At power-on the secondary therefore starts from zero, and the primary is then
+loaded from it. Software sets the absolute time with a step.
+
+
+Timebase output
+===============
+
+tb_time is the selected source plus the output offset, registered on clk_sys.
+The source is either the primary time or the interpolated secondary. In normal
+operation the output is on the primary with a zero offset, so tb_time advances
+by exactly PRI_INC every clk_sys cycle. The output pipeline is 9 clk_sys cycles
+deep, so tb_time in cycle c is the source of cycle c - 9 plus the offset of
+cycle c.
+
+Interpolator
+------------
+
+The interpolator turns the secondary into a clk_sys time. At an observed tick k
+whose bundle reports a valid secondary it loads ``I = sec_time(k) + lat``,
+provided that sec_time(k) equals the sec_next of the previous observed tick and
+that tick came at least 5 clk_sys cycles earlier. In the n-th cycle after the
+tick its value is::
+
+    I(n) = min(sec_time(k) + lat + n * PRI_INC,  sec_next(k) + lat - hc)
+
+where hc is the holdover correction when the bundle carries one and zero
+otherwise. The increment is the PRI_INC seen at the previous observed tick, so a
+new PRI_INC reaches the interpolator at the second tick after its load. A tick
+that fails the load conditions is not loaded, and the value stays at its clamp
+until the next tick. With clk_sys fast the interpolator reaches the clamp and
+holds until the next tick. With clk_sys slow it jumps forward at the next load.
+Either way it never decreases. The interpolator runs in every mode, so it is
+ready at a failover, and it holds while the bundle reports the secondary as not
+valid.
+
+The exact distance to the clamp takes three cycles to form, so the first four
+cycles after a load use a quick check. With ``d = (sec_next[39:32] -
+sec_time[39:32]) mod 256`` and ``L = ceil(4 * PRI_INC / 2^32)`` (12 at the reset
+increment), if the bundle carries a holdover correction or d is at most L, the
+value stays at ``sec_time(k) + lat`` for n = 1 to 4 and follows the formula from
+n = 5 on. A normal tick has d of about 20, so this happens only on a tick with a
+holdover correction or after a step that wraps the distance.
+
+Output offset
+-------------
+
+The offset lets the select change without a step in either direction. It is a
+signed 64-bit value in time LSB. At a switch it becomes ``old source - new
+source + previous offset``, so the output of the switch cycle equals the old
+source plus the old offset. A gap beyond 2^62 LSB (about 1.07 s) is clipped, and
+the output then steps by the excess.
+
+In a cycle without an event the offset moves toward zero by ``min(slew_step,
+|offset|)`` if the selected source advanced by at least PRI_INC in that cycle,
+and otherwise it is unchanged. Here slew_step is the primary slew step (see
+`Time formats`_). It is recomputed and in use at most 47 cycles after PRI_INC
+or SLEW_RATE changes. After any event (a switch, a clear, a holdover correction
+or a new slew step) the decay pauses for 4 cycles. So source plus offset never decreases, even
+while the interpolator is clamped, and the output runs at between 0.999 and
+1.001 times its source rate while the offset decays. At reset rate a 400 ns
+offset decays in about 144,000 clk_sys cycles (400 us).
+
+Monotonic guard
+---------------
+
+While tb_valid is high in two consecutive cycles, a new output value below the
+previous one is not taken. tb_time holds its previous value,
+tb_status.guard_hold is set, and the level of fault 12 (monotonic guard) is high
+for that cycle and 32 more, so that clk_ref is sure to see it.
+
+Output status
+-------------
+
+tb_valid is high while the output runs on a valid source. It is low:
+
+* on the primary, until the first primary load after a clk_sys reset, and for 4
+  cycles after a primary load from sys_reload
+* from a skipped tick until the primary load of the following sys_reload
+  episode is done, or until eight more ticks without sys_reload have been
+  observed. A skipped tick is one at which clk_sys sees the Gray count move by
+  more than one step, which happens when clk_sys was stopped or too slow, and at
+  the first tick after a clk_sys reset. A new skipped tick restarts the count
+* on the secondary, while clk_ref is declared lost or in reset, while the last
+  bundle reported the secondary as not valid, and until the interpolator has been
+  loaded once.
+
+===  ============  ===========================================================
+Bit  Name          Set for the output of the same cycle when
+===  ============  ===========================================================
+0    on_secondary  The output comes from the interpolator
+1    both_bad      On the secondary, and clk_ref is lost, in reset or not seeded
+2    guard_hold    The monotonic guard held this output
+3    decaying      The output offset is not zero
+4    lockout       The controller is in the lockout state
+5    holdover      The controller is in the holdover, re-phase or settle state
+===  ============  ===========================================================
+
+Bounds of the output
+--------------------
+
+These bounds hold at every clk_sys cycle outside a clk_sys reset:
+
+* tb_time never decreases.
+* Exactly one source drives the output, and the select is one-hot.
+* tb_status.on_secondary rises within 32 clk_sys cycles of a confirmation of a
+  fault with the failover reaction (see `Failover`_).
+* At a switch in either direction the output advances by the new source's
+  advance in that cycle, not by the difference of the sources. The discontinuity,
+  the output's advance in the switch cycle minus PRI_INC, is at most 40 ns in
+  magnitude, and in practice one increment plus rounding.
+* While a trusted source drives the output, and outside a both-distrusted
+  episode, tb_time stays within XC_BAND + 100 ns of true time. True time is the
+  crystal time of the secondary as seeded. The bound assumes clk_sys within 3% of
+  nominal and the reset configuration of the band fault, under which the band
+  fault fails the output over within a few pairs of the band being crossed. A
+  step moves true time with it. The bound does not apply in the at most 16
+  clk_sys cycles after clk_sys restarts from a stall, during which tb_time may
+  still hold its stale value (see `clk_sys stall`_).
+* The output never differs from its source by more than the magnitude of the
+  offset loaded at the last switch. That magnitude never grows between switches,
+  except by a holdover base correction (see `Base correction without a step`_).
+
+
+Failover
+========
+
+The failover controller in clk_sys owns the select, the offset and the lockout.
+It acts on these requests:
+
+* the failover request of the fault unit, carried in the tick bundle, which is
+  high while any enabled fault input whose reaction includes failover is high
+* the same request without the cross-check band fault (fault 6), also in the
+  bundle
+* the levels of the clk_sys faults (1, 10 to 13, 16 to 24) that are enabled and
+  have the failover reaction in the clk_sys active set. The controller takes them
+  directly, without the round trip through clk_ref
+* a band excursion, which the cross-check reports for every usable pair outside
+  the band
+* the requested source (see `Manual switch and source selection`_).
+
+Controller states
+-----------------
+
+=========  =========  ================================================================
+State      Select     Leaves when
+=========  =========  ================================================================
+primary    primary    Any failover request, a clk_sys fault with failover, or a
+                      request for the secondary (to holdover)
+holdover   secondary  The request without the band fault and the clk_sys faults have
+                      been low across one whole slot, that is, at two observed slot
+                      ticks and in between (to re-phase)
+re-phase   secondary  The next observed tick with a valid bundle, at which the primary
+                      is reloaded (to settle)
+settle     secondary  4 cycles have passed and the primary is valid (to lockout)
+lockout    secondary  FO_CTRL.lockout observed slot ticks have passed (to ready). A
+                      lockout of 0 skips the state
+ready      secondary  The gate opens (failback to primary)
+=========  =========  ================================================================
+
+In lockout and ready, a failover request other than the band fault, a clk_sys
+fault with failover, or a new band excursion returns the controller to holdover,
+so the lockout restarts after a new re-phase. The band fault alone neither
+blocks the re-phase nor restarts the lockout, because it is what the re-phase
+repairs.
+
+Switch to the secondary
+-----------------------
+
+When the controller leaves the primary state, the select moves to the secondary
+and the offset is loaded as described above. tb_status.on_secondary rises 10
+clk_sys cycles after the cycle in which clk_sys observes the first tick whose
+bundle carries the failover request, and 11 cycles after a clk_sys fault level
+or a manual switch. For a fault judged in clk_ref the whole path from the
+confirmation is within 32 clk_sys cycles.
+
+Re-phase, lockout and failback
+------------------------------
+
+While the select is on the secondary, the primary drives nothing and may be far
+off. The controller therefore re-phases it before trusting it again. At the
+re-phase tick it loads the primary from the secondary as described under
+`Primary timer`_, sets the span flag of the next snapshot, and sends a restart
+to the cross-check, which clears the band history and the band fault. The
+lockout then counts FO_CTRL.lockout observed slot ticks (reset 16, 328 us).
+
+The gate opens in the ready state when there is no failover request (the band
+fault included), no clk_sys fault with failover, no request for the secondary,
+no request held over a clk_ref outage, no reload, and no holdover correction in
+the next cycle. The select then moves to the primary. The offset takes up the
+difference and decays as above, so failback never steps.
+
+Manual switch and source selection
+----------------------------------
+
+The requested source is the primary after reset. CTRL.switch_secondary and a
+configuration load that changes FO_CTRL.sel_secondary from 0 to 1 request the
+secondary. CTRL.switch_primary and a load that changes it from 1 to 0 request
+the primary. The last command wins, and a load that leaves FO_CTRL.sel_secondary
+unchanged does not change the requested source.
+
+A request for the secondary takes effect at once, through the holdover state.
+The primary is then re-phased and the lockout runs as after a failover. A
+request for the primary acts only at the gate, so a switch back during an active
+fault or during the lockout is deferred until the gate opens.
+
+clk_ref outages
+---------------
+
+While clk_ref is declared lost or in reset, and for ``2^(W-10) + 2`` observed
+slot ticks with a valid bundle after it returns, where W is the slow window (66
+with the reset value, 16 when W is out of range), the controller keeps the
+failover requests it saw before clk_ref went away. The select and the offset are
+kept through a clk_ref reset. A clk_ref reset clears the fault unit, so without
+this hold the output could fail back onto a primary that is still bad.
+
+Both sources distrusted
+-----------------------
+
+If clk_ref is declared lost, is in reset or has an unseeded secondary while the
+select is on the secondary, the output stays on the interpolator, which freezes
+at its clamp, tb_valid falls and tb_status.both_bad is set. The level of fault
+13 follows both_bad. The select stays on the secondary. When clk_ref runs again,
+the secondary is seeded from the frozen source time and the output resumes from
+it, so it lags true time by the length of the outage. While the select is on the
+primary, a failed secondary changes nothing on the output.
+
+
+Cross-check
+===========
+
+clk_ref keeps the secondary time and valid flag of the last 16 snapshot ticks,
+so it can pair a snapshot with the secondary time of its own tick. For every
+pair the cross-check computes the phase offset in exact 96-bit arithmetic and
+then truncates and saturates it::
+
+    d      = pri_time - secondary(k) - lat           (96 bits, modulo 2^96)
+    offset = sat48(d >>> 16)                         (signed Q32.16 ns)
+
+``>>>`` is an arithmetic shift (rounding toward minus infinity) of the 96-bit
+two's complement value, and sat48 clamps to the signed 48-bit range
+(0x7FFF_FFFF_FFFF to -0x8000_0000_0000). The offset is shown in XC_OFFSET.
+
+A pair is outside the band when ``|offset| > band``, with XC_BAND converted to
+Q32.16, so an offset exactly at the band is inside. The band fault (fault 6)
+sets when at least N of the last M usable pairs were outside the band (XC_NOFM)
+and clears when the last M usable pairs were all inside it. In between it holds.
+A pair that belongs to the slot boundary of a configuration load is judged with
+the set from before the load. Every usable pair outside the band also sends a
+band excursion to the failover controller.
+
+A pair is not usable, enters no history and does not feed the servo when:
+
+* it carries the span flag
+* it is one of the first two pairs after a clk_ref reset or after clk_ref saw the
+  clk_sys reset
+* it is the first pair after a restart from the failover controller
+* the secondary was not valid at its tick.
+
+A restart clears the history and the band fault in the clk_ref cycle in which it
+is seen.
+
+The missing-pair fault (fault 7) is raised in the 21st clk_ref cycle after the
+last pair when no pair came in between, so a pair 20 ticks after the previous
+one is in time. It clears with the next pair. It is armed by the first pair
+after a clk_ref reset and disarmed while clk_ref sees the clk_sys reset. A
+clk_sys stall therefore raises it too.
+
+
+Deviation detector
+==================
+
+The detector compares the clk_sys cycle count of each slot with the count
+expected from the crystal. It runs three windowed checks and two lost-clock
+checks.
+
+Lost clocks
+-----------
+
+clk_sys declares clk_ref lost in the cycle after LOST_REF clk_sys cycles (10 to
+24, reset 16) have passed without an observed tick. Because a tick is observed 2
+to 3 cycles after its edge, this is at most LOST_REF + 4 clk_sys cycles after
+the last clk_ref edge (28 at the largest limit). The declaration ends at the
+next observed tick. It also sets the sticky clk_ref lost flag and SYS_FAULT bit
+0 (see `Field layouts of clk_sys registers`_), and the flag is fault 1 of the
+fault unit once clk_ref runs again. clk_sys never declares clk_ref lost because
+of a clk_ref reset. It does not count while it sees rst_ref_n asserted, and from
+the release of rst_ref_n until the first observed tick it uses a limit of 96
+clk_sys cycles instead of LOST_REF, so a clk_ref that never starts is still
+declared lost. The limit is at least 10 because ticks can be up to 9
+clk_sys cycles apart when the clocks are 3% apart.
+
+clk_ref declares clk_sys lost (fault 0) in the cycle after two consecutive
+synchronized samples of the 4-bit activity code, which advances every clk_sys
+cycle, are equal. That is the fourth clk_ref edge after clk_sys stops, for
+clk_sys between 0.3 and 2.0 times nominal. The declaration ends when the code
+moves again. If the episode lasted two or more still samples (two clk_ref
+cycles), the bundles of the next 4 ticks then carry sys_reload. The check is
+masked while clk_ref sees the clk_sys reset (fault 2 is raised instead), for 4
+clk_ref cycles after that reset ends, and for 4 cycles after a clk_ref reset.
+
+After a clk_ref stall the activity code may have moved by a multiple of 16, so
+the first comparison finds it unchanged with a chance of 1 in 16. Fault 0 then
+pulses for one cycle, which is a known weakness, but no sys_reload follows
+because the episode had a single still sample. The slot is excluded in any
+case.
+
+Slot arithmetic
+---------------
+
+Let ``C(s)`` be the sys_count of the snapshot of the slot boundary S that ends
+slot s. A snapshot counts as the boundary snapshot of S when its tick number is
+0 and it arrives in a clk_ref cycle with k between S + 1 and S + 11. A boundary
+snapshot that arrives later is not used. The measured count is ``m(s) = (C(s) -
+C(s-1)) mod 2^32``. The expected count comes from a 16-bit fraction accumulator
+F, zero after a clk_ref reset and never cleared otherwise::
+
+    a     = F + DET_EXPECT                  (Q16.16 register, reset 0x1CCC_CCCD)
+    e(s)  = a >> 16
+    F     = a & 0xFFFF
+
+The accumulator advances at every slot boundary, so the sum of e(s) over any run
+of slots is exact. With the reset value the expected counts after a clk_ref
+reset run 7372, 7373, 7373, 7373, 7373 and then repeat, which is 36,864 every
+five slots. The slot deviation is ``dev(s) = m(s) - e(s)``, clamped to plus or
+minus (2^24 - 1), or zero when the slot is excluded. A slot is disturbed when
+one of these happened in it:
+
+* its start or end boundary snapshot is missing
+* a snapshot with the span flag arrived
+* clk_sys was lost or in reset.
+
+A disturbed slot and the two slots after it are excluded. A clk_ref reset counts
+as a disturbance, so the evaluations at k = 12, 1,036 and 2,060 after the reset
+are not counted, and the first counted slot is the one from 2,048 to 3,072,
+evaluated at k = 3,084.
+
+The running sum is ``R(s) = R(s-1) + dev(s)`` (32 bits, wrapping), zero after a
+clk_ref reset, and a 64-entry history keeps R at the last 64 boundaries. The
+value of a window of 2^W ticks is ``V_W(s) = R(s) - R(s - 2^(W-10))``, where R
+before the clk_ref reset counts as zero. A window change therefore takes effect
+at the next evaluation without loss.
+
+The phase check uses a leaky sum P in Q24.8 counts, zero after a clk_ref reset::
+
+    t   = P + (dev(s) << 8)
+    P   = t - LEAK   if t >  LEAK
+    P   = t + LEAK   if t < -LEAK
+    P   = 0          otherwise
+    V_P = P >>> 8                           (whole counts, rounded down)
+
+LEAK is DET_PHASE_LEAK in Q8.8 counts per slot (reset 0x0180, 1.5 counts). P is
+40 bits wide and saturates at plus or minus 2^39.
+
+Checks, hysteresis and confirmation
+-----------------------------------
+
+Every slot boundary evaluates each check, excluded slots included (their
+deviation counts as zero). A check is over when the magnitude of its value (V_W,
+or V_P for the phase check) exceeds the on-threshold (``|V| > ON``) and calm
+when it is below the off-threshold (``|V| < OFF``), with ``|V|`` saturating at
+2^31 - 1. Its fault sets when at least N of the last M evaluations (this one
+included) were over, and clears when the last M evaluations were all calm.
+Otherwise it holds. The confirmation histories are cleared only by a clk_ref
+reset.
+
+The evaluation of the slot that ends at S runs from clk_ref cycle S + 12 to S +
+16. DET_SLOT_DEV shows the new slot deviation from S + 13, DET_PHASE_VAL from S
++ 14, DET_FAST_VAL and DET_SLOW_VAL from S + 15, and the three fault levels
+change at S + 16, so the fault unit confirms a check fault at the edge of S +
+17.
+
+=====  =============  ====  ===  =====  =====  ==========================
+Check  Window         ON    OFF  N      M      Fault
+=====  =============  ====  ===  =====  =====  ==========================
+Fast   2^12 ticks     74    37   2      3      3 (0.25% of 29,491 counts)
+Slow   2^16 ticks     94    60   2      3      4 (200 ppm of 471,859)
+Phase  leaky sum      256   128  1      1      5
+=====  =============  ====  ===  =====  =====  ==========================
+
+The table gives the reset values. A 0.5% deviation is confirmed about 4 slots
+(82 us) after onset and a 300 ppm deviation about 45 slots (0.92 ms) after
+onset. An in-tolerance offset of 100 ppm gives about 3 counts on the fast window
+and 47 on the slow one.
+
+Reconfiguration at a slot boundary
+----------------------------------
+
+A configuration load at slot boundary S is first used by the evaluation at
+S + 1,036, which evaluates the slot that starts at S. The evaluation at S + 12
+still uses the old set. From then on:
+
+* a new window size reads the history at the next evaluation, with no reset of
+  the sums
+* new thresholds and N-of-M apply to later evaluations, and the confirmation
+  histories are kept (a smaller M looks at the newest M entries only)
+* a new DET_EXPECT applies from the slot that starts at S, and the fraction
+  accumulator is kept
+* a new LOST_REF applies from the cycle in which clk_sys observes tick S.
+
+
+Discipline servo and holdover
+=============================
+
+The servo trims the secondary increment so that the secondary follows the
+primary's phase and frequency while the primary is trusted, and it freezes into
+holdover when the primary is distrusted.
+
+Loop
+----
+
+The servo runs one PI step per slot on the cross-check offset of the usable pair
+of tick 0 of the slot (the boundary pair). The error e is that offset saturated
+to signed 32 bits in 2^-16 ns. The gains are ``Kp = SERVO_KP * 2^-shift`` and
+``Ki = SERVO_KI * 2^-shift`` (unsigned, from SERVO_KP and SERVO_KI), in trim LSB
+per 2^-16 ns of error. The reset gains are 16,384 shifted by 10 for Kp and
+16,384 shifted by 14 for Ki. Per slot the loop then corrects a quarter of the
+phase error through Kp and 1/64 through Ki, which places a double pole at 0.875.
+The integrator I keeps 16 guard bits below the trim LSB (2^-48 ns per tick). At
+an update::
+
+    trim = clamp(round((Kp * e + I) / 2^16))      (round half up)
+    I    = clamp(I + Ki * e)
+
+with I the integrator before the update. The products are exact for shifts up to
+16 and rounded down below the guard LSB for larger shifts. The bound of both
+clamps is ``min(SERVO_CLAMP, 2^31 - 1)`` (the integrator's scaled by 2^16), and
+the reset clamp is 17,179,869 LSB, 200 ppm of 20 ns. The trim stays within 1 LSB
+of a real-valued model of the same loop fed with the same errors. Fault 8 (servo
+saturation) is a level that is high while the unclamped trim reaches or passes
+the bound.
+
+While both gains are zero the servo does not run. The trim is then
+``clamp(SERVO_TRIM)``, the integrator follows it and SERVO_STATUS bit 2 is
+clear. A load that makes a gain non-zero continues from that trim without a
+jump, and a non-zero gain ignores SERVO_TRIM.
+
+Slot timing
+-----------
+
+All positions are k modulo 1,024 in the clk_ref cycle where the action is
+visible.
+
+============  ==================================================================
+Position      Action
+============  ==================================================================
+0             A configuration load is visible, with its trim shift for a change
+              of SEC_INC
+1 to 24       The usable pair with tick 0 is taken as the error. A pair that is
+              not usable or arrives later leaves the slot without an update
+3             The trim shift for a change of PRI_INC is visible
+32            Decision: update, enter holdover, leave holdover or keep
+41            The new or restored trim is visible, and so is a base correction
+42            hold_corr_valid is presented in the bundle of tick 43
+============  ==================================================================
+
+Every trim value therefore runs for exactly 1,024 ticks. Because the detector
+evaluates at position 16, a slot whose evaluation confirms a fault never updates
+the loop.
+
+Trust and holdover
+------------------
+
+At position 32 the primary is trusted when a usable pair has been seen since the
+clk_ref reset, the latest usable pair was taken while the output was on the
+primary, and the failover request of the fault unit is low. Nothing is decided
+before the first usable pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - State at position 32
+     - Result
+   * - Not in holdover, trusted, boundary pair on the primary
+     - PI update
+   * - Not in holdover, not trusted
+     - Enter holdover and restore
+   * - In holdover, not trusted
+     - Keep, trim frozen
+   * - In holdover, trusted
+     - Leave holdover, and update if the boundary pair was on the primary
+
+Every slot, updated or not, writes the trim in force and the running sum of the
+trims into an 84-entry history. On entering holdover the servo goes back n
+slots, where n is the largest of these terms for the checks whose fault level is
+set: the fast check's age plus ``2^(W_fast - 10)``, the slow check's age plus
+``2^(W_slow - 10)``, and the phase check's age plus ``2^(W_slow - 10)``. The age
+is the number of slots since the first evaluation of that check that went over
+its on-threshold, and an age of 128 or more counts as 255. With no check set
+(band fault, external fault, manual switch) n is 1, which undoes only the last
+update. n is limited to the stored entries, and SERVO_STATUS bit 3 tells when
+that happened.
+
+With h the stored trim minus Z, S the running sum of h (both modulo 2^40), Z the
+sum of all load shifts since the reset, and h_r, S_r the entry n slots back, the
+restored trim is ``clamp(h_r + Z)``, the integrator is set to it, and::
+
+    excess    = 1024 * (S_now + h_current - S_r - n * h_r)     (2^-32 ns)
+    hold_corr = saturate32(round(-excess / 64))                (Q16.16 ns, half up)
+    base_corr = hold_corr * 2^16                               (2^-32 ns)
+
+A positive hold_corr moves the secondary forward. For example, with clk_sys 300
+ppm slow the trim sits at -200 ppm for about 42 slots before the slow check
+confirms, and hold_corr is +172 ns. The restored trim is from before that
+window, so the secondary then runs at crystal rate. A restored trim beyond the
+bound is clamped, and the correction still uses the unclamped value. In holdover
+the trim changes only by load shifts. With both gains zero the holdover state is
+kept for the status and nothing is restored.
+
+Base correction without a step
+------------------------------
+
+The correction reaches the secondary and the output without a step. The servo
+presents base_corr in cycle c (position 41), and the secondary adds it to
+secondary(j) for every j from c + 3 on, like a step. hold_corr_valid is
+presented in cycle c + 1, in the bundle of tick c + 2, whose sec_next is the
+first corrected value. The failover controller subtracts ``hold_corr << 16``
+from its output offset in the cycle in which the interpolator loads that value,
+if the select is on the secondary, and takes no failback in that cycle. The
+output keeps its value and the offset decays as usual.
+
+Configuration loads
+-------------------
+
+========================  ========================================================
+Change at the load        Servo action
+========================  ========================================================
+SEC_INC                   In the load cycle the trim, I and Z drop by the change,
+                          so SEC_INC plus trim is unchanged
+PRI_INC                   The trim, I and Z rise by
+                          ``round((new - old) * DET_EXPECT / 2^26)``, with
+                          DET_EXPECT of the new set, visible at position 3
+Gains                     Nothing, so the trim moves only by Kp * e at the next
+                          update
+SERVO_CLAMP               The trim is clamped to the new bound in the load cycle
+Detector windows          Used for restores from the next slot boundary
+========================  ========================================================
+
+Because Z enters every history entry, a trim restored from before a load carries
+that load's shift, and the excess sum counts only the trims that the loop itself
+added. For example, a change of SEC_INC from 20 ns to 20.002 ns is absorbed as a
+trim of -8,589,935, and a restore 30 slots later gives -8,589,935 and a
+correction of 0 ns. The first load after a clk_ref reset is the reload of the
+active set and is taken without a shift. Shifts happen only while the servo
+drives the trim.
+
+The feed-forward of PRI_INC lands 3 ticks after the primary has its new
+increment and the secondary pipeline adds 4 more, so a change of d ns per tick
+leaves a phase offset of about 7 d (14 ps for 100 ppm), which the loop removes.
+
+SERVO_STATUS holds: 0 holdover, 1 saturated (the fault 8 level), 2 the servo
+drives the trim (a gain is non-zero), 3 the last restore reached past the stored
+history, 5:4 the check used by the last restore (0 none, 1 fast, 2 slow, 3
+phase), 6 the last slot updated the loop.
+
+
+Fault unit
+==========
+
+The fault unit runs on clk_ref and has 64 fault inputs.
+
+=======  =========================  ======  =============================================
+Fault    Name                       Domain  Source
+=======  =========================  ======  =============================================
+0        Lost clk_sys               ref     Detector, activity code stuck
+1        Lost clk_ref               sys     Sticky clk_ref lost declaration
+2        clk_sys reset              ref     rst_sys_n seen asserted in clk_ref
+3        Fast                       ref     Detector fast check
+4        Slow                       ref     Detector slow check
+5        Phase                      ref     Detector phase check
+6        Cross-check band           ref     Cross-check band confirmation
+7        Missing pair               ref     Cross-check, no pair within 20 ticks
+8        Servo saturation           ref     Servo at its clamp
+9        Rollback                   ref     High for one clk_ref cycle at a rollback load
+10       Register integrity         both    Complement mismatch of any stored register
+11       Access violation           sys     SYS_FAULT bit 1
+12       Monotonic guard            sys     Failover multiplexer
+13       Both sources distrusted    sys     Failover multiplexer
+14       Self-test detector         ref     Self-test (tied low when absent)
+15       Self-test cross-check      ref     Self-test (tied low when absent)
+16-23    Freshness channel 0-7      sys     Freshness channels (tied low when absent)
+24       Lockstep failover          sys     Lockstep comparator (tied low when absent)
+25       Lockstep fault core        ref     Lockstep comparator (tied low when absent)
+26-31    Spare                      \-      Tied low
+32-63    fault_in[0] to [31]        async   Synchronized in clk_ref
+=======  =========================  ======  =============================================
+
+A clk_sys fault reaches the fault unit as a level, through a two-stage
+synchronizer per bit. Fault 10 is the OR of the clk_sys integrity check and the
+integrity check of the clk_ref registers.
+
+Fault configuration
+-------------------
+
+Each fault has one configuration word (FAULT_CFG) in the configuration set.
+
+=====  =============  ===================================================
+Bits   Field          Meaning
+=====  =============  ===================================================
+0      enable         The fault can confirm
+2:1    sev            Severity 0 to 3, compared with ERR_OUT.sev
+3      irq            Reaction: irq
+4      nmi            Reaction: nmi
+5      failover       Reaction: failover request
+6      reset          Reaction: reset_req
+7      safe           Reaction: safe_state
+8      cfg_sensitive  A confirmation within the grace period rolls back
+31:9   \-             Reserved, read as zero
+=====  =============  ===================================================
+
+The reset configuration is:
+
+========  ======  ===  =========================  =============  ==========
+Fault     Enable  Sev  Reactions                  cfg_sensitive  Word
+========  ======  ===  =========================  =============  ==========
+0         1       3    irq                        0              0x00F
+1         1       2    irq                        0              0x00D
+2         1       1    irq                        0              0x00B
+3 to 6    1       2    irq, failover              1              0x12D
+7         1       2    irq                        0              0x00D
+8         1       1    irq                        1              0x10B
+9         1       2    irq                        0              0x00D
+10        1       3    irq, nmi                   0              0x01F
+11        1       1    irq                        0              0x00B
+12        1       3    irq, failover              0              0x02F
+13        1       3    irq, nmi                   0              0x01F
+14, 15    1       2    irq                        0              0x00D
+16 to 23  1       1    irq                        0              0x00B
+24        1       3    irq, nmi                   0              0x01F
+25        1       3    irq, nmi, safe             0              0x09F
+26 to 63  0       2    none                       0              0x004
+========  ======  ===  =========================  =============  ==========
+
+Confirmation, status and reactions
+----------------------------------
+
+A confirmation is a rising edge of an enabled fault input (input AND enable)
+between two clk_ref cycles. Enabling a fault whose input is high therefore
+confirms it. A confirmation sets the fault's sticky status bit in FAULT_STATUS
+and writes the log, even when the status bit is already set, so a flapping fault
+is logged at every confirmation.
+
+Software clears a status bit by writing 1 to it (W1C). The write is ignored, and
+not remembered, for a fault whose input level is still high, whether the fault
+is enabled or not. It also loses against a confirmation of the same fault that
+it meets, including the confirmation of a one-cycle pulse whose level is already
+low again, so software writes again later. Reactions and error_out follow the
+status bits with the reaction and severity fields of the set in force, and never
+look at the enable bit. A status bit therefore stays set, and keeps its
+reactions, when its fault is disabled later, while a disabled fault produces no
+new confirmation and no failover request.
+
+============  ==============================================================
+Output        Behaviour
+============  ==============================================================
+irq           High while a status bit with reaction irq is set
+nmi           High while a status bit with reaction nmi is set
+reset_req     High while a status bit with reaction reset is set
+safe_state    Set by a status bit with reaction safe, cleared only by clk_ref reset
+failover      High while an enabled fault input with reaction failover is high
+============  ==============================================================
+
+The failover request follows the live inputs, not the sticky status, so failback
+needs no software once the cause has cleared. The detector's hysteresis keeps a
+flapping primary from toggling it.
+
+The status bit is set, and irq, nmi, reset_req and safe_state change, at the
+first clk_ref edge that samples the risen input, which is within 2 clk_ref
+cycles of the rise. The failover request reaches the bundle of the following
+tick. For fault_in the synchronizer adds two edges, so the status bit is set at
+the second clk_ref edge after the first edge that samples the pin high.
+
+error_out
+---------
+
+error_out toggles every ERR_OUT.period clk_ref cycles (reset 25,000, a 1 kHz
+square wave) while no status bit of a fault with severity ERR_OUT.sev or higher
+(reset 2) is set. On an edge at which such a status bit is set, the confirming
+edge included, error_out holds its level and its count restarts from zero. On
+every other edge the count advances, and error_out toggles on the edge at which
+the count reaches ERR_OUT.period. So after the last such status bit is cleared,
+the first toggle comes ERR_OUT.period edges later, counting the clearing edge. A
+load that shortens the period below the present count makes error_out toggle on
+the next edge. error_out is low after a clk_ref reset. A lockstep mismatch of
+the fault core freezes error_out and sets safe_state directly.
+
+Fault log
+---------
+
+The log holds 16 entries. An entry is written in every clk_ref cycle in which at
+least one confirmation happens, one cycle after the confirmation. It holds the
+64-bit vector of the faults that confirmed in that cycle, the nanosecond part of
+secondary(k), where k is the tick at whose edge the status bits were set, and an
+8-bit sequence number. Simultaneous confirmations
+therefore share one entry and one exact timestamp.
+
+The sequence number starts at zero after a clk_ref reset and increments with
+every entry stored. When the log is full, a new entry is dropped, no sequence
+number is used, and the saturating 8-bit overflow count in LOG_STATUS rises.
+
+Software reads an entry by writing its position to LOG_INDEX (0 is the oldest
+entry) and reading LOG_VEC, LOG_TIME and LOG_SEQ. A position at or above the
+entry count reads as zero. Writing 1 to LOG_RETIRE bit 0 removes the oldest
+entry, and the remaining ones move up by one position. A retire of an empty log
+has no effect. New entries are added behind the existing ones, so the reads of
+one entry stay consistent unless a retire comes between them. No read has a side
+effect. The overflow count is cleared only by a clk_ref reset.
+
+
+Register interface
+==================
+
+The register unit is a 32-bit APB4 completer on clk_sys with a 12-bit byte
+address. Registers are word-aligned, and an access with paddr bits 1:0 not zero
+ends with PSLVERR like an unmapped one.
+
+Wait states
+-----------
+
+Registers in clk_sys complete with no wait state. Registers in the ref window
+(0xA00 to 0xAFC) are served by clk_ref through a request and acknowledge
+crossing. PREADY stays low until the answer returns, which normally takes about
+20 to 30 clk_sys cycles at nominal clocks. The access ends with PSLVERR and a
+read value of zero:
+
+* when REF_TIMEOUT clk_sys cycles (reset 64) have passed since its access phase
+  began without an answer
+* at once, without a wait state, while clk_sys sees clk_ref in reset or the
+  clk_ref lost flag is set (the flag is sticky until software clears SYS_FAULT
+  bit 0)
+* at once when clk_ref enters reset or is declared lost during the wait.
+
+A write that ends with a timeout may or may not have taken effect, and SYS_FAULT
+bit 6 is set. A late answer is recognised by its toggle parity and dropped. The
+next ref-window access first waits, within its own timeout, for that late answer
+before its request is sent.
+
+The lock, PPROT and PSTRB rules are checked in clk_sys, so a ref-window access
+that breaks one of them ends with PSLVERR without a wait state and never reaches
+clk_ref. An unmapped offset inside the window is answered by clk_ref with an
+error after the usual wait.
+
+Reset and the first access
+--------------------------
+
+While clk_sys is in reset, PREADY is low and no transfer is accepted. The reset
+ends on the second rising edge of clk_sys after rst_sys_n rises, and "the first
+cycle after the reset" is the cycle after that edge. A transfer whose setup or
+access phase falls before that edge is held with PREADY low and completes with
+wait states once the reset has ended, never while the logic is in reset. A
+transfer whose setup phase falls in the first cycle after the reset completes
+normally, without a wait state and with the reset values of all registers. While
+clk_ref is in reset, ref-window accesses end with PSLVERR, and clk_sys registers
+work normally.
+
+Unlock sequence
+---------------
+
+Configuration writes are protected. The unit is locked after reset. Writing
+0xA5C3_0F96 (key 1) and then 0x5A3C_F069 (key 2) to LOCK in two consecutive APB
+writes unlocks it. Any other APB write between the two keys, to any address,
+relocks it, and a write of key 1 always restarts the sequence. Once unlocked,
+the unit stays unlocked across protected writes until a write of any other value
+to LOCK or an accepted commit, which both relock it. An accepted commit executes
+and then relocks. A refused commit (by validation or CS_BUSY) leaves the lock as
+it was. A LOCK write with a partial PSTRB ends with PSLVERR and still relocks,
+the one erroneous write with a side effect. Reads do not affect the lock.
+
+Every write is protected except writes to LOCK, SYS_FAULT and HEARTBEAT. The
+protected writes include every shadow register, CTRL, OP_AMOUNT_LO and _HI,
+OP_CTRL, SYS_IRQ_EN, COMMIT_TIMEOUT, REF_TIMEOUT and every ref-window register.
+Writing key 1 while the unit is unlocked relocks it with key 1 seen.
+
+Errors
+------
+
+A transfer ends with PSLVERR in any of these cases. An erroneous write changes
+nothing except the side effects listed. An unprivileged write raises fault 11
+whatever else applies, while a protected write in the locked state raises it only
+when the address is mapped and writable. In the ref window the writable offsets
+are FAULT_STATUS_LO, FAULT_STATUS_HI, LOG_INDEX, LOG_RETIRE, SERVO_TRIM and
+REF_SCRATCH, so a locked write to any other window offset ends with PSLVERR
+without raising fault 11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Case
+     - Also
+   * - Read or write of an unmapped or misaligned address
+     - \-
+   * - Write with PPROT[0] = 0 to any address except LOCK
+     - Fault 11 (SYS_FAULT bit 1)
+   * - Write to a read-only register
+     - \-
+   * - Protected write while locked
+     - Fault 11 (SYS_FAULT bit 1)
+   * - Write with PSTRB other than 0xF to a command register (CTRL, OP_CTRL,
+       HEARTBEAT), SYS_FAULT, LOCK or a ref-window register
+     - \-
+   * - Shadow write while a commit is pending
+     - \-
+   * - Commit refused by validation, or written while another is pending
+     - STATUS.commit_status, SYS_FAULT bit 4
+   * - CTRL write with both switch_secondary and switch_primary set
+     - \-
+   * - Timebase operation refused (value, kind 3, or clk_ref in reset)
+     - OP_STATUS.refused, and SYS_FAULT bit 3 for a step
+   * - Timebase operation while OP_STATUS.busy is set
+     - \-
+   * - Ref-window access while clk_ref is in reset or the clk_ref lost flag is
+       set, or after the timeout
+     - Read data zero, SYS_FAULT bit 6 on a timeout
+   * - Ref-window access to an unmapped window offset or a write to a read-only
+       window register (answered by clk_ref)
+     - Read data zero
+
+PPROT[1] and PPROT[2] are ignored, and reads are allowed at any privilege. A
+write with a partial PSTRB to a shadow register, OP_AMOUNT or another read-write
+clk_sys register merges the enabled bytes, and a PSTRB of zero is a write that
+changes nothing. Reserved bits read as zero and ignore
+writes. Reading a write-only command register returns zero.
+
+
+Register map
+============
+
+Control and status (clk_sys)
+----------------------------
+
+======  ==============  ======  ====  ==========================================
+Offset  Name            Access  Prot  Reset
+======  ==============  ======  ====  ==========================================
+0x000   ID              RO      \-    0x5754_4231
+0x004   BUILD           RO      \-    0x0007_0100 default, 0x0000_0100 minimal
+0x008   LOCK            RW      \-    0 (locked)
+0x00C   CTRL            WO      yes   \-
+0x010   STATUS          RO      \-    0
+0x014   SYS_FAULT       W1C     \-    0
+0x018   SYS_IRQ_EN      RW      yes   0x0000_0001
+0x01C   COMMIT_TIMEOUT  RW      yes   0x0000_0400
+0x020   OP_AMOUNT_LO    RW      yes   0
+0x024   OP_AMOUNT_HI    RW      yes   0
+0x028   OP_CTRL         WO      yes   \-
+0x02C   OP_STATUS       RO      \-    0
+0x030   TIME_LO         RO      \-    tb_time[31:0]
+0x034   TIME_MID        RO      \-    tb_time[63:32]
+0x038   TIME_HI         RO      \-    tb_time[95:64]
+0x03C   OUT_STATUS      RO      \-    0
+0x040   REF_TIMEOUT     RW      yes   0x0000_0040
+0x044   HEARTBEAT       WO      \-    \-
+======  ==============  ======  ====  ==========================================
+
+Configuration set
+-----------------
+
+The configuration exists three times in clk_sys, each register stored with its
+bitwise complement: the shadow set that software writes, the active set that the
+design uses, and the last-known-good (LKG) set. The shadow set is at the offsets
+below, the active set at the offset plus 0x300 and the LKG set at the offset
+plus 0x600. Shadow registers are read-write and protected. Active and LKG
+registers are read-only. All three reset to the values in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 50 20
+
+   * - Shadow
+     - Name
+     - Fields
+     - Reset
+   * - 0x100
+     - PRI_INC_LO
+     - 31:0 primary increment fraction
+     - 0xC71C_71C7
+   * - 0x104
+     - PRI_INC_HI
+     - 7:0 primary increment ns
+     - 0x0000_0002
+   * - 0x108
+     - SEC_INC_LO
+     - 31:0 secondary increment fraction
+     - 0x0000_0000
+   * - 0x10C
+     - SEC_INC_HI
+     - 7:0 secondary increment ns
+     - 0x0000_0014
+   * - 0x110
+     - SLEW_RATE
+     - 10:0 rate in 2^-20 units
+     - 0x0000_0418
+   * - 0x114
+     - DET_EXPECT
+     - 31:0 expected count per slot, Q16.16
+     - 0x1CCC_CCCD
+   * - 0x118
+     - DET_WIN
+     - 4:0 fast W, 12:8 slow W
+     - 0x0000_100C
+   * - 0x11C
+     - DET_FAST_THR
+     - 15:0 on, 31:16 off, in counts
+     - 0x0025_004A
+   * - 0x120
+     - DET_SLOW_THR
+     - 15:0 on, 31:16 off, in counts
+     - 0x003C_005E
+   * - 0x124
+     - DET_PHASE_THR
+     - 15:0 on, 31:16 off, in counts
+     - 0x0080_0100
+   * - 0x128
+     - DET_PHASE_LEAK
+     - 15:0 leak per slot, Q8.8 counts
+     - 0x0000_0180
+   * - 0x12C
+     - DET_NOFM
+     - 3:0 fast N, 7:4 fast M, 11:8 slow N, 15:12 slow M, 19:16 phase N, 23:20 phase M
+     - 0x0011_3232
+   * - 0x130
+     - LOST_REF
+     - 4:0 limit in clk_sys cycles
+     - 0x0000_0010
+   * - 0x134
+     - XC_LATENCY
+     - 31:0 latency, Q16.16 ns
+     - 0x0006_F1C7
+   * - 0x138
+     - XC_BAND
+     - 31:0 band, Q16.16 ns
+     - 0x01F4_0000
+   * - 0x13C
+     - XC_NOFM
+     - 3:0 N, 7:4 M
+     - 0x0000_0032
+   * - 0x140
+     - SERVO_KP
+     - 15:0 mantissa, 20:16 shift
+     - 0x000A_4000
+   * - 0x144
+     - SERVO_KI
+     - 15:0 mantissa, 20:16 shift
+     - 0x000E_4000
+   * - 0x148
+     - SERVO_CLAMP
+     - 31:0 trim limit in 2^-32 ns
+     - 0x0106_24DD
+   * - 0x14C
+     - FO_CTRL
+     - 15:0 lockout in slots, 16 sel_secondary
+     - 0x0000_0010
+   * - 0x150
+     - GRACE
+     - 15:0 grace period in slots
+     - 0x0000_0040
+   * - 0x154
+     - ERR_OUT
+     - 15:0 period in clk_ref cycles, 17:16 sev
+     - 0x0002_61A8
+   * - 0x180
+     - FRESH[c]
+     - Channel c at 0x180 + 12c, see below
+     - see below
+   * - 0x200
+     - FAULT_CFG[n]
+     - Fault n at 0x200 + 4n, see `Fault configuration`_
+     - see the fault table
+
+Each freshness channel c has three words.
+
+========  ================  =========================================  ===========
+Offset    Name              Fields                                     Reset
+========  ================  =========================================  ===========
++0        FRESH_MIN[c]      31:0 minimum interval in ns                0
++4        FRESH_MAX[c]      31:0 maximum interval in ns                0xFFFF_FFFF
++8        FRESH_CTRL[c]     0 enable, 1 heartbeat, 2 seq_check,        0x0000_0400
+                            15:8 crc_limit
+========  ================  =========================================  ===========
+
+Offsets from 0x158 to 0x17C and from 0x1E0 to 0x1FC are unmapped, and so are the
+same gaps in the active and LKG sets.
+
+Ref window (clk_ref)
+--------------------
+
+These registers live in clk_ref and are reset by the clk_ref reset, to zero
+except where the value follows live inputs. Writes are protected and need a full
+PSTRB. A write to a read-only register of the window is answered with an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0xA00
+     - FAULT_STATUS_LO
+     - W1C
+     - Sticky status of faults 31:0
+   * - 0xA04
+     - FAULT_STATUS_HI
+     - W1C
+     - Sticky status of faults 63:32
+   * - 0xA08
+     - FAULT_LIVE_LO
+     - RO
+     - Live inputs of faults 31:0
+   * - 0xA0C
+     - FAULT_LIVE_HI
+     - RO
+     - Live inputs of faults 63:32
+   * - 0xA10
+     - FAULT_REACT
+     - RO
+     - 0 irq, 1 nmi, 2 failover request, 3 reset_req, 4 safe_state
+   * - 0xA14
+     - LOG_STATUS
+     - RO
+     - 4:0 entry count (0 to 16), 15:8 overflow count, 23:16 next sequence number
+   * - 0xA18
+     - LOG_INDEX
+     - RW
+     - 3:0 position of the entry shown (reset 0)
+   * - 0xA1C
+     - LOG_RETIRE
+     - WO
+     - 0 retire the oldest entry
+   * - 0xA20
+     - LOG_VEC_LO
+     - RO
+     - Fault vector 31:0 of the entry shown
+   * - 0xA24
+     - LOG_VEC_HI
+     - RO
+     - Fault vector 63:32
+   * - 0xA28
+     - LOG_TIME_LO
+     - RO
+     - Secondary time, ns 31:0
+   * - 0xA2C
+     - LOG_TIME_HI
+     - RO
+     - Secondary time, ns 63:32
+   * - 0xA30
+     - LOG_SEQ
+     - RO
+     - 7:0 sequence number
+   * - 0xA40
+     - DET_STATUS
+     - RO
+     - 0 fast fault, 1 slow fault, 2 phase fault, 3 clk_sys lost, 4 clk_sys in
+       reset, 5 last evaluated slot was counted, 6 history full (64 evaluations
+       since the clk_ref reset), 7 sys_reload presented
+   * - 0xA44
+     - DET_FAST_VAL
+     - RO
+     - Last fast window value, signed counts
+   * - 0xA48
+     - DET_SLOW_VAL
+     - RO
+     - Last slow window value, signed counts
+   * - 0xA4C
+     - DET_PHASE_VAL
+     - RO
+     - Last phase value V_P, signed counts
+   * - 0xA50
+     - DET_SLOT_DEV
+     - RO
+     - Last slot deviation, signed counts
+   * - 0xA60
+     - XC_OFFSET_LO
+     - RO
+     - Offset bits 31:0 (Q32.16)
+   * - 0xA64
+     - XC_OFFSET_HI
+     - RO
+     - Offset bits 47:32, sign-extended to 32 bits
+   * - 0xA68
+     - XC_STATUS
+     - RO
+     - 0 band fault, 1 missing-pair fault, 2 last usable pair outside the band,
+       3 pairs are being ignored, 7:4 pairs outside the band among the last M
+   * - 0xA70
+     - SERVO_TRIM
+     - RW
+     - Manual trim, signed 2^-32 ns (reset 0)
+   * - 0xA78
+     - SERVO_TRIM_ACT
+     - RO
+     - Trim in use by the secondary, signed 2^-32 ns
+   * - 0xA74
+     - SERVO_STATUS
+     - RO
+     - See `Discipline servo and holdover`_
+   * - 0xA80
+     - SELFTEST_STATUS
+     - RO
+     - See `Optional units`_
+   * - 0xA90
+     - SEC_TIME_LO
+     - RO
+     - Secondary time, fraction
+   * - 0xA94
+     - SEC_TIME_MID
+     - RO
+     - Secondary time, ns 31:0
+   * - 0xA98
+     - SEC_TIME_HI
+     - RO
+     - Secondary time, ns 63:32
+   * - 0xAF0
+     - REF_SCRATCH
+     - RW
+     - 32-bit scratch register (reset 0)
+
+Other offsets in the window are unmapped and end with PSLVERR.
+
+Freshness status (clk_sys)
+--------------------------
+
+=============  ===============  ======  ==============================================
+Offset         Name             Access  Fields
+=============  ===============  ======  ==============================================
+0xB00          FRESH_STATUS     RO      Status of the freshness unit, see
+                                        `Freshness monitors`_
+0xB10 + 4c     FRESH_LAST[c]    RO      Last event of channel c, see
+                                        `Freshness monitors`_
+=============  ===============  ======  ==============================================
+
+Field layouts of clk_sys registers
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Fields
+   * - BUILD
+     - 15:0 version (0x0100), 16 EN_FRESH, 17 EN_SELFTEST, 18 EN_LOCKSTEP
+   * - LOCK (read)
+     - 0 unlocked, 1 key 1 seen
+   * - CTRL
+     - 0 commit, 1 switch_secondary, 2 switch_primary. A commit and one switch
+       bit can be written together, and both take effect unless the write ends
+       with PSLVERR.
+   * - STATUS
+     - 3:0 commit_status, 4 commit pending, 5 last commit applied by the
+       timeout, 6 clk_ref in reset, 7 clk_ref lost (sticky, see SYS_FAULT bit 0),
+       8 unlocked
+   * - SYS_FAULT, SYS_IRQ_EN
+     - 0 clk_ref lost, 1 access violation, 2 register integrity, 3 step refused,
+       4 commit refused, 5 commit applied by the timeout, 6 ref-window timeout,
+       7 rollback
+   * - COMMIT_TIMEOUT
+     - 15:0 clk_sys cycles
+   * - OP_AMOUNT_HI:LO
+     - Signed 64-bit amount in ns
+   * - OP_CTRL
+     - 1:0 kind (1 step, 2 slew)
+   * - OP_STATUS
+     - 0 busy, 1 refused, 2 applied, 3 aborted, 5:4 kind of the last accepted
+       operation
+   * - OUT_STATUS
+     - 5:0 tb_status, 8 tb_valid
+   * - REF_TIMEOUT
+     - 15:0 clk_sys cycles
+   * - HEARTBEAT
+     - 7:0 one heartbeat event per channel written with 1
+
+SYS_FAULT collects events of clk_sys. Each bit is set by its event, stays set
+until software writes 1 to it, and an event in the same cycle as the write wins.
+Bit 2 is set again in every cycle while a complement mismatch persists. sys_irq
+is high while any bit of SYS_FAULT AND SYS_IRQ_EN is set.
+
+The clk_ref lost flag is sticky. It is set when clk_sys declares clk_ref lost
+and is cleared only by writing 1 to SYS_FAULT bit 0, and STATUS bit 7 shows it.
+Besides fault 1, only the ref window uses the flag. While it is set every
+ref-window access ends with PSLVERR at once, even after clk_ref runs again. Everything else in this
+document that depends on clk_ref being declared lost (tb_valid, both_bad, the
+commit timeout, the failover hold) follows the live declaration, which ends at
+the next observed tick.
+
+Three clk_sys faults reach the fault unit from the register unit. Fault 1 is the
+sticky clk_ref lost declaration, fault 10 is the live complement mismatch of
+clk_sys, and fault 11 is SYS_FAULT bit 1. Because the fault unit sees bit 1 as
+its input, a second access violation while the bit is still set is neither
+confirmed nor logged again. Software clears the bit to re-arm it.
+
+TIME_LO, TIME_MID and TIME_HI return tb_time of the cycle of the read. To read
+the nanoseconds coherently, software reads TIME_HI, TIME_MID and TIME_HI again
+and repeats if the two TIME_HI values differ.
+
+
+Configuration commit
+====================
+
+Software writes the shadow set and then writes CTRL.commit. The unit validates
+the shadow set at once. A set that fails is refused with PSLVERR, and
+STATUS.commit_status gives the first failing rule in this order:
+
+==============  =====  ========================================================
+Code            Value  Rule
+==============  =====  ========================================================
+CS_OK           0      Last commit applied, or none since reset
+CS_PENDING      1      A commit is pending (STATUS bit 4 set)
+CS_BAD_INC      2      PRI_INC outside 0x02_B0000000 to 0x02_E0000000, or
+                       SEC_INC outside 0x13_00000000 to 0x15_00000000
+CS_BAD_WINDOW   3      A window W outside 10 to 16, or DET_EXPECT outside
+                       0x1770_0000 to 0x2328_0000 (6,000 to 9,000 counts)
+CS_BAD_THRESH   4      An ON of zero, an OFF not below its ON, XC_BAND zero,
+                       FO_CTRL lockout zero, GRACE zero, or ERR_OUT period
+                       below 2
+CS_BAD_NOFM     5      An N of zero, an N above its M, or an M above 8 (fast,
+                       slow, phase and cross-check)
+CS_BAD_SLEW     6      SLEW_RATE zero or above 1,048, or a primary slew step of
+                       zero (PRI_INC times SLEW_RATE below 2^20)
+CS_BAD_LOST     7      LOST_REF outside 10 to 24
+CS_BAD_FRESH    8      An enabled channel with FRESH_MIN not below FRESH_MAX or
+                       a crc_limit of zero (checked only when EN_FRESH is set)
+CS_BAD_SERVO    9      SERVO_CLAMP zero or above 85,899,345 (1,000 ppm of 20 ns)
+CS_BUSY         10     Commit written while another is pending
+CS_ROLLED_BACK  11     The active set was rolled back to the LKG set
+==============  =====  ========================================================
+
+Fields without a rule are taken as written. Within the PRI_INC and SEC_INC
+ranges no slew step can be zero. A refused commit also sets SYS_FAULT
+bit 4.
+
+A commit written while another is pending (including one applied by the timeout)
+is refused with CS_BUSY before any validation, and the pending commit is not
+affected. commit_status then reads CS_BUSY until the pending commit is applied.
+
+Commit timeout
+--------------
+
+If clk_ref is stopped (declared lost and not yet running again) or in reset
+while a commit is pending, clk_sys counts the consecutive cycles in which this
+is true. After COMMIT_TIMEOUT cycles (reset 1,024) it copies the shadow set to
+the active set itself and sets STATUS bit 5 and SYS_FAULT bit 5. The commit
+stays pending, with the shadow set frozen and commit_status at CS_PENDING, until
+clk_ref runs again and loads the same shadow set at a slot boundary with
+cfg_load, as for a normal commit. That load clears pending, sets CS_OK and
+starts the grace period.
+
+Grace period and last-known-good set
+------------------------------------
+
+Every commit load at slot boundary S starts a grace period of G = GRACE slots of
+the newly loaded set (reset 64), the slots from S to ``S + 1024 * G``. A
+confirmation of a fault whose active cfg_sensitive bit is set, in any clk_ref
+cycle of slot ``S + 1024 * j`` with j below G except the load cycle itself,
+requests a rollback. The rollback loads the LKG set into both domains at the
+next slot boundary ``R = S + 1024 * (j + 1)``, which is at most ``S + 1024 *
+G``, the same way as a commit (the bundle of tick R carries lkg_load). Every
+invalid commit is therefore rolled back within one grace period. If the grace
+period ends with no request, the bundle of tick ``S + 1024 * G`` carries
+lkg_update instead, and clk_sys copies the active set to the LKG set when it
+observes that tick. A rollback at that tick takes priority over the LKG update,
+and a confirmation in the clk_ref cycle that would present lkg_update cancels
+the update and rolls back at the next slot boundary instead. A new commit load
+during a grace period ends it without an LKG update and starts a new one. A
+reload of the active set after a reset or stall leaves a running grace period
+alone, and a clk_sys reset seen in clk_ref cancels it. A GRACE of zero acts like
+one slot.
+
+The input of fault 9 rises in the clk_ref cycle after the confirmation that
+requests the rollback and falls at the rollback load, so fault 9 is confirmed
+right after the request. clk_sys sets SYS_FAULT bit 7 when it observes R, and
+sets STATUS.commit_status to CS_ROLLED_BACK unless a commit is pending, in which
+case the code stays and the pending commit loads one slot later. A rollback load
+starts no grace period. A fault confirmed in the first clk_ref cycle after a
+load is judged by the old set and requests no rollback.
+
+
+Timebase operations
+===================
+
+Software changes the time with a step or a slew. It writes the signed amount in
+ns to OP_AMOUNT and then the kind to OP_CTRL (1 step, 2 slew). Both timers apply
+the operation at the same reference tick, so the cross-check sees no offset from
+it.
+
+An accepted operation sets OP_STATUS.busy, clears refused, applied and aborted,
+and records its kind in OP_STATUS. The operation keeps the amount that OP_AMOUNT
+held when it was accepted. clk_ref picks the apply tick A, two ticks after it
+sees the request, and the bundle of tick A carries op_apply. OP_STATUS.applied
+is set when clk_sys observes tick A.
+
+Step
+  The amount is added once. The secondary adds it to secondary(j) for every
+  j > A. The primary adds it in the cycle that observes tick A, so its value when
+  it observes tick A+1 includes the step exactly once. Busy clears when clk_sys
+  observes tick A. A step of zero is accepted and changes nothing.
+
+Slew
+  The amount is absorbed gradually at SLEW_RATE. The primary adds its slew step,
+  with the sign of the amount, to every cycle's addend from the cycle after it
+  observes tick A, and adds the exact remainder in the last cycle. The secondary
+  does the same with its own slew step per tick, from tick A+1. Busy clears when
+  the primary has absorbed the whole amount. At reset rate a 1 us slew takes
+  about 1 ms.
+
+An operation is refused with PSLVERR and OP_STATUS.refused, and nothing changes,
+for a negative step, a slew amount outside plus or minus 2^31 ns (both ends are
+accepted), a kind of 3, or while clk_ref is in reset. A refused step also sets
+SYS_FAULT bit 3. These value checks come first, so an operation with a value
+error is refused even while OP_STATUS.busy is set. An operation without a value
+error written while OP_STATUS.busy is set ends with PSLVERR and changes nothing,
+so a step while a slew is running is rejected. A write of kind 0 completes
+without error and changes nothing, OP_STATUS and SYS_FAULT included, also while
+busy. OP_STATUS.refused stays
+set until the next accepted operation. If clk_ref is reset while an accepted
+operation waits for its apply tick, the operation is dropped, OP_STATUS.aborted
+is set and busy clears. An operation accepted while clk_ref is stopped waits
+until clk_ref runs again.
+
+A slew ends early when a domain restarts. A clk_sys reset clears the primary's
+slew, and clk_ref ends the secondary's slew when it sees that reset. While
+clk_sys sees clk_ref in reset, the primary ends its slew, and a slew whose apply
+tick comes in that time does not start. Over a clk_ref stall the primary keeps
+slewing, but the secondary's slew ends at its reseed, so the two timers then
+differ by the primary's remaining amount until its slew ends.
+
+A step reaches the output through whichever source is selected, so the output
+jumps forward by the amount and never back. A step during an offset decay
+changes both sources equally, so the offset is unchanged.
+
+
+Resets and lost clocks
+======================
+
+The failover state always lives in clk_sys. A reset of one domain alone leaves
+the other running.
+
+clk_sys reset alone
+-------------------
+
+All clk_sys registers take their reset values, including the three configuration
+sets, the lock, SYS_FAULT and any pending commit or operation. The select
+returns to the primary, the offset to zero and the lockout ends. tb_time is zero
+and tb_valid low until the primary is loaded from the first bundle that reports
+a valid secondary. The register unit accepts no transfer during the reset. A
+slew that was running is cancelled in both timers, because clk_ref stops the
+secondary's slew when it sees the reset.
+
+clk_ref raises fault 2 while it sees the reset, keeps the secondary running, and
+excludes the slots and pairs that span the reset. While it sees the reset it
+loads the clk_sys active set (now the reset values), so that both domains run
+the same set again. The reset must last at least 3 clk_ref cycles for this.
+
+clk_ref reset alone
+-------------------
+
+The fault status, log, reactions, error_out, safe_state, the detector and
+cross-check histories, the servo with its trim history and integrator,
+SERVO_TRIM and REF_SCRATCH take their reset values. The servo restarts from a
+zero trim outside holdover and decides nothing before its first usable pair. The
+tick count restarts at zero and the secondary is unseeded until the first
+snapshot after the reset seeds it (see `Secondary timer`_). clk_ref runs with
+the reset configuration until its first slot boundary (tick 1,024), where it
+loads the clk_sys active set. The detector's first evaluations are excluded
+anyway.
+
+clk_sys does not declare clk_ref lost while it sees rst_ref_n asserted. It keeps
+its select and output offset, holds the interpolator until the secondary is
+valid again, and ends ref-window accesses with PSLVERR. A commit pending at that
+time is applied by the commit timeout.
+
+clk_ref stall
+-------------
+
+A clk_ref stall longer than LOST_REF clk_sys cycles is declared in clk_sys. It
+is handled like a clk_ref reset as far as the secondary, the detector and the
+cross-check are concerned. The slot and the pairs that span it are excluded, and
+the secondary is reseeded from the first snapshot with the ref_lost flag.
+SYS_FAULT bit 0 and the clk_ref lost flag are set, and fault 1 reaches the fault
+unit when clk_ref runs again. Ref-window accesses keep failing until software
+clears SYS_FAULT bit 0.
+
+clk_sys stall
+-------------
+
+clk_ref declares clk_sys lost (fault 0). The secondary keeps running and is
+never reseeded from clk_sys. When clk_ref sees clk_sys activity again, the
+bundles of the next 4 ticks carry sys_reload. clk_sys cannot see its own stall
+until it observes the first tick after the restart. From the restart until
+tb_valid falls, tb_time may hold its stale value for at most 16 clk_sys cycles
+(synchronizer, tick observation and output pipeline), and the bound against true
+time does not apply in that window. clk_sys sees a skipped tick first and drops
+tb_valid. At the first tick with sys_reload it loads the primary once and clears
+the output offset, and tb_valid returns 4 cycles after the load. The slots and
+pairs that span the stall are excluded.
+
+After either reset
+------------------
+
+After a reset of either domain the cross-check ignores its first two pairs, and
+the detector excludes the slot of the reset and the two slots after it. The
+failover controller holds the failover requests it saw before a clk_ref outage
+as described under `clk_ref outages`_.
+
+
+Concurrent requests
+===================
+
+Where two requests meet on one register or resource, the outcome is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Requests
+     - Outcome
+   * - W1C of a fault status bit and a new confirmation of that fault in one clk_ref cycle
+     - The bit stays set and the entry is logged
+   * - W1C of a SYS_FAULT bit and a new event of that bit
+     - The bit stays set
+   * - A commit load and a fault confirmation in one clk_ref cycle
+     - The fault is judged by the old set and requests no rollback
+   * - A log write and a retire in one clk_ref cycle
+     - The retire happens first, so a full log stores the new entry with no overflow
+   * - Two or more confirmations in one clk_ref cycle
+     - One entry with all their bits and one time
+   * - A confirmation while the log is full and no retire
+     - The entry is dropped, overflow count rises
+   * - A shadow write while a commit is pending
+     - PSLVERR, the shadow set is unchanged
+   * - A commit while a commit is pending
+     - PSLVERR, CS_BUSY, the pending commit stays
+   * - A rollback request and a pending commit at the same slot boundary
+     - The rollback loads first, and the commit loads at the next slot boundary
+   * - The end of a grace period and a new commit load at one tick
+     - The LKG set takes the old active set, then the active set takes the new one
+   * - A step or slew while OP_STATUS.busy is set
+     - PSLVERR, nothing changes
+   * - An OP_AMOUNT write while an operation is pending
+     - The pending operation keeps its amount
+   * - A step during an offset decay (failback or failover)
+     - Both sources step, the offset is unchanged
+   * - A load that changes PRI_INC or SLEW_RATE during a slew
+     - The slew continues and keeps its remaining amount. The primary uses the
+       new slew step from about 30 clk_sys cycles after the load, and the
+       secondary from the fourth tick after it
+   * - A failover request during the decay after a failback
+     - The select moves to the secondary, and the offset is reloaded as at every switch
+   * - A manual switch to the primary while the gate is closed
+     - Deferred until the gate opens
+   * - Manual switch to the secondary while already on it
+     - The select stays, and failback waits for a request for the primary
+   * - Key 1 written, then any other write, then key 2
+     - The unit stays locked
+   * - A commit timeout and a rollback load in one clk_sys cycle
+     - The rollback wins, and the timeout fires one cycle later
+   * - A ref-window access and a clk_ref reset or loss during the wait
+     - The access ends with PSLVERR at once
+   * - The monotonic guard hold and a switch in one cycle
+     - The switch is made, the hold continues until the computed output reaches the held value
+
+
+
+Known limitations
+=================
+
+These behaviours are known and are kept in this release:
+
+* If clk_sys misses the tick that carries cfg_load because it was stopped over
+  that tick, the commit stays pending in clk_sys while clk_ref has loaded the
+  set, and no timeout ends it because clk_ref runs.
+* A clk_sys reset shorter than the 3 clk_ref cycles required under `Clocks and
+  resets`_ may not be seen in clk_ref. clk_ref then keeps the committed set while
+  clk_sys restarts from the reset set.
+* After a commit applied by the timeout, the shadow set stays frozen for as
+  long as clk_ref is dead, so no new commit can be made in that time.
+* A second access violation while SYS_FAULT bit 1 is set is not logged (see
+  `Field layouts of clk_sys registers`_), and fault 0 can pulse once after a
+  clk_ref stall (see `Lost clocks`_).
+
+
+Optional units
+==============
+
+None of the three optional units is built yet. This section gives the rules they
+will follow as far as the ports and registers show them, and the register fields
+below are this specification's until the units exist.
+
+Freshness monitors
+------------------
+
+With EN_FRESH set, eight channels watch event sources. A channel takes events
+from its fresh_evt_tgl bit, or, when its heartbeat bit is set, from writes of 1
+to its HEARTBEAT bit (the toggle is then ignored). Each event is timestamped
+with the nanoseconds of tb_time in the cycle in which it is seen. The first
+event after the channel is enabled only starts the timing. For every later event
+the channel checks:
+
+* too early: the interval since the previous event is below FRESH_MIN
+* too late: no event came within FRESH_MAX of the previous one, checked also
+  while no event comes
+* sequence: with seq_check set, the sequence is not the previous one plus one,
+  modulo 256
+* frozen frame: the CRC equals the previous one for more than crc_limit events in
+  a row.
+
+Any of these raises the channel's alarm, which is the input of fault 16 + c. The
+alarm ends with the next event that passes all checks.
+
+FRESH_STATUS holds the alarm of each channel in bits 7:0 and, in bits 15:8,
+whether the channel has seen an event since it was enabled. FRESH_LAST[c] holds
+the last sequence number in bits 7:0, the CRC repeat count in bits 15:8, and the
+cause of the present alarm in bits 16 (too early), 17 (too late), 18 (sequence)
+and 19 (frozen frame). An interval that started before a configuration load is
+judged against the looser of the old and new limits (the smaller minimum and the
+larger maximum).
+
+Self-test
+---------
+
+With EN_SELFTEST set, the self-test injects a synthetic deviation into the
+detector compare path and a synthetic offset into the cross-check band compare,
+in slots where those comparators are otherwise idle. It checks that an injection
+above the threshold is flagged and one below is not. The injections never reach
+a confirmation history, a fault output, a register other than SELFTEST_STATUS,
+or the timebase. A missed detection raises fault 14 (detector) or 15
+(cross-check). SELFTEST_STATUS holds: 7:0 detector injections done (wrapping),
+15:8 cross-check injections done, 16 detector check failed, 17 cross-check check
+failed.
+
+Lockstep
+--------
+
+With EN_LOCKSTEP set, the failover controller and the fault core each have a
+copy that runs two cycles late with inverted state encoding. A mismatch of the
+failover controller raises fault 24. A mismatch of the fault core raises fault
+25, freezes error_out and sets safe_state directly.

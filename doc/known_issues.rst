@@ -1,0 +1,117 @@
+============
+Known issues
+============
+
+This list holds every feature not built yet, every test that still fails, every target not yet
+measured and every weakness we know of. Work may land with entries here, but a release has all its
+features and no known data corruption or hang.
+
+Features not built
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and state
+   * - Event-freshness monitors
+     - Not built. EN_FRESH only sets the BUILD bit, faults 16 to 23 are tied low and the
+       freshness event inputs are unused. The register window for the channels exists.
+   * - Latent-fault self-test
+     - Not built. The injection ports of the detector and the cross-check exist and are tied
+       off in the top level, and faults 14 and 15 are tied low.
+   * - Lockstep copies
+     - Not built. The failover controller and the fault core are separate modules, and the fault
+       core has its inverted-state parameter, but no second copy or comparator exists. Faults 24
+       and 25 are tied low.
+
+Checks not run
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - State
+   * - Line and branch coverage
+     - Not collected. The testbenches run in Verilator, which can collect it, but no coverage
+       target exists yet.
+   * - Formal proofs
+     - Not written. The invariants are checked by bound assertions in simulation only.
+   * - Synthesis, layout and equivalence
+     - ``make synth`` exists and was run once on the default build during development, but the
+       timing of the full design has not been closed and no layout or equivalence run exists.
+       Several paths are known to exceed one 32-bit add per clk_sys cycle (see below).
+   * - Gate-level simulation
+     - The synthesized netlist has not been simulated.
+   * - Second simulator
+     - ``make sim-alt`` runs the top-level tests in the second simulator. It is not part of CI
+       and its results are not recorded here.
+
+Mutants
+=======
+
+Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
+(``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
+on it. Every other row must be killed by its test in ``make mutants``.
+
+Weaknesses found by reasoning or by probes
+==========================================
+
+These behaviours are known and are not covered by a failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Weakness
+   * - Timing at 360 MHz
+     - Not closed. The monotonic guard's 96-bit compare into the output hold multiplexer, the
+       interpolator's 96-bit load equality and the operand multiplexer of the offset decay are
+       longer than one 32-bit add per cycle. The secondary's final stage does three 96-bit adds in
+       one clk_ref cycle, which is inside the 20 ns budget by estimate only.
+   * - Lost clk_sys after a clk_ref stall
+     - When clk_ref restarts after a stall, one activity sample can match the previous one by
+       chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
+       requested for such a single sample, but the fault is logged.
+   * - clk_sys restart
+     - clk_sys cannot see its own stall until it observes the first tick after the restart.
+       tb_time holds its stale value with tb_valid high for up to 16 clk_sys cycles (12 measured
+       in ``make test-top_sys_stall``).
+   * - clk_ref-only reset
+     - The output holds while clk_ref is away, and the secondary is reseeded from that held
+       value, so the timebase loses the time clk_ref was in reset (about 500 ns in
+       ``make test-failover_refreset``).
+   * - Monotonic guard
+     - The guard is inactive while tb_valid is low. tb_time never decreases in any test, but the
+       guard does not enforce it across an invalid interval.
+   * - Short resets
+     - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
+       keeps the old committed set while clk_sys returns to the reset set. The specification
+       requires the longer pulse.
+   * - Crossing metastability
+     - Simulation has no metastability. A torn tick bundle is possible in theory when clk_sys
+       stops with a count change inside its synchronizer and restarts with a ref edge on the
+       capture edge.
+   * - Ref-window access across a clk_ref reset
+     - The clk_ref reset returns the acknowledge toggle to zero. If the outstanding request had
+       toggled from one to zero, that looks like an answer. In simulation clk_sys always sees the
+       reset first and ends the access with PSLVERR, but with metastability the access could end
+       OKAY with a reset value.
+   * - Access violations
+     - SYS_FAULT bit 11 is a sticky level, so a second access violation before software clears
+       it is not confirmed or logged again.
+   * - Servo holdover
+     - The restored trim carries the proportional term of the slot it was taken from, so noise
+       on that one pair stays in the holdover rate (about 17 ppm per 1.4 ns of pair error). A
+       first over-threshold slot older than the 84-entry history is clipped to the oldest entry.
+   * - Minimal build
+     - The freshness configuration words are stored and read back in the minimal build, where the
+       registers of an absent unit should read zero.
+   * - Detector statistics
+     - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
+       overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
+       minutes, 2,000 injections) is outside CI and was not run.

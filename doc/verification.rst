@@ -1,0 +1,444 @@
+=================
+Verification plan
+=================
+
+The block is verified against the specification (wildebeest-tbm interface), not
+against the RTL. A transaction-level reference model and all top-level tests are
+written from the specification by someone who has not read the RTL. Where the
+model and the design disagree, the specification decides which one is fixed.
+Expected values always come from the model or from an independent calculation in
+the testbench, never from the design.
+
+The units whose corner cases are hard to reach from the ports also get their own
+testbenches: the crossing bridges, the timers, the cross-check, the deviation
+detector, the servo, the failover multiplexer, the fault unit and the register
+unit.
+
+
+Testbench structure
+===================
+
+Unit testbenches
+----------------
+
+Each unit testbench drives its unit through its interfaces with a cycle model of
+its own, written from the specification. It lives in ``dv/unit/<unit>/`` with a
+``test.mk`` that registers its tests.
+
+=========  ===================  ============================================================
+Unit       Folder               Approach
+=========  ===================  ============================================================
+Bridges    dv/unit/bridges      Two oscillator models with offset, jitter, stall and reset.
+                                Checks every tick is seen once, bundles are never torn, the
+                                snapshot pairs with the right tick and the activity code
+                                moves between any two clk_ref samples.
+Detector   dv/unit/detector     Snapshots computed from two oscillator models. Checks the
+                                exact slot and window arithmetic, exclusion of spanning
+                                slots, reconfiguration at a slot boundary and the detection
+                                targets.
+Failover   dv/unit/failover     Tick bundles from a secondary model, clk_sys fast and slow.
+                                Checks the interpolator clamp, the offset decay rule, switch,
+                                re-phase and the clk_ref reset case.
+Fault      dv/unit/fault        A cycle model of confirmation, status, reactions, error_out
+                                and the log. Directed cases and random traffic.
+Timers     dv/unit/timers       A 96-bit model of each timer, and both timers together for
+                                the alignment of operations at the apply tick.
+Xcheck     dv/unit/xcheck       Snapshot pairs with chosen offsets against the offset,
+                                band and confirmation rules.
+Regs       dv/unit/regs         An APB driver and a model of the register map, lock, commit,
+                                rollback and ref window, with resets of either domain.
+Servo      dv/unit/servo        Models of the secondary, the detector and the failover
+                                offset around the servo, and a real-valued model of the loop.
+=========  ===================  ============================================================
+
+Top-level testbench
+-------------------
+
+The top-level testbench in ``dv/top/`` is class-based and constrained-random. It
+has no UVM. Its parts are plain classes and modules:
+
+* two oscillator models (``dv/common``) for clk_sys and clk_ref, each with a
+  frequency offset, a ramp, bounded or RMS jitter, stop and restart
+* a reset driver for each domain that can assert reset at any time, also in
+  mid-traffic
+* an APB agent (driver and monitor) that issues reads and writes with random
+  PSTRB, PPROT and idle gaps, and knows the unlock sequence
+* event sources for fault_in and the freshness inputs
+* a reference model (``dv/model``) that follows the specification at transaction
+  level
+* a scoreboard that compares the model with the monitors
+* covergroups for the cover points below, which are not written yet.
+
+The reference model (package wtb_model_pkg) is fed by the same events that the
+testbench creates, that is, the clock edges it generates, the APB transactions,
+the resets and the fault inputs. It keeps the exact secondary time of every tick, the configuration sets and
+their commit, grace and rollback state, the lock, the timebase operations, the
+failover state and the fault unit with its log. It computes the detector's
+expected counts and window sums with the integer arithmetic of the
+specification. Because a synchronizer takes 2 or 3 cycles, a clk_sys cycle count
+sampled at a slot boundary is known only to within one count. A window value is
+therefore checked to within two counts, and threshold tests keep their
+deviations at least 4 counts away from a threshold. The detector unit testbench
+checks the exact arithmetic with exact counts.
+
+Checkers
+--------
+
+Each unit has a checker module in ``rtl/chk/`` with its handshake and invariant
+assertions, bound with ``bind`` and active in every test that includes the unit.
+
+The top-level bound checker (``dv/top/wtb_top_chk.sv``) watches the ports of
+wtb_top. It checks that:
+
+* tb_time never decreases outside a clk_sys reset, and advances by exactly
+  PRI_INC per cycle where a test enables that check (with exactly one step
+  allowed)
+* during a slew the extra advance per cycle stays within the slew step and sums
+  to the amount
+* the discontinuity at every switch is at most 40 ns
+* failback never happens while tb_status.lockout is set
+* tb_time stays within XC_BAND + 100 ns of true time, taken from real time scaled
+  by the clk_ref offset
+* the APB requester and completer follow the protocol, and PREADY is low in reset
+* safe_state falls only with a clk_ref reset, and every output has its reset value
+  while its domain is in reset
+* irq, nmi, reset_req and safe_state follow a fault_in bit with that reaction
+  within 5 clk_ref edges.
+
+The scoreboard compares every completed APB transfer with the reference model
+(PSLVERR and read data under a care mask, because a few bits change at moments
+the model can only place to within a cycle). The detector part of the model is
+fed with the clk_sys edge count of every slot, counted by the testbench.
+
+
+Tests
+=====
+
+A test passes when the simulator exits with zero, the log contains a line that
+starts with ``TEST PASSED`` and no error line, and its check count is above
+zero. Every test has a cycle watchdog that fails it. Seeds are fixed in the
+``test.mk`` files.
+
+Unit tests
+----------
+
+These unit tests are written and registered. Their results are reported by
+``make test`` and are not part of this plan.
+
+=======================  =============================================================
+Test                     Checks
+=======================  =============================================================
+bridges_nominal          Ticks, bundles and snapshots at nominal rates
+bridges_ppm              The same with both clocks offset by up to 3%
+bridges_jitter           The same with edge jitter
+bridges_stall            A stall of each clock, multi-step Gray jumps, activity code
+bridges_reset            A reset of each domain alone in mid-traffic
+timers_pri_carry         Primary segment carries against a 96-bit model
+timers_pri_inc           Primary increment changes
+timers_pri_slew          Primary slew steps and exact remainder
+timers_pri_step          Primary step at the apply tick
+timers_pri_random        Random increments, slews and steps against the model
+timers_sec_basic         Secondary recurrence, rebase and increment changes
+timers_sec_ops           Secondary step and slew at the apply tick
+timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stall
+timers_sec_random        Random increments, trims and operations against the model
+timers_align             Both timers aligned at the apply tick across steps and slews
+xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
+                         missing pairs
+detector_directed        Fraction accumulator, clk_ref stall, lost clk_sys, span,
+                         reconfiguration, fault set and clear, self-test injection
+detector_targets         Detection targets and false alarms with modelled oscillators
+lost_ref                 Lost clk_ref limit and the ref reset exception
+failover_interp_fast     Interpolator clamp with clk_sys fast
+failover_interp_slow     Interpolator forward jump with clk_sys slow
+failover_switch          Switch in both directions, offset load, discontinuity, latency
+failover_decay_clamp     Offset decay while the interpolator is clamped (SR-4)
+failover_rephase         Re-phase, lockout, excursion, failback, manual switch back
+failover_refreset        clk_ref reset during a decay (SR-5, DR-7)
+fault_simultaneous       Several confirmations in one cycle share one entry
+fault_flapping           Every confirmation of a flapping input is logged (DR-3)
+fault_w1c                W1C rules, and a W1C meeting a new confirmation
+fault_log_full           Overflow count and dropped entries
+fault_log_retire         Retire, and a retire meeting a log write
+fault_react              Every reaction output and its latency
+fault_error_out          error_out period, freeze and restart
+fault_ext_sync           fault_in synchronization and latency
+fault_cfg_load           A load meeting a confirmation
+fault_random             Random traffic against the model, seeds 1 and 2
+regs_map                 Every register's reset value and access type, default build
+regs_map_minimal         The same on the minimal build
+regs_lock                Unlock sequence and relock cases
+regs_commit              Validation codes, shadow freeze, load at the slot tick
+regs_rollback            Grace period, rollback and LKG update
+regs_timeout             Commit timeout with clk_ref stopped or in reset
+regs_refwin              Ref-window wait, timeout, late answer and immediate errors
+regs_integrity           Complement mismatch of each stored set
+regs_ops                 Timebase operation acceptance, refusal and busy
+regs_resets              Reset of each domain in mid-access, first access after it
+regs_ref_reset           clk_ref reset alone, the ref window and lost-clock flag after it
+regs_traffic             Random register traffic
+servo_lock               Phase error after 64 slots at +50 ppm
+servo_lock_neg           The same at -50 ppm
+servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
+servo_gains              Trim against a real-valued model of the loop
+servo_clamp              Clamp, saturation level, a smaller clamp at a load
+servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore and correction
+                         (DR-2)
+servo_hold_fast          Holdover on a 0.5% fault with both checks set
+servo_hold_fast_only     Holdover on a fast-check fault alone
+servo_case3              Output continuity across the base correction (SR-3)
+servo_case6              Restore after a nominal increment change (SR-6)
+servo_feedforward        Feed-forward of a +100 ppm PRI_INC change
+servo_feedforward_neg    The same at -100 ppm
+servo_clip               Restore clamped at the bound
+servo_manual             Manual trim with both gains zero
+=======================  =============================================================
+
+Top-level tests
+---------------
+
+These top-level tests are written and registered. Each runs on the default
+build except top_minimal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - top_reg_access
+     - Reset value and PSLVERR of every offset from 0x000 to 0xFFC, writes to read-only, active, LKG and unmapped offsets, random data through every shadow field mask, PSTRB merge and refusal, unprivileged writes and fault 11, two switch bits, reads without side effects
+   * - top_unlock
+     - Locked write and fault 11, the key sequence, relock by a LOCK write and by an interposed write (also an erroring one), key 2 alone, a wrong key 2, key 1 restart, reads in between, relock by a commit, unprivileged unlock
+   * - top_commit
+     - Every validation code and the order of the rules, shadow freeze and CS_BUSY, old active set before and new after the slot boundary, grace and LKG update, commit timeout with clk_ref stopped
+   * - top_ref_window
+     - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset
+   * - top_step_slew
+     - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew
+   * - top_time_bound
+     - TIME_MID against tb_time, exact advance and the true-time bound at 30 ppm with jitter, no detector or band fault
+   * - top_transient_recovery
+     - DR-1 and SR-2: clk_sys 0.5% fast for 10 slots, failover latency and discontinuity, holdover, re-phase, lockout, failback through the gate, log entries of faults 3 and 4 against the detector model, exact rate after the decay, true-time bound throughout
+   * - top_ref_stall
+     - DR-6: clk_ref stopped for 1 us on the primary (sys_irq, lost flag, no frequency fault, no failover, small cross-check offset after the reseed), then on the secondary (tb_valid low, both_bad, fault 13, output lagging by the outage)
+   * - top_sys_stall
+     - SR-1: clk_sys stopped for 1 us, tb_valid returns after the reload, fault 0 logged within 4 clk_ref cycles of the stop, no frequency fault, no failover
+   * - top_sys_reset
+     - clk_sys reset during reads, a read in the first cycle after the reset, the output back on true time after the reload, clk_ref registers kept, fault 2
+   * - top_ref_reset
+     - DR-7: clk_ref reset during reads, REF_SCRATCH reset, still on the primary, and after a 0.5% failover no failback onto the bad primary for 10 slots
+   * - top_clamp_decay
+     - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, true-time bound
+   * - top_commit_fault_same_cycle
+     - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: rollback only for confirmations after the load, fault 9 logged once per rollback, the fault_in fault once per pulse
+   * - top_flapping_primary
+     - DR-3: clk_sys 0.8% fast for 3 slots and then nominal, four times, faults 3 to 5 logged exactly as often as the detector model confirms them
+   * - top_manual_switch
+     - DR-8: manual switch to the secondary at once, switch back deferred through re-phase and lockout, cancelled by a later request, deferred during an active fault
+   * - top_sys_fault_failover
+     - DR-4: fault 11 with the failover reaction set by a commit, cycles from the PSLVERR edge to on_secondary, holdover while SYS_FAULT bit 1 stays set, failback after the clear, fault 11 logged once
+   * - top_step_failback
+     - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output, offset unchanged, cross-check offset small
+   * - top_fault_log
+     - 20 confirmations: 16 entries and overflow 4, vectors, sequence numbers and time differences against the model, reads past the count, retire, W1C ignored while the input is high
+   * - top_error_out
+     - ERR_OUT period 50: exact toggle period, toggling with a severity 1 fault, frozen with severity 2 and 3, first toggle one period after the clear
+   * - top_discontinuity
+     - DR-5: 64 slots disciplined at clk_sys +20 ppm, then +0.5%: failover latency and discontinuity
+   * - top_minimal
+     - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
+   * - top_random
+     - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
+
+
+These top-level tests are planned and do not exist yet: top_commit_random
+(1,000 random commits), top_rollback, top_detect_fast, top_detect_slow,
+top_false_alarm, top_failover_latency, top_fresh, top_selftest, top_lockstep and
+top_netlist (one test on the synthesized netlist, started from X).
+
+The servo is connected in wtb_top, and its unit tests use models of the
+secondary, the detector and the failover offset. Its top-level tests are planned
+and not written yet: top_servo_phase (phase error after 64 windows and the 2 LSB
+trim match), top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
+top_holdover_nominal_change (SR-6).
+
+
+Targets
+=======
+
+The targets are the requirements' figures. The measured column is filled only
+from a run of the named make target and stays empty until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Target
+     - Test
+     - Make target
+     - Measured
+   * - 0.5% deviation flagged within two 4,096-tick windows (164 us)
+     - detector_targets
+     - detector-targets
+     -
+   * - 300 ppm deviation flagged within two 65,536-tick windows (2.62 ms)
+     - detector_targets
+     - detector-targets
+     -
+   * - At least 99% of injected faults above threshold flagged within their bound
+     - detector_targets
+     - detector-targets
+     -
+   * - At most one false alarm per 10,000 windows at 100 ppm plus jitter
+     - detector_targets (10,000 windows), longer run in detector-stats
+     - detector-targets
+     -
+   * - Lost clk_ref flagged within 32 clk_sys cycles
+     - lost_ref, bridges_stall, top_ref_stall
+     - detector-targets
+     -
+   * - Lost clk_sys flagged within 4 clk_ref cycles
+     - detector_directed, top_sys_stall
+     - detector-targets
+     -
+   * - Source switch within 32 clk_sys cycles of confirmation
+     - failover_switch, top_sys_fault_failover, top_discontinuity
+     - test
+     -
+   * - Discontinuity at most 40 ns after 64 disciplined windows
+     - top_discontinuity, failover_switch
+     - test
+     -
+   * - Servo phase error within 20 ns after 64 windows at 50 ppm
+     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_phase
+       (planned)
+     - test
+     -
+   * - Trimmed increment within 2 LSB of a real-valued model
+     - servo_gains (unit), top_servo_phase (planned)
+     - test
+     -
+   * - At most one false fault per 1,000 random commits under traffic
+     - top_commit_random (planned)
+     - test
+     -
+   * - Every invalid commit rolled back within one grace period
+     - regs_rollback, top_rollback (planned)
+     - test
+     -
+   * - 90% of lines and branches covered
+     - all tests
+     - coverage
+     -
+
+The servo phase and trim targets are measured at unit level, against models of
+the secondary and the detector, until top_servo_phase exists. top_discontinuity
+disciplines the secondary for 64 slots at +20 ppm but does not check the servo
+phase target.
+
+
+Corner cases
+============
+
+The requirements name these corner cases. Each has a test and a cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Test
+   * - clk_sys 3% fast while interpolation is clamped
+     - top_clamp_decay, failover_interp_fast, failover_decay_clamp
+   * - The secondary timer failing during holdover
+     - top_ref_stall (clk_ref stopped while the output is on the secondary),
+       top_ref_reset (clk_ref reset while the output is on the secondary)
+   * - A commit landing in the same cycle as a fault confirmation
+     - top_commit_fault_same_cycle, fault_cfg_load
+   * - A primary flapping at its threshold
+     - top_flapping_primary, fault_flapping
+   * - A software step during failback
+     - top_step_failback
+
+Every reset is also tested alone, in mid-traffic, and with an APB access in the
+first cycle after it ends (top_sys_reset, top_ref_reset, bridges_reset,
+regs_resets).
+
+
+Cover points
+============
+
+The covergroups will sample these points. Crosses are plain, and coverage is read
+from the coverage database, not from the testbench.
+
+* Failover state: on primary, failed over, manual secondary, re-phase, lockout,
+  decaying after failback, both distrusted. Every transition between them, and a
+  failover request during the decay after a failback.
+* Offset decay in cycles with the interpolator clamped, with a positive and a
+  negative offset.
+* Detector: each check over, calm and in between, fault set and cleared, N-1 of
+  M over, each window size from 10 to 16, a load that changes the window, the
+  thresholds, N-of-M and the expected count, and excluded slots of each kind.
+* Cross-check: offset inside and outside the band, saturated, each kind of
+  ignored pair, missing pair.
+* Commit: every status code, commit timeout, rollback, LKG update, a load in the
+  cycle of a confirmation, a rollback and a pending commit at one slot boundary,
+  the end of a grace period and a new load at one tick.
+* APB: every PSLVERR case, ref-window timeout, partial PSTRB on a merging
+  register, unprivileged access, an interrupted unlock sequence, an access in the
+  first cycle after each reset.
+* Fault unit: every fault number confirmed, every reaction, several
+  confirmations in one cycle, log full, a write and a retire in one cycle, a W1C
+  meeting a new confirmation, error_out frozen and toggling.
+* Timebase operations: step, slew of each sign, refused negative step, each busy
+  case, a step during a decay.
+* Resets and lost clocks: each in each failover state.
+* Optional units present and absent.
+
+
+Other runs
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Make target
+     - What it runs
+   * - lint
+     - Verilator with -Wall and slang on both builds, every waiver with a reason
+   * - elab
+     - The synthesis tool reads the whole design and reports no unintended latch, combinational loop, undriven or multiply driven net, on both builds
+   * - test
+     - All unit and top-level tests, directed and random on fixed seeds
+   * - detector-targets
+     - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
+   * - detector-stats
+     - A longer run of detector_targets (about ten minutes), outside make test
+   * - coverage
+     - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points
+   * - formal
+     - SymbiYosys proofs of the invariants at reduced widths, each bounded proof with its depth
+   * - mutants
+     - 30 one-line RTL faults from ``dv/mutants/mutants.tsv``, each run against the test that must catch it
+   * - synth
+     - Synthesis and timing of the full-size design
+   * - pnr
+     - Synthesis, place and route at the slow and fast corners, equivalence of the routed netlist and the gate-level test
+
+The formal proofs cover the output never decreasing, the one-hot select, the
+active set changing only whole at a load, and every confirmed fault being logged
+once and reacted to within its bound. The same properties run as concurrent
+assertions in simulation. The synthesized netlist runs one top-level test in
+Icarus Verilog 13.
+
+
+Not yet built
+=============
+
+The freshness monitors, the self-test and the lockstep copies are not built. The
+coverage, formal, synth and pnr targets and the covergroups do not exist yet.
+The top-level tests listed as planned do not exist, among them those of the
+servo. The results of the written tests are not recorded in this plan, and open
+failures stay in the known issues list.
