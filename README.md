@@ -1,0 +1,82 @@
+# wildebeest-tbm
+
+A redundant safety timebase for the safety island of a cockpit domain controller. Two diverse
+96-bit nanosecond timers run on independent clocks (clk_sys at 360 MHz from the SoC PLL, clk_ref
+at 50 MHz from a crystal). Coincident snapshots of both are compared in clk_ref, a tick-count
+deviation detector judges the clocks against each other, a servo disciplines the secondary, and a
+failover multiplexer in clk_sys drives the output from exactly one source without ever letting it
+run backward.
+
+```
+                 clk_sys (360 MHz)                      |            clk_ref (50 MHz)
+                                                        |
+ APB4 ──► wtb_regs ── shadow/active/LKG ── xfer ────────┼──► wtb_cfg_ref ── ref register window
+            │                                           |        │
+            ▼                                           |        ▼
+   wtb_primary_timer ──► snapshot ── wtb_snap_bridge ───┼──► wtb_xcheck ──► wtb_servo ──► trim
+            │                                           |    wtb_detector ─┐               │
+            ▼                                           |                  ▼               ▼
+   wtb_failover ◄─── tick bundle ─── wtb_tick_bridge ◄──┼─── wtb_fault ◄── faults   wtb_secondary_timer
+   (interpolator, offset, guard)                        |      │
+            │                                           |      └──► irq, nmi, reset_req,
+            ▼                                           |           safe_state, error_out
+   tb_time, tb_valid, tb_status                         |
+```
+
+The specification of everything seen at the ports and registers is doc/interface.rst. The plan
+review and the cases it raised are in doc/design_review.rst, the test plan and results in
+doc/verification.rst, and what is not done yet in doc/known_issues.rst. The software register
+header is sw/wtb_regs.h.
+
+## What works today
+
+- Primary timer in three 32-bit segments with registered carries, slew up to 1,000 ppm and
+  step (a negative step is refused), both applied at the same tick in both timers.
+- Secondary timer computing base plus ticks times increment, rebasing every slot, reseeding
+  after a ref-only reset or a clk_ref loss.
+- Tick and snapshot bridges with Gray-coded counts, tested at nominal rates, 3% offsets, jitter,
+  stalls and one-domain resets.
+- Cross-check with band, N-of-M confirmation and missing-pair check.
+- Deviation detector with lost-clock checks, fast, slow and leaky phase windows, hysteresis and
+  N-of-M, and reconfiguration at slot boundaries.
+- Discipline servo with holdover, trim history and the holdover base correction.
+- Failover multiplexer with the clamped interpolator, output offset and its decay, re-phase,
+  lockout and failback gate, manual switch and the monotonic guard.
+- Fault unit with 64 inputs, severity and reactions, error pin and 16-entry log.
+- APB4 register unit with the unlock key, complement-protected shadow, active and
+  last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback.
+
+The optional freshness monitors, self-test and lockstep units are not built yet (see
+doc/known_issues.rst). Their parameters exist and their registers read as zero.
+
+## Running the tests
+
+```
+make test        # unit and top-level tests; last line "N passed, M failed"
+make lint        # Verilator -Wall and slang on the default and the minimal build
+make elab        # the synthesis tool reads the whole design: no latch, loop, undriven net
+make mutants     # planted one-line faults of the landed units, each against its test
+make ci          # all of the above, as CI runs it
+make detector-targets   # detection targets measured at unit level
+```
+
+CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. The tools that run
+each step, with their versions, are listed in tools/README.rst.
+
+## Measured results
+
+| Target (requirements) | Figure | Make target |
+| --- | --- | --- |
+| 0.5% deviation flagged within 164 us | 79.34 us worst over 16 onsets | `make detector-targets` |
+| 300 ppm flagged within 2.62 ms | 1.004 ms worst over 8 onsets | `make detector-targets` |
+| 99% of injected faults flagged within bound | 200 of 200 | `make detector-targets` |
+| At most 1 false alarm per 10,000 windows | 0 in 10,037 windows per check | `make detector-targets` |
+| Lost clk_ref within 32 sys cycles | 27 cycles worst at limit 24 | `make test-lost_ref` |
+| Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
+| Servo phase error within 20 ns after 64 windows at 50 ppm | 0.015 ns | `make test-servo_lock` |
+| Trim within 2 LSB of a real-valued model | 0.487 LSB worst | `make test-servo_gains` |
+| Failover within 32 sys cycles of confirmation | 10 (ref-side), 11 (sys-side) | `make test-failover_switch` |
+| Output step at the switch at most 40 ns | 0.556 ns | `make test-failover_switch` |
+
+These are unit-level figures. Synthesis, layout and equivalence have not been run on this
+release.
