@@ -46,7 +46,8 @@ module wtb_regfile #(
   for (genvar port = 0; port < READ_PORTS; port++) begin : g_read
     logic [WIDTH-1:0] read_data;
 
-    assign read_data = mem_q[raddr[port]];
+    // An address past the last entry of a depth that is no power of two reads zero
+    assign read_data = ({1'b0, raddr[port]} < (ADDR_W + 1)'(DEPTH)) ? mem_q[raddr[port]] : '0;
 
     if (READ_REG && RESET) begin : g_reg_reset
       logic [WIDTH-1:0] read_q;

@@ -29,7 +29,7 @@ module wtb_slew_step
   logic [        SEG_W:0] lo_sum;
   logic [       HI_W-1:0] hi_shifted;
 
-  assign take = rate_q[bit_q];
+  assign take = (bit_q < BIT_W'(SLEW_RATE_W)) && rate_q[bit_q];
   assign lo_sum = {1'b0, acc_lo_q[SEG_W-2:0], 1'b0} + ((SEG_W + 1)'(take ? inc_q[SEG_W-1:0] : '0));
   assign hi_shifted = {acc_hi_q[HI_W-2:0], acc_lo_q[SEG_W-1]};
 
