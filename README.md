@@ -73,10 +73,13 @@ each step, with their versions, are listed in tools/README.rst.
 | At most 1 false alarm per 10,000 windows | 0 in 10,037 windows per check | `make detector-targets` |
 | Lost clk_ref within 32 sys cycles | 27 cycles worst at limit 24 | `make test-lost_ref` |
 | Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
-| Servo phase error within 20 ns after 64 windows at 50 ppm | 0.015 ns | `make test-servo_lock` |
+| Servo phase within 20 ns after 64 windows at 50 ppm | 0.015 ns | `make test-servo_lock` |
 | Trim within 2 LSB of a real-valued model | 0.487 LSB worst | `make test-servo_gains` |
-| Failover within 32 sys cycles of confirmation | 10 (ref-side), 11 (sys-side) | `make test-failover_switch` |
-| Output step at the switch at most 40 ns | 0.556 ns | `make test-failover_switch` |
+| Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
+| Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
+| Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
+| Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 
-These are unit-level figures. Synthesis, layout and equivalence have not been run on this
-release.
+The detector and servo figures are unit-level, the failover figures come from the top-level
+testbench. Synthesis, layout and equivalence have not been run on this release (see
+doc/known_issues.rst).
