@@ -50,6 +50,27 @@ Checks not run
      - ``make sim-alt`` runs the top-level tests in the second simulator. It is not part of CI
        and its results are not recorded here.
 
+Targets not yet measured
+========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - State
+   * - At most one false fault per 1,000 random commits under traffic
+     - Not measured. The planned top-level test (top_commit_random) is not written. top_random
+       commits at random under traffic but counts far fewer than 1,000 commits.
+   * - Every invalid commit rolled back within one grace period
+     - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
+       (top_rollback) is not written.
+   * - Servo phase and trim at the top level
+     - Measured at unit level only (servo_lock, servo_gains). top_discontinuity disciplines the
+       secondary for 64 slots but does not check the servo phase target.
+   * - 90% line and branch coverage
+     - Not measured in CI (see Checks not run).
+
 Mutants
 =======
 

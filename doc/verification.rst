@@ -268,7 +268,8 @@ Targets
 =======
 
 The targets are the requirements' figures. The measured column is filled only
-from a run of the named make target and stays empty until then.
+from a run of the named make target (here the CI run of ``make ci`` on the landed
+design) and stays empty until then.
 
 .. list-table::
    :header-rows: 1
@@ -281,44 +282,44 @@ from a run of the named make target and stays empty until then.
    * - 0.5% deviation flagged within two 4,096-tick windows (164 us)
      - detector_targets
      - detector-targets
-     -
+     - 79.34 us worst of 16 onsets
    * - 300 ppm deviation flagged within two 65,536-tick windows (2.62 ms)
      - detector_targets
      - detector-targets
-     -
+     - 1,003.72 us worst of 8 onsets
    * - At least 99% of injected faults above threshold flagged within their bound
      - detector_targets
      - detector-targets
-     -
+     - 200 of 200 (100%)
    * - At most one false alarm per 10,000 windows at 100 ppm plus jitter
      - detector_targets (10,000 windows), longer run in detector-stats
      - detector-targets
-     -
+     - 0 in 10,037 windows per check
    * - Lost clk_ref flagged within 32 clk_sys cycles
      - lost_ref, bridges_stall, top_ref_stall
      - detector-targets
-     -
+     - 27 cycles worst (limit 24), in test-lost_ref
    * - Lost clk_sys flagged within 4 clk_ref cycles
      - detector_directed, top_sys_stall
      - detector-targets
-     -
+     - 4 cycles worst of 16 stops
    * - Source switch within 32 clk_sys cycles of confirmation
      - failover_switch, top_sys_fault_failover, top_discontinuity
      - test
-     -
+     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch)
    * - Discontinuity at most 40 ns after 64 disciplined windows
      - top_discontinuity, failover_switch
      - test
-     -
+     - 0.000 ns (top_discontinuity)
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_phase
        (planned)
      - test
-     -
+     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track)
    * - Trimmed increment within 2 LSB of a real-valued model
      - servo_gains (unit), top_servo_phase (planned)
      - test
-     -
+     - 0.487 LSB worst (servo_gains)
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random (planned)
      - test
