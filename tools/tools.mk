@@ -13,7 +13,7 @@ elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches \
 # Second simulator
 # $(1) top, $(2) sources, $(3) parameters and plusargs, $(4) work folder
 ALT_SIM_SEED ?= 1
-alt_sim = $(POPPY) sim --messages verilator --cache $(4) --top $(1) --seed $(ALT_SIM_SEED) $(3) $(2)
+alt_sim = $(POPPY) sim --messages verilator --timescale 1ns/1ps --cache $(4) --top $(1) --seed $(ALT_SIM_SEED) $(3) $(2)
 
 # Synthesis to ASAP7, slow corner, with the design's constraints
 SYNTH_LIBS ?= $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
