@@ -5,6 +5,7 @@ module tb_top;
 
   import wtb_model_pkg::*;
   import wtb_top_tb_pkg::*;
+  import wtb_top_cov_pkg::*;
 
   parameter bit EN_FRESH = 1'b1;
   parameter bit EN_SELFTEST = 1'b1;
@@ -110,6 +111,7 @@ module tb_top;
   // Testbench state
   wtb_model    model;
   apb_agent    agent;
+  top_coverage cov;
   int unsigned seed;
   string       test_name;
   int          checks = 0;
@@ -159,7 +161,9 @@ module tb_top;
       // the logic leaves reset on the second edge, and the count moves from the third
       if (ref_edges_since_release >= 3 && model != null) begin
         ref_logic_running = 1'b1;
+        if (cov != null) cov.model_edge_before();
         model.ref_edge(fault_in);
+        if (cov != null) cov.model_edge_after();
         if (model.tick == confirm_tick_due) confirm_sys_cycle = dut.u_chk.sys_cycle;
         if (model.tick % SLOT_TICKS == 0) begin
           if (have_boundary) begin
@@ -174,6 +178,7 @@ module tb_top;
               confirmed_before = model.det.confirmations[0] + model.det.confirmations[1] +
                   model.det.confirmations[2];
               model.det.evaluate(measured, excluded, int'(model.tick / SLOT_TICKS));
+              if (cov != null) cov.detector_slot(excluded, slots_since_reset <= 2);
               // the fault unit confirms a check fault at the edge of S + 17
               if (model.det.confirmations[0] + model.det.confirmations[1] + model.det.confirmations[2] !=
                   confirmed_before)
@@ -187,6 +192,17 @@ module tb_top;
       end
     end
   end
+
+  // Coverage sampling
+  always @(posedge clk_sys)
+    if (cov != null) cov.sys_edge(rst_sys_n, apb.psel, apb.penable, tb_time, tb_valid, tb_status, irq);
+
+  always @(posedge clk_ref)
+    if (cov != null) cov.ref_edge(rst_ref_n, irq, nmi, reset_req, safe_state, error_out);
+
+  always @(negedge rst_sys_n) if (cov != null) cov.reset_fell(1'b1, rst_ref_n);
+
+  always @(negedge rst_ref_n) if (cov != null) cov.reset_fell(1'b0, rst_sys_n);
 
   // Helpers
 
@@ -417,6 +433,8 @@ module tb_top;
     void'($urandom(seed));
     model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP);
     agent = new(apb, model, seed);
+    cov = new(model);
+    agent.board.cov = cov;
     agent.driver.idle();
     $display("test %s seed %0d", test_name, seed);
     power_on();

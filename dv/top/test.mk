@@ -3,7 +3,7 @@
 # Every test here runs in CI. With make -j 6 the set takes about 100 s of wall time, the two
 # builds (default and minimal) included. The simulations add up to about 340 s, and the
 # longest, top_discontinuity, runs about 50 s. No longer run is registered yet.
-TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/wtb_apb_vif.sv \
+TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
@@ -40,3 +40,73 @@ $(eval $(call top_test,fault_log,119,1000000))
 $(eval $(call top_test,error_out,120,1000000))
 $(eval $(call top_test,discontinuity,121,2000000))
 $(eval $(call top_test,minimal,122,3000000,$$(TOP_MINIMAL_VFLAGS)))
+
+# Coverage, run by hand and not part of make ci
+#
+# The top-level tests are rebuilt with line and user coverage and run on their fixed seeds, and
+# the merged database gives the line and branch figures of rtl/ and the cover points hit. Branch
+# points are Verilator's own, one per if, else and case arm, taken from the same line coverage.
+# The bound checkers under rtl/chk/ are not counted, because they are testbench code and are not
+# part of the design's file list. COV_TESTS can name unit tests too.
+COV_DIR   := $(BUILD_DIR)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_TESTS ?= $(filter top_%,$(TESTS))
+
+# One coverage build per top-level flag set, and one per unit test
+cov_build = $(if $(filter top_%,$(1)),$(if $(filter-out $(TOP_VFLAGS),$($(1)_VFLAGS)),top_minimal,top_default),$(1))
+top_default_TOP    := tb_top
+top_default_SRCS   := $(TOP_SRCS)
+top_default_RTL    = $(RTL_ALL) $(RTL_CHK)
+top_default_VFLAGS := $(TOP_VFLAGS)
+top_minimal_TOP    := tb_top
+top_minimal_SRCS   := $(TOP_SRCS)
+top_minimal_RTL    = $(RTL_ALL) $(RTL_CHK)
+top_minimal_VFLAGS := $(TOP_MINIMAL_VFLAGS)
+
+define cov_build_rule
+$(COV_DIR)/build/$(1)/build.status: FORCE
+	@mkdir -p $(COV_DIR)/build/$(1) $(COV_DIR)/logs
+	@echo "cov build $(1)"
+	@if $(VERILATOR) $(VBUILD_FLAGS) $(COV_FLAGS) --top-module $($(1)_TOP) -Mdir $(COV_DIR)/build/$(1) \
+	    -o sim $($(1)_VFLAGS) $($(1)_RTL) $($(1)_SRCS) > $(COV_DIR)/logs/$(1).build.log 2>&1; then \
+	  echo ok > $$@; \
+	else \
+	  echo "FAIL build (see $(COV_DIR)/logs/$(1).build.log)" > $$@; \
+	fi
+endef
+
+define cov_run_rule
+$(COV_DIR)/run/$(1).res: $(COV_DIR)/build/$(call cov_build,$(1))/build.status FORCE
+	@mkdir -p $(COV_DIR)/run
+	@rm -f $(COV_DIR)/run/$(1).dat
+	@if [ "$$$$(cat $$<)" = ok ]; then \
+	  echo "cov run $(1)"; \
+	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(COV_DIR)/build/$(call cov_build,$(1))/sim $(VRUN_FLAGS) $($(1)_ARGS) \
+	    +verilator+coverage+file+$(COV_DIR)/run/$(1).dat > $(COV_DIR)/logs/$(1).log 2>&1 || rc=$$$$?; \
+	  $$(call verdict,$(COV_DIR)/logs/$(1).log,rc) > $$@; \
+	else \
+	  cat $$< > $$@; \
+	fi
+endef
+
+$(foreach b,$(sort $(foreach t,$(COV_TESTS),$(call cov_build,$(t)))),$(eval $(call cov_build_rule,$(b))))
+$(foreach t,$(COV_TESTS),$(eval $(call cov_run_rule,$(t))))
+
+.PHONY: coverage
+coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
+	@status=0; \
+	for t in $(COV_TESTS); do \
+	  r=$$(cat $(COV_DIR)/run/$$t.res); \
+	  printf '%-36s %s\n' $$t "$$r"; \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
+	  [ -s $(COV_DIR)/run/$$t.dat ] || { echo "ERROR: $$t wrote no coverage data" >&2; status=1; }; \
+	done; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TESTS:%=$(COV_DIR)/run/%.dat) || status=1; \
+	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat || status=1; \
+	rm -rf $(COV_DIR)/annotated; \
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log 2>&1 || status=1; \
+	echo "coverage of $(words $(COV_TESTS)) tests, merged in $(COV_DIR)/merged.dat"; \
+	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
+	cat $(COV_DIR)/report.txt; \
+	exit $$status

@@ -1,6 +1,11 @@
 // Classes of the top-level testbench
 package wtb_top_tb_pkg;
+  // The driver samples 0.05 ns after an edge, so the package sets its own unit and does not
+  // take the simulator's default, which can round that delay to zero.
+  timeunit 1ns; timeprecision 1ps;
+
   import wtb_model_pkg::*;
+  import wtb_top_cov_pkg::*;
 
   class apb_txn;
     logic [11:0] address;
@@ -87,6 +92,7 @@ package wtb_top_tb_pkg;
     int       errors;
     int       unknown_outcomes;
     bit       quiet;
+    top_coverage cov;
 
     function new(wtb_model m);
       model = m;
@@ -94,7 +100,12 @@ package wtb_top_tb_pkg;
 
     function void check(apb_txn t);
       apb_expect_t expected;
+      if (cov != null) cov.before_transfer(t.address, t.write, t.wdata, t.strobe, t.prot, t.error, t.waits);
       expected = model.transfer(t.address, t.write, t.wdata, t.strobe, t.prot);
+      if (cov != null) begin
+        cov.after_transfer(t.address, t.write, t.wdata, t.rdata, t.prot, t.error, t.waits);
+        if (t.write) cov.fault_status_write(t.address, t.wdata, t.error);
+      end
       if (expected.error_known) begin
         checks++;
         if (t.error !== expected.error) begin

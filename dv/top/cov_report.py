@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point figures from a merged Verilator coverage.dat."""
+
+import argparse
+import collections
+import re
+import sys
+
+TARGET_PERCENT = 90.0
+
+
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                sys.exit(f"ERROR: {path}:{number}: line not understood: {text[:80]}")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def statement_lines(fields):
+    lines = set()
+    for part in fields.get("S", fields.get("l", "")).split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def verdict(hit, total):
+    if total == 0:
+        return "NOT MEASURED"
+    return "met" if percent(hit, total) >= TARGET_PERCENT else "BELOW TARGET"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("dat")
+    parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--exclude", default="rtl/chk/", help="files listed but not counted")
+    parser.add_argument("--missed", type=int, default=400, help="missed bins to list at most")
+    args = parser.parse_args()
+
+    points = read_points(args.dat)
+    line_hits = collections.defaultdict(int)
+    branch_hits = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("t", "")
+        name = fields.get("f", "")
+        if kind == "covergroup":
+            page = fields.get("page", "").split("/", 1)[-1]
+            label = fields.get("h", "")
+            group = page.replace("__vlAnonCG_", "")
+            bins[group + " " + label.split(".", 1)[-1]] += count
+            continue
+        if not name.startswith(args.prefix):
+            continue
+        if kind == "line":
+            for line in statement_lines(fields):
+                line_hits[(name, line)] = max(line_hits[(name, line)], count)
+        elif kind == "branch":
+            key = (name, fields.get("l"), fields.get("n"), fields.get("o"))
+            branch_hits[key] = max(branch_hits[key], count)
+
+    if not line_hits and not branch_hits:
+        sys.exit(f"ERROR: no line or branch point of {args.prefix} in {args.dat}")
+    if not bins:
+        sys.exit(f"ERROR: no cover point in {args.dat}")
+
+    files = sorted({key[0] for key in line_hits} | {key[0] for key in branch_hits})
+    excluded = [name for name in files if args.exclude and name.startswith(args.exclude)]
+    for table in (line_hits, branch_hits):
+        for key in [key for key in table if key[0] in excluded]:
+            del table[key]
+    print(f"{'file':40s} {'lines':>15s} {'branches':>15s}")
+    for name in [name for name in files if name not in excluded]:
+        lines = [count for key, count in line_hits.items() if key[0] == name]
+        branches = [count for key, count in branch_hits.items() if key[0] == name]
+        line_hit = sum(1 for count in lines if count)
+        branch_hit = sum(1 for count in branches if count)
+        print(f"{name:40s} {line_hit:5d}/{len(lines):5d} {percent(line_hit, len(lines)):5.1f}%"
+              f" {branch_hit:5d}/{len(branches):5d} {percent(branch_hit, len(branches)):5.1f}%")
+
+    line_hit = sum(1 for count in line_hits.values() if count)
+    branch_hit = sum(1 for count in branch_hits.values() if count)
+    bin_hit = sum(1 for count in bins.values() if count)
+    print()
+    if excluded:
+        print(f"not counted: {len(excluded)} files under {args.exclude}")
+    print(f"LINE     {args.prefix} {line_hit}/{len(line_hits)} = {percent(line_hit, len(line_hits)):.1f}%"
+          f", target {TARGET_PERCENT:.0f}%: {verdict(line_hit, len(line_hits))}")
+    print(f"BRANCH   {args.prefix} {branch_hit}/{len(branch_hits)} = "
+          f"{percent(branch_hit, len(branch_hits)):.1f}%, target {TARGET_PERCENT:.0f}%: "
+          f"{verdict(branch_hit, len(branch_hits))}")
+    print(f"COVER    {bin_hit}/{len(bins)} bins hit = {percent(bin_hit, len(bins)):.1f}%")
+
+    groups = collections.defaultdict(lambda: [0, 0])
+    for label, count in bins.items():
+        group = label.split(" ", 1)[0]
+        groups[group][1] += 1
+        groups[group][0] += 1 if count else 0
+    for group, (hit, total) in sorted(groups.items()):
+        print(f"  {group:24s} {hit:4d}/{total:4d}")
+
+    missed = sorted(label for label, count in bins.items() if not count)
+    print(f"MISSED   {len(missed)} bins")
+    for label in missed[:args.missed]:
+        print(f"  {label}")
+    if len(missed) > args.missed:
+        print(f"  ... {len(missed) - args.missed} more")
+
+    met = percent(line_hit, len(line_hits)) >= TARGET_PERCENT and \
+        percent(branch_hit, len(branch_hits)) >= TARGET_PERCENT
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
