@@ -28,8 +28,8 @@ VBUILD_FLAGS := --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial un
 # Registers start random, so a missing reset shows up in simulation
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
-# make ci CI_EXTRA=sim-alt adds the second simulator
-CI_STEPS ?= lint elab mutants test
+# make ci CI_EXTRA=... adds further steps
+CI_STEPS ?= lint elab mutants sim-alt test
 CI_EXTRA ?=
 .DEFAULT_GOAL := ci
 
