@@ -36,8 +36,11 @@ Checks not run
    * - Check
      - State
    * - Line and branch coverage
-     - Not collected. The testbenches run in Verilator, which can collect it, but no coverage
-       target exists yet.
+     - ``make coverage`` (not in CI) measured 95.4% of the RTL's lines and 92.4% of its
+       branches over the 22 top-level tests, with the bound checkers of rtl/chk/ excluded
+       because they are testbench code (82.8% and 90.9% with them). The unit tests are not part
+       of that run. Only 216 of 377 cover bins were hit (57.3%). Many of the missed bins are cross
+       cells that cannot occur, and the rest are listed by the target.
    * - Formal proofs
      - Not written. The invariants are checked by bound assertions in simulation only.
    * - Synthesis, layout and equivalence
@@ -47,8 +50,8 @@ Checks not run
    * - Gate-level simulation
      - The synthesized netlist has not been simulated.
    * - Second simulator
-     - ``make sim-alt`` runs the top-level tests in the second simulator. It is not part of CI
-       and its results are not recorded here.
+     - The 22 top-level tests run in the second simulator in CI (``make sim-alt``). The unit
+       tests run in Verilator only.
 
 Targets not yet measured
 ========================
@@ -69,7 +72,7 @@ Targets not yet measured
      - Measured at unit level only (servo_lock, servo_gains). top_discontinuity disciplines the
        secondary for 64 slots but does not check the servo phase target.
    * - 90% line and branch coverage
-     - Not measured in CI (see Checks not run).
+     - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 
 Mutants
 =======

@@ -67,7 +67,8 @@ has no UVM. Its parts are plain classes and modules:
 * a reference model (``dv/model``) that follows the specification at transaction
   level
 * a scoreboard that compares the model with the monitors
-* covergroups for the cover points below, which are not written yet.
+* covergroups for the cover points below (package wtb_top_cov_pkg), sampled from
+  the scoreboard, the pins and the model.
 
 The reference model (package wtb_model_pkg) is fed by the same events that the
 testbench creates, that is, the clock edges it generates, the APB transactions,
@@ -331,7 +332,7 @@ design) and stays empty until then.
    * - 90% of lines and branches covered
      - all tests
      - coverage
-     -
+     - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
 
 The servo phase and trim targets are measured at unit level, against models of
 the secondary and the detector, until top_servo_phase exists. top_discontinuity
@@ -370,8 +371,12 @@ regs_resets).
 Cover points
 ============
 
-The covergroups will sample these points. Crosses are plain, and coverage is read
-from the coverage database, not from the testbench.
+The covergroups sample these points. Crosses are plain, and coverage is read
+from the coverage database by ``make coverage``, not from the testbench. Points
+that are seen neither at the pins nor in the model (the re-phase as a state of
+its own, the interpolator clamp during a decay, cross-check saturation and each
+kind of ignored pair, a rollback meeting a pending commit, a log write meeting a
+retire, a clear meeting a new confirmation) are left to the unit testbenches.
 
 * Failover state: on primary, failed over, manual secondary, re-phase, lockout,
   decaying after failback, both distrusted. Every transition between them, and a
@@ -439,7 +444,8 @@ Not yet built
 =============
 
 The freshness monitors, the self-test and the lockstep copies are not built. The
-coverage, formal, synth and pnr targets and the covergroups do not exist yet.
+formal and pnr targets do not exist yet, and the coverage and synth targets are
+not part of CI.
 The top-level tests listed as planned do not exist, among them those of the
 servo. The results of the written tests are not recorded in this plan, and open
 failures stay in the known issues list.
