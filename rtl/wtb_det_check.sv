@@ -4,9 +4,7 @@
 // request uses the same compare logic but only drives the self-test result.
 module wtb_det_check
   import wtb_pkg::*;
-#(
-    parameter int unsigned SLOT_IDX_W = 16
-) (
+(
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  cmp_valid,

@@ -8,7 +8,6 @@
 module wtb_detector
   import wtb_pkg::*;
 #(
-    parameter int unsigned SLOT_IDX_W = 16,
     parameter int unsigned TICK_LOW_W = SLOT_TICKS_LOG2 + SLOT_IDX_W
 ) (
     input  logic                                clk,
@@ -436,9 +435,7 @@ module wtb_detector
   assign cmp_value[1] = stage3_q ? slow_value_q : inj_value;
   assign cmp_value[2] = stage3_q ? phase_value : inj_value;
 
-  wtb_det_check #(
-      .SLOT_IDX_W(SLOT_IDX_W)
-  ) u_fast (
+  wtb_det_check u_fast (
       .clk           (clk),
       .rst_n         (rst_n),
       .cmp_valid     (cmp_valid[0]),
@@ -456,9 +453,7 @@ module wtb_detector
       .selftest_under(st_under[0])
   );
 
-  wtb_det_check #(
-      .SLOT_IDX_W(SLOT_IDX_W)
-  ) u_slow (
+  wtb_det_check u_slow (
       .clk           (clk),
       .rst_n         (rst_n),
       .cmp_valid     (cmp_valid[1]),
@@ -476,9 +471,7 @@ module wtb_detector
       .selftest_under(st_under[1])
   );
 
-  wtb_det_check #(
-      .SLOT_IDX_W(SLOT_IDX_W)
-  ) u_phase (
+  wtb_det_check u_phase (
       .clk           (clk),
       .rst_n         (rst_n),
       .cmp_valid     (cmp_valid[2]),

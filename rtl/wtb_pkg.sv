@@ -59,6 +59,9 @@ package wtb_pkg;
   localparam int unsigned TRIM_W = 32;
   localparam int unsigned TRIM_HIST_DEPTH = 84;
   typedef logic signed [TRIM_W-1:0] trim_t;
+  localparam int unsigned BASE_CORR_W = 48;
+  localparam int unsigned HOLD_CORR_W = 32;
+  localparam int unsigned SLOT_IDX_W = 16;
 
   // Fault unit
   localparam int unsigned FAULT_N = 64;

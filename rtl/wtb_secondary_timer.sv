@@ -7,9 +7,7 @@
 // are folded into the base.
 module wtb_secondary_timer
   import wtb_pkg::*;
-#(
-    parameter int unsigned BASE_CORR_W = 48
-) (
+(
     input  logic                                 clk,
     input  logic                                 rst_n,
            wtb_cfg_if.dst                        cfg,

@@ -9,10 +9,7 @@
 module wtb_servo
   import wtb_pkg::*;
 #(
-    parameter int unsigned SLOT_IDX_W  = 16,
-    parameter int unsigned TICK_LOW_W  = SLOT_TICKS_LOG2 + SLOT_IDX_W,
-    parameter int unsigned BASE_CORR_W = 48,
-    parameter int unsigned HOLD_CORR_W = 32
+    parameter int unsigned TICK_LOW_W = SLOT_TICKS_LOG2 + SLOT_IDX_W
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,

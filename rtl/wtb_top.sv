@@ -79,27 +79,27 @@ module wtb_top
   // ---------------------------------------------------------------------------
 
   // Secondary timer
-  logic         [RAW_TICK_W-1:0] tick_count;
-  logic                          slot_next;
-  time_t                         sec_time;
-  logic                          sec_valid;
-  tick_bundle_t                  sec_bundle;
-  tick_num_t                     tick_num_next;
+  logic         [ RAW_TICK_W-1:0] tick_count;
+  logic                           slot_next;
+  time_t                          sec_time;
+  logic                           sec_valid;
+  tick_bundle_t                   sec_bundle;
+  tick_num_t                      tick_num_next;
 
   // Live failover requests of the fault unit
-  logic                          failover_req;
-  logic                          failover_req_other;
+  logic                           failover_req;
+  logic                           failover_req_other;
 
   // Servo outputs used by the secondary and the bundle
-  trim_t                         servo_trim;
-  logic signed  [          47:0] base_corr;
-  logic                          base_corr_valid;
-  logic signed  [          31:0] hold_corr;
-  logic                          hold_corr_valid;
-  logic                          servo_sat;
+  trim_t                          servo_trim;
+  logic signed  [BASE_CORR_W-1:0] base_corr;
+  logic                           base_corr_valid;
+  logic signed  [HOLD_CORR_W-1:0] hold_corr;
+  logic                           hold_corr_valid;
+  logic                           servo_sat;
 
   // A pair that says clk_ref was lost restarts the secondary from the next pair
-  logic                          reseed_req;
+  logic                           reseed_req;
 
   assign reseed_req = snap_if.snap_valid && snap_if.snap.ref_lost;
 
@@ -124,8 +124,6 @@ module wtb_top
       .op_busy        (),
       .stat           (stat_if)
   );
-
-
 
   // Self-test is not built
   assign stat_if.selftest_status = '0;
@@ -182,16 +180,16 @@ module wtb_top
   logic det_lost_sys;
   logic det_sys_reset;
   logic det_sys_reload;
-  logic [15:0] first_fast_slot;
-  logic [15:0] first_slow_slot;
-  logic [15:0] first_phase_slot;
+  logic [SLOT_IDX_W-1:0] first_fast_slot;
+  logic [SLOT_IDX_W-1:0] first_slow_slot;
+  logic [SLOT_IDX_W-1:0] first_phase_slot;
 
   wtb_detector u_detector (
       .clk             (clk_ref),
       .rst_n           (rst_ref_sync_n),
       .cfg             (ref_cfg_if),
       .snap            (snap_if),
-      .tick_count      (tick_count[SLOT_TICKS_LOG2+15:0]),
+      .tick_count      (tick_count[SLOT_TICKS_LOG2+SLOT_IDX_W-1:0]),
       .stat            (stat_if),
       .fault_fast      (det_fast),
       .fault_slow      (det_slow),
@@ -217,7 +215,7 @@ module wtb_top
       .clk                (clk_ref),
       .rst_n              (rst_ref_sync_n),
       .cfg                (ref_cfg_if),
-      .tick_count         (tick_count[SLOT_TICKS_LOG2+15:0]),
+      .tick_count         (tick_count[SLOT_TICKS_LOG2+SLOT_IDX_W-1:0]),
       .offset             (xc_offset),
       .offset_valid       (xc_offset_valid),
       .offset_tick        (xc_offset_tick),
@@ -486,7 +484,7 @@ module wtb_top
     fresh_evt_seq,
     fresh_evt_crc,
     
-    tick_count[RAW_TICK_W-1:SLOT_TICKS_LOG2+16]
+    tick_count[RAW_TICK_W-1:SLOT_TICKS_LOG2+SLOT_IDX_W]
   };
 
 endmodule

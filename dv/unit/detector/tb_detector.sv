@@ -60,9 +60,7 @@ module tb_detector;
   logic inj_over;
   logic inj_under;
 
-  wtb_detector #(
-      .SLOT_IDX_W(SLOT_IDX_W)
-  ) dut (
+  wtb_detector dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
