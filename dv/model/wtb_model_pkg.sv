@@ -953,12 +953,15 @@ package wtb_model_pkg;
         end else if (log_overflow < 255) log_overflow++;
       end
 
-      // commit load at the boundary
-      if (commit_pending && tick == commit_boundary + 1) apply_commit();
+      // A grace period that ends at the tick of a new commit load still updates the LKG set
+      // first, with the old active set.
       if (grace_running && tick == grace_end_tick + 1) begin
         grace_running = 1'b0;
         lkg = active;
       end
+
+      // commit load at the boundary
+      if (commit_pending && tick == commit_boundary + 1) apply_commit();
     endfunction
 
     function void apply_commit();

@@ -461,6 +461,9 @@ module tb_top;
       "error_out": test_error_out();
       "minimal": test_minimal();
       "discontinuity": test_discontinuity();
+      "holdover": test_holdover();
+      "nominal_change": test_nominal_change();
+      "commit_random": test_commit_random();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

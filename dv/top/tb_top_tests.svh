@@ -1681,3 +1681,432 @@ task automatic test_discontinuity();
   check(dut.u_chk.switch_count == 1, $sformatf("%0d switches", dut.u_chk.switch_count));
   u_osc_sys.set_ppm(0.0);
 endtask
+
+// Holdover helpers
+
+// Largest |advance - PRI_INC| of tb_time while it stays valid, overall and at slot positions 30 to 90
+real    step_watch_max_ns;
+real    step_watch_window_ns;
+bit     step_watch_run;
+
+task automatic step_watch();
+  logic [95:0] previous;
+  bit previous_valid;
+  step_watch_max_ns = 0.0;
+  step_watch_window_ns = 0.0;
+  step_watch_run = 1'b1;
+  previous_valid = 1'b0;
+  while (step_watch_run) begin
+    @(posedge clk_sys);
+    #0.05;
+    if (tb_valid === 1'b1 && previous_valid) begin
+      real excess;
+      logic [95:0] advance;
+      advance = tb_time - previous;
+      excess = (advance >= 96'(model.pri_inc())) ? ns_of(advance - 96'(model.pri_inc())) :
+          ns_of(96'(model.pri_inc()) - advance);
+      if (excess > step_watch_max_ns) step_watch_max_ns = excess;
+      if (model.tick % SLOT_TICKS >= 30 && model.tick % SLOT_TICKS <= 90 && excess > step_watch_window_ns)
+        step_watch_window_ns = excess;
+    end
+    previous = tb_time;
+    previous_valid = (tb_valid === 1'b1);
+  end
+endtask
+
+task automatic read_trim(output int trim);
+  logic [31:0] data;
+  rd(A_SERVO_TRIM_ACT, data);
+  trim = int'(data);
+endtask
+
+task automatic read_sec_inc(output logic [39:0] increment);
+  logic [31:0] low;
+  logic [31:0] high;
+  rd(A_SEC_INC_LO + ACTIVE_OFFSET, low);
+  rd(A_SEC_INC_HI + ACTIVE_OFFSET, high);
+  increment = {high[7:0], low};
+endtask
+
+// Commit used by the holdover tests: servo saturation without irq, so irq marks the failover
+task automatic holdover_setup(input int lockout_slots);
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  agent.unlock();
+  wait_slots(3);
+  wait_tick_phase(200);
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 8), 32'h001));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  writes.push_back(cw(A_FO_CTRL, 32'(lockout_slots)));
+  commit(writes, error);
+  check(!error, "holdover configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+endtask
+
+// Rate of the output in holdover against the crystal. Every sample is taken at a clk_ref edge,
+// where tb_time is the interpolator of tick k - 2 plus one to three PRI_INC (tick observed 2 to
+// 3 cycles late, 9-cycle output pipeline), so a span differs from its ticks times the secondary
+// increment by at most a few PRI_INC. We allow 4 PRI_INC.
+task automatic holdover_rate(input string label, input int slots, input logic [39:0] sec_inc, input int trim,
+                             output real rate_ppm);
+  logic [95:0] time_start;
+  logic [95:0] time_end;
+  longint edges;
+  logic [95:0] expected;
+  logic [95:0] difference;
+  real bound_ns;
+  real span_ns;
+  real error_ns;
+  bit left_holdover;
+  @(posedge clk_ref);
+  time_start = tb_time;
+  edges = 0;
+  left_holdover = 1'b0;
+  repeat (slots * SLOT_TICKS) begin
+    @(posedge clk_ref);
+    edges++;
+    if (tb_status[0] !== 1'b1 || tb_status[3] !== 1'b0 || tb_valid !== 1'b1) left_holdover = 1'b1;
+  end
+  time_end = tb_time;
+  check(!left_holdover, $sformatf("%s: output on the secondary, valid and not decaying for the whole span", label));
+  expected = 96'(edges) * 96'($signed({1'b0, sec_inc}) + 41'($signed(trim)));
+  difference = (time_end - time_start >= expected) ? (time_end - time_start - expected) :
+      (expected - (time_end - time_start));
+  error_ns = ns_of(difference);
+  bound_ns = 4.0 * ns_of(96'(model.pri_inc()));
+  span_ns = ns_of(time_end - time_start);
+  rate_ppm = (span_ns / (real'(edges) * 20.0) - 1.0) * 1.0e6;
+  $display("%s: output advanced %.3f ns over %0d crystal ticks (%.3f ns of crystal time), %.2f ppm against the crystal",
+           label, span_ns, edges, real'(edges) * 20.0, rate_ppm);
+  $display("%s: %.3f ns from the ticks times SEC_INC plus the restored trim (limit %.3f ns, %.2f ppm over the span)",
+           label, error_ns, bound_ns, bound_ns / (real'(edges) * 20.0) * 1.0e6);
+  check(error_ns <= bound_ns, $sformatf("%s: holdover span off the secondary increment by %.3f ns", label, error_ns));
+  // The restored trim carries the loop's own wander before the drift, so the rate against the
+  // crystal is held to the in-tolerance offset of 100 ppm, half the slow check's 200 ppm. Following
+  // the drifted primary or the clamped trim would give 200 ppm or more.
+  check(rate_ppm <= 100.0 && rate_ppm >= -100.0,
+        $sformatf("%s: holdover rate %.2f ppm against the crystal, limit 100 ppm", label, rate_ppm));
+endtask
+
+// One excursion: discipline, clk_sys drift until the slow check fails the output over, holdover rate
+task automatic holdover_excursion(input string label, input real ppm, input int trims_before[$],
+                                  input logic [39:0] sec_inc, output int restored);
+  logic [31:0] data;
+  int trims[$];
+  int trim;
+  int onset_slot;
+  int latency;
+  longint switch_tick;
+  real rate_ppm;
+  bit found;
+  trims = trims_before;
+  clear_fault_status();
+  wait_ticks(20);
+  check(!irq, $sformatf("%s: irq low before the drift", label));
+  dut.u_chk.pri_inc = model.pri_inc();
+  onset_slot = trims.size();
+  wait_tick_phase(512);
+  u_osc_sys.set_ppm(ppm);
+  fork
+    step_watch();
+  join_none
+  // trim of every slot until the failover
+  switch_tick = -1;
+  for (int slot = 0; slot < 90 && switch_tick < 0; slot++) begin
+    wait_tick_phase(100);
+    read_trim(trim);
+    if (tb_status[0] === 1'b1) switch_tick = model.tick;
+    else trims.push_back(trim);
+  end
+  check(switch_tick >= 0, $sformatf("%s: failover within 90 slots of the drift", label));
+  $display("%s: failover in slot %0d of the drift, trim before it %0d (%.1f ppm)", label,
+           trims.size() - onset_slot, trims[$], real'(trims[$]) / (20.0 * 4294967296.0) * 1.0e6);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[4] && !data[3] && !data[5] && !data[6], $sformatf("%s: slow check only, FAULT_STATUS_LO %h", label, data));
+  // the correction is presented at position 41 of the decision slot and first loaded at 43 or 44,
+  // so the watch keeps the largest step at positions 30 to 90 of every slot apart
+  wait_slots(3);
+  step_watch_run = 1'b0;
+  wait_sys(2);
+  $display("%s: discontinuity at the switch %.3f ns, largest step at the correction %.3f ns, largest over 3 slots %.3f ns (limit 40 ns)",
+           label, dut.u_chk.last_discontinuity_ns, step_watch_window_ns, step_watch_max_ns);
+  check(dut.u_chk.last_discontinuity_ns <= 40.0, $sformatf("%s: step at the switch", label));
+  check(step_watch_max_ns <= 40.0, $sformatf("%s: step of %.3f ns near the holdover correction", label,
+                                             step_watch_max_ns));
+  rd(A_SERVO_STATUS, data);
+  $display("%s: SERVO_STATUS %h in holdover", label, data);
+  check(data[0] && data[5:4] == 2'd2 && !data[3],
+        $sformatf("%s: holdover, restore by the slow check within the history, SERVO_STATUS %h", label, data));
+  read_trim(restored);
+  found = 1'b0;
+  begin
+    int lowest;
+    int highest;
+    lowest = trims[0];
+    highest = trims[0];
+    for (int i = 0; i < onset_slot; i++) begin
+      if (trims[i] == restored) found = 1'b1;
+      if (trims[i] < lowest) lowest = trims[i];
+      if (trims[i] > highest) highest = trims[i];
+    end
+    $display("%s: trims before the drift from %.2f to %.2f ppm", label,
+             real'(lowest) / (20.0 * 4294967296.0) * 1.0e6, real'(highest) / (20.0 * 4294967296.0) * 1.0e6);
+  end
+  $display("%s: restored trim %0d (%.3f ppm), %0d slots recorded before the drift", label, restored,
+           real'(restored) / (20.0 * 4294967296.0) * 1.0e6, onset_slot);
+  check(found, $sformatf("%s: restored trim %0d is a trim of a slot before the drift", label, restored));
+  // offset decay, then the rate
+  fork
+    wait (tb_status[3] === 1'b0);
+    wait_slots(40);
+  join_any
+  disable fork;
+  check(tb_status[3] === 1'b0, $sformatf("%s: offset decayed within 40 slots", label));
+  check(tb_status[0] === 1'b1 && tb_status[5] === 1'b1, $sformatf("%s: still in holdover on the secondary", label));
+  holdover_rate(label, 24, sec_inc, restored, rate_ppm);
+  $display("%s: error against crystal time after the decay %.3f ns", label, dut.u_chk.last_error_ns);
+endtask
+
+// DR-2: holdover keeps crystal time after a slow clk_sys drift of +300 and -300 ppm
+task automatic test_holdover();
+  int trims[$];
+  int trim;
+  int restored;
+  logic [39:0] sec_inc;
+  holdover_setup(1);
+  read_sec_inc(sec_inc);
+  for (int direction = 0; direction < 2; direction++) begin
+    string label;
+    label = (direction == 0) ? "holdover +300 ppm" : "holdover -300 ppm";
+    trims.delete();
+    for (int slot = 0; slot < 64; slot++) begin
+      wait_tick_phase(100);
+      read_trim(trim);
+      trims.push_back(trim);
+    end
+    $display("%s: trim after 64 disciplined slots %0d", label, trims[$]);
+    holdover_excursion(label, direction == 0 ? 300.0 : -300.0, trims, sec_inc, restored);
+    // back to nominal, failback after the slow window has emptied
+    u_osc_sys.set_ppm(0.0);
+    fork
+      wait (tb_status[0] === 1'b0);
+      wait_slots(150);
+    join_any
+    disable fork;
+    check(tb_status[0] === 1'b0, $sformatf("%s: failed back within 150 slots of the recovery", label));
+    wait_sys(6);
+    clear_fault_status();
+  end
+endtask
+
+// Second-review case 6: SEC_INC +100 ppm under the servo, slow-check failover 30 slots later
+task automatic test_nominal_change();
+  int trims[$];
+  int trim;
+  int trim_load;
+  int restored;
+  int shift;
+  int pre_load;
+  longint done_tick;
+  logic [31:0] data;
+  logic [39:0] sec_inc;
+  logic [39:0] sec_inc_new;
+  bit error;
+  bit found;
+  cfg_write_t writes[$];
+  holdover_setup(16);
+  for (int slot = 0; slot < 64; slot++) begin
+    wait_tick_phase(100);
+    read_trim(trim);
+    trims.push_back(trim);
+  end
+  pre_load = trims.size();
+  // 20.002 ns: the fraction 0.002 * 2^32 rounds to 8,589,935
+  sec_inc_new = 40'h14_0083_126F;
+  shift = -int'(sec_inc_new[31:0]);
+  writes.push_back(cw(A_SEC_INC_LO, sec_inc_new[31:0]));
+  writes.push_back(cw(A_SEC_INC_HI, 32'(sec_inc_new[39:32])));
+  wait_tick_phase(200);
+  commit(writes, error);
+  check(!error, "SEC_INC change accepted");
+  wait_tick_phase(6);
+  read_trim(trim_load);
+  read_sec_inc(sec_inc);
+  $display("nominal change: trim %0d before the load, %0d after it (shift %0d)", trims[$], trim_load, shift);
+  check(sec_inc == sec_inc_new, $sformatf("active SEC_INC %h", sec_inc));
+  check(trim_load == trims[$] + shift, "trim dropped by the SEC_INC change at the load");
+  // a restore from before the load carries its shift
+  for (int i = 0; i < pre_load; i++) trims[i] = trims[i] + shift;
+  // drift 1,000 ppm from load + 15 slots, so that the slow check confirms about 30 slots after the load
+  for (int slot = 0; slot < 14; slot++) begin
+    wait_tick_phase(100);
+    read_trim(trim);
+    trims.push_back(trim);
+  end
+  holdover_excursion("nominal change", 1000.0, trims, sec_inc, restored);
+  // the restore reaches back before the load and carries its shift
+  found = 1'b0;
+  for (int i = 0; i < pre_load; i++) if (trims[i] == restored) found = 1'b1;
+  check(found, $sformatf("restored trim %0d is a trim from before the load plus the load shift", restored));
+  $display("nominal change: effective secondary increment in holdover %.6f ns (crystal 20 ns)",
+           ns_of(96'(sec_inc)) + real'(restored) / 4294967296.0);
+  u_osc_sys.set_ppm(0.0);
+endtask
+
+// Random valid configuration, within the in-tolerance limits of the clocks used by commit_random
+function automatic void random_valid_config(ref cfg_write_t writes[$]);
+  int fast_window;
+  int slow_window;
+  int fast_on;
+  int slow_on;
+  int phase_on;
+  int fast_m;
+  int slow_m;
+  int phase_m;
+  int band_m;
+  int expect_offset;
+  writes.delete();
+  // at 130 ppm a window of 2^W ticks sees about 2^(W-10) counts, so every ON is at least twice that plus 20
+  fast_window = $urandom_range(10, 13);
+  slow_window = $urandom_range(14, 16);
+  fast_on = $urandom_range((1 << (fast_window - 9)) + 20, 400);
+  slow_on = $urandom_range((1 << (slow_window - 9)) + 20, 600);
+  phase_on = $urandom_range(64, 1000);
+  writes.push_back(cw(A_DET_WIN, 32'((slow_window << 8) | fast_window)));
+  writes.push_back(cw(A_DET_FAST_THR, 32'(($urandom_range(1, fast_on - 1) << 16) | fast_on)));
+  writes.push_back(cw(A_DET_SLOW_THR, 32'(($urandom_range(1, slow_on - 1) << 16) | slow_on)));
+  writes.push_back(cw(A_DET_PHASE_THR, 32'(($urandom_range(1, phase_on - 1) << 16) | phase_on)));
+  // a leak above the in-tolerance deviation of about one count per slot
+  writes.push_back(cw(A_DET_PHASE_LEAK, 32'($urandom_range(32'h0180, 32'h0400))));
+  fast_m = $urandom_range(1, 8);
+  slow_m = $urandom_range(1, 8);
+  phase_m = $urandom_range(1, 8);
+  writes.push_back(cw(A_DET_NOFM, 32'((phase_m << 20) | ($urandom_range(1, phase_m) << 16) | (slow_m << 12) |
+                                      ($urandom_range(1, slow_m) << 8) | (fast_m << 4) | $urandom_range(1, fast_m))));
+  // expected count within 20 ppm of nominal (0.147 counts)
+  expect_offset = $urandom_range(0, 2 * 9664) - 9664;
+  writes.push_back(cw(A_DET_EXPECT, 32'h1CCC_CCCD + 32'(expect_offset)));
+  // gains around the reset loop: Kp 1/8 to 0.3, Ki 1/128 to 1/52 of the error per slot
+  writes.push_back(cw(A_SERVO_KP, 32'((10 << 16) | $urandom_range(8192, 20000))));
+  writes.push_back(cw(A_SERVO_KI, 32'((14 << 16) | $urandom_range(8192, 20000))));
+  // clamp from 150 ppm, above the largest in-tolerance trim, to the limit
+  writes.push_back(cw(A_SERVO_CLAMP, 32'($urandom_range(12884902, 85899345))));
+  writes.push_back(cw(A_XC_BAND, 32'($urandom_range(100, 1000)) << 16));
+  band_m = $urandom_range(1, 8);
+  writes.push_back(cw(A_XC_NOFM, 32'((band_m << 4) | $urandom_range(1, band_m))));
+  writes.push_back(cw(A_FO_CTRL, 32'($urandom_range(1, 64))));
+  writes.push_back(cw(A_GRACE, 32'($urandom_range(1, 64))));
+endfunction
+
+// Fault confirmations in the log: every bit of every entry, detector ones against the model
+task automatic count_confirmations(inout int predicted_before[3], output int total, output int unpredicted,
+                                   output int detector_logged);
+  int logged[64];
+  drain_log();
+  foreach (logged[f]) logged[f] = 0;
+  foreach (log_read[i]) for (int f = 0; f < 64; f++) if (log_read[i].vector[f]) logged[f]++;
+  log_read.delete();
+  total = 0;
+  unpredicted = 0;
+  detector_logged = 0;
+  for (int f = 0; f < 64; f++) begin
+    int predicted;
+    predicted = 0;
+    if (f >= 3 && f <= 5) begin
+      predicted = model.det.confirmations[f - 3] - predicted_before[f - 3];
+      detector_logged += logged[f];
+    end
+    total += logged[f];
+    if (logged[f] > predicted) begin
+      unpredicted += logged[f] - predicted;
+      $display("commit_random: fault %0d confirmed %0d times, %0d predicted", f, logged[f], predicted);
+    end
+  end
+  for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
+endtask
+
+// Requirement: at most one false fault per 1,000 random commits under traffic, clocks in tolerance
+task automatic test_commit_random();
+  logic [31:0] data;
+  logic [11:0] reads[$];
+  int commits;
+  int accepted;
+  int false_faults;
+  int confirmations;
+  int detector_confirmations;
+  int predicted_before[3];
+  int marginal_before;
+  bit error;
+  if (!$value$plusargs("commits=%d", commits)) commits = 40;
+  reads = '{A_ID, A_STATUS, A_SYS_FAULT, A_TIME_LO, A_OUT_STATUS, A_OP_STATUS, A_FAULT_STATUS_LO,
+            A_SERVO_STATUS, A_XC_OFFSET_LO, A_DET_SLOW_VAL, A_GRACE + ACTIVE_OFFSET, A_XC_BAND + LKG_OFFSET};
+  // clk_sys within 80 ppm and the crystal within 30 ppm, with jitter
+  u_osc_sys.set_ppm(real'($urandom_range(0, 160)) - 80.0);
+  u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
+  u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
+  u_osc_ref.set_jitter_bound(real'($urandom_range(0, 100)));
+  dut.u_chk.bound_ns = 800.0;
+  agent.driver.max_gap = 6;
+  agent.unlock();
+  wait_slots(4);
+  clear_fault_status();
+  drain_log();
+  log_read.delete();
+  for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
+  marginal_before = model.det.marginal;
+  false_faults = 0;
+  confirmations = 0;
+  detector_confirmations = 0;
+  accepted = 0;
+  for (int n = 0; n < commits; n++) begin
+    cfg_write_t writes[$];
+    longint done_tick;
+    int total;
+    int unpredicted;
+    int detector_logged;
+    random_valid_config(writes);
+    // traffic between the shadow writes
+    agent.unlock();
+    foreach (writes[i]) begin
+      wr(writes[i].address, writes[i].value);
+      if ($urandom_range(0, 2) == 0) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+    end
+    // keep the commit write away from a slot boundary, where the model cannot place the load
+    do wait_ticks(1); while (model.tick % SLOT_TICKS < 8 || model.tick % SLOT_TICKS > 1000);
+    agent.write_err(A_CTRL, 32'h1, error);
+    check(!error, $sformatf("random valid commit %0d accepted", n));
+    if (!error) accepted++;
+    repeat ($urandom_range(1, 6)) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+    wait_commit_done(3, done_tick);
+    repeat ($urandom_range(2, 10)) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+    agent.unlock();
+    if (n % 8 == 7 || n == commits - 1) begin
+      count_confirmations(predicted_before, total, unpredicted, detector_logged);
+      confirmations += total;
+      detector_confirmations += detector_logged;
+      false_faults += unpredicted;
+      wr(A_FAULT_STATUS_LO, 32'hFFFF_FFFF);
+      wr(A_FAULT_STATUS_HI, 32'hFFFF_FFFF);
+    end
+  end
+  // the last load's grace period and two more slots, then a final count
+  wait_slots(3);
+  begin
+    int total;
+    int unpredicted;
+    int detector_logged;
+    count_confirmations(predicted_before, total, unpredicted, detector_logged);
+    confirmations += total;
+    detector_confirmations += detector_logged;
+    false_faults += unpredicted;
+  end
+  $display("commit_random: %0d random valid commits (%0d accepted), %0d confirmations, %0d of the detector, model predicts %0d",
+           commits, accepted, confirmations, detector_confirmations,
+           model.det.confirmations[0] + model.det.confirmations[1] + model.det.confirmations[2]);
+  $display("commit_random: %0d false faults in %0d commits (requirement at most 1 per 1,000 commits), %0d marginal detector evaluations",
+           false_faults, commits, model.det.marginal - marginal_before);
+  check(false_faults * 1000 <= commits, $sformatf("%0d false faults in %0d commits", false_faults, commits));
+  check(accepted == commits, "every random valid commit accepted");
+endtask

@@ -1,8 +1,8 @@
 # Top-level tests, one scenario of tb_top each
 #
-# Every test here runs in CI. With make -j 6 the set takes about 100 s of wall time, the two
-# builds (default and minimal) included. The simulations add up to about 340 s, and the
-# longest, top_discontinuity, runs about 50 s. No longer run is registered yet.
+# Every test in TESTS runs in CI. top_holdover runs about 290 s and top_nominal_change about
+# 100 s, because each needs 64 disciplined slots and a slow-check confirmation. The others run
+# under 60 s each. top_commit_random_long below is the only run outside TESTS.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
@@ -40,6 +40,27 @@ $(eval $(call top_test,fault_log,119,1000000))
 $(eval $(call top_test,error_out,120,1000000))
 $(eval $(call top_test,discontinuity,121,2000000))
 $(eval $(call top_test,minimal,122,3000000,$$(TOP_MINIMAL_VFLAGS)))
+$(eval $(call top_test,holdover,123,5000000))
+$(eval $(call top_test,nominal_change,124,2000000))
+$(eval $(call top_test,commit_random,125,1500000))
+
+# Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
+# per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
+COMMIT_RANDOM_LONG_ARGS := +test=commit_random +seed=126 +watchdog=20000000 +commits=1000
+
+.PHONY: top_commit_random_long
+top_commit_random_long:
+	@$(MAKE) --no-print-directory $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status
+	@mkdir -p $(RESULTS) $(LOGS)
+	@if [ "$$(cat $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status)" != ok ]; then \
+	  cat $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status; exit 1; \
+	fi
+	@echo "run   top_commit_random_long"
+	@rc=0; timeout -k 10 3600 $(BUILD_DIR)/$(top_commit_random_BUILD)/sim $(VRUN_FLAGS) \
+	  $(COMMIT_RANDOM_LONG_ARGS) > $(LOGS)/top_commit_random_long.log 2>&1 || rc=$$?; \
+	$(call verdict,$(LOGS)/top_commit_random_long.log,rc) > $(RESULTS)/top_commit_random_long.res
+	@cat $(RESULTS)/top_commit_random_long.res
+	@grep -q '^PASS' $(RESULTS)/top_commit_random_long.res
 
 # Coverage, run by hand and not part of make ci
 #
