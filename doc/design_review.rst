@@ -53,7 +53,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        the trim from before the window of the first over-threshold evaluation
        and corrects the secondary base by the phase the excess trim added.
      - servo_hold_slow and servo_hold_fast (unit, with models of the
-       secondary and detector). Top level not yet covered (planned: top_holdover_rate)
+       secondary and detector), top_holdover
    * - DR-3
      - A primary flaps at the fast threshold. The second confirmation arrives
        while the sticky status is still set, so it has no status edge, no log
@@ -140,9 +140,8 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The correction is sent in the tick bundle with the first corrected
        value, and the failover controller subtracts it from the output offset
        when the interpolator loads that value.
-     - servo_case3 (unit, with a model of the failover offset). Top level
-       not yet covered
-       (planned: top_holdover_correction)
+     - servo_case3 (unit, with a model of the failover offset), top_holdover
+       (largest output step around the correction)
    * - SR-4
      - A positive output offset decays while the interpolator is clamped (clk_sys
        fast). The source stands still and the output decreases by the decrement.
@@ -167,5 +166,4 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - High
      - The load applies the same trim shift to the history entries from before
        it, so a restored trim belongs to the new nominal increment.
-     - servo_case6 (unit). Top level not yet covered (planned:
-       top_holdover_nominal_change)
+     - servo_case6 (unit), top_nominal_change

@@ -63,14 +63,17 @@ Targets not yet measured
    * - Target
      - State
    * - At most one false fault per 1,000 random commits under traffic
-     - Not measured. The planned top-level test (top_commit_random) is not written. top_random
-       commits at random under traffic but counts far fewer than 1,000 commits.
+     - top_commit_random runs 40 random commits under traffic in CI and counts no false fault.
+       The 1,000-commit run (``make top_commit_random_long``, about 20 minutes) is outside CI
+       and its result is not recorded here. The test predicts only detector and fault_in
+       confirmations, so a false fault of another source would not be counted as such.
    * - Every invalid commit rolled back within one grace period
      - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
        (top_rollback) is not written.
    * - Servo phase and trim at the top level
-     - Measured at unit level only (servo_lock, servo_gains). top_discontinuity disciplines the
-       secondary for 64 slots but does not check the servo phase target.
+     - Measured at unit level only (servo_lock, servo_gains). top_holdover checks the holdover
+       rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
+       nominal clocks, which the specification gives no figure for.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 
