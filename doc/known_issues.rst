@@ -64,8 +64,9 @@ Targets not yet measured
      - State
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random runs 40 random commits under traffic in CI and counts no false fault.
-       The 1,000-commit run (``make top_commit_random_long``, about 20 minutes) is outside CI
-       and its result is not recorded here. The test predicts only detector and fault_in
+       The 1,000-commit run (``make top_commit_random_long``, about 15 minutes, outside CI)
+       counted no false fault in 1,000 commits, but the run fails its bound of the output
+       against crystal time (see below). The test predicts only detector and fault_in
        confirmations, so a false fault of another source would not be counted as such.
    * - Every invalid commit rolled back within one grace period
      - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
@@ -112,6 +113,13 @@ These behaviours are known and are not covered by a failing test.
      - The output holds while clk_ref is away, and the secondary is reseeded from that held
        value, so the timebase loses the time clk_ref was in reset (about 500 ns in
        ``make test-failover_refreset``).
+   * - Output against crystal time
+     - The specification bounds the output within XC_BAND + 100 ns of crystal time while a
+       trusted source drives it. With clk_sys at a steady in-tolerance offset nothing steers the
+       primary to the crystal (the servo steers the secondary onto the primary), so the gap
+       grows without limit: 1,093 ns after 21 ms at the offsets of
+       ``make top_commit_random_long``, which fails on it. The bound needs a specification
+       decision (against the trusted source, or a rate bound against the crystal).
    * - Monotonic guard
      - The guard is inactive while tb_valid is low. tb_time never decreases in any test, but the
        guard does not enforce it across an invalid interval.
