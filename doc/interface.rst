@@ -1189,6 +1189,10 @@ registers are read-only. All three reset to the values in the table.
      - ERR_OUT
      - 15:0 period in clk_ref cycles, 17:16 sev
      - 0x0002_61A8
+   * - 0x158
+     - SELFTEST_CTRL
+     - 15:0 period in slots, 16 enable
+     - 0x0001_0004
    * - 0x180
      - FRESH[c]
      - Channel c at 0x180 + 12c, see below
@@ -1209,7 +1213,7 @@ Offset    Name              Fields                                     Reset
                             15:8 crc_limit
 ========  ================  =========================================  ===========
 
-Offsets from 0x158 to 0x17C and from 0x1E0 to 0x1FC are unmapped, and so are the
+Offsets from 0x15C to 0x17C and from 0x1E0 to 0x1FC are unmapped, and so are the
 same gaps in the active and LKG sets.
 
 Ref window (clk_ref)

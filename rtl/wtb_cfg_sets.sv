@@ -70,6 +70,7 @@ module wtb_cfg_sets
     w[19][16:0] = {c.fo_sel_secondary, c.fo_lockout};
     w[20][15:0] = c.grace_slots;
     w[21][17:0] = {c.err_sev, c.err_period};
+    w[22][16:0] = {c.selftest_en, c.selftest_period};
     for (int unsigned ch = 0; ch < FRESH_N; ch++) begin
       w[FRESH_WORD0+FRESH_WORDS*ch] = c.fresh[ch].min_interval;
       w[FRESH_WORD0+FRESH_WORDS*ch+1] = c.fresh[ch].max_interval;
@@ -114,6 +115,7 @@ module wtb_cfg_sets
     {c.fo_sel_secondary, c.fo_lockout} = w[19][16:0];
     c.grace_slots = w[20][15:0];
     {c.err_sev, c.err_period} = w[21][17:0];
+    {c.selftest_en, c.selftest_period} = w[22][16:0];
     for (int unsigned ch = 0; ch < FRESH_N; ch++) begin
       c.fresh[ch].min_interval = w[FRESH_WORD0+FRESH_WORDS*ch];
       c.fresh[ch].max_interval = w[FRESH_WORD0+FRESH_WORDS*ch+1];

@@ -100,6 +100,9 @@ package wtb_pkg;
 
   localparam int unsigned FRESH_N = 8;
 
+  // Self-test round period in slots
+  localparam logic [15:0] SELFTEST_PERIOD_RESET = 16'd4;
+
   // Faults raised in clk_sys, crossing as levels
   localparam fault_vec_t SYS_FAULT_MASK = fault_vec_t'(
       (64'd1 << F_LOST_REF) | (64'd1 << F_REG_INTEGRITY) | (64'd1 << F_ACCESS) |
@@ -176,6 +179,9 @@ package wtb_pkg;
     logic [15:0] grace_slots;
     logic [15:0] err_period;
     logic [SEV_W-1:0] err_sev;
+    // self-test
+    logic [15:0] selftest_period;
+    logic selftest_en;
     // per fault and per channel
     fault_cfg_t [FAULT_N-1:0] fault;
     fresh_cfg_t [FRESH_N-1:0] fresh;
@@ -321,6 +327,7 @@ package wtb_pkg;
   localparam reg_addr_t R_FO_CTRL = 12'h14C;
   localparam reg_addr_t R_GRACE = 12'h150;
   localparam reg_addr_t R_ERR_OUT = 12'h154;
+  localparam reg_addr_t R_SELFTEST_CTRL = 12'h158;
   localparam reg_addr_t R_FRESH_BASE = 12'h180;
   localparam reg_addr_t FRESH_STRIDE = 12'h00C;
   localparam reg_addr_t R_FAULT_CFG_BASE = 12'h200;
@@ -446,6 +453,8 @@ package wtb_pkg;
     c.grace_slots = 16'd64;
     c.err_period = 16'd25000;
     c.err_sev = 2'd2;
+    c.selftest_period = SELFTEST_PERIOD_RESET;
+    c.selftest_en = 1'b1;
     for (int unsigned i = 0; i < FAULT_N; i++) c.fault[i] = fault_cfg_reset(i);
     for (int unsigned i = 0; i < FRESH_N; i++) begin
       c.fresh[i].max_interval = '1;

@@ -143,6 +143,7 @@
 #define WTB_FO_CTRL             0x14Cu
 #define WTB_GRACE               0x150u
 #define WTB_ERR_OUT             0x154u
+#define WTB_SELFTEST_CTRL       0x158u
 #define WTB_FRESH_MIN(ch)       (0x180u + 0xCu * (ch))
 #define WTB_FRESH_MAX(ch)       (0x184u + 0xCu * (ch))
 #define WTB_FRESH_CTRL(ch)      (0x188u + 0xCu * (ch))
@@ -194,6 +195,10 @@
 #define WTB_ERR_PERIOD_MASK     0x0000FFFFu
 #define WTB_ERR_SEV_MASK        0x00030000u
 #define WTB_ERR_SEV_SHIFT       16
+
+/* SELFTEST_CTRL */
+#define WTB_SELFTEST_PERIOD_MASK  0x0000FFFFu
+#define WTB_SELFTEST_ENABLE       (1u << 16)
 
 /* FRESH_CTRL */
 #define WTB_FRESH_ENABLE        (1u << 0)

@@ -49,6 +49,7 @@ package wtb_model_pkg;
   localparam logic [11:0] A_FO_CTRL = 12'h14C;
   localparam logic [11:0] A_GRACE = 12'h150;
   localparam logic [11:0] A_ERR_OUT = 12'h154;
+  localparam logic [11:0] A_SELFTEST_CTRL = 12'h158;
   localparam logic [11:0] A_FRESH = 12'h180;
   localparam logic [11:0] A_FAULT_CFG = 12'h200;
   localparam logic [11:0] ACTIVE_OFFSET = 12'h300;
@@ -298,6 +299,10 @@ package wtb_model_pkg;
       A_ERR_OUT: begin
         mask = 32'h3_FFFF;
         reset_value = 32'h0002_61A8;
+      end
+      A_SELFTEST_CTRL: begin
+        mask = 32'h1_FFFF;
+        reset_value = 32'h0001_0004;
       end
       default: begin
         if (offset >= A_FRESH && offset < A_FRESH + 12'd96) begin

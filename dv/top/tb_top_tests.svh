@@ -22,7 +22,7 @@ task automatic test_reg_access();
   agent.unlock();
   wr_expect(A_PRI_INC_LO + LKG_OFFSET, 32'h1, 1'b1, "write to the LKG set");
   agent.unlock();
-  wr_expect(12'h158, 32'h1, 1'b1, "write to an unmapped shadow offset");
+  wr_expect(12'h15C, 32'h1, 1'b1, "write to an unmapped shadow offset");
   agent.unlock();
   wr_expect(12'hC00, 32'h1, 1'b1, "write to an unmapped offset");
 
@@ -1167,7 +1167,7 @@ task automatic test_random();
   int pulses;
   addresses = '{A_ID, A_BUILD, A_LOCK, A_STATUS, A_SYS_FAULT, A_SYS_IRQ_EN, A_COMMIT_TIMEOUT,
                 A_OP_AMOUNT_LO, A_OP_STATUS, A_TIME_LO, A_OUT_STATUS, A_REF_TIMEOUT, A_GRACE,
-                A_XC_BAND, A_SERVO_KP, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET, 12'h158,
+                A_XC_BAND, A_SERVO_KP, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET, 12'h15C,
                 12'hC00, A_REF_SCRATCH, A_SERVO_TRIM, A_LOG_INDEX, A_FAULT_STATUS_HI, A_FAULT_LIVE_LO,
                 A_SERVO_STATUS};
   u_osc_sys.set_ppm(real'($urandom_range(0, 160)) - 80.0);

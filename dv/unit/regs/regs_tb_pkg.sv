@@ -147,6 +147,7 @@ package regs_tb_pkg;
     w[19] = {15'd0, c.fo_sel_secondary, c.fo_lockout};
     w[20] = {16'd0, c.grace_slots};
     w[21] = {14'd0, c.err_sev, c.err_period};
+    w[22] = {15'd0, c.selftest_en, c.selftest_period};
     for (int ch = 0; ch < FRESH_N; ch++) begin
       w[FRESH_WORD0+3*ch] = c.fresh[ch].min_interval;
       w[FRESH_WORD0+3*ch+1] = c.fresh[ch].max_interval;
@@ -176,7 +177,7 @@ package regs_tb_pkg;
   endfunction
 
   function automatic logic [31:0] cfg_word_mask(int unsigned i);
-    logic [31:0] general[22] = '{
+    logic [31:0] general[23] = '{
         32'hFFFF_FFFF,
         32'h0000_00FF,
         32'hFFFF_FFFF,
@@ -198,9 +199,10 @@ package regs_tb_pkg;
         32'hFFFF_FFFF,
         32'h0001_FFFF,
         32'h0000_FFFF,
-        32'h0003_FFFF
+        32'h0003_FFFF,
+        32'h0001_FFFF
     };
-    if (i < 22) return general[i];
+    if (i < 23) return general[i];
     if (i >= FRESH_WORD0 && i < FRESH_WORD0 + 3 * FRESH_N) begin
       return ((i - FRESH_WORD0) % 3 == 2) ? 32'h0000_FF07 : 32'hFFFF_FFFF;
     end

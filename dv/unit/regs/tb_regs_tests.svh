@@ -231,7 +231,7 @@ task automatic test_lock();
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   wr_expect(R_ID, 32'h0, 1'b1, "locked write to a read-only register");
   wr_expect(word_addr(5) + ACTIVE_OFS, 32'h0, 1'b1, "locked write to the active copy");
-  wr_expect(12'h158, 32'h0, 1'b1, "locked write to an unmapped address");
+  wr_expect(12'h15C, 32'h0, 1'b1, "locked write to an unmapped address");
   rd_expect(R_SYS_FAULT, 32'h0, "no access fault for read-only or unmapped targets", 32'h2);
 
   // Strobes
