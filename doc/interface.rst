@@ -37,8 +37,9 @@ Two builds are shipped and both are linted, tested and timed. The default build
 sets all three parameters and the minimal build clears all three. When a unit is
 absent its status registers read as zero, its inputs are ignored, and its fault
 inputs are tied low. Its configuration fields stay in the configuration sets and
-can be written and read back, but they have no effect. The BUILD
-register tells software which units are present.
+can be written and read back, but they have no effect. SELFTEST_CTRL is the
+exception and reads as zero (see `Self-test`_). The BUILD register tells
+software which units are present.
 
 
 Clocks and resets
@@ -1333,7 +1334,7 @@ PSTRB. A write to a read-only register of the window is answered with an error.
    * - 0xA80
      - SELFTEST_STATUS
      - RO
-     - See `Optional units`_
+     - See `SELFTEST_STATUS`_
    * - 0xA90
      - SEC_TIME_LO
      - RO
@@ -1447,8 +1448,8 @@ CS_BAD_INC      2      PRI_INC outside 0x02_B0000000 to 0x02_E0000000, or
 CS_BAD_WINDOW   3      A window W outside 10 to 16, or DET_EXPECT outside
                        0x1770_0000 to 0x2328_0000 (6,000 to 9,000 counts)
 CS_BAD_THRESH   4      An ON of zero, an OFF not below its ON, XC_BAND zero,
-                       FO_CTRL lockout zero, GRACE zero, or ERR_OUT period
-                       below 2
+                       FO_CTRL lockout zero, GRACE zero, ERR_OUT period
+                       below 2, or SELFTEST_CTRL enabled with a period of zero
 CS_BAD_NOFM     5      An N of zero, an N above its M, or an M above 8 (fast,
                        slow, phase and cross-check)
 CS_BAD_SLEW     6      SLEW_RATE zero or above 1,048, or a primary slew step of
@@ -1754,15 +1755,122 @@ larger maximum).
 Self-test
 ---------
 
-With EN_SELFTEST set, the self-test injects a synthetic deviation into the
-detector compare path and a synthetic offset into the cross-check band compare,
-in slots where those comparators are otherwise idle. It checks that an injection
-above the threshold is flagged and one below is not. The injections never reach
-a confirmation history, a fault output, a register other than SELFTEST_STATUS,
-or the timebase. A missed detection raises fault 14 (detector) or 15
-(cross-check). SELFTEST_STATUS holds: 7:0 detector injections done (wrapping),
-15:8 cross-check injections done, 16 detector check failed, 17 cross-check check
-failed.
+With EN_SELFTEST set, the self-test checks the comparators of the deviation
+detector and of the cross-check while the design runs. It lives in clk_ref. In a
+round it sends synthetic values through the same compare logic that judges the
+real windows and pairs, in cycles where that logic has nothing else to compare,
+and checks the answers. The results go only to SELFTEST_STATUS and to faults 14
+and 15.
+
+Rounds
+~~~~~~
+
+SELFTEST_CTRL gives the period P in slots (bits 15:0) and the enable (bit 16),
+from the set in force in clk_ref. The self-test keeps a slot count c, zero after
+a clk_ref reset. At position 512 of every slot (k modulo 1,024 = 512):
+
+* with the enable clear, c becomes 0, no round runs, and both fault levels go low
+* with the enable set and c + 1 at least P, a round runs and c becomes 0
+* otherwise c rises by one.
+
+So rounds run in every P-th slot, and after a clk_ref reset with the reset
+value (P = 4) the first round is in the slot that starts at k = 3,072. A load
+that sets the enable starts counting in the slot of the load, which counts as
+the first of the P. A load that changes P takes effect at position 512 of the
+same slot, so a shorter period whose count is already reached runs a round
+there.
+
+A round sends six injections to the detector, one per clk_ref cycle from
+position 513 to 518, in this order: fast above, fast below, slow above, slow
+below, phase above, phase below. It sends two injections to the cross-check,
+above and then below, from position 513 on. The detector is always idle then,
+because it compares only at position 15. The cross-check takes an injection in a
+cycle in which it compares no pair, so a pair in the same cycle goes first and
+the injection follows a cycle later. The detector's fault 14 level and its round
+count change at position 520, and the cross-check's fault 15 level and round
+count at position 516 at the latest.
+
+Values and answers
+~~~~~~~~~~~~~~~~~~
+
+The injected values are formed from the thresholds that the comparator uses in
+the injection cycle, so they always follow the set in force. For the detector
+those are the thresholds of the slot being evaluated (see `Reconfiguration at a
+slot boundary`_), and for the cross-check the active XC_BAND in Q32.16. A commit
+that changes the thresholds during a round therefore cannot cause a false
+self-test fault.
+
+===========  =========  ==========================  ========================================
+Unit         Injection  Magnitude                   Correct answer
+===========  =========  ==========================  ========================================
+Detector     Above      ON + 1 counts               Over (``|V| > ON``) and not calm
+Detector     Below      OFF - 1 counts, 0 if OFF=0  Not over
+Cross-check  Above      band + 1, in 2^-16 ns       Outside the band
+Cross-check  Below      band - 1, in 2^-16 ns       Inside the band
+===========  =========  ==========================  ========================================
+
+The sign of all injections of a round alternates from round to round, positive in the
+first round after a clk_ref reset, so both halves of the magnitude logic are
+exercised. The commit rules keep ON above OFF and the band above zero, so each
+injection has exactly one correct answer.
+
+A round of the detector fails when any of its six answers is wrong, and a round
+of the cross-check when either of its two is wrong. The fault 14 (detector) or
+15 (cross-check) level goes high at the end of a failed round and low at the end
+of a round that passed. A comparator that gives a wrong answer for an injected
+value, for example one stuck at over or at not over, therefore raises its fault
+within P slots and 8 clk_ref cycles of going wrong, about 82 us at the reset
+period. The fault unit confirms the level as any other (reset word 0x00D, irq).
+
+An injection is tagged as such inside the comparator. It shifts no confirmation
+history, changes no fault level of the detector or the cross-check, no first
+over slot used by the servo, no value shown in DET_STATUS, DET_*_VAL, XC_OFFSET
+or XC_STATUS, sends no band excursion and feeds no servo error. A real
+evaluation or pair is never delayed by an injection. A run with the self-test
+enabled therefore gives the same timebase, status, faults, log and reactions,
+cycle for cycle, as the same run with it disabled, apart from SELFTEST_STATUS
+and faults 14 and 15.
+
+SELFTEST_STATUS
+~~~~~~~~~~~~~~~
+
+=====  ===========================================================
+Bits   Field
+=====  ===========================================================
+7:0    Detector rounds completed since the clk_ref reset, wrapping
+15:8   Cross-check rounds completed since the clk_ref reset, wrapping
+16     Fault 14 level, the last detector round failed
+17     Fault 15 level, the last cross-check round failed
+31:18  Reserved, read as zero
+=====  ===========================================================
+
+Resets, lost clocks and loads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The comparators, their thresholds and the self-test all run on clk_ref, so
+nothing on clk_sys changes a round.
+
+* clk_sys lost, stalled or in reset: rounds go on as usual. The reload of the
+  active set that follows a clk_sys reset is a load like any other.
+* clk_ref stall: the self-test stops with its clock and continues where it was,
+  with the same count, when clk_ref runs again.
+* clk_ref reset: the count, the sign, both round counts and both fault levels are
+  cleared. The reset set (enabled, P = 4) is used until the load at tick 1,024.
+* Holdover, failover and re-phase: no effect on the rounds, and a round has no
+  effect on them.
+* Commit, rollback and reload loads happen at position 0, never during a round.
+  Their new period and enable are used from position 512 of the same slot, and
+  their thresholds as described above.
+
+A commit is refused with CS_BAD_THRESH when SELFTEST_CTRL has the enable set and
+a period of zero (see `Configuration commit`_).
+
+Minimal build
+~~~~~~~~~~~~~
+
+With EN_SELFTEST clear, SELFTEST_CTRL reads as zero in the shadow, active and
+LKG sets, a write to it completes without error and is not stored, and it is not
+validated. SELFTEST_STATUS reads as zero, and faults 14 and 15 are tied low.
 
 Lockstep
 --------
