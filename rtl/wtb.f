@@ -26,6 +26,7 @@ rtl/wtb_xcheck.sv
 rtl/wtb_det_check.sv
 rtl/wtb_detector.sv
 rtl/wtb_lost_ref.sv
+rtl/wtb_selftest.sv
 
 // Discipline servo
 rtl/wtb_trim_hist.sv

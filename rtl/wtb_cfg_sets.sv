@@ -2,9 +2,10 @@
 module wtb_cfg_sets
   import wtb_pkg::*;
 #(
-    parameter bit          EN_FRESH = 1'b1,
-    parameter int unsigned WORDS    = 128,
-    parameter int unsigned INDEX_W  = 7
+    parameter bit          EN_FRESH    = 1'b1,
+    parameter bit          EN_SELFTEST = 1'b1,
+    parameter int unsigned WORDS       = 128,
+    parameter int unsigned INDEX_W     = 7
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -38,6 +39,7 @@ module wtb_cfg_sets
   localparam int unsigned FRESH_WORD0 = 32'(R_FRESH_BASE - R_PRI_INC_LO) / 4;
   localparam int unsigned FRESH_WORDS = 32'(FRESH_STRIDE) / 4;
   localparam int unsigned FAULT_WORD0 = 32'(R_FAULT_CFG_BASE - R_PRI_INC_LO) / 4;
+  localparam int unsigned SELFTEST_WORD = 32'(R_SELFTEST_CTRL - R_PRI_INC_LO) / 4;
 
   // Word view of a set
   function automatic words_t cfg_to_words(cfg_t c);
@@ -173,6 +175,7 @@ module wtb_cfg_sets
     bad_thresh |= bad_thresh_pair(c.det_phase_on, c.det_phase_off);
     bad_thresh |= c.xc_band == '0 || c.fo_lockout == '0 || c.grace_slots == '0;
     bad_thresh |= 32'(c.err_period) < ERR_PERIOD_MIN;
+    bad_thresh |= EN_SELFTEST && c.selftest_en && c.selftest_period == '0;
     bad_nofm = bad_nofm_pair(c.det_fast_n, c.det_fast_m);
     bad_nofm |= bad_nofm_pair(c.det_slow_n, c.det_slow_m);
     bad_nofm |= bad_nofm_pair(c.det_phase_n, c.det_phase_m);
@@ -243,9 +246,28 @@ module wtb_cfg_sets
     return s.no_rate || (!s.big && sum < STEP_SUM_W'(1 << STEP_P_W));
   endfunction
 
-  localparam cfg_t RESET_SET = cfg_reset();
+  // Without the self-test its control word reads as zero and is not stored
+  function automatic cfg_t build_reset();
+    cfg_t c;
+    c = cfg_reset();
+    if (!EN_SELFTEST) begin
+      c.selftest_en     = 1'b0;
+      c.selftest_period = '0;
+    end
+    return c;
+  endfunction
+
+  function automatic words_t stored_mask();
+    words_t mask;
+    mask = cfg_to_words('1);
+    if (!EN_SELFTEST) mask[SELFTEST_WORD] = '0;
+    return mask;
+  endfunction
+
+  localparam cfg_t RESET_SET = build_reset();
   localparam words_t RESET_WORDS = cfg_to_words(RESET_SET);
   localparam words_t WORD_MASK = cfg_to_words('1);
+  localparam words_t STORED_MASK = stored_mask();
   localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
   localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
 
@@ -264,7 +286,7 @@ module wtb_cfg_sets
   assign merged_word = (shadow_words[write_index] & ~strb_mask) | (write_data & strb_mask);
 
   for (genvar i = 0; i < WORDS; i++) begin : g_word
-    if (WORD_MASK[i] != '0) begin : g_used
+    if (STORED_MASK[i] != '0) begin : g_used
       logic word_we;
 
       assign word_we = write_en && (write_index == INDEX_W'(i));
@@ -276,7 +298,7 @@ module wtb_cfg_sets
           .clk     (clk),
           .rst_n   (rst_n),
           .we      (word_we),
-          .d       (merged_word & WORD_MASK[i]),
+          .d       (merged_word & STORED_MASK[i]),
           .q       (shadow_words[i]),
           .mismatch(shadow_mismatch[i])
       );

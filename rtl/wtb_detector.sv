@@ -29,7 +29,8 @@ module wtb_detector
     input  logic                                inj_valid,
     output logic                                inj_ready,
     input  logic               [           1:0] inj_check,
-    input  logic               [     DEV_W-1:0] inj_value,
+    input  logic                                inj_above,
+    input  logic                                inj_negative,
     output logic                                inj_done,
     output logic                                inj_over,
     output logic                                inj_under
@@ -412,6 +413,41 @@ module wtb_detector
       end
     end
   end
+
+  // Self-test value from the thresholds the check compares against in this cycle
+  logic [THR_W-1:0] inj_on;
+  logic [THR_W-1:0] inj_off;
+  logic [DEV_W-1:0] inj_magnitude;
+  logic [DEV_W-1:0] inj_value;
+
+  always_comb begin
+    unique case (inj_check)
+      CHECK_SLOW: begin
+        inj_on  = set_q.slow_on;
+        inj_off = set_q.slow_off;
+      end
+      CHECK_PHASE: begin
+        inj_on  = set_q.phase_on;
+        inj_off = set_q.phase_off;
+      end
+      default: begin
+        inj_on  = set_q.fast_on;
+        inj_off = set_q.fast_off;
+      end
+    endcase
+  end
+
+  always_comb begin
+    if (inj_above) begin
+      inj_magnitude = DEV_W'(inj_on) + DEV_W'(1);
+    end else if (inj_off != '0) begin
+      inj_magnitude = DEV_W'(inj_off) - DEV_W'(1);
+    end else begin
+      inj_magnitude = '0;
+    end
+  end
+
+  assign inj_value = inj_negative ? -inj_magnitude : inj_magnitude;
 
   // Stage 3: compares, shared with self-test injection
   logic [     DEV_W-1:0] phase_value;

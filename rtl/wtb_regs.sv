@@ -518,8 +518,9 @@ module wtb_regs
   assign set_index = set_offset[INDEX_W+1:2];
 
   wtb_cfg_sets #(
-      .EN_FRESH(EN_FRESH),
-      .INDEX_W (INDEX_W)
+      .EN_FRESH   (EN_FRESH),
+      .EN_SELFTEST(EN_SELFTEST),
+      .INDEX_W    (INDEX_W)
   ) u_sets (
       .clk            (clk),
       .rst_n          (rst_n),

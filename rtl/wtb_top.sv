@@ -125,9 +125,6 @@ module wtb_top
       .stat           (stat_if)
   );
 
-  // Self-test is not built
-  assign stat_if.selftest_status = '0;
-
   // Cross-check
   logic      xc_restart_tgl;
   logic      xc_restart_tgl_ref;
@@ -139,6 +136,12 @@ module wtb_top
   logic      xc_offset_valid;
   tick_num_t xc_offset_tick;
   logic      xc_offset_on_secondary;
+  logic      st_xc_valid;
+  logic      st_xc_ready;
+  logic      st_xc_above;
+  logic      st_xc_negative;
+  logic      st_xc_done;
+  logic      st_xc_over;
 
   wtb_sync #(
       .WIDTH      (1),
@@ -159,10 +162,12 @@ module wtb_top
       .tick_count         (tick_count[TICK_CNT_W-1:0]),
       .sec_valid          (sec_valid),
       .restart_tgl        (xc_restart_tgl_ref),
-      .selftest_req       (1'b0),
-      .selftest_offset    ('0),
-      .selftest_done      (),
-      .selftest_over      (),
+      .selftest_valid     (st_xc_valid),
+      .selftest_ready     (st_xc_ready),
+      .selftest_above     (st_xc_above),
+      .selftest_negative  (st_xc_negative),
+      .selftest_done      (st_xc_done),
+      .selftest_over      (st_xc_over),
       .band_fault         (xc_band),
       .missing_fault      (xc_missing),
       .excursion_tgl      (xc_excursion_tgl),
@@ -183,6 +188,14 @@ module wtb_top
   logic [SLOT_IDX_W-1:0] first_fast_slot;
   logic [SLOT_IDX_W-1:0] first_slow_slot;
   logic [SLOT_IDX_W-1:0] first_phase_slot;
+  logic st_det_valid;
+  logic st_det_ready;
+  logic [1:0] st_det_check;
+  logic st_det_above;
+  logic st_det_negative;
+  logic st_det_done;
+  logic st_det_over;
+  logic st_det_under;
 
   wtb_detector u_detector (
       .clk             (clk_ref),
@@ -201,14 +214,60 @@ module wtb_top
       .first_fast_slot (first_fast_slot),
       .first_slow_slot (first_slow_slot),
       .first_phase_slot(first_phase_slot),
-      .inj_valid       (1'b0),
-      .inj_ready       (),
-      .inj_check       ('0),
-      .inj_value       ('0),
-      .inj_done        (),
-      .inj_over        (),
-      .inj_under       ()
+      .inj_valid       (st_det_valid),
+      .inj_ready       (st_det_ready),
+      .inj_check       (st_det_check),
+      .inj_above       (st_det_above),
+      .inj_negative    (st_det_negative),
+      .inj_done        (st_det_done),
+      .inj_over        (st_det_over),
+      .inj_under       (st_det_under)
   );
+
+  // Self-test of the detector and cross-check comparators
+  logic st_fault_det;
+  logic st_fault_xc;
+
+  if (EN_SELFTEST) begin : g_selftest
+    wtb_selftest u_selftest (
+        .clk          (clk_ref),
+        .rst_n        (rst_ref_sync_n),
+        .cfg          (ref_cfg_if),
+        .slot_position(tick_count[SLOT_TICKS_LOG2-1:0]),
+        .det_valid    (st_det_valid),
+        .det_ready    (st_det_ready),
+        .det_check    (st_det_check),
+        .det_above    (st_det_above),
+        .det_negative (st_det_negative),
+        .det_done     (st_det_done),
+        .det_over     (st_det_over),
+        .det_under    (st_det_under),
+        .xc_valid     (st_xc_valid),
+        .xc_ready     (st_xc_ready),
+        .xc_above     (st_xc_above),
+        .xc_negative  (st_xc_negative),
+        .xc_done      (st_xc_done),
+        .xc_over      (st_xc_over),
+        .fault_det    (st_fault_det),
+        .fault_xc     (st_fault_xc),
+        .stat         (stat_if)
+    );
+  end else begin : g_no_selftest
+    logic unused_selftest;
+
+    assign st_det_valid = 1'b0;
+    assign st_det_check = '0;
+    assign st_det_above = 1'b0;
+    assign st_det_negative = 1'b0;
+    assign st_xc_valid = 1'b0;
+    assign st_xc_above = 1'b0;
+    assign st_xc_negative = 1'b0;
+    assign st_fault_det = 1'b0;
+    assign st_fault_xc = 1'b0;
+    assign stat_if.selftest_status = '0;
+    assign unused_selftest = ^{st_det_ready, st_det_done, st_det_over, st_det_under, st_xc_ready,
+                               st_xc_done, st_xc_over};
+  end
 
   // Discipline servo
   wtb_servo u_servo (
@@ -276,6 +335,8 @@ module wtb_top
     ref_faults[F_SERVO_SAT]     = servo_sat;
     ref_faults[F_ROLLBACK]      = ref_rollback;
     ref_faults[F_REG_INTEGRITY] = ref_integrity;
+    ref_faults[F_ST_DETECTOR]   = st_fault_det;
+    ref_faults[F_ST_XCHECK]     = st_fault_xc;
   end
 
   wtb_fault u_fault (

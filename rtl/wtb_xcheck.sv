@@ -15,8 +15,10 @@ module wtb_xcheck
     input  tick_num_t         tick_count,
     input  logic              sec_valid,
     input  logic              restart_tgl,
-    input  logic              selftest_req,
-    input  offset_t           selftest_offset,
+    input  logic              selftest_valid,
+    output logic              selftest_ready,
+    input  logic              selftest_above,
+    input  logic              selftest_negative,
     output logic              selftest_done,
     output logic              selftest_over,
     output logic              band_fault,
@@ -227,11 +229,11 @@ module wtb_xcheck
     end
   end
 
-  // Band compare, shared with the self-test
+  // Band compare, shared with the self-test, which gets the cycles without a pair
   offset_t             pair_offset;
   offset_t             last_offset_q;
+  logic    [ABS_W-1:0] test_magnitude;
   offset_t             test_offset;
-  logic                test_pending_q;
   logic                test_take;
   offset_t             compare_value;
   logic    [ABS_W-1:0] compare_magnitude;
@@ -239,8 +241,11 @@ module wtb_xcheck
   logic                over_band;
 
   assign pair_offset = saturate(difference_q >>> (FRAC_W - OFFSET_FRAC_W));
-  assign test_offset = saturate(wide_t'(last_offset_q) + wide_t'(selftest_offset));
-  assign test_take = test_pending_q && !pair_q;
+  assign test_magnitude = selftest_above ? ABS_W'(set_now.band) + ABS_W'(1) :
+      ABS_W'(set_now.band) - ABS_W'(1);
+  assign test_offset = selftest_negative ? -offset_t'(test_magnitude) : offset_t'(test_magnitude);
+  assign selftest_ready = !pair_q;
+  assign test_take = selftest_valid && !pair_q;
   assign compare_value = pair_q ? pair_offset : test_offset;
   assign compare_magnitude = magnitude(compare_value);
   assign compare_band = pair_q ? set_pair_q.band : set_now.band;
@@ -248,18 +253,12 @@ module wtb_xcheck
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      test_pending_q <= 1'b0;
-      selftest_done  <= 1'b0;
-      selftest_over  <= 1'b0;
+      selftest_done <= 1'b0;
+      selftest_over <= 1'b0;
     end else begin
       selftest_done <= test_take;
       if (test_take) begin
         selftest_over <= over_band;
-      end
-      if (selftest_req) begin
-        test_pending_q <= 1'b1;
-      end else if (test_take) begin
-        test_pending_q <= 1'b0;
       end
     end
   end

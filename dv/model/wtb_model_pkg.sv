@@ -631,6 +631,8 @@ package wtb_model_pkg;
       logic [31:0] value;
       for (int i = 0; i < CFG_WORDS; i++) begin
         cfg_word_info(i, mapped, mask, value);
+        // without the self-test its control word reads as zero and is not stored
+        if (!en_selftest && i == cfg_index(A_SELFTEST_CTRL)) value = 32'h0;
         shadow[i] = value;
         active[i] = value;
         lkg[i]    = value;
@@ -768,6 +770,10 @@ package wtb_model_pkg;
             else begin
               info.set_index = cfg_index(base);
               cfg_word_info(info.set_index, mapped, mask, value);
+              if (!en_selftest && info.set_index == cfg_index(A_SELFTEST_CTRL)) begin
+                mask  = 32'h0;
+                value = 32'h0;
+              end
               info.mapped = mapped;
               info.mask = mask;
               info.reset_value = value;
@@ -829,6 +835,9 @@ package wtb_model_pkg;
       if (cfg[cfg_index(A_FO_CTRL)][15:0] == 16'h0) return CS_BAD_THRESH;
       if (cfg[cfg_index(A_GRACE)][15:0] == 16'h0) return CS_BAD_THRESH;
       if (cfg[cfg_index(A_ERR_OUT)][15:0] < 16'd2) return CS_BAD_THRESH;
+      if (en_selftest && cfg[cfg_index(A_SELFTEST_CTRL)][16] &&
+          cfg[cfg_index(A_SELFTEST_CTRL)][15:0] == 16'h0)
+        return CS_BAD_THRESH;
 
       for (int i = 0; i < 4; i++) begin
         if (i < 3) begin

@@ -2,7 +2,8 @@
 module wtb_regs_chk
   import wtb_pkg::*;
 #(
-    parameter bit EN_FRESH = 1'b1
+    parameter bit EN_FRESH    = 1'b1,
+    parameter bit EN_SELFTEST = 1'b1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -91,14 +92,22 @@ module wtb_regs_chk
   assert property (idle_in_reset)
   else $error("ASSERTION FAILED: PREADY or PSLVERR high while clk_sys is in reset");
 
+  // Reset set of the build, without the self-test word when the unit is absent
+  function automatic cfg_t build_reset();
+    cfg_t c;
+    c = cfg_reset();
+    if (!EN_SELFTEST) {c.selftest_en, c.selftest_period} = '0;
+    return c;
+  endfunction
+
   // From the first edge of a reset on, every output holds its reset value
   property outputs_reset;
     @(posedge clk) !rst_n && $past(
         !rst_n
     ) |-> prdata == '0 && !sys_irq && !lost_ref_clear && !manual_to_secondary &&
         !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
-        !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == cfg_reset() &&
-        lkg == cfg_reset() && shadow == cfg_reset();
+        !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == build_reset() &&
+        lkg == build_reset() && shadow == build_reset();
   endproperty
 
   assert property (outputs_reset)
@@ -112,6 +121,7 @@ module wtb_regs_chk
     logic bad_fresh;
     product = (INC_W + SLEW_RATE_W)'(c.pri_inc) * (INC_W + SLEW_RATE_W)'(c.slew_rate);
     bad_thresh = c.xc_band == 0 || c.fo_lockout == 0 || c.grace_slots == 0 || c.err_period < 2;
+    if (EN_SELFTEST && c.selftest_en && c.selftest_period == 0) bad_thresh = 1'b1;
     bad_nofm = 1'b0;
     for (int unsigned k = 0; k < 4; k++) begin
       logic [NOFM_W-1:0] n;
@@ -268,7 +278,8 @@ module wtb_regs_chk
 endmodule
 
 bind wtb_regs wtb_regs_chk #(
-    .EN_FRESH(EN_FRESH)
+    .EN_FRESH   (EN_FRESH),
+    .EN_SELFTEST(EN_SELFTEST)
 ) u_regs_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

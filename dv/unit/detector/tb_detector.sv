@@ -55,7 +55,8 @@ module tb_detector;
   logic inj_valid;
   logic inj_ready;
   logic [1:0] inj_check;
-  logic [DEV_W-1:0] inj_value;
+  logic inj_above;
+  logic inj_negative;
   logic inj_done;
   logic inj_over;
   logic inj_under;
@@ -80,7 +81,8 @@ module tb_detector;
       .inj_valid       (inj_valid),
       .inj_ready       (inj_ready),
       .inj_check       (inj_check),
-      .inj_value       (inj_value),
+      .inj_above       (inj_above),
+      .inj_negative    (inj_negative),
       .inj_done        (inj_done),
       .inj_over        (inj_over),
       .inj_under       (inj_under)
@@ -158,16 +160,13 @@ module tb_detector;
     return fault_fast || fault_slow || fault_phase;
   endfunction
 
-  // Expected self-test compare, from the set the evaluation uses in this slot
-  function automatic void inj_reference(logic [1:0] which, logic [DEV_W-1:0] value, output bit over,
+  // Expected self-test compare: the value lies one count above ON or below OFF of the set the
+  // evaluation uses in this slot, and the answer follows from the specification's compare
+  function automatic void inj_reference(logic [1:0] which, bit above, output bit over,
                                         output bit under);
-    longint v;
     longint magnitude;
     int on;
     int off;
-    v = longint'($signed(value));
-    magnitude = (v < 0) ? -v : v;
-    if (magnitude > 64'h7FFF_FFFF) magnitude = 64'h7FFF_FFFF;
     case (which)
       2'd0: begin
         on  = set_slot.fast_on;
@@ -186,6 +185,8 @@ module tb_detector;
         off = -1;
       end
     endcase
+    if (above) magnitude = longint'(on) + 1;
+    else magnitude = (off > 0) ? longint'(off) - 1 : 0;
     over  = (on >= 0) && (magnitude > on);
     under = (off >= 0) && (magnitude < off);
   endfunction
@@ -284,7 +285,7 @@ module tb_detector;
         `CHECK(!inj_done, "no injection result without a request");
       end
       if (inj_valid && inj_ready) begin
-        inj_reference(inj_check, inj_value, sample_over, sample_under);
+        inj_reference(inj_check, inj_above, sample_over, sample_under);
         inj_expect = 1;
         inj_expect_over = sample_over;
         inj_expect_under = sample_under;
@@ -681,6 +682,22 @@ module tb_detector;
     `CHECK(!any_fault(), "no fault after the default set returns");
   endtask
 
+  int inj_loads;
+
+  // Valid thresholds near the defaults (OFF below ON, OFF may be zero); windows and N-of-M stay
+  function automatic det_set_t random_thresholds();
+    det_set_t s;
+    s = det_set_default();
+    s.fast_on   = rng.range(60, 90);
+    s.fast_off  = rng.range(0, s.fast_on - 1);
+    s.slow_on   = rng.range(80, 120);
+    s.slow_off  = rng.range(0, s.slow_on - 1);
+    s.phase_on  = rng.range(200, 65535);
+    s.phase_off = rng.range(0, s.phase_on - 1);
+    inj_loads++;
+    return s;
+  endfunction
+
   task automatic test_injection();
     int rises_before;
     $display("-- self-test injection");
@@ -691,18 +708,15 @@ module tb_detector;
     rises_before = int'(fault_rise_count);
     inj_count = 0;
     inj_over_count = 0;
+    inj_loads = 0;
     for (int i = 0; i < 3000; i++) begin
       // Aim a share of the requests at the compare cycle to see the hold
       if (i % 5 == 0) wait_until_tick((k / SLOT + 1) * SLOT + EVAL_TICK + 3);
+      // New thresholds now and then, loaded at the next slot boundary
+      if (i % 250 == 125) schedule_load(random_thresholds());
       inj_check = 2'(rng.range(0, 3));
-      case (rng.range(
-          0, 3
-      ))
-        0: inj_value = DEV_W'(rng.range(-300, 300));
-        1: inj_value = DEV_W'(rng.range(1000, 100000));
-        2: inj_value = DEV_W'(-rng.range(1000, 100000));
-        default: inj_value = DEV_W'(rng.next());
-      endcase
+      inj_above = rng.range(0, 1) == 1;
+      inj_negative = rng.range(0, 1) == 1;
       inj_valid = 1'b1;
       inj_taken = 0;
       do begin
@@ -716,6 +730,7 @@ module tb_detector;
     `CHECK(int'(fault_rise_count) == rises_before, "no fault edge during injections");
     `CHECK(inj_count == 3000, $sformatf("%0d injections accepted", inj_count));
     `CHECK(inj_over_count > 500, "injections above threshold were exercised");
+    `CHECK(inj_loads > 5, $sformatf("%0d threshold loads during injections", inj_loads));
     $display("RESULT injection: %0d injections, %0d above threshold, fault outputs untouched",
              inj_count, inj_over_count);
   endtask
@@ -872,7 +887,8 @@ module tb_detector;
     inj_expect = 0;
     inj_valid = 1'b0;
     inj_check = '0;
-    inj_value = '0;
+    inj_above = 1'b0;
+    inj_negative = 1'b0;
     fault_rise_count = 0;
     eval_count = 0;
     cfg.active = cfg_of(set_cur);

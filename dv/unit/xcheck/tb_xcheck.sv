@@ -9,12 +9,6 @@ module tb_xcheck;
   int checks = 0;
   int errors = 0;
   longint unsigned cycle = 0;
-  longint st_values[4] = '{
-      longint'(32'h01F4_0000),
-      longint'(32'h01F4_0000) + 64'd65536,
-      -longint'(32'h01F4_0000) - 64'd65536,
-      64'd0
-  };
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -38,8 +32,10 @@ module tb_xcheck;
   longint unsigned tick_full = 0;
   logic sec_valid = 1'b1;
   logic restart_tgl = 1'b0;
-  logic selftest_req = 1'b0;
-  offset_t selftest_offset = '0;
+  logic selftest_valid = 1'b0;
+  logic selftest_ready;
+  logic selftest_above = 1'b0;
+  logic selftest_negative = 1'b0;
   logic selftest_done;
   logic selftest_over;
   logic band_fault;
@@ -59,8 +55,10 @@ module tb_xcheck;
       .tick_count         (tick_count),
       .sec_valid          (sec_valid),
       .restart_tgl        (restart_tgl),
-      .selftest_req       (selftest_req),
-      .selftest_offset    (selftest_offset),
+      .selftest_valid     (selftest_valid),
+      .selftest_ready     (selftest_ready),
+      .selftest_above     (selftest_above),
+      .selftest_negative  (selftest_negative),
       .selftest_done      (selftest_done),
       .selftest_over      (selftest_over),
       .band_fault         (band_fault),
@@ -141,6 +139,45 @@ module tb_xcheck;
     else if (count == 0 && history.size() >= window) fault_model = 1'b0;
   endfunction
 
+  // Self-test injections in every free cycle while a stream runs. An above injection is one
+  // LSB outside the band in force and must be outside, a below one one LSB inside.
+  bit st_stream = 1'b0;
+  bit st_stuck = 1'b0;
+  bit st_expected[$];
+  int st_taken = 0;
+  int st_outside = 0;
+  int st_delayed = 0;
+
+  always @(negedge clk) begin
+    if (st_stream) begin
+      selftest_valid    <= 1'b1;
+      selftest_above    <= $urandom_range(0, 1) == 1;
+      selftest_negative <= $urandom_range(0, 1) == 1;
+    end else begin
+      selftest_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (selftest_done) begin
+        check(st_expected.size() > 0, "self-test answer without an injection");
+        if (st_expected.size() > 0) begin
+          check(selftest_over == st_expected[0], $sformatf(
+                "self-test answer %b, expected %b", selftest_over, st_expected[0]));
+          void'(st_expected.pop_front());
+        end
+      end
+      if (selftest_valid && selftest_ready) begin
+        st_expected.push_back(selftest_above && !st_stuck);
+        st_taken++;
+        st_outside += selftest_above;
+      end
+      if (selftest_valid && !selftest_ready) st_delayed++;
+      check(selftest_ready == !dut.pair_q, "self-test waits only for a pair compare");
+    end
+  end
+
   // Send a pair for the next snapshot tick with primary = secondary + latency + gap
   longint unsigned last_pair_cycle = 0;
 
@@ -206,6 +243,10 @@ module tb_xcheck;
 
     // status out of reset: no pair seen, pairs being ignored, no fault
     check(stat_if.xc_status == 8'h08, $sformatf("status %h after the reset", stat_if.xc_status));
+
+    // Everything below runs with an injection in every cycle without a pair, so the pair
+    // checks also show that injections stay out of the history, the fault and the outputs
+    st_stream = 1'b1;
 
     // the first two pairs after the reset are ignored
     send_pair('0, 1'b0, 1'b0, expected);
@@ -275,22 +316,34 @@ module tb_xcheck;
     send_pair(ns(0), 1'b0, 1'b1, expected);
     send_pair(ns(0), 1'b0, 1'b1, expected);
 
-    // self-test compare: last offset plus the injection, never into the history
-    begin
-      offset_t base;
-      base = offset;
-      foreach (st_values[i]) begin
-        @(negedge clk);
-        selftest_offset = offset_t'(st_values[i]);
-        selftest_req = 1'b1;
-        @(negedge clk);
-        selftest_req = 1'b0;
-        while (!selftest_done) @(negedge clk);
-        check(selftest_over == model_over(offset_t'(base + offset_t'(st_values[i])), cfg.xc_band),
-              $sformatf("self-test compare of %0d", st_values[i]));
-        check(!band_fault, "self-test never confirms a fault");
-      end
-    end
+    // A new band applies to the injections of the next cycle
+    cfg.xc_band = 32'h0000_0001;
+    cfg_if.active = cfg;
+    repeat (20) @(posedge clk);
+    cfg.xc_band = 32'hFFFF_FFFF;
+    cfg_if.active = cfg;
+    repeat (20) @(posedge clk);
+    cfg = cfg_reset();
+    cfg_if.active = cfg;
+    repeat (3) @(posedge clk);
+
+    // A stuck band compare answers the injections wrongly, and real pairs see it too
+    #1;
+    force dut.over_band = 1'b0;
+    st_stuck = 1'b1;
+    repeat (10) @(posedge clk);
+    #1;
+    st_stream = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    st_stuck = 1'b0;
+    release dut.over_band;
+    $display("self-test: %0d injections taken, %0d outside, %0d held for a pair", st_taken,
+             st_outside, st_delayed);
+    check(st_taken > 300 && st_outside > 100 && st_delayed > 10,
+          "injections of both kinds, some held behind a pair");
+    check(st_expected.size() == 0, "every injection answered");
+    send_pair(ns(0), 1'b0, 1'b1, expected);
 
     // missing pair: none within 20 ticks of the previous one
     begin
