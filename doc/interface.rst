@@ -1769,7 +1769,8 @@ SELFTEST_CTRL gives the period P in slots (bits 15:0) and the enable (bit 16),
 from the set in force in clk_ref. The self-test keeps a slot count c, zero after
 a clk_ref reset. At position 512 of every slot (k modulo 1,024 = 512):
 
-* with the enable clear, c becomes 0, no round runs, and both fault levels go low
+* with the enable clear, c becomes 0, no round runs, and both fault levels are
+  low from position 513 on
 * with the enable set and c + 1 at least P, a round runs and c becomes 0
 * otherwise c rises by one.
 
@@ -1788,7 +1789,7 @@ because it compares only at position 15. The cross-check takes an injection in a
 cycle in which it compares no pair, so a pair in the same cycle goes first and
 the injection follows a cycle later. The detector's fault 14 level and its round
 count change at position 520, and the cross-check's fault 15 level and round
-count at position 516 at the latest.
+count at position 516, or 517 when a pair delayed one of its injections.
 
 Values and answers
 ~~~~~~~~~~~~~~~~~~

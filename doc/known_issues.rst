@@ -18,9 +18,12 @@ Features not built
    * - Event-freshness monitors
      - Not built. EN_FRESH only sets the BUILD bit, faults 16 to 23 are tied low and the
        freshness event inputs are unused. The register window for the channels exists.
-   * - Latent-fault self-test
-     - Not built. The injection ports of the detector and the cross-check exist and are tied
-       off in the top level, and faults 14 and 15 are tied low.
+   * - Self-test top-level test
+     - The self-test is built and tested at unit level (``make test-selftest``). top_selftest
+       (on and off with the same seed, stuck compares forced at the top, random commits during
+       rounds) is not written yet. The refusal of SELFTEST_CTRL with the enable set and a zero
+       period is checked only by the register unit's bound checker, whose reference rules come
+       from the same hands as the RTL, and by no directed case.
    * - Lockstep copies
      - Not built. The failover controller and the fault core are separate modules, and the fault
        core has its inverted-state parameter, but no second copy or comparator exists. Faults 24
@@ -82,8 +85,11 @@ Mutants
 =======
 
 Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
-(``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
-on it. Every other row must be killed by its test in ``make mutants``.
+(``unused_inputs``) that drives nothing, so no output or state can differ. Row m033 is waived as
+equivalent too: it changes the reset value of a self-test flop that is written by every detector
+injection before its answer, the only time it is read. No proof tool was run on either. Every other
+row must be killed by its test in ``make mutants``. With these two the table holds the most
+waivers it allows.
 
 Weaknesses found by reasoning or by probes
 ==========================================
@@ -146,6 +152,13 @@ These behaviours are known and are not covered by a failing test.
    * - Minimal build
      - The freshness configuration words are stored and read back in the minimal build, where the
        registers of an absent unit should read zero.
+   * - Self-test reach
+     - A round checks the over and calm answers of the three detector compares and the band
+       compare of the cross-check. The window arithmetic, the histories, the N-of-M counts, the
+       fault level registers and the threshold registers themselves are not checked, because the
+       injected values follow those same thresholds. The below injection checks only that the
+       value is not over, so a calm answer stuck at false goes unflagged (the selftest test shows
+       it). That fault keeps a detector fault from clearing, which errs on the safe side.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten

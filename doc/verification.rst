@@ -11,8 +11,8 @@ the testbench, never from the design.
 
 The units whose corner cases are hard to reach from the ports also get their own
 testbenches: the crossing bridges, the timers, the cross-check, the deviation
-detector, the servo, the failover multiplexer, the fault unit and the register
-unit.
+detector, the self-test, the servo, the failover multiplexer, the fault unit and
+the register unit.
 
 
 Testbench structure
@@ -44,7 +44,12 @@ Fault      dv/unit/fault        A cycle model of confirmation, status, reactions
 Timers     dv/unit/timers       A 96-bit model of each timer, and both timers together for
                                 the alignment of operations at the apply tick.
 Xcheck     dv/unit/xcheck       Snapshot pairs with chosen offsets against the offset,
-                                band and confirmation rules.
+                                band and confirmation rules, with a self-test injection in
+                                every cycle without a pair.
+Selftest   dv/unit/selftest     The self-test driving the real detector and cross-check. A
+                                model of the round schedule predicts every round, its
+                                injections and its verdict, and stuck compares are forced
+                                onto the real comparators.
 Regs       dv/unit/regs         An APB driver and a model of the register map, lock, commit,
                                 rollback and ref window, with resets of either domain.
 Servo      dv/unit/servo        Models of the secondary, the detector and the failover
@@ -145,11 +150,20 @@ timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stal
 timers_sec_random        Random increments, trims and operations against the model
 timers_align             Both timers aligned at the apply tick across steps and slews
 xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
-                         missing pairs
+                         missing pairs, all with self-test injections in the free
+                         cycles, injections against a changing band and a stuck
+                         band compare
 detector_directed        Fraction accumulator, clk_ref stall, lost clk_sys, span,
-                         reconfiguration, fault set and clear, self-test injection
+                         reconfiguration, fault set and clear, 3,000 self-test
+                         injections with thresholds loaded in between
 detector_targets         Detection targets and false alarms with modelled oscillators
 lost_ref                 Lost clk_ref limit and the ref reset exception
+selftest                 Round schedule at the reset period, every slot and random
+                         periods and enables, thresholds and band changed at random
+                         cycles (rounds included), five stuck compares each flagged
+                         within one period, the enable cleared with a fault up, a
+                         clk_ref stall and a reset in mid-round with the first cycle
+                         after it
 failover_interp_fast     Interpolator clamp with clk_sys fast
 failover_interp_slow     Interpolator forward jump with clk_sys slow
 failover_switch          Switch in both directions, offset load, discontinuity, latency
@@ -443,7 +457,8 @@ Icarus Verilog 13.
 Not yet built
 =============
 
-The freshness monitors, the self-test and the lockstep copies are not built. The
+The freshness monitors and the lockstep copies are not built. The self-test is
+built and has its unit test, and its top-level test (top_selftest) is planned. The
 formal and pnr targets do not exist yet, and the coverage and synth targets are
 not part of CI.
 The top-level tests listed as planned do not exist, among them those of the
