@@ -1767,7 +1767,65 @@ failed.
 Lockstep
 --------
 
-With EN_LOCKSTEP set, the failover controller and the fault core each have a
-copy that runs two cycles late with inverted state encoding. A mismatch of the
-failover controller raises fault 24. A mismatch of the fault core raises fault
-25, freezes error_out and sets safe_state directly.
+With EN_LOCKSTEP set, the failover controller (clk_sys) and the fault core
+(clk_ref) each have a second copy. The fault core is the confirmation, reaction,
+error pin and log control logic of the fault unit. The log storage has no copy.
+Each copy receives the inputs of its main unit two cycles of its clock late and
+stores every state register inverted. A comparator in the copy's domain checks,
+in every cycle, each output and each state register of the copy against the
+same output or register of the main unit two cycles earlier. The outputs of the
+copies drive nothing else.
+
+====================  ======  =====  ================================================
+Copy of               Domain  Fault  Effect of a mismatch
+====================  ======  =====  ================================================
+Failover controller   sys     24     Level in SYS_FAULT_MASK, sent to clk_ref
+Fault core            ref     25     Level into the fault unit, error_out frozen and
+                                     safe_state set without the fault core
+====================  ======  =====  ================================================
+
+A mismatch is sticky. It stays high until the next reset of the copy's domain,
+and no register write clears it. A reset of the other domain does not clear it.
+
+Bound
+~~~~~
+
+When a state register of either unit, main or copy, holds a value that differs
+from what its copy or main unit holds two cycles apart, the mismatch level is
+high at most 3 cycles of that domain's clock later. A flipped state register of
+the main unit reaches the comparator two cycles later, through the same delay as
+its outputs. A flip in the copy is compared in the same cycle. Each comparator
+registers its result once, so the level is visible in the cycle after the
+comparison. A flip that the unit itself overwrites in the next cycle is still
+caught, because the register is compared and not only its effect on an output.
+
+Fault 24 then takes the path of every clk_sys fault level. It reaches the fault
+unit through the sys-side fault crossing, and, when fault 24 is enabled with the
+failover reaction in the clk_sys active set, the failover controller takes it
+directly, as for the other clk_sys faults under `Failover`_. With the reset
+configuration it raises irq and nmi.
+
+Fault 25 acts in two ways. It enters the fault unit as input 25 and is confirmed
+and logged like any other fault, but the fault core may be the part that is
+broken. So in the same cycle in which the fault 25 level rises, error_out stops
+and keeps the level it had in the previous cycle, and safe_state rises. Both
+hold until the clk_ref reset, whatever the fault configuration says and whatever
+the fault core does. irq and nmi follow the fault core as usual.
+
+Resets, stalls and loads
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy leaves its reset two cycles after the main unit, and the comparator
+starts in the third cycle after the domain leaves reset. It is off while the
+domain is in reset. A reset of the other domain reaches a copy only through its
+inputs, which are delayed like all other inputs, so it causes no mismatch. A
+stall of either clock stops the main unit, its copy and its comparator together
+when it is their own clock, and changes only their inputs when it is the other.
+Configuration loads, commits and rollbacks change the configuration inputs of
+both units, two cycles apart, so they cause no mismatch either.
+
+Faults 24 and 25 never rise in a run without a flipped register or a hardware
+fault.
+
+In the minimal build neither copy exists. Faults 24 and 25 are tied low, and
+error_out and safe_state come from the fault core alone.
