@@ -35,12 +35,15 @@ rtl/wtb_servo.sv
 rtl/wtb_slew_step.sv
 rtl/wtb_interp.sv
 rtl/wtb_fo_ctrl.sv
+rtl/wtb_lockstep_cmp.sv
+rtl/wtb_lockstep_sys.sv
 rtl/wtb_out_stage.sv
 rtl/wtb_failover.sv
 
 // Fault unit
 rtl/wtb_fault_core.sv
 rtl/wtb_fault_log.sv
+rtl/wtb_lockstep_ref.sv
 rtl/wtb_fault.sv
 
 // Register unit

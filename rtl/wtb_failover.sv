@@ -1,7 +1,9 @@
 // Failover multiplexer: secondary interpolator, controller and output stage on clk_sys
 module wtb_failover
   import wtb_pkg::*;
-(
+#(
+    parameter bit EN_LOCKSTEP = 1'b0
+) (
     input  logic            clk_sys,
     input  logic            rst_n,
            wtb_tick_if.sink tick_in,
@@ -23,7 +25,8 @@ module wtb_failover
     output logic            reload_req,
     output logic            xc_restart_tgl,
     output logic            monotonic_fault,
-    output logic            both_bad
+    output logic            both_bad,
+    output logic            lockstep_mismatch
 );
 
   localparam int unsigned SEL_SECONDARY = 1;
@@ -87,17 +90,18 @@ module wtb_failover
   );
 
   // Controller
-  logic [1:0] select;
-  logic       switch_to_secondary;
-  logic       switch_to_primary;
-  logic       clear_offset;
-  logic       reloading;
-  logic       stale;
-  logic       holdover;
-  logic       lockout;
-  logic       ref_down;
-  logic       secondary_valid;
-  logic       snap_tick;
+  logic [           1:0] select;
+  logic                  switch_to_secondary;
+  logic                  switch_to_primary;
+  logic                  clear_offset;
+  logic                  reloading;
+  logic                  stale;
+  logic                  holdover;
+  logic                  lockout;
+  logic                  ref_down;
+  logic                  secondary_valid;
+  logic                  snap_tick;
+  logic [FO_STATE_W-1:0] ctrl_state;
 
   assign ref_down        = lost_ref || tick_in.ref_in_reset;
   assign secondary_valid = int_loaded && tick_in.bundle.valid;
@@ -136,8 +140,54 @@ module wtb_failover
       .span               (span),
       .holdover           (holdover),
       .lockout            (lockout),
-      .both_bad           (both_bad)
+      .both_bad           (both_bad),
+      .state_out          (ctrl_state)
   );
+
+  // Lockstep copy of the controller
+  if (EN_LOCKSTEP) begin : g_lockstep
+    wtb_lockstep_sys u_lockstep_sys (
+        .clk                     (clk_sys),
+        .rst_n                   (rst_n),
+        .tick                    (tick_in.tick),
+        .tick_skipped            (tick_in.skipped),
+        .snap_tick               (snap_tick),
+        .tick_valid              (tick_in.bundle.valid),
+        .tick_slot               (tick_in.bundle.slot),
+        .tick_sys_reload         (tick_in.bundle.sys_reload),
+        .failover_req            (tick_in.bundle.failover_req),
+        .failover_req_other      (failover_req_other),
+        .excursion_tgl           (excursion_tgl),
+        .sys_failover            (sys_failover_q),
+        .ref_down                (ref_down),
+        .manual_to_secondary     (manual_to_secondary),
+        .manual_to_primary       (manual_to_primary),
+        .cfg_sel_secondary       (cfg.active.fo_sel_secondary),
+        .lockout_slots           (cfg.active.fo_lockout),
+        .slow_win                (cfg.active.det_slow_win),
+        .pri_valid               (pri_valid),
+        .secondary_valid         (secondary_valid),
+        .corr_next               (int_corr_next),
+        .main_select             (select),
+        .main_switch_to_secondary(switch_to_secondary),
+        .main_switch_to_primary  (switch_to_primary),
+        .main_clear_offset       (clear_offset),
+        .main_reloading          (reloading),
+        .main_stale              (stale),
+        .main_reload_req         (reload_req),
+        .main_restart_tgl        (xc_restart_tgl),
+        .main_span               (span),
+        .main_holdover           (holdover),
+        .main_lockout            (lockout),
+        .main_both_bad           (both_bad),
+        .main_state              (ctrl_state),
+        .mismatch                (lockstep_mismatch)
+    );
+  end else begin : g_no_lockstep
+    logic unused_state;
+    assign unused_state      = ^ctrl_state;
+    assign lockstep_mismatch = 1'b0;
+  end
 
   assign on_secondary = select[SEL_SECONDARY];
   assign src_time     = on_secondary ? int_time : pri_time;

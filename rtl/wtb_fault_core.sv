@@ -12,33 +12,34 @@ module wtb_fault_core
     parameter bit INVERT_STATE = 1'b0,
     localparam int unsigned ERR_PERIOD_W = $bits(cfg_reset().err_period)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  fault_vec_t                    fault_levels,
-    input  fault_cfg_t [     FAULT_N-1:0] fault_cfg,
-    input  logic       [ERR_PERIOD_W-1:0] err_period,
-    input  logic       [       SEV_W-1:0] err_sev,
-    input  logic       [        NS_W-1:0] time_ns,
-    input  fault_vec_t                    fault_clear,
-    input  logic                          log_retire,
-    input  logic       [   LOG_IDX_W-1:0] log_index,
-    output fault_vec_t                    status,
-    output fault_vec_t                    live,
-    output fault_vec_t                    confirm,
-    output logic                          confirm_sensitive,
-    output react_t                        react_level,
-    output logic                          failover_req_other,
-    output logic                          error_out,
-    output logic                          log_we,
-    output logic       [   LOG_IDX_W-1:0] log_waddr,
-    output fault_vec_t                    log_wvec,
-    output logic       [        NS_W-1:0] log_wtime,
-    output logic       [   LOG_SEQ_W-1:0] log_wseq,
-    output logic       [   LOG_IDX_W-1:0] log_raddr,
-    output logic                          log_rvalid,
-    output logic       [     LOG_IDX_W:0] log_count,
-    output logic       [   LOG_OVF_W-1:0] log_overflow,
-    output logic       [   LOG_SEQ_W-1:0] log_next_seq
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  fault_vec_t                     fault_levels,
+    input  fault_cfg_t [      FAULT_N-1:0] fault_cfg,
+    input  logic       [ ERR_PERIOD_W-1:0] err_period,
+    input  logic       [        SEV_W-1:0] err_sev,
+    input  logic       [         NS_W-1:0] time_ns,
+    input  fault_vec_t                     fault_clear,
+    input  logic                           log_retire,
+    input  logic       [    LOG_IDX_W-1:0] log_index,
+    output fault_vec_t                     status,
+    output fault_vec_t                     live,
+    output fault_vec_t                     confirm,
+    output logic                           confirm_sensitive,
+    output react_t                         react_level,
+    output logic                           failover_req_other,
+    output logic                           error_out,
+    output logic                           log_we,
+    output logic       [    LOG_IDX_W-1:0] log_waddr,
+    output fault_vec_t                     log_wvec,
+    output logic       [         NS_W-1:0] log_wtime,
+    output logic       [    LOG_SEQ_W-1:0] log_wseq,
+    output logic       [    LOG_IDX_W-1:0] log_raddr,
+    output logic                           log_rvalid,
+    output logic       [      LOG_IDX_W:0] log_count,
+    output logic       [    LOG_OVF_W-1:0] log_overflow,
+    output logic       [    LOG_SEQ_W-1:0] log_next_seq,
+    output logic       [FAULT_STATE_W-1:0] state_out
 );
 
   typedef struct packed {
@@ -60,6 +61,10 @@ module wtb_fault_core
   localparam state_t STATE_RESET = '0;
   localparam state_t STATE_MASK = INVERT_STATE ? '1 : '0;
   localparam logic [LOG_IDX_W:0] LOG_FULL = (LOG_IDX_W + 1)'(LOG_DEPTH);
+
+  if ($bits(state_t) != FAULT_STATE_W) begin : g_state_width
+    $error("FAULT_STATE_W does not match the core state");
+  end
 
   state_t state_q;
   state_t state;
@@ -199,5 +204,6 @@ module wtb_fault_core
   assign log_count = state.count;
   assign log_overflow = state.overflow;
   assign log_next_seq = state.seq;
+  assign state_out = state;
 
 endmodule

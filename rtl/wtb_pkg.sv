@@ -100,6 +100,11 @@ package wtb_pkg;
 
   localparam int unsigned FRESH_N = 8;
 
+  // Stored state of the lockstepped units, checked against each unit's own state type
+  localparam int unsigned FO_LOCKOUT_W = 16;
+  localparam int unsigned FO_STATE_W = 53;
+  localparam int unsigned FAULT_STATE_W = 305;
+
   // Self-test round period in slots
   localparam logic [15:0] SELFTEST_PERIOD_RESET = 16'd4;
 

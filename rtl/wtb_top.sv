@@ -263,6 +263,7 @@ module wtb_top
 
   // Fault unit
   fault_vec_t ref_faults;
+  logic       ls_fault_mismatch;
 
   always_comb begin
     ref_faults                  = '0;
@@ -276,9 +277,12 @@ module wtb_top
     ref_faults[F_SERVO_SAT]     = servo_sat;
     ref_faults[F_ROLLBACK]      = ref_rollback;
     ref_faults[F_REG_INTEGRITY] = ref_integrity;
+    ref_faults[F_LS_FAULT]      = ls_fault_mismatch;
   end
 
-  wtb_fault u_fault (
+  wtb_fault #(
+      .EN_LOCKSTEP(EN_LOCKSTEP)
+  ) u_fault (
       .clk               (clk_ref),
       .rst_n             (rst_ref_sync_n),
       .ref_faults        (ref_faults),
@@ -296,7 +300,8 @@ module wtb_top
       .safe_state        (safe_state),
       .error_out         (error_out),
       .failover_req      (failover_req),
-      .failover_req_other(failover_req_other)
+      .failover_req_other(failover_req_other),
+      .lockstep_mismatch (ls_fault_mismatch)
   );
 
   // Tick bundle of the next tick
@@ -438,6 +443,7 @@ module wtb_top
   // Failover multiplexer
   logic monotonic_fault;
   logic both_bad;
+  logic ls_failover_mismatch;
 
   always_comb begin
     sys_faults                  = '0;
@@ -446,11 +452,14 @@ module wtb_top
     sys_faults[F_ACCESS]        = sys_access;
     sys_faults[F_MONOTONIC]     = monotonic_fault;
     sys_faults[F_BOTH_BAD]      = both_bad;
+    sys_faults[F_LS_FAILOVER]   = ls_failover_mismatch;
   end
 
   // The failover follows the live clk_ref stall, so the output resumes once clk_ref runs
   // again. The sticky lost flag is for software and the register window.
-  wtb_failover u_failover (
+  wtb_failover #(
+      .EN_LOCKSTEP(EN_LOCKSTEP)
+  ) u_failover (
       .clk_sys            (clk_sys),
       .rst_n              (rst_sys_sync_n),
       .tick_in            (tick_if),
@@ -472,7 +481,8 @@ module wtb_top
       .reload_req         (reload_req),
       .xc_restart_tgl     (xc_restart_tgl),
       .monotonic_fault    (monotonic_fault),
-      .both_bad           (both_bad)
+      .both_bad           (both_bad),
+      .lockstep_mismatch  (ls_failover_mismatch)
   );
 
   assign tb_status = tb_status_q;

@@ -816,10 +816,10 @@ module tb_failover;
   endtask
 
   always @(posedge clk_sys) begin
-    if ($test$plusargs("trace") && dut.u_ctrl.state_q != trace_state) begin
-      $display("%0d: state %s", cycle, dut.u_ctrl.state_q.name());
+    if ($test$plusargs("trace") && dut.u_ctrl.state.mode != trace_state) begin
+      $display("%0d: state %s", cycle, dut.u_ctrl.state.mode.name());
     end
-    trace_state <= dut.u_ctrl.state_q;
+    trace_state <= dut.u_ctrl.state.mode;
   end
 
   task automatic run_rephase();

@@ -76,7 +76,8 @@ module tb_fault;
       .safe_state(safe_state),
       .error_out(error_out),
       .failover_req(failover_req),
-      .failover_req_other(failover_req_other)
+      .failover_req_other(failover_req_other),
+      .lockstep_mismatch()
   );
 
   // Inverted-state copy of the core on the same inputs, as the lockstep unit will hold it
@@ -127,7 +128,8 @@ module tb_fault;
       .log_rvalid(inv_log_rvalid),
       .log_count(inv_log_count),
       .log_overflow(inv_log_overflow),
-      .log_next_seq(inv_log_next_seq)
+      .log_next_seq(inv_log_next_seq),
+      .state_out()
   );
 
   // Watchdog
