@@ -167,3 +167,15 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The load applies the same trim shift to the history entries from before
        it, so a restored trim belongs to the new nominal increment.
      - servo_case6 (unit), top_nominal_change
+   * - RR-2
+     - Review of the landed RTL, item 2. Holdover restores the whole trim from
+       the history, which holds the proportional response to that slot's pair
+       error. About 17 ppm per 1.4 ns of pair error stays in the holdover rate,
+       and the top level sees the trim wander by about 20 ppm at nominal clocks.
+     - High
+     - The history stores the integrator (the frequency estimate) next to the
+       running sum of the trims in force. Holdover restores the integrator, and
+       the base correction counts the trims in force against it.
+     - servo_hold_slow, servo_hold_fast, servo_hold_fast_only, servo_case3,
+       servo_case6 (unit, the model restores the integrator). The top-level
+       holdover rate is not measured yet

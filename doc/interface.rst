@@ -711,32 +711,39 @@ before the first usable pair.
    * - In holdover, trusted
      - Leave holdover, and update if the boundary pair was on the primary
 
-Every slot, updated or not, writes the trim in force and the running sum of the
-trims into an 84-entry history. On entering holdover the servo goes back n
-slots, where n is the largest of these terms for the checks whose fault level is
-set: the fast check's age plus ``2^(W_fast - 10)``, the slow check's age plus
-``2^(W_slow - 10)``, and the phase check's age plus ``2^(W_slow - 10)``. The age
-is the number of slots since the first evaluation of that check that went over
-its on-threshold, and an age of 128 or more counts as 255. With no check set
-(band fault, external fault, manual switch) n is 1, which undoes only the last
-update. n is limited to the stored entries, and SERVO_STATUS bit 3 tells when
-that happened.
+Every slot, updated or not, writes the frequency estimate and the running sum of
+the trims in force into an 84-entry history. The frequency estimate is the
+integrator in force during the slot, rounded half up to the trim LSB. On
+entering holdover the servo goes back n slots, where n is the largest of these
+terms for the checks whose fault level is set: the fast check's age plus
+``2^(W_fast - 10)``, the slow check's age plus ``2^(W_slow - 10)``, and the
+phase check's age plus ``2^(W_slow - 10)``. The age is the number of slots since
+the first evaluation of that check that went over its on-threshold, and an age
+of 128 or more counts as 255. With no check set (band fault, external fault,
+manual switch) n is 1, which undoes only the last update. n is limited to the
+stored entries, and SERVO_STATUS bit 3 tells when that happened.
 
-With h the stored trim minus Z, S the running sum of h (both modulo 2^40), Z the
-sum of all load shifts since the reset, and h_r, S_r the entry n slots back, the
-restored trim is ``clamp(h_r + Z)``, the integrator is set to it, and::
+Let Z be the sum of all load shifts since the reset, h the trim in force minus
+Z, S the running sum of h, and g the frequency estimate minus Z (all modulo
+2^40). With g_r and S_r taken from the entry n slots back, the restored trim is
+``clamp(g_r + Z)``, the integrator is set to it, and::
 
-    excess    = 1024 * (S_now + h_current - S_r - n * h_r)     (2^-32 ns)
+    excess    = 1024 * (S_now + h_current - S_r - n * g_r)     (2^-32 ns)
     hold_corr = saturate32(round(-excess / 64))                (Q16.16 ns, half up)
     base_corr = hold_corr * 2^16                               (2^-32 ns)
 
-A positive hold_corr moves the secondary forward. For example, with clk_sys 300
-ppm slow the trim sits at -200 ppm for about 42 slots before the slow check
-confirms, and hold_corr is +172 ns. The restored trim is from before that
-window, so the secondary then runs at crystal rate. A restored trim beyond the
-bound is clamped, and the correction still uses the unclamped value. In holdover
-the trim changes only by load shifts. With both gains zero the holdover state is
-kept for the status and nothing is restored.
+We restore the integrator and not the trim, because the trim also carries the
+proportional response Kp * e to the last pair's error. With the reset gains that
+term is about 17 ppm per 1.4 ns of pair error, and it would stay in the holdover
+rate for the whole holdover. The correction still counts the trims that were
+really in force, so the proportional terms of the n slots are handed over as
+phase. A positive hold_corr moves the secondary forward. For example, with
+clk_sys 300 ppm slow the trim sits at -200 ppm for about 42 slots before the
+slow check confirms, and hold_corr is +172 ns. The restored trim is from before
+that window, so the secondary then runs at crystal rate. A restored trim beyond
+the bound is clamped, and the correction still uses the unclamped value. In
+holdover the trim changes only by load shifts. With both gains zero the holdover
+state is kept for the status and nothing is restored.
 
 Base correction without a step
 ------------------------------

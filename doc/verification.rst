@@ -183,8 +183,8 @@ servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
 servo_gains              Trim against a real-valued model of the loop
 servo_clamp              Clamp, saturation level, a smaller clamp at a load
-servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore and correction
-                         (DR-2)
+servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore of the
+                         integrator and correction (DR-2, RR-2)
 servo_hold_fast          Holdover on a 0.5% fault with both checks set
 servo_hold_fast_only     Holdover on a fast-check fault alone
 servo_case3              Output continuity across the base correction (SR-3)

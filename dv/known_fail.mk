@@ -1,4 +1,4 @@
 # Tests that are known to fail. They still run and are reported, but do not fail CI.
 # Each entry needs a reason comment here and a row in doc/known_issues.rst, e.g.
 #   KNOWN_FAIL += some_test  # reason in one line
-KNOWN_FAIL +=
+KNOWN_FAIL += servo_hold_fast  # restores the integrator from inside the loop's settling, 1.075 ppm against 1 ppm

@@ -1,9 +1,10 @@
 // Discipline servo on clk_ref
 // Once per slot, at a fixed tick after the boundary, we run a PI step on the offset of the
 // slot-boundary pair and set the trim that the secondary adds to its nominal increment. Every
-// slot also writes the trim in force and its running sum into a history, so that on entering
-// holdover we can go back to the trim from before the confirming check's window and hand the
-// phase that the later trims added to the secondary as a base correction. Configuration loads
+// slot also writes the integrator, our frequency estimate, and the running sum of the trims in
+// force into a history. On entering holdover we go back to the estimate from before the
+// confirming check's window and hand the phase that the later trims added to the secondary as
+// a base correction. Configuration loads
 // shift the trim, so a nominal increment change keeps the effective increment and a primary
 // increment change is fed forward.
 module wtb_servo
@@ -362,26 +363,32 @@ module wtb_servo
   end
 
   // History
+  //
+  // The restore takes the integrator and not the trim, which also holds the proportional
+  // response to the last pair's noise.
   logic [HIST_W-1:0] hist_entry;
-  logic [HIST_W-1:0] back_trim;
+  logic [HIST_W-1:0] hist_estimate;
+  logic [HIST_W-1:0] back_estimate;
   logic [HIST_W-1:0] back_sum;
   logic [HIST_W-1:0] sum_now;
 
   assign hist_entry = HIST_W'(acc_t'(trim_q)) - shift_q;
+  assign hist_estimate = HIST_W'((integ_q + (acc_t'(1) <<< (GUARD_W - 1))) >>> GUARD_W) - shift_q;
 
   wtb_trim_hist #(
       .DEPTH(DEPTH),
       .WIDTH(HIST_W)
   ) u_hist (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .write    (apply),
-      .trim_in  (hist_entry),
-      .back     (reach_q),
-      .trim_back(back_trim),
-      .sum_back (back_sum),
-      .sum_now  (sum_now),
-      .count    (hist_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write        (apply),
+      .trim_in      (hist_entry),
+      .estimate_in  (hist_estimate),
+      .back         (reach_q),
+      .estimate_back(back_estimate),
+      .sum_back     (back_sum),
+      .sum_now      (sum_now),
+      .count        (hist_count)
   );
 
   // Datapath between DECIDE_TICK and APPLY_TICK
@@ -397,7 +404,7 @@ module wtb_servo
   acc_t                          integ_sum_q;
   trim_t                         update_trim_q;
   acc_t                          update_integ_q;
-  logic        [     HIST_W-1:0] back_trim_q;
+  logic        [     HIST_W-1:0] back_estimate_q;
   logic        [     HIST_W-1:0] back_sum_q;
   logic        [     HIST_W-1:0] back_product_q;
   logic        [     HIST_W-1:0] restore_raw_q;
@@ -414,40 +421,40 @@ module wtb_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p_product_q    <= '0;
-      i_product_q    <= '0;
-      p_scaled_q     <= '0;
-      i_scaled_q     <= '0;
-      pi_sum_q       <= '0;
-      integ_sum_q    <= '0;
-      update_trim_q  <= '0;
-      update_integ_q <= '0;
-      back_trim_q    <= '0;
-      back_sum_q     <= '0;
-      back_product_q <= '0;
-      restore_raw_q  <= '0;
-      excess_q       <= '0;
-      restore_trim_q <= '0;
-      corr_q         <= '0;
+      p_product_q     <= '0;
+      i_product_q     <= '0;
+      p_scaled_q      <= '0;
+      i_scaled_q      <= '0;
+      pi_sum_q        <= '0;
+      integ_sum_q     <= '0;
+      update_trim_q   <= '0;
+      update_integ_q  <= '0;
+      back_estimate_q <= '0;
+      back_sum_q      <= '0;
+      back_product_q  <= '0;
+      restore_raw_q   <= '0;
+      excess_q        <= '0;
+      restore_trim_q  <= '0;
+      corr_q          <= '0;
     end else begin
       // PI step
-      p_product_q    <= prod_t'($signed({1'b0, cfg.active.servo_kp})) * prod_t'(err_q);
-      i_product_q    <= prod_t'($signed({1'b0, cfg.active.servo_ki})) * prod_t'(err_q);
-      p_scaled_q     <= scale_gain(p_product_q, cfg.active.servo_kp_shift);
-      i_scaled_q     <= scale_gain(i_product_q, cfg.active.servo_ki_shift);
-      pi_sum_q       <= integ_q + p_scaled_q;
-      integ_sum_q    <= integ_q + i_scaled_q;
-      update_trim_q  <= trim_t'(clamp_acc(pi_rounded, limit_acc));
-      update_integ_q <= clamp_acc(integ_sum_q, limit_integ);
+      p_product_q     <= prod_t'($signed({1'b0, cfg.active.servo_kp})) * prod_t'(err_q);
+      i_product_q     <= prod_t'($signed({1'b0, cfg.active.servo_ki})) * prod_t'(err_q);
+      p_scaled_q      <= scale_gain(p_product_q, cfg.active.servo_kp_shift);
+      i_scaled_q      <= scale_gain(i_product_q, cfg.active.servo_ki_shift);
+      pi_sum_q        <= integ_q + p_scaled_q;
+      integ_sum_q     <= integ_q + i_scaled_q;
+      update_trim_q   <= trim_t'(clamp_acc(pi_rounded, limit_acc));
+      update_integ_q  <= clamp_acc(integ_sum_q, limit_integ);
 
       // Restore and base correction
-      back_trim_q    <= back_trim;
-      back_sum_q     <= back_sum;
-      back_product_q <= HIST_W'(reach_q) * back_trim_q;
-      restore_raw_q  <= back_trim_q + shift_q;
-      excess_q       <= sum_now + hist_entry - back_sum_q - back_product_q;
-      restore_trim_q <= trim_t'(clamp_acc(acc_t'($signed(restore_raw_q)), limit_acc));
-      corr_q         <= HOLD_CORR_W'(clamp_acc(corr_wide, corr_limit));
+      back_estimate_q <= back_estimate;
+      back_sum_q      <= back_sum;
+      back_product_q  <= HIST_W'(reach_q) * back_estimate_q;
+      restore_raw_q   <= back_estimate_q + shift_q;
+      excess_q        <= sum_now + hist_entry - back_sum_q - back_product_q;
+      restore_trim_q  <= trim_t'(clamp_acc(acc_t'($signed(restore_raw_q)), limit_acc));
+      corr_q          <= HOLD_CORR_W'(clamp_acc(corr_wide, corr_limit));
     end
   end
 

@@ -1,4 +1,4 @@
-// Servo trim history: one entry per slot with the trim and the running sum of trims
+// Servo history: one entry per slot with the frequency estimate and the running sum of trims
 module wtb_trim_hist
   import wtb_pkg::*;
 #(
@@ -11,8 +11,9 @@ module wtb_trim_hist
     input  logic             rst_n,
     input  logic             write,
     input  logic [WIDTH-1:0] trim_in,
+    input  logic [WIDTH-1:0] estimate_in,
     input  logic [AGE_W-1:0] back,
-    output logic [WIDTH-1:0] trim_back,
+    output logic [WIDTH-1:0] estimate_back,
     output logic [WIDTH-1:0] sum_back,
     output logic [WIDTH-1:0] sum_now,
     output logic [AGE_W-1:0] count
@@ -56,7 +57,7 @@ module wtb_trim_hist
 
   // Storage, one array per field to stay below 4,096 bits each
   logic [0:0][ADDR_W-1:0] raddr;
-  logic [0:0][ WIDTH-1:0] trim_rdata;
+  logic [0:0][ WIDTH-1:0] estimate_rdata;
   logic [0:0][ WIDTH-1:0] sum_rdata;
 
   assign raddr[0] = read_index;
@@ -67,14 +68,14 @@ module wtb_trim_hist
       .READ_PORTS(1),
       .READ_REG  (1'b0),
       .RESET     (1'b0)
-  ) u_trim_mem (
+  ) u_estimate_mem (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (write),
       .waddr(write_q),
-      .wdata(trim_in),
+      .wdata(estimate_in),
       .raddr(raddr),
-      .rdata(trim_rdata)
+      .rdata(estimate_rdata)
   );
 
   wtb_regfile #(
@@ -93,9 +94,9 @@ module wtb_trim_hist
       .rdata(sum_rdata)
   );
 
-  assign trim_back = trim_rdata[0];
-  assign sum_back  = sum_rdata[0];
-  assign sum_now   = sum_q;
-  assign count     = count_q;
+  assign estimate_back = estimate_rdata[0];
+  assign sum_back      = sum_rdata[0];
+  assign sum_now       = sum_q;
+  assign count         = count_q;
 
 endmodule

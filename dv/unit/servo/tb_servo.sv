@@ -242,6 +242,7 @@ module tb_servo;
   real m_integ = 0.0;
   real m_shift = 0.0;
   real m_hist[$];
+  real m_estimate[$];
   bit m_armed = 1'b0;
   bit m_pair_seen = 1'b0;
   bit m_on_sec = 1'b0;
@@ -360,6 +361,7 @@ module tb_servo;
       old_trim = m_trim;
       size_before = m_hist.size();
       m_hist.push_back(old_trim - m_shift);
+      m_estimate.push_back(m_integ - m_shift);
       if (m_step == 1 && model_servo_on()) begin
         m_trim = model_clamp(
             real'(cfg.servo_kp) * (2.0 ** -real'(cfg.servo_kp_shift)) * m_err + m_integ);
@@ -368,7 +370,7 @@ module tb_servo;
       end else if (m_step == 2 && model_servo_on() && m_reach > 0) begin
         real restored;
         real excess;
-        restored = m_hist[size_before-m_reach];
+        restored = m_estimate[size_before-m_reach];
         excess   = 0.0;
         for (int i = size_before - m_reach + 1; i <= size_before; i++)
         excess += real'(SLOT) * (m_hist[i] - restored);
@@ -382,7 +384,10 @@ module tb_servo;
       end
       if (m_step == 2) m_holdover = 1'b1;
       else if (m_leave) m_holdover = 1'b0;
-      while (m_hist.size() > 2 * HIST_DEPTH_TB) void'(m_hist.pop_front());
+      while (m_hist.size() > 2 * HIST_DEPTH_TB) begin
+        void'(m_hist.pop_front());
+        void'(m_estimate.pop_front());
+      end
     end
 
     if (phase == 0) m_err_valid = 1'b0;
