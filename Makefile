@@ -29,7 +29,7 @@ VBUILD_FLAGS := --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial un
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
 # make ci CI_EXTRA=... adds further steps
-CI_STEPS ?= lint elab mutants sim-alt test
+CI_STEPS ?= lint elab formal mutants sim-alt test
 CI_EXTRA ?=
 .DEFAULT_GOAL := ci
 
@@ -43,7 +43,7 @@ TESTS := $(sort $(TESTS))
 RESULTS := $(BUILD_DIR)/results
 LOGS    := $(BUILD_DIR)/logs
 
-.PHONY: ci lint elab test sim-alt mutants mutants-draw clean tools-check rtl-check FORCE
+.PHONY: ci lint elab formal test sim-alt mutants mutants-draw clean tools-check rtl-check FORCE
 ci:
 	@status=0; \
 	for step in $(CI_STEPS) $(CI_EXTRA); do \
@@ -77,6 +77,21 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 
 elab-%: rtl-check
 	$(call elab_check,$(TOP),$(PARAMS_$*),$(RTL_F))
+
+# Proofs: every formal/*.sby must end in PASS; an error or an undecided run fails
+SBY      ?= sby
+PROOFS   := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal: $(PROOFS:%=$(RESULTS)/%.proof)
+	$(call summary,$(PROOFS),proof,proof)
+
+$(RESULTS)/%.proof: formal/%.sby FORCE
+	@mkdir -p $(RESULTS) $(LOGS) $(BUILD_DIR)/formal
+	@echo "prove $*"
+	@rc=0; (cd formal && timeout -k 10 $(TEST_TIMEOUT) $(SBY) -f $*.sby -d $(abspath $(BUILD_DIR))/formal/$*) \
+	  > $(LOGS)/$*.proof.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(LOGS)/$*.proof.log; then echo PASS > $@; \
+	else echo "FAIL exit $$rc, see $(LOGS)/$*.proof.log" > $@; fi
 
 # Tests
 #

@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL wtb_pkg.sv wtb_fault_core.sv wtb_fault_core_prop.sv --top wtb_fault_core_prop
+prep -top wtb_fault_core_prop
+
+[files]
+../rtl/wtb_pkg.sv
+../rtl/wtb_fault_core.sv
+wtb_fault_core_prop.sv
