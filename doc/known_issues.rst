@@ -21,10 +21,6 @@ Features not built
    * - Latent-fault self-test
      - Not built. The injection ports of the detector and the cross-check exist and are tied
        off in the top level, and faults 14 and 15 are tied low.
-   * - Lockstep copies
-     - Not built. The failover controller and the fault core are separate modules, and the fault
-       core has its inverted-state parameter, but no second copy or comparator exists. Faults 24
-       and 25 are tied low.
 
 Checks not run
 ==============
@@ -161,6 +157,14 @@ These behaviours are known and are not covered by a failing test.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
+   * - Lockstep copies in synthesis
+     - The copies and comparators are separate instances so that synthesis can keep them, but no
+       synthesis run has shown them in the netlist yet, and nothing yet stops the tool from
+       storing a copy's state in true polarity.
+   * - Lockstep coverage of the log storage
+     - The fault log storage has no copy, as the specification allows. A flipped log entry is
+       not detected, and neither is a fault in the fault_in synchronizers or in the merge of
+       the fault levels, which feed both cores alike.
    * - Minimal build
      - The freshness configuration words are stored and read back in the minimal build, where the
        registers of an absent unit should read zero.

@@ -49,6 +49,10 @@ Regs       dv/unit/regs         An APB driver and a model of the register map, l
                                 rollback and ref window, with resets of either domain.
 Servo      dv/unit/servo        Models of the secondary, the detector and the failover
                                 offset around the servo, and a real-valued model of the loop.
+Lockstep   dv/unit/lockstep     Both lockstepped units with their copies under random
+                                traffic and resets of either domain. Flips every state bit of
+                                the main unit and of the copy, and forces every compared bit
+                                on either side for one cycle.
 =========  ===================  ============================================================
 
 Top-level testbench
@@ -193,6 +197,14 @@ servo_feedforward        Feed-forward of a +100 ppm PRI_INC change
 servo_feedforward_neg    The same at -100 ppm
 servo_clip               Restore clamped at the bound
 servo_manual             Manual trim with both gains zero
+lockstep_random          No mismatch over 100,000 clk_ref cycles of random traffic with
+                         random resets of either domain, error_out running
+lockstep_flip_main       Every state bit of both main units flipped in mid-traffic,
+                         mismatch within 3 cycles, sticky, cleared by the domain reset,
+                         safe_state and a frozen error_out on a fault core mismatch
+lockstep_flip_copy       The same for every state bit of both copies
+lockstep_inject_main     Every compared bit forced for one cycle on the main side
+lockstep_inject_copy     Every compared bit forced for one cycle on the copy side
 =======================  =============================================================
 
 Top-level tests
