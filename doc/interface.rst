@@ -1725,9 +1725,10 @@ These behaviours are known and are kept in this release:
 Optional units
 ==============
 
-None of the three optional units is built yet. This section gives the rules they
-will follow as far as the ports and registers show them, and the register fields
-below are this specification's until the units exist.
+The freshness monitors and the self-test are not built yet. This section gives
+the rules they will follow as far as the ports and registers show them, and the
+register fields below are this specification's until the units exist. The
+lockstep copies are built.
 
 Freshness monitors
 ------------------

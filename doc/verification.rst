@@ -439,7 +439,7 @@ Other runs
    * - formal
      - SymbiYosys proofs of the invariants at reduced widths, each bounded proof with its depth
    * - mutants
-     - 30 one-line RTL faults from ``dv/mutants/mutants.tsv``, each run against the test that must catch it
+     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it
    * - synth
      - Synthesis and timing of the full-size design
    * - pnr
@@ -455,7 +455,7 @@ Icarus Verilog 13.
 Not yet built
 =============
 
-The freshness monitors, the self-test and the lockstep copies are not built. The
+The freshness monitors and the self-test are not built. The
 formal and pnr targets do not exist yet, and the coverage and synth targets are
 not part of CI.
 The top-level tests listed as planned do not exist, among them those of the

@@ -46,8 +46,9 @@ header is sw/wtb_regs.h.
 - APB4 register unit with the unlock key, complement-protected shadow, active and
   last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback.
 
-The optional freshness monitors, self-test and lockstep units are not built yet (see
-doc/known_issues.rst). Their parameters exist and their registers read as zero.
+The lockstep copies of the failover controller and the fault core are built (EN_LOCKSTEP). The
+optional freshness monitors and self-test are not built yet (see doc/known_issues.rst). Their
+parameters exist and their registers read as zero.
 
 ## Running the tests
 
