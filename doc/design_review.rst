@@ -176,6 +176,6 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The history stores the integrator (the frequency estimate) next to the
        running sum of the trims in force. Holdover restores the integrator, and
        the base correction counts the trims in force against it.
-     - servo_hold_slow, servo_hold_fast, servo_hold_fast_only, servo_case3,
+     - servo_hold_noise, servo_hold_slow, servo_hold_fast_only, servo_case3,
        servo_case6 (unit, the model restores the integrator). The top-level
        holdover rate is not measured yet

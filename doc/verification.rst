@@ -189,6 +189,8 @@ servo_gains              Trim against a real-valued model of the loop
 servo_clamp              Clamp, saturation level, a smaller clamp at a load
 servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore of the
                          integrator and correction (DR-2, RR-2)
+servo_hold_noise         Holdover at +50 ppm with 1.389 ns of pair jitter, rate of the
+                         restored integrator (RR-2)
 servo_hold_fast          Holdover on a 0.5% fault with both checks set
 servo_hold_fast_only     Holdover on a fast-check fault alone
 servo_case3              Output continuity across the base correction (SR-3)
@@ -347,7 +349,12 @@ design) and stays empty until then.
      - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
 
 The servo phase and trim targets are measured at unit level, against models of
-the secondary and the detector, until top_servo_phase exists. top_discontinuity
+the secondary and the detector, until top_servo_phase exists. The holdover rate
+has no figure in the requirements. ``make test-servo_hold_noise`` measures it at
+unit level as 0.289 ppm from the primary's rate before the fault, with 1.389 ns
+of pair jitter. The same test gave 7.131 ppm on the design that restored the
+whole trim. The top-level figure at nominal clocks and at 50 ppm is not measured
+yet. top_discontinuity
 disciplines the secondary for 64 slots at +20 ppm but does not check the servo
 phase target.
 

@@ -493,6 +493,15 @@ module tb_servo;
         failback_slot = 140;
         total_slots   = 160;
       end
+      "hold_noise": begin
+        rate_base     = 50.0;
+        rate_fault    = 300.0;
+        jitter_ns     = 1.389;
+        onset_slot    = 130;
+        detector_on   = 1'b1;
+        failback_slot = 200;
+        total_slots   = 220;
+      end
       "hold_fast": begin
         rate_base     = -30.0;
         rate_fault    = 5000.0;
@@ -951,7 +960,7 @@ module tb_servo;
         check(saw_sat, "saturation fault never raised");
         check(saw_sat_release, "saturation fault never released");
       end
-      "hold_slow", "hold_fast", "hold_fast_only", "case3": begin
+      "hold_slow", "hold_noise", "hold_fast", "hold_fast_only", "case3": begin
         $display("holdover restore: reach %0d slots, cause %0d, hold_corr %.3f ns", m_reach,
                  m_cause, hold_corr_ns);
         $display("secondary vs crystal time: %.3f ns before the correction, max %.3f ns after",
