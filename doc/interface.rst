@@ -297,7 +297,8 @@ Monotonic guard
 While tb_valid is high in two consecutive cycles, a new output value below the
 previous one is not taken. tb_time holds its previous value,
 tb_status.guard_hold is set, and the level of fault 12 (monotonic guard) is high
-for that cycle and 32 more, so that clk_ref is sure to see it.
+for that cycle and 32 more. Its rising edge is one event of fault 12, so a hold
+that comes within that time is not confirmed again.
 
 Output status
 -------------
@@ -314,6 +315,9 @@ tb_valid is high while the output runs on a valid source. It is low:
 * on the secondary, while clk_ref is declared lost or in reset, while the last
   bundle reported the secondary as not valid, and until the interpolator has been
   loaded once.
+* on either source, while the lost clk_sys declaration of clk_ref (the level of
+  fault 0), synchronized into clk_sys by two stages, is high (see `clk_sys
+  stall`_).
 
 ===  ============  ===========================================================
 Bit  Name          Set for the output of the same cycle when
@@ -344,9 +348,9 @@ These bounds hold at every clk_sys cycle outside a clk_sys reset:
   crystal time of the secondary as seeded. The bound assumes clk_sys within 3% of
   nominal and the reset configuration of the band fault, under which the band
   fault fails the output over within a few pairs of the band being crossed. A
-  step moves true time with it. The bound does not apply in the at most 16
+  step moves true time with it. The bound does not apply in the first three
   clk_sys cycles after clk_sys restarts from a stall, during which tb_time may
-  still hold its stale value (see `clk_sys stall`_).
+  still hold its stale value with tb_valid high (see `clk_sys stall`_).
 * The output never differs from its source by more than the magnitude of the
   offset loaded at the last switch. That magnitude never grows between switches,
   except by a holdover base correction (see `Base correction without a step`_).
@@ -794,7 +798,7 @@ The fault unit runs on clk_ref and has 64 fault inputs.
 Fault    Name                       Domain  Source
 =======  =========================  ======  =============================================
 0        Lost clk_sys               ref     Detector, activity code stuck
-1        Lost clk_ref               sys     Sticky clk_ref lost declaration
+1        Lost clk_ref               sys     Setting of the sticky clk_ref lost flag
 2        clk_sys reset              ref     rst_sys_n seen asserted in clk_ref
 3        Fast                       ref     Detector fast check
 4        Slow                       ref     Detector slow check
@@ -804,7 +808,7 @@ Fault    Name                       Domain  Source
 8        Servo saturation           ref     Servo at its clamp
 9        Rollback                   ref     High for one clk_ref cycle at a rollback load
 10       Register integrity         both    Complement mismatch of any stored register
-11       Access violation           sys     SYS_FAULT bit 1
+11       Access violation           sys     Register unit, one event per violating write
 12       Monotonic guard            sys     Failover multiplexer
 13       Both sources distrusted    sys     Failover multiplexer
 14       Self-test detector         ref     Self-test (tied low when absent)
@@ -816,9 +820,40 @@ Fault    Name                       Domain  Source
 32-63    fault_in[0] to [31]        async   Synchronized in clk_ref
 =======  =========================  ======  =============================================
 
-A clk_sys fault reaches the fault unit as a level, through a two-stage
-synchronizer per bit. Fault 10 is the OR of the clk_sys integrity check and the
-integrity check of the clk_ref registers.
+Sys-side faults
+---------------
+
+A clk_sys fault is raised as a clk_sys level, and every rising edge of that
+level is one event. Each event reaches the fault unit as a one-cycle pulse in
+clk_ref, so it is confirmed and logged exactly once. The crossing has a request
+toggle per fault that clk_ref acknowledges. An event whose fault has nothing in
+flight is sent at once, its pulse is seen by the fault unit at most 4 clk_ref
+cycles later, and the acknowledge is back in clk_sys at most 4 clk_ref cycles
+plus 3 clk_sys cycles after the event (about 90 ns).
+
+Events of one fault that come faster than that are not all kept. The rule is:
+
+* An event that comes while the previous event of the same fault is in flight
+  waits and is sent when the acknowledge returns.
+* Further events of that fault merge with the waiting one until it is sent.
+
+So two events of one fault are always confirmed twice, however close, and
+events at least 4 clk_ref cycles plus 3 clk_sys cycles apart are each confirmed
+once. Two back-to-back access violations, two clk_sys cycles apart, are
+confirmed and logged twice.
+
+Events that come while clk_ref is stopped or in reset wait in clk_sys, merged
+into one per fault, and are confirmed once clk_ref runs again. An event in
+flight when clk_ref enters reset is sent again after the reset, unless its
+acknowledge had reached clk_sys first. A clk_sys reset drops the events that
+have not been sent. Both rules need the reset pulses of `Clocks and resets`_.
+
+Fault 10 is the OR of the clk_sys pulse and the level of the clk_ref integrity
+check, so a clk_sys event while the clk_ref level is high is not confirmed
+again. For a clk_sys fault FAULT_LIVE shows the pulse, so a W1C of its status
+bit is never held off by the input level. The failover request of the fault
+unit follows the pulse as well, while the failover controller acts on the clk_sys
+level directly (see `Failover`_).
 
 Fault configuration
 -------------------
@@ -965,6 +1000,19 @@ A write that ends with a timeout may or may not have taken effect, and SYS_FAULT
 bit 6 is set. A late answer is recognised by its toggle parity and dropped. The
 next ref-window access first waits, within its own timeout, for that late answer
 before its request is sent.
+
+An answer is never mistaken across a reset of either domain. The request is a
+code of a toggle and a live bit, and clk_ref answers with the code of the
+request it served. Both codes are zero in reset, and a live request is never
+zero, so neither reset can make an outstanding request look answered. The
+answer data are held in clk_ref registers that the clk_ref reset does not
+clear, so an answer carries the data of its own request. An access in flight
+when clk_ref enters reset therefore ends either with the answer clk_ref gave
+before the reset or with PSLVERR and read data zero. It never ends OKAY with a
+value clk_ref did not send for it. While clk_ref is in reset, clk_sys withdraws
+the request, so clk_ref does not serve it after the reset. After a clk_sys
+reset, clk_ref takes the zero code without serving anything, and the first
+ref-window access waits until clk_ref has done so.
 
 The lock, PPROT and PSTRB rules are checked in clk_sys, so a ref-window access
 that breaks one of them ends with PSLVERR without a wait state and never reaches
@@ -1419,11 +1467,12 @@ document that depends on clk_ref being declared lost (tb_valid, both_bad, the
 commit timeout, the failover hold) follows the live declaration, which ends at
 the next observed tick.
 
-Three clk_sys faults reach the fault unit from the register unit. Fault 1 is the
-sticky clk_ref lost declaration, fault 10 is the live complement mismatch of
-clk_sys, and fault 11 is SYS_FAULT bit 1. Because the fault unit sees bit 1 as
-its input, a second access violation while the bit is still set is neither
-confirmed nor logged again. Software clears the bit to re-arm it.
+Three clk_sys faults reach the fault unit from the register unit as events (see
+`Sys-side faults`_). Fault 1 is raised when the sticky clk_ref lost flag is set,
+fault 10 when the complement mismatch of clk_sys begins, and fault 11 at every
+access violation. SYS_FAULT bit 1 is the sticky record of the violations for
+software and does not feed the fault unit, so every violation is confirmed and
+logged whether the bit is set or not.
 
 TIME_LO, TIME_MID and TIME_HI return tb_time of the cycle of the read. To read
 the nanoseconds coherently, software reads TIME_HI, TIME_MID and TIME_HI again
@@ -1509,6 +1558,33 @@ sets STATUS.commit_status to CS_ROLLED_BACK unless a commit is pending, in which
 case the code stays and the pending commit loads one slot later. A rollback load
 starts no grace period. A fault confirmed in the first clk_ref cycle after a
 load is judged by the old set and requests no rollback.
+
+Loads missed by clk_sys
+-----------------------
+
+The three set loads that the bundle announces (cfg_load, lkg_load and
+lkg_update) must reach clk_sys even when it does not observe the announcing
+tick, because it was stopped over it. Every announced load therefore also flips
+a load generation bit, and the bundle keeps the generation and the kind of the
+last announced load until the next one. clk_sys keeps the generation it has
+applied and compares it at every tick it observes. Normally the two differ only
+at the announcing tick, and clk_sys applies the load in the cycle in which it
+observes that tick, as described above. If it missed that tick, it applies the
+load at the first tick it observes after the restart, so both domains again
+hold the same active and LKG sets.
+
+clk_sys returns the applied generation to clk_ref through a two-stage
+synchronizer, and clk_ref makes no further announced load until it has seen it,
+which takes about 3 clk_ref cycles after the tick. Because announced loads are a
+slot apart, this changes nothing in normal operation. A commit load, rollback or
+LKG update that falls due while clk_sys has not yet taken the previous load (it
+is stopped or in reset) waits for a later slot boundary. A grace period whose
+end waits this way stays open, and a confirmation in the extra slots requests a
+rollback as within the grace period.
+
+A clk_sys reset returns both generations to zero, since clk_ref follows the
+reset with its own generation. A clk_ref reset returns the generation of clk_ref
+to zero, and clk_sys takes it at the next tick it observes without any load.
 
 
 Timebase operations
@@ -1621,14 +1697,25 @@ clk_sys stall
 
 clk_ref declares clk_sys lost (fault 0). The secondary keeps running and is
 never reseeded from clk_sys. When clk_ref sees clk_sys activity again, the
-bundles of the next 4 ticks carry sys_reload. clk_sys cannot see its own stall
-until it observes the first tick after the restart. From the restart until
-tb_valid falls, tb_time may hold its stale value for at most 16 clk_sys cycles
-(synchronizer, tick observation and output pipeline), and the bound against true
-time does not apply in that window. clk_sys sees a skipped tick first and drops
-tb_valid. At the first tick with sys_reload it loads the primary once and clears
-the output offset, and tb_valid returns 4 cycles after the load. The slots and
-pairs that span the stall are excluded.
+bundles of the next 4 ticks carry sys_reload. The slots and pairs that span the
+stall are excluded.
+
+clk_sys cannot see its own stall, so clk_ref tells it. The level of fault 0 is
+synchronized into clk_sys, and tb_valid is low while the synchronized level is
+high. The synchronizer holds the low level it had before the stop and samples
+the declaration at the first clk_sys edge after the restart. After a stall that
+clk_ref has declared before clk_sys restarts, tb_valid is low from the third
+clk_sys edge after the restart at the latest, so tb_time may show its stale
+value with tb_valid high only in the first three cycles. The level
+stays high until clk_ref sees the activity code move, about 2 to 3 clk_ref
+cycles after the restart. By then clk_sys has seen a skipped tick, which keeps
+tb_valid low. At the first tick with sys_reload it loads the primary once and
+clears the output offset, and tb_valid returns 4 cycles after the load.
+
+A stall shorter than the declaration (4 clk_ref cycles) is seen only through the
+skipped tick, up to 16 clk_sys cycles after the restart, and the output is then
+behind by less than the stall. The one-cycle fault 0 pulse that can follow a
+clk_ref stall (see `Lost clocks`_) lowers tb_valid for about 8 clk_sys cycles.
 
 After either reset
 ------------------
@@ -1692,6 +1779,10 @@ Where two requests meet on one register or resource, the outcome is fixed.
      - The rollback wins, and the timeout fires one cycle later
    * - A ref-window access and a clk_ref reset or loss during the wait
      - The access ends with PSLVERR at once
+   * - clk_sys stopped over the tick that announces a set load
+     - clk_sys applies the load at the first tick it observes after the restart
+   * - A second event of a clk_sys fault while the first is crossing
+     - The second is sent after the first is acknowledged, and both are confirmed
    * - The monotonic guard hold and a switch in one cycle
      - The switch is made, the hold continues until the computed output reaches the held value
 
@@ -1702,17 +1793,12 @@ Known limitations
 
 These behaviours are known and are kept in this release:
 
-* If clk_sys misses the tick that carries cfg_load because it was stopped over
-  that tick, the commit stays pending in clk_sys while clk_ref has loaded the
-  set, and no timeout ends it because clk_ref runs.
 * A clk_sys reset shorter than the 3 clk_ref cycles required under `Clocks and
   resets`_ may not be seen in clk_ref. clk_ref then keeps the committed set while
   clk_sys restarts from the reset set.
 * After a commit applied by the timeout, the shadow set stays frozen for as
   long as clk_ref is dead, so no new commit can be made in that time.
-* A second access violation while SYS_FAULT bit 1 is set is not logged (see
-  `Field layouts of clk_sys registers`_), and fault 0 can pulse once after a
-  clk_ref stall (see `Lost clocks`_).
+* Fault 0 can pulse once after a clk_ref stall (see `Lost clocks`_).
 
 
 Optional units
