@@ -7,7 +7,9 @@ only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
 was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
 the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
-the design decisions.
+the design decisions. A code review of the first release
+found four faults in the clock-domain crossings (CR-1 to CR-4), and each was
+fixed in the RTL and, where it changed the behaviour, in the specification.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -167,3 +169,50 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The load applies the same trim shift to the history entries from before
        it, so a restored trim belongs to the new nominal increment.
      - servo_case6 (unit), top_nominal_change
+   * - CR-1
+     - clk_sys is stopped over the slot tick whose bundle carries cfg_load.
+       clk_ref loads the new set, but clk_sys never sees the load and keeps the
+       commit pending with the old active set. No timeout ends it because
+       clk_ref runs. The same happens to a missed rollback or LKG update.
+     - High
+     - The bundle carries a load generation bit and the kind of the last
+       announced load. clk_sys applies a load at the first tick it observes
+       with a new generation and returns the generation to clk_ref, which makes
+       no further announced load before it sees it.
+     - regs_missed_load (unit): commit, LKG update and rollback each missed in
+       a clk_sys stall, and a stall over a commit and the end of its grace
+       period. Not covered at the top level
+   * - CR-2
+     - clk_sys restarts after a stall. tb_time holds its value from before the
+       stall with tb_valid high until clk_sys observes a skipped tick, up to 16
+       clk_sys cycles (12 measured).
+     - Medium
+     - The lost clk_sys declaration of clk_ref is synchronized into clk_sys and
+       gates tb_valid. The synchronizer still holds its low level from before
+       the stop, so tb_valid falls at the second edge after the restart.
+     - top_sys_stall_valid (ten stalls of 120 ns to 3 us at random phases),
+       top_sys_stall, bridges_* (the level through the tick bridge)
+   * - CR-3
+     - Software makes two access violations. Fault 11 was the sticky SYS_FAULT
+       bit, so the second was neither confirmed nor logged. A sys-side fault
+       level shorter than the synchronizer could be missed in clk_ref.
+     - High
+     - Every rising edge of a sys-side fault level is an event that crosses as
+       a request toggle with an acknowledge and arrives as a one-cycle pulse.
+       An event that comes while one is in flight waits, and further events
+       merge with it. Fault 11 is the violation itself.
+     - bridges_events (one-cycle and back-to-back events of every sys-side
+       fault, bursts, events across a clk_ref reset and stall, no event from a
+       clk_sys reset), top_sys_fault_events, top_sys_fault_failover
+   * - CR-4
+     - A ref-window access is in flight when clk_ref resets. The reset returns
+       the acknowledge toggle to zero, which looks like the answer when the
+       outstanding request toggled to zero. Only the order of two
+       synchronizers kept the access from ending OKAY with a reset value.
+     - Medium
+     - Request and answer are codes of a toggle and a live bit. Both resets
+       return a code to zero, which a live request never is, and each side
+       acts only on a code it has sampled twice. The answer data are not reset.
+     - regs_refwin_reset (unit): a read cut by a clk_ref reset at each of 41
+       cycles of its access, once with clk_sys seeing the reset and once blind
+       to it

@@ -842,10 +842,11 @@ events at least 4 clk_ref cycles plus 3 clk_sys cycles apart are each confirmed
 once. Two back-to-back access violations, two clk_sys cycles apart, are
 confirmed and logged twice.
 
-Events that come while clk_ref is stopped or in reset wait in clk_sys, merged
-into one per fault, and are confirmed once clk_ref runs again. An event in
-flight when clk_ref enters reset is sent again after the reset, unless its
-acknowledge had reached clk_sys first. A clk_sys reset drops the events that
+Events that come while clk_ref is stopped or in reset wait in clk_sys under the
+same rule and are confirmed once clk_ref runs again. Over a stall that is the
+event in flight and one merged event, and over a reset a single merged event,
+because an event in flight when clk_ref enters reset is sent again after the
+reset unless its acknowledge had reached clk_sys first. A clk_sys reset drops the events that
 have not been sent. Both rules need the reset pulses of `Clocks and resets`_.
 
 Fault 10 is the OR of the clk_sys pulse and the level of the clk_ref integrity

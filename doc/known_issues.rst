@@ -106,9 +106,12 @@ These behaviours are known and are not covered by a failing test.
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
        requested for such a single sample, but the fault is logged.
    * - clk_sys restart
-     - clk_sys cannot see its own stall until it observes the first tick after the restart.
-       tb_time holds its stale value with tb_valid high for up to 16 clk_sys cycles (12 measured
-       in ``make test-top_sys_stall``).
+     - tb_valid falls within three clk_sys cycles of a restart only after a stall that clk_ref
+       has declared (4 clk_ref cycles or longer). After a shorter stall tb_time can hold its
+       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles,
+       and the output is then behind by less than the stall. No test covers a stall shorter
+       than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also drops for about
+       8 clk_sys cycles.
    * - clk_ref-only reset
      - The output holds while clk_ref is away, and the secondary is reseeded from that held
        value, so the timebase loses the time clk_ref was in reset (about 500 ns in
@@ -132,13 +135,20 @@ These behaviours are known and are not covered by a failing test.
        stops with a count change inside its synchronizer and restarts with a ref edge on the
        capture edge.
    * - Ref-window access across a clk_ref reset
-     - The clk_ref reset returns the acknowledge toggle to zero. If the outstanding request had
-       toggled from one to zero, that looks like an answer. In simulation clk_sys always sees the
-       reset first and ends the access with PSLVERR, but with metastability the access could end
-       OKAY with a reset value.
-   * - Access violations
-     - SYS_FAULT bit 11 is a sticky level, so a second access violation before software clears
-       it is not confirmed or logged again.
+     - If clk_sys does not see a clk_ref reset (a pulse shorter than the specification allows),
+       the request stays live and clk_ref serves it again after its reset, so a write in flight
+       can take effect after the reset. regs_refwin_reset shows this with clk_sys held blind
+       to the reset.
+   * - Sys-side fault events
+     - A clk_sys event of fault 10 while the clk_ref integrity level is high is not confirmed,
+       because the two share one input. An event in flight when clk_ref resets is sent again
+       unless its acknowledge got back first, so it can be confirmed once before and once after
+       the reset. Events of one fault closer than the round trip merge as the specification
+       states.
+   * - Loads deferred in a clk_sys stall
+     - While clk_sys has not taken an announced load, clk_ref defers the next LKG update,
+       rollback or commit load, and the grace period stays open. No test covers a rollback
+       requested in those extra slots.
    * - Servo holdover
      - The restored trim carries the proportional term of the slot it was taken from, so noise
        on that one pair stays in the holdover rate (about 17 ppm per 1.4 ns of pair error). A

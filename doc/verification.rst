@@ -134,6 +134,9 @@ bridges_ppm              The same with both clocks offset by up to 3%
 bridges_jitter           The same with edge jitter
 bridges_stall            A stall of each clock, multi-step Gray jumps, activity code
 bridges_reset            A reset of each domain alone in mid-traffic
+bridges_events           Sys-side fault events: one-cycle, back-to-back and spaced events
+                         of every sys-side fault, a burst, events across a clk_ref reset
+                         and stall, a clk_sys reset without events (CR-3)
 timers_pri_carry         Primary segment carries against a 96-bit model
 timers_pri_inc           Primary increment changes
 timers_pri_slew          Primary slew steps and exact remainder
@@ -178,6 +181,10 @@ regs_ops                 Timebase operation acceptance, refusal and busy
 regs_resets              Reset of each domain in mid-access, first access after it
 regs_ref_reset           clk_ref reset alone, the ref window and lost-clock flag after it
 regs_traffic             Random register traffic
+regs_missed_load         Commit, LKG update and rollback ticks missed in a clk_sys stall,
+                         and a stall over a commit and its grace end (CR-1)
+regs_refwin_reset        A ref-window read cut by a clk_ref reset at each of 41 cycles,
+                         seen by clk_sys and hidden from it (CR-4)
 servo_lock               Phase error after 64 slots at +50 ppm
 servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
@@ -224,7 +231,9 @@ build except top_minimal.
    * - top_ref_stall
      - DR-6: clk_ref stopped for 1 us on the primary (sys_irq, lost flag, no frequency fault, no failover, small cross-check offset after the reseed), then on the secondary (tb_valid low, both_bad, fault 13, output lagging by the outage)
    * - top_sys_stall
-     - SR-1: clk_sys stopped for 1 us, tb_valid returns after the reload, fault 0 logged within 4 clk_ref cycles of the stop, no frequency fault, no failover
+     - SR-1: clk_sys stopped for 1 us, at most 3 cycles of stale output with tb_valid high, tb_valid returns after the reload, fault 0 logged within 4 clk_ref cycles of the stop, no frequency fault, no failover
+   * - top_sys_stall_valid
+     - CR-2: ten clk_sys stalls of 120 ns to 3 us at random phases, tb_valid low after the third edge of each restart, one rise of tb_valid after it, at most 3 cycles of stale output, no frequency fault
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output back on true time after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
@@ -238,7 +247,9 @@ build except top_minimal.
    * - top_manual_switch
      - DR-8: manual switch to the secondary at once, switch back deferred through re-phase and lockout, cancelled by a later request, deferred during an active fault
    * - top_sys_fault_failover
-     - DR-4: fault 11 with the failover reaction set by a commit, cycles from the PSLVERR edge to on_secondary, holdover while SYS_FAULT bit 1 stays set, failback after the clear, fault 11 logged once
+     - DR-4: fault 11 with the failover reaction set by a commit, cycles from the PSLVERR edge to on_secondary, failback without software, fault 11 logged once
+   * - top_sys_fault_events
+     - CR-3: two access violations back to back logged twice, a third while SYS_FAULT bit 1 and the status bit are set logged again, a one-cycle clk_sys integrity mismatch confirmed and logged once
    * - top_step_failback
      - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output, offset unchanged, cross-check offset small
    * - top_fault_log

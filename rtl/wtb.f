@@ -9,11 +9,13 @@ rtl/wtb_ref_stat_if.sv
 
 // Primitives
 rtl/wtb_sync.sv
+rtl/wtb_code_sync.sv
 rtl/wtb_reset_sync.sv
 rtl/wtb_cpl_reg.sv
 rtl/wtb_regfile.sv
 
 // Crossings
+rtl/wtb_event_bridge.sv
 rtl/wtb_tick_bridge.sv
 rtl/wtb_snap_bridge.sv
 

@@ -5,7 +5,8 @@
 // reset or a clk_ref stall. Commits and rollbacks are announced in the tick bundle of that same
 // boundary, so clk_sys copies its own sets on the same tick. After a commit a grace period of
 // grace_slots slots runs, ending in an LKG update or, on a confirmed cfg_sensitive fault, in a
-// rollback at the next boundary.
+// rollback at the next boundary. Every announcement flips a load generation that clk_sys
+// returns once it has applied the load, and the next announcement waits for it.
 module wtb_cfg_ref
   import wtb_pkg::*;
 (
@@ -23,6 +24,8 @@ module wtb_cfg_ref
     output logic                cfg_load,
     output logic                lkg_load,
     output logic                lkg_update,
+    output logic                load_gen,
+    output load_kind_t          load_kind,
     // fault levels
     output logic                fault_rollback,
     output logic                fault_reg_integrity
@@ -49,6 +52,23 @@ module wtb_cfg_ref
 
   assign commit_due = commit_sync != commit_seen_q && !snap.sys_in_reset;
 
+  // Load generation returned by clk_sys
+  logic       load_ack_sync;
+  logic       load_gen_q;
+  load_kind_t load_kind_q;
+  logic       load_free;
+
+  wtb_sync #(
+      .WIDTH(1)
+  ) u_load_ack_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (xfer.load_ack),
+      .q    (load_ack_sync)
+  );
+
+  assign load_free = load_ack_sync == load_gen_q;
+
   // Grace and rollback
   logic                     grace_active_q;
   logic       [GRACE_W-1:0] grace_left_q;
@@ -72,13 +92,16 @@ module wtb_cfg_ref
   logic do_commit;
   logic do_reload;
   logic grace_end;
+  logic announce;
   logic load_we;
   cfg_t load_set;
 
-  assign do_rollback = slot_next && rollback_req_q;
-  assign do_commit = slot_next && commit_due && !rollback_req_q && !counted_confirm;
+  assign do_rollback = slot_next && rollback_req_q && load_free;
+  assign do_commit = slot_next && commit_due && !rollback_req_q && !counted_confirm && load_free;
   assign do_reload = slot_next && reload_due_q && !do_commit && !do_rollback;
-  assign grace_end = slot_next && grace_active_q && grace_left_q <= GRACE_W'(1) && !counted_confirm;
+  assign grace_end = slot_next && grace_active_q && grace_left_q <= GRACE_W'(1) && !counted_confirm &&
+      load_free;
+  assign announce = do_rollback || do_commit || grace_end;
   assign load_we = do_rollback || do_commit || do_reload;
 
   always_comb begin
@@ -107,6 +130,25 @@ module wtb_cfg_ref
       .q       (cfg.active),
       .mismatch(copy_mismatch)
   );
+
+  // Announced loads. A sys reset restarts the generation with clk_sys.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_gen_q  <= 1'b0;
+      load_kind_q <= '0;
+    end else if (snap.sys_in_reset) begin
+      load_gen_q  <= 1'b0;
+      load_kind_q <= '0;
+    end else begin
+      load_gen_q  <= load_gen;
+      load_kind_q <= load_kind;
+    end
+  end
+
+  assign load_gen = load_gen_q ^ announce;
+  assign load_kind = announce ?
+      '{cfg_load: do_commit, lkg_load: do_rollback, lkg_update: grace_end}
+      : load_kind_q;
 
   // Load sequencing
   always_ff @(posedge clk) begin
@@ -150,7 +192,7 @@ module wtb_cfg_ref
         grace_left_q   <= xfer.shadow.grace_slots;
       end else if (do_rollback || counted_confirm || grace_end) begin
         grace_active_q <= 1'b0;
-      end else if (slot_next && grace_active_q) begin
+      end else if (slot_next && grace_active_q && grace_left_q > GRACE_W'(1)) begin
         grace_left_q <= grace_left_q - 1'b1;
       end
 
@@ -169,11 +211,13 @@ module wtb_cfg_ref
       .clk            (clk),
       .rst_n          (rst_n),
       .req_tgl        (xfer.reg_req_tgl),
+      .req_live       (xfer.reg_req_live),
       .req_addr       (xfer.reg_addr),
       .req_write      (xfer.reg_write),
       .req_wdata      (xfer.reg_wdata),
       .req_strb       (xfer.reg_strb),
       .ack_tgl        (xfer.reg_ack_tgl),
+      .ack_live       (xfer.reg_ack_live),
       .ack_rdata      (xfer.reg_rdata),
       .ack_err        (xfer.reg_err),
       .stat           (stat),

@@ -1,4 +1,5 @@
 // Bound assertion checkers, simulation only
+rtl/chk/wtb_event_bridge_chk.sv
 rtl/chk/wtb_tick_bridge_chk.sv
 rtl/chk/wtb_snap_bridge_chk.sv
 rtl/chk/wtb_primary_timer_chk.sv

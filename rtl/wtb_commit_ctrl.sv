@@ -13,6 +13,7 @@ module wtb_commit_ctrl
     input  logic           [TIMEOUT_W-1:0] timeout_limit,
     // observed ticks
     input  logic                           tick,
+    input  logic                           tick_load_gen,
     input  logic                           tick_cfg_load,
     input  logic                           tick_lkg_load,
     input  logic                           tick_lkg_update,
@@ -24,6 +25,7 @@ module wtb_commit_ctrl
     output logic                           lkg_we,
     output logic                           load_pulse,
     output logic                           commit_tgl,
+    output logic                           load_ack,
     // status
     output logic                           pending,
     output logic                           applied_by_timeout,
@@ -38,6 +40,9 @@ module wtb_commit_ctrl
   // A timeout applies the shadow set here but keeps the commit pending (shadow frozen, toggle
   // held) until clk_ref has loaded the same set and says so with cfg_load. Un-toggling instead
   // would race with a clk_ref that restarts just as the timeout fires.
+  // The bundle keeps the kind of the last announced load with a generation bit, so a load whose
+  // tick was missed in a stall is applied at the next observed tick. The applied generation goes
+  // back to clk_ref, which announces nothing new before it sees it.
   logic                           pending_q;
   logic                           consumed_q;
   logic                           tgl_q;
@@ -47,6 +52,8 @@ module wtb_commit_ctrl
   logic                           load_q;
   commit_status_e                 code_q;
 
+  logic                           applied_gen_q;
+  logic                           load_seen;
   logic                           cfg_load_seen;
   logic                           lkg_load_seen;
   logic                           lkg_update_seen;
@@ -55,9 +62,10 @@ module wtb_commit_ctrl
   logic                           pending_next;
   logic                           consumed_next;
 
-  assign cfg_load_seen = tick && tick_cfg_load && pending_q;
-  assign lkg_load_seen = tick && tick_lkg_load;
-  assign lkg_update_seen = tick && tick_lkg_update;
+  assign load_seen = tick && tick_load_gen != applied_gen_q;
+  assign cfg_load_seen = load_seen && tick_cfg_load && pending_q;
+  assign lkg_load_seen = load_seen && tick_lkg_load;
+  assign lkg_update_seen = load_seen && tick_lkg_update;
   assign ref_down = ref_stalled || ref_in_reset;
 
   // A rollback in the same cycle wins, and the timeout fires one cycle later
@@ -85,13 +93,17 @@ module wtb_commit_ctrl
   // Sequencing state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q  <= 1'b0;
-      consumed_q <= 1'b0;
-      tgl_q      <= 1'b0;
+      pending_q     <= 1'b0;
+      consumed_q    <= 1'b0;
+      tgl_q         <= 1'b0;
+      applied_gen_q <= 1'b0;
     end else begin
       pending_q  <= pending_next;
       consumed_q <= consumed_next;
       tgl_q      <= consumed_next ^ pending_next;
+      if (load_seen) begin
+        applied_gen_q <= tick_load_gen;
+      end
     end
   end
 
@@ -147,6 +159,7 @@ module wtb_commit_ctrl
   assign lkg_we = lkg_update_seen;
   assign load_pulse = load_q;
   assign commit_tgl = tgl_q;
+  assign load_ack = applied_gen_q;
   assign pending = pending_q;
   assign applied_by_timeout = by_timeout_q;
   assign status_code = code_q;

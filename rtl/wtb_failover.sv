@@ -9,6 +9,7 @@ module wtb_failover
     input  time_t           pri_time,
     input  logic            pri_valid,
     input  logic            lost_ref,
+    input  logic            sys_lost,
     input  fault_vec_t      sys_faults,
     input  logic            failover_req_other,
     input  logic            excursion_tgl,
@@ -144,6 +145,7 @@ module wtb_failover
 
   // Output
   logic source_valid;
+  logic out_valid;
 
   assign source_valid = !stale && (on_secondary ? (secondary_valid && !ref_down) : !reloading);
 
@@ -164,9 +166,12 @@ module wtb_failover
       .inc                   (cfg.active.pri_inc),
       .step                  (step),
       .out_time              (tb_time),
-      .out_valid             (tb_valid),
+      .out_valid             (out_valid),
       .out_status            (tb_status),
       .monotonic_fault       (monotonic_fault)
   );
+
+  // clk_ref saw clk_sys stopped, so the output may still be stale
+  assign tb_valid = out_valid && !sys_lost;
 
 endmodule

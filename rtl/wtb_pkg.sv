@@ -200,6 +200,13 @@ package wtb_pkg;
   localparam logic [GAIN_SHIFT_W-1:0] SERVO_KI_SHIFT_RESET = 5'd14;
   localparam logic [TRIM_W-1:0] SERVO_CLAMP_RESET = 32'd17179869;
 
+  // Kind of the last announced set load, kept in every bundle until the next one
+  typedef struct packed {
+    logic cfg_load;
+    logic lkg_load;
+    logic lkg_update;
+  } load_kind_t;
+
   // Tick bundle, written on the ref edge of tick k and held for the whole tick
   typedef struct packed {
     logic valid;
@@ -207,6 +214,8 @@ package wtb_pkg;
     logic cfg_load;
     logic lkg_load;
     logic lkg_update;
+    logic load_gen;
+    load_kind_t load_kind;
     logic op_apply;
     logic sys_reload;
     logic failover_req;

@@ -22,21 +22,31 @@ module wtb_ref_access
     output logic                      timeout_event,
     // crossing
     output logic                      req_tgl,
+    output logic                      req_live,
     output reg_addr_t                 req_addr,
     output logic                      req_write,
     output logic      [         31:0] req_wdata,
     output logic      [          3:0] req_strb,
     input  logic                      ack_tgl,
+    input  logic                      ack_live,
     input  logic      [         31:0] ack_rdata,
     input  logic                      ack_err
 );
 
-  // The ref side answers by copying the request parity to its ack. An answer that arrives after
-  // a timeout leaves ack != req, so the next access first waits in STALE until the old answer
-  // has come in and is dropped, and only then toggles the request again. The request fields
-  // change only with the toggle and are taken from the APB inputs, which the requester holds
-  // for the whole access. The answer is held for the completing cycle only, because the APB
-  // front also shows rdata for window accesses that end at once and never reach clk_ref.
+  // The request is a code of a toggle and a live bit, and the ref side answers by copying the code
+  // it served. Both sides reset their code to zero, which a live request never is, so a reset of
+  // either side cannot pass for an answer. An issue either raises the live bit or flips the
+  // toggle, never both. While the ref side is in reset the request is withdrawn to zero, which
+  // matches its reset answer, so the first access after that reset is sent at once. A reset
+  // changes both bits of a code at once, so an answer counts only when sampled twice. The
+  // answer synchronizer restarts from a code that no request has, so after a sys reset the first
+  // access waits until the ref side has taken the zero request.
+  // An answer that arrives after a timeout leaves ack != req, so the next access first waits in
+  // STALE until the old answer has come in and is dropped, and only then issues again. The
+  // request fields change only with an issue and are taken from the APB inputs, which the
+  // requester holds for the whole access. The answer is held for the completing cycle only,
+  // because the APB front also shows rdata for window accesses that end at once and never reach
+  // clk_ref.
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_STALE,
@@ -44,9 +54,16 @@ module wtb_ref_access
     ST_DONE
   } state_e;
 
+  typedef struct packed {
+    logic toggle;
+    logic live;
+  } code_t;
+
   state_e                    state_q;
-  logic                      req_q;
-  logic                      ack_sync;
+  code_t                     req_q;
+  code_t                     ack_code;
+  code_t                     ack_code_sync;
+  logic                      ack_stable;
   logic      [TIMEOUT_W-1:0] count_q;
   logic      [         31:0] rdata_q;
   logic                      err_q;
@@ -59,16 +76,22 @@ module wtb_ref_access
   logic                      ref_down;
   logic                      issue;
 
-  wtb_sync #(
-      .WIDTH(1)
+  assign ack_code = '{toggle: ack_tgl, live: ack_live};
+
+  localparam code_t ACK_UNKNOWN = '{toggle: 1'b1, live: 1'b0};
+
+  wtb_code_sync #(
+      .WIDTH      ($bits(code_t)),
+      .RESET_VALUE(ACK_UNKNOWN)
   ) u_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (ack_tgl),
-      .q    (ack_sync)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .d     (ack_code),
+      .q     (ack_code_sync),
+      .stable(ack_stable)
   );
 
-  assign answered = ack_sync == req_q;
+  assign answered = ack_stable && ack_code_sync == req_q;
   assign expired = count_q >= timeout_limit;
   assign ref_down = lost_ref || ref_in_reset;
   assign issue = (start && answered && !ref_down) || (state_q == ST_STALE && answered && !expired && !ref_down);
@@ -122,22 +145,25 @@ module wtb_ref_access
     end
   end
 
-  // Request toggle and held request fields
+  // Request code and held request fields
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_q   <= 1'b0;
+      req_q   <= '0;
       addr_q  <= '0;
       write_q <= 1'b0;
       wdata_q <= '0;
       strb_q  <= '0;
     end else if (ref_in_reset) begin
-      req_q <= 1'b0;
+      req_q <= '0;
     end else if (issue) begin
-      req_q   <= ~req_q;
-      addr_q  <= addr;
+      if (req_q.live) begin
+        req_q.toggle <= !req_q.toggle;
+      end
+      req_q.live <= 1'b1;
+      addr_q <= addr;
       write_q <= write;
       wdata_q <= wdata;
-      strb_q  <= strb;
+      strb_q <= strb;
     end
   end
 
@@ -146,7 +172,8 @@ module wtb_ref_access
   assign rdata = rdata_q;
   assign err = err_q;
   assign timeout_event = (state_q == ST_STALE || state_q == ST_WAIT) && expired && !ref_down;
-  assign req_tgl = req_q;
+  assign req_tgl = req_q.toggle;
+  assign req_live = req_q.live;
   assign req_addr = addr_q;
   assign req_write = write_q;
   assign req_wdata = wdata_q;

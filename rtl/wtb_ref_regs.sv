@@ -6,11 +6,13 @@ module wtb_ref_regs
     input  logic                       rst_n,
     // request from clk_sys, fields held while the toggle is unanswered
     input  logic                       req_tgl,
+    input  logic                       req_live,
     input  reg_addr_t                  req_addr,
     input  logic                       req_write,
     input  logic                [31:0] req_wdata,
     input  logic                [ 3:0] req_strb,
     output logic                       ack_tgl,
+    output logic                       ack_live,
     output logic                [31:0] ack_rdata,
     output logic                       ack_err,
     // ref units
@@ -23,11 +25,21 @@ module wtb_ref_regs
   localparam int unsigned LOG_OVERFLOW_LSB = 8;
   localparam int unsigned LOG_NEXT_SEQ_LSB = 16;
 
-  // A request is due while the synchronized toggle differs from the last one answered. The
-  // answer copies the request parity, so the two registers restart together from 0 after a
-  // reset of either side.
-  logic                       req_sync;
-  logic                       seen_q;
+  // The request code (toggle and live bit) is followed once it has been sampled twice, because a
+  // sys reset changes both bits at once. A live code that differs from the last one is served,
+  // and a code with its live bit low is only taken. The acknowledge is the code last taken, so
+  // after our own reset it is zero, which never matches a live request. The answer data are not
+  // reset, so an answer seen in clk_sys always carries the data of its own request.
+  typedef struct packed {
+    logic toggle;
+    logic live;
+  } code_t;
+
+  code_t                      req_code;
+  code_t                      req_sync;
+  logic                       req_stable;
+  code_t                      seen_q;
+  logic                       take;
   logic                       due;
   logic       [         31:0] read_data;
   logic                       read_err;
@@ -44,16 +56,20 @@ module wtb_ref_regs
   logic                       scratch_mismatch;
   logic                       integrity_q;
 
-  wtb_sync #(
-      .WIDTH(1)
+  assign req_code = '{toggle: req_tgl, live: req_live};
+
+  wtb_code_sync #(
+      .WIDTH($bits(code_t))
   ) u_req_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (req_tgl),
-      .q    (req_sync)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .d     (req_code),
+      .q     (req_sync),
+      .stable(req_stable)
   );
 
-  assign due = req_sync != seen_q;
+  assign take = req_stable && req_sync != seen_q;
+  assign due  = take && req_sync.live;
 
   // Read mux, no side effects
   always_comb begin
@@ -110,11 +126,17 @@ module wtb_ref_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seen_q      <= 1'b0;
-      ack_rdata_q <= '0;
-      ack_err_q   <= 1'b0;
-    end else if (due) begin
-      seen_q      <= req_sync;
+      seen_q <= '0;
+    end else begin
+      if (take) begin
+        seen_q <= req_sync;
+      end
+    end
+  end
+
+  // Answer data, left alone by the reset
+  always_ff @(posedge clk) begin
+    if (due) begin
       ack_rdata_q <= req_write ? '0 : read_data;
       ack_err_q   <= req_write ? write_err : read_err;
     end
@@ -173,7 +195,8 @@ module wtb_ref_regs
     end
   end
 
-  assign ack_tgl = seen_q;
+  assign ack_tgl = seen_q.toggle;
+  assign ack_live = seen_q.live;
   assign ack_rdata = ack_rdata_q;
   assign ack_err = ack_err_q;
   assign stat.log_index = log_index_q;

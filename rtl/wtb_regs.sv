@@ -555,9 +555,10 @@ module wtb_regs
       .refuse_code       (refuse_code),
       .timeout_limit     (commit_timeout),
       .tick              (ticks.tick),
-      .tick_cfg_load     (ticks.bundle.cfg_load),
-      .tick_lkg_load     (ticks.bundle.lkg_load),
-      .tick_lkg_update   (ticks.bundle.lkg_update),
+      .tick_load_gen     (ticks.bundle.load_gen),
+      .tick_cfg_load     (ticks.bundle.load_kind.cfg_load),
+      .tick_lkg_load     (ticks.bundle.load_kind.lkg_load),
+      .tick_lkg_update   (ticks.bundle.load_kind.lkg_update),
       .ref_in_reset      (ticks.ref_in_reset),
       .ref_stalled       (ref_stalled),
       .active_we         (active_we),
@@ -565,6 +566,7 @@ module wtb_regs
       .lkg_we            (lkg_we),
       .load_pulse        (load_pulse),
       .commit_tgl        (xfer.commit_tgl),
+      .load_ack          (xfer.load_ack),
       .pending           (commit_pending),
       .applied_by_timeout(commit_by_timeout),
       .status_code       (commit_code),
@@ -622,11 +624,13 @@ module wtb_regs
       .err          (ref_err),
       .timeout_event(ref_timeout_event),
       .req_tgl      (xfer.reg_req_tgl),
+      .req_live     (xfer.reg_req_live),
       .req_addr     (xfer.reg_addr),
       .req_write    (xfer.reg_write),
       .req_wdata    (xfer.reg_wdata),
       .req_strb     (xfer.reg_strb),
       .ack_tgl      (xfer.reg_ack_tgl),
+      .ack_live     (xfer.reg_ack_live),
       .ack_rdata    (xfer.reg_rdata),
       .ack_err      (xfer.reg_err)
   );
@@ -638,6 +642,7 @@ module wtb_regs
   logic [   SF_W-1:0] fault_clear;
   logic               w1c_ok;
   logic               irq_q;
+  logic               access_q;
   logic               lost_ref_q;
   logic               lost_clear_q;
   logic               to_secondary_q;
@@ -667,6 +672,7 @@ module wtb_regs
       sys_fault_q    <= '0;
       integrity_q    <= 1'b0;
       irq_q          <= 1'b0;
+      access_q       <= 1'b0;
       lost_ref_q     <= 1'b0;
       lost_clear_q   <= 1'b0;
       to_secondary_q <= 1'b0;
@@ -676,6 +682,7 @@ module wtb_regs
       sys_fault_q <= (sys_fault_q & ~fault_clear) | fault_set;
       integrity_q <= sets_integrity || ctl_mismatch_irq || ctl_mismatch_commit || ctl_mismatch_ref;
       irq_q <= |(sys_fault_q & irq_en);
+      access_q <= access_violation;
       lost_ref_q <= lost_ref;
       lost_clear_q <= fault_clear[SF_LOST_REF];
       to_secondary_q <= cmd_ok && sel_ctrl && to_secondary_bit;
@@ -689,7 +696,7 @@ module wtb_regs
   assign manual_to_secondary = to_secondary_q;
   assign manual_to_primary = to_primary_q;
   assign heartbeat = heartbeat_q;
-  assign fault_access = sys_fault_q[SF_ACCESS];
+  assign fault_access = access_q;
   assign fault_reg_integrity = integrity_q;
 
   // Unused inputs

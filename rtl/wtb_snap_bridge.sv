@@ -1,6 +1,6 @@
-// Snapshot pairs and clk_sys levels into clk_ref. On each observed snapshot tick clk_sys
-// loads a holding register and toggles a flag, and clk_ref takes the register one cycle
-// after the synchronized flag changes. The register is left alone for at least
+// Snapshot pairs, clk_sys levels and sys-side fault events into clk_ref. On each observed
+// snapshot tick clk_sys loads a holding register and toggles a flag, and clk_ref takes the
+// register one cycle after the synchronized flag changes. The register is left alone for at least
 // GUARD_TICKS observed ticks after a load or a reset, which keeps it stable until clk_ref
 // has read it even around resets and clock stalls.
 module wtb_snap_bridge
@@ -189,39 +189,28 @@ module wtb_snap_bridge
 
   assign snap_out.act_code = act_sync;
 
-  // Fault levels, each registered in clk_sys and then synchronized on its own
-  fault_vec_t fault_sync;
+  // Fault events, one crossing per sys-side fault
+  fault_vec_t fault_pulse;
   fault_vec_t unused_faults;
 
   assign unused_faults = sys_faults & ~SYS_FAULT_MASK;
 
   for (genvar bit_index = 0; bit_index < FAULT_N; bit_index++) begin : g_fault
-    if (SYS_FAULT_MASK[bit_index]) begin : g_sync
-      logic fault_q;
-
-      always_ff @(posedge clk_sys) begin
-        if (!rst_sys_n) begin
-          fault_q <= 1'b0;
-        end else begin
-          fault_q <= sys_faults[bit_index];
-        end
-      end
-
-      wtb_sync #(
-          .WIDTH      (1),
-          .RESET_VALUE(1'b0)
-      ) u_fault_sync (
-          .clk  (clk_ref),
-          .rst_n(rst_ref_n),
-          .d    (fault_q),
-          .q    (fault_sync[bit_index])
+    if (SYS_FAULT_MASK[bit_index]) begin : g_event
+      wtb_event_bridge u_event (
+          .clk_sys  (clk_sys),
+          .rst_sys_n(rst_sys_n),
+          .clk_ref  (clk_ref),
+          .rst_ref_n(rst_ref_n),
+          .level    (sys_faults[bit_index]),
+          .pulse    (fault_pulse[bit_index])
       );
     end else begin : g_tie
-      assign fault_sync[bit_index] = 1'b0;
+      assign fault_pulse[bit_index] = 1'b0;
     end
   end
 
-  assign snap_out.sys_faults = fault_sync;
+  assign snap_out.sys_faults = fault_pulse;
 
   // Sys reset pin into clk_ref
   logic sys_in_reset;

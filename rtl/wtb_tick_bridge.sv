@@ -14,6 +14,7 @@ module wtb_tick_bridge
     input logic              rst_ref_pin_n,
     input tick_bundle_t      bundle_next,
     input tick_num_t         tick_num_next,
+    input logic              sys_lost,
           wtb_tick_if.bridge tick_out
 );
 
@@ -125,5 +126,22 @@ module wtb_tick_bridge
   );
 
   assign tick_out.ref_in_reset = ref_in_reset;
+
+  // Lost clk_sys declaration into clk_sys. After a stall the synchronizer still holds the low
+  // level of before the stop and takes the declaration at the first edge, so clk_sys learns of
+  // its own stall two edges after the restart, long before it observes a tick.
+  logic sys_lost_sync;
+
+  wtb_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sys_lost_sync (
+      .clk  (clk_sys),
+      .rst_n(rst_sys_n),
+      .d    (sys_lost),
+      .q    (sys_lost_sync)
+  );
+
+  assign tick_out.sys_lost = sys_lost_sync;
 
 endmodule

@@ -1,4 +1,4 @@
-// Reference ticks as observed in clk_sys
+// Reference ticks and clk_ref levels as observed in clk_sys
 interface wtb_tick_if;
   import wtb_pkg::*;
 
@@ -7,8 +7,23 @@ interface wtb_tick_if;
   tick_num_t    tick_num;
   tick_bundle_t bundle;
   logic         ref_in_reset;
+  logic         sys_lost;
 
-  modport bridge(output tick, output skipped, output tick_num, output bundle, output ref_in_reset);
+  modport bridge(
+      output tick,
+      output skipped,
+      output tick_num,
+      output bundle,
+      output ref_in_reset,
+      output sys_lost
+  );
 
-  modport sink(input tick, input skipped, input tick_num, input bundle, input ref_in_reset);
+  modport sink(
+      input tick,
+      input skipped,
+      input tick_num,
+      input bundle,
+      input ref_in_reset,
+      input sys_lost
+  );
 endinterface

@@ -242,6 +242,8 @@ module wtb_top
   logic       cfg_load_next;
   logic       lkg_load_next;
   logic       lkg_update_next;
+  logic       load_gen_next;
+  load_kind_t load_kind_next;
   logic       ref_rollback;
   logic       ref_integrity;
 
@@ -257,6 +259,8 @@ module wtb_top
       .cfg_load           (cfg_load_next),
       .lkg_load           (lkg_load_next),
       .lkg_update         (lkg_update_next),
+      .load_gen           (load_gen_next),
+      .load_kind          (load_kind_next),
       .fault_rollback     (ref_rollback),
       .fault_reg_integrity(ref_integrity)
   );
@@ -307,6 +311,8 @@ module wtb_top
     bundle_next.cfg_load           = cfg_load_next;
     bundle_next.lkg_load           = lkg_load_next;
     bundle_next.lkg_update         = lkg_update_next;
+    bundle_next.load_gen           = load_gen_next;
+    bundle_next.load_kind          = load_kind_next;
     bundle_next.sys_reload         = det_sys_reload;
     bundle_next.failover_req       = failover_req;
     bundle_next.failover_req_other = failover_req_other;
@@ -326,6 +332,7 @@ module wtb_top
       .rst_ref_pin_n(rst_ref_n),
       .bundle_next  (bundle_next),
       .tick_num_next(tick_num_next),
+      .sys_lost     (det_lost_sys),
       .tick_out     (tick_if)
   );
 
@@ -458,6 +465,7 @@ module wtb_top
       .pri_time           (pri_time),
       .pri_valid          (pri_valid),
       .lost_ref           (ref_stalled),
+      .sys_lost           (tick_if.sys_lost),
       .sys_faults         (sys_faults),
       .failover_req_other (tick_if.bundle.failover_req_other),
       .excursion_tgl      (xc_excursion_tgl_sys),

@@ -7,6 +7,7 @@ interface wtb_xfer_if;
   cfg_t             active;
   cfg_t             lkg;
   logic             commit_tgl;
+  logic             load_ack;
 
   // timebase operation
   op_t              op;
@@ -14,11 +15,13 @@ interface wtb_xfer_if;
 
   // ref register access
   logic             reg_req_tgl;
+  logic             reg_req_live;
   reg_addr_t        reg_addr;
   logic             reg_write;
   logic      [31:0] reg_wdata;
   logic      [ 3:0] reg_strb;
   logic             reg_ack_tgl;
+  logic             reg_ack_live;
   logic      [31:0] reg_rdata;
   logic             reg_err;
 
@@ -27,14 +30,17 @@ interface wtb_xfer_if;
       output active,
       output lkg,
       output commit_tgl,
+      output load_ack,
       output op,
       output op_tgl,
       output reg_req_tgl,
+      output reg_req_live,
       output reg_addr,
       output reg_write,
       output reg_wdata,
       output reg_strb,
       input reg_ack_tgl,
+      input reg_ack_live,
       input reg_rdata,
       input reg_err
   );
@@ -44,14 +50,17 @@ interface wtb_xfer_if;
       input active,
       input lkg,
       input commit_tgl,
+      input load_ack,
       input op,
       input op_tgl,
       input reg_req_tgl,
+      input reg_req_live,
       input reg_addr,
       input reg_write,
       input reg_wdata,
       input reg_strb,
       output reg_ack_tgl,
+      output reg_ack_live,
       output reg_rdata,
       output reg_err
   );

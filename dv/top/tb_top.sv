@@ -448,6 +448,8 @@ module tb_top;
       "transient_recovery": test_transient_recovery();
       "ref_stall": test_ref_stall();
       "sys_stall": test_sys_stall();
+      "sys_stall_valid": test_sys_stall_valid();
+      "sys_fault_events": test_sys_fault_events();
       "sys_reset": test_sys_reset();
       "ref_reset": test_ref_reset();
       "clamp_decay": test_clamp_decay();

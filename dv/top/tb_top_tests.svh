@@ -784,16 +784,16 @@ task automatic test_sys_stall();
   slot_disturbed = 1'b1;
   #1us;
   u_osc_sys.start();
-  // the output may hold its stale value until clk_sys sees the skipped tick and drops tb_valid
+  // the output may hold its stale value until the lost clk_sys level drops tb_valid
   fork
     wait (tb_valid === 1'b0);
     wait_sys(40);
   join_any
   disable fork;
-  $display("sys stall: tb_valid %0d, %0d cycles with the stale output after the restart (limit 16)", tb_valid,
+  $display("sys stall: tb_valid %0d, %0d cycles with the stale output after the restart (limit 3)", tb_valid,
            dut.u_chk.max_stale_cycles);
   check(!tb_valid, "tb_valid dropped after the clk_sys restart");
-  check(dut.u_chk.max_stale_cycles <= 16, "stale output at most 16 clk_sys cycles after the restart");
+  check(dut.u_chk.max_stale_cycles <= 3, "stale output at most 3 clk_sys cycles after the restart");
   fork
     begin
       wait (tb_valid === 1'b1);
@@ -814,8 +814,9 @@ task automatic test_sys_stall();
   foreach (log_read[i]) begin
     if (log_read[i].vector[0]) begin
       real delay;
-      delay = real'(log_read[i].time_ns) - ns_of(time_before);
-      $display("sys stall: fault 0 logged %.1f ns after the last output before the stop", delay);
+      // tb_time trails its source by the 9-cycle output pipeline
+      delay = real'(log_read[i].time_ns) - ns_of(time_before) - 9.0 * 1000.0 / 360.0;
+      $display("sys stall: fault 0 logged %.1f ns after the source time at the stop", delay);
       check(delay >= 0.0 && delay <= 4 * 20.0 + 40.0, "lost clk_sys within 4 clk_ref cycles");
     end
   end
@@ -1279,16 +1280,13 @@ task automatic test_sys_fault_failover();
   rd(A_SYS_FAULT, data);
   check(data[SF_ACCESS], "SYS_FAULT access violation");
 
-  // the level stays while SYS_FAULT bit 1 is set, so the controller stays in holdover
-  wait_slots(3);
-  check(tb_status[0] && tb_status[5], "still in holdover while the access violation is set");
-  wr(A_SYS_FAULT, 32'h1 << SF_ACCESS);
+  // the violation is an event, so the controller fails back without software
   fork
     wait (tb_status[0] === 1'b0);
     wait_slots(10);
   join_any
   disable fork;
-  check(!tb_status[0], "failed back after the access violation was cleared");
+  check(!tb_status[0], "failed back after the access violation");
   wait_sys(6);
   $display("sys fault failover: failback discontinuity %.3f ns", dut.u_chk.last_discontinuity_ns);
   wait_ticks(40);
@@ -2109,4 +2107,115 @@ task automatic test_commit_random();
            false_faults, commits, model.det.marginal - marginal_before);
   check(false_faults * 1000 <= commits, $sformatf("%0d false faults in %0d commits", false_faults, commits));
   check(accepted == commits, "every random valid commit accepted");
+endtask
+
+// clk_sys stalls of random length and phase. tb_valid must be low from the third clk_sys edge
+// after each restart, stay low until the primary is reloaded, and come back.
+task automatic test_sys_stall_valid();
+  logic [31:0] data;
+  int rises;
+  int worst_stale;
+  agent.unlock();
+  wait_slots(3);
+  clear_fault_status();
+  worst_stale = 0;
+  for (int i = 0; i < 10; i++) begin
+    real stall_ns;
+    real phase_ns;
+    stall_ns = 120.0 + real'($urandom_range(0, 2880));
+    phase_ns = real'($urandom_range(0, 19999)) / 1000.0;
+    wait_ticks($urandom_range(100, 700));
+    #(phase_ns * 1ns);
+    dut.u_chk.max_stale_cycles = 0;
+    u_osc_sys.stop();
+    slot_disturbed = 1'b1;
+    #(stall_ns * 1ns);
+    u_osc_sys.start();
+    repeat (3) @(posedge clk_sys);
+    @(negedge clk_sys);
+    check(tb_valid === 1'b0, $sformatf("stall %0d of %.0f ns: tb_valid high after the third edge", i,
+                                       stall_ns));
+    rises = 0;
+    fork
+      begin
+        forever begin
+          @(posedge tb_valid);
+          rises++;
+        end
+      end
+      wait_ticks(40);
+    join_any
+    disable fork;
+    check(rises == 1, $sformatf("stall %0d of %.0f ns: tb_valid rose %0d times after the restart", i,
+                                stall_ns, rises));
+    check(dut.u_chk.max_stale_cycles <= 3, $sformatf(
+          "stall %0d of %.0f ns: stale output in %0d cycles after the restart", i, stall_ns,
+          dut.u_chk.max_stale_cycles));
+    if (dut.u_chk.max_stale_cycles > worst_stale) worst_stale = dut.u_chk.max_stale_cycles;
+    $display("sys stall %0d: %.0f ns at phase %.3f ns, stale cycles %0d", i, stall_ns, phase_ns,
+             dut.u_chk.max_stale_cycles);
+  end
+  $display("sys stall valid: at most %0d cycles with the stale output and tb_valid high (limit 3)",
+           worst_stale);
+  wait_slots(5);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[0], "fault 0 lost clk_sys confirmed");
+  check(data[5:3] == 3'h0, $sformatf("no frequency fault after the clk_sys stalls, FAULT_STATUS %h", data));
+  check(!tb_status[0], "still on the primary after the clk_sys stalls");
+endtask
+
+// Every sys-side fault event is confirmed and logged once: two access violations back to back,
+// and a register integrity mismatch of one clk_sys cycle
+task automatic test_sys_fault_events();
+  logic [31:0] data;
+  logic [31:0] rdata;
+  bit error;
+  agent.unlock();
+  wait_slots(3);
+  clear_fault_status();
+  wait_ticks(20);
+  drain_log();
+  log_read.delete();
+
+  // two protected writes while locked, each setup phase right after the previous transfer
+  wr(A_LOCK, 32'h0);
+  agent.access(A_GRACE, 1'b1, 32'h5, rdata, error, 4'hF, 3'b001, 1'b1);
+  check(error, "first locked write refused");
+  agent.access(A_GRACE, 1'b1, 32'h6, rdata, error, 4'hF, 3'b001, 1'b1);
+  check(error, "second locked write refused");
+  wait_ticks(20);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[11], "fault 11 confirmed");
+  agent.unlock();
+  drain_log();
+  check(count_log(11) == 2, $sformatf("two back-to-back access violations logged %0d times",
+                                      count_log(11)));
+
+  // a third violation while SYS_FAULT bit 1 and the status bit are still set
+  rd(A_SYS_FAULT, data);
+  check(data[SF_ACCESS], "SYS_FAULT access violation still set");
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[11], "fault 11 status still set");
+  wr(A_LOCK, 32'h0);
+  wr_expect(A_GRACE, 32'h7, 1'b1, "third locked write");
+  wait_ticks(20);
+  agent.unlock();
+  drain_log();
+  check(count_log(11) == 3, $sformatf("access violation with SYS_FAULT set logged, %0d in all",
+                                      count_log(11)));
+
+  // a one-cycle integrity mismatch in clk_sys
+  @(negedge clk_sys);
+  force dut.sys_integrity = 1'b1;
+  @(negedge clk_sys);
+  release dut.sys_integrity;
+  wait_ticks(20);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[10], "one-cycle clk_sys integrity mismatch confirmed");
+  drain_log();
+  check(count_log(10) == 1, $sformatf("one-cycle integrity mismatch logged %0d times", count_log(10)));
+  clear_fault_status();
+  wait_ticks(20);
+  rd(A_FAULT_STATUS_LO, data);
+  check(!data[10] && !data[11], "fault status clears after the events");
 endtask

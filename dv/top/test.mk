@@ -43,6 +43,8 @@ $(eval $(call top_test,minimal,122,3000000,$$(TOP_MINIMAL_VFLAGS)))
 $(eval $(call top_test,holdover,123,5000000))
 $(eval $(call top_test,nominal_change,124,2000000))
 $(eval $(call top_test,commit_random,125,1500000))
+$(eval $(call top_test,sys_stall_valid,127,8000000))
+$(eval $(call top_test,sys_fault_events,128,2000000))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.

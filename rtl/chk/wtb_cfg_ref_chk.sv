@@ -18,7 +18,7 @@ module wtb_cfg_ref_chk
     input logic lkg_load,
     input logic lkg_update,
     input logic req_due,
-    input logic ack_tgl,
+    input logic [1:0] ack_code,
     input logic [31:0] ack_rdata,
     input logic ack_err
 );
@@ -89,10 +89,10 @@ module wtb_cfg_ref_chk
   assert property (rollback_alone)
   else $error("ASSERTION FAILED: rollback presented together with a commit or LKG update");
 
-  // Window answers move only for a due request
+  // Window answers move only for a taken request
   property ack_only_when_due;
-    @(posedge clk) disable iff (!rst_n) ack_tgl != $past(
-        ack_tgl
+    @(posedge clk) disable iff (!rst_n) ack_code != $past(
+        ack_code
     ) |-> $past(
         req_due
     );
@@ -100,7 +100,7 @@ module wtb_cfg_ref_chk
 
   property answer_held;
     @(posedge clk) disable iff (!rst_n) $stable(
-        ack_tgl
+        ack_code
     ) |-> $stable(
         ack_rdata
     ) && $stable(
@@ -131,8 +131,8 @@ bind wtb_cfg_ref wtb_cfg_ref_chk u_cfg_ref_chk (
     .cfg_load   (cfg_load),
     .lkg_load   (lkg_load),
     .lkg_update (lkg_update),
-    .req_due    (u_window.due),
-    .ack_tgl    (xfer.reg_ack_tgl),
+    .req_due    (u_window.take),
+    .ack_code   ({xfer.reg_ack_tgl, xfer.reg_ack_live}),
     .ack_rdata  (xfer.reg_rdata),
     .ack_err    (xfer.reg_err)
 );

@@ -46,7 +46,8 @@ module wtb_regs_chk
     // crossings
     input logic                         ref_in_reset,
     input logic                         reg_req_tgl,
-    input logic                         reg_ack_sync,
+    input logic                         reg_req_live,
+    input logic                         reg_answered,
     input reg_addr_t                    reg_addr,
     input logic                         reg_write,
     input logic           [       31:0] reg_wdata,
@@ -227,18 +228,18 @@ module wtb_regs_chk
 
   // Ref window request and answer
   property request_waits_for_answer;
-    @(posedge clk) disable iff (!rst_n) reg_req_tgl != $past(
-        reg_req_tgl
+    @(posedge clk) disable iff (!rst_n) {reg_req_tgl, reg_req_live} != $past(
+        {reg_req_tgl, reg_req_live}
     ) && !$past(
         ref_in_reset
     ) |-> $past(
-        reg_ack_sync == reg_req_tgl
+        reg_answered
     );
   endproperty
 
   property request_fields_held;
     @(posedge clk) disable iff (!rst_n) $stable(
-        reg_req_tgl
+        {reg_req_tgl, reg_req_live}
     ) |-> $stable(
         reg_addr
     ) && $stable(
@@ -301,13 +302,14 @@ bind wtb_regs wtb_regs_chk #(
     .lkg_we              (lkg_we),
     .commit_pending      (commit_pending),
     .tick                (ticks.tick),
-    .tick_cfg_load       (ticks.bundle.cfg_load),
-    .tick_lkg_load       (ticks.bundle.lkg_load),
-    .tick_lkg_update     (ticks.bundle.lkg_update),
+    .tick_cfg_load       (ticks.bundle.load_kind.cfg_load),
+    .tick_lkg_load       (ticks.bundle.load_kind.lkg_load),
+    .tick_lkg_update     (ticks.bundle.load_kind.lkg_update),
     .commit_timeout_event(commit_timeout_event),
     .ref_in_reset        (ticks.ref_in_reset),
     .reg_req_tgl         (xfer.reg_req_tgl),
-    .reg_ack_sync        (u_ref_access.ack_sync),
+    .reg_req_live        (xfer.reg_req_live),
+    .reg_answered        (u_ref_access.answered),
     .reg_addr            (xfer.reg_addr),
     .reg_write           (xfer.reg_write),
     .reg_wdata           (xfer.reg_wdata),

@@ -61,6 +61,7 @@ module tb_bridges;
   tick_num_t    last_tick_num;
   logic         last_tick_known;
   fault_vec_t   sys_faults;
+  logic         sys_lost;
 
   wtb_tick_if tick_if ();
   wtb_snap_if snap_if ();
@@ -73,6 +74,7 @@ module tb_bridges;
       .rst_ref_pin_n(rst_ref_pin_n),
       .bundle_next  (bundle_next),
       .tick_num_next(tick_num_next),
+      .sys_lost     (sys_lost),
       .tick_out     (tick_if)
   );
 
@@ -181,6 +183,10 @@ module tb_bridges;
     end
     tick_num_next <= tick_num_t'(ref_k + 1);
     bundle_next   <= random_bundle();
+    if (rand64() % 16 == 0) begin
+      sys_lost        <= !sys_lost;
+      sys_lost_change = $realtime;
+    end
   end
 
   // Snapshot model
@@ -203,7 +209,12 @@ module tb_bridges;
   longint          last_g = -1;
   longint unsigned sys_cycles = 0;
   fault_vec_t      fault_model = '0;
-  realtime         fault_change             [FAULT_N];
+  int unsigned     events_sent              [FAULT_N];
+  int unsigned     pulses_seen              [FAULT_N];
+  realtime         last_pulse_time          [FAULT_N];
+  bit              random_faults = 1'b1;
+  int unsigned     ref_resets = 0;
+  realtime         sys_lost_change = 0.0;
   realtime         ref_pin_change = 0.0;
   realtime         sys_pin_change = 0.0;
 
@@ -335,12 +346,18 @@ module tb_bridges;
             "ref_in_reset does not follow the ref reset pin");
     end
 
-    // Fault levels as registered in clk_sys
+    // Fault events, each rising edge of a sys fault level seen out of reset
     for (int b = 0; b < FAULT_N; b++) begin
-      logic next_level;
-      next_level = rst_sys_n ? sys_faults[b] & SYS_FAULT_MASK[b] : 1'b0;
-      if (next_level != fault_model[b]) fault_change[b] = $realtime;
-      fault_model[b] = next_level;
+      if (rst_sys_n && SYS_FAULT_MASK[b] && sys_faults[b] && !fault_model[b]) begin
+        events_sent[b]++;
+      end
+      fault_model[b] = rst_sys_n && sys_faults[b];
+    end
+
+    // Lost clk_sys level
+    if (sys_quiet > 3 && $realtime - sys_lost_change > 3.0 * SYS_PERIOD_MAX_NS) begin
+      levels_checked++;
+      check(tick_if.sys_lost == sys_lost, "sys_lost does not follow the clk_ref level");
     end
 
     // New inputs for the next cycle
@@ -350,7 +367,7 @@ module tb_bridges;
     span         <= rand64() % 2 == 0;
     ref_lost     <= rand64() % 2 == 0;
     src_valid    <= rand64() % 2 == 0;
-    if (rand64() % 64 == 0) sys_faults <= sys_faults ^ (64'd1 << (rand64() % 64));
+    if (random_faults && rand64() % 64 == 0) sys_faults <= sys_faults ^ (64'd1 << (rand64() % 64));
   end
 
   // Ref side observation
@@ -427,16 +444,17 @@ module tb_bridges;
       check(act_step == 0, "activity code moves while clk_sys is stopped");
     end
 
-    // Fault and reset levels
-    if (ref_quiet > 3) begin
-      for (int b = 0; b < FAULT_N; b++) begin
-        if (!SYS_FAULT_MASK[b]) begin
-          check(snap_if.sys_faults[b] == 1'b0, $sformatf("fault %0d is not a sys fault", b));
-        end else if ($realtime - fault_change[b] > 3.0 * REF_PERIOD_MAX_NS) begin
-          levels_checked++;
-          check(snap_if.sys_faults[b] == fault_model[b], $sformatf("sys fault %0d level wrong", b));
-        end
+    // Fault event pulses
+    for (int b = 0; b < FAULT_N; b++) begin
+      if (rst_ref_n && snap_if.sys_faults[b]) begin
+        pulses_seen[b]++;
+        last_pulse_time[b] = $realtime;
+        check(SYS_FAULT_MASK[b], $sformatf("fault %0d is not a sys fault", b));
       end
+    end
+
+    // Reset level
+    if (ref_quiet > 3) begin
       if ($realtime - sys_pin_change > 3.0 * REF_PERIOD_MAX_NS) begin
         levels_checked++;
         check(snap_if.sys_in_reset == !rst_sys_pin_n,
@@ -480,6 +498,7 @@ module tb_bridges;
   endtask
 
   task automatic ref_reset_pulse(input real duration_ns);
+    ref_resets++;
     rst_ref_pin_n  = 1'b0;
     ref_pin_change = $realtime;
     if ($test$plusargs("debug")) $display("%0t ref reset %0.1f", $realtime, duration_ns);
@@ -489,6 +508,155 @@ module tb_bridges;
     ref_pin_change    = $realtime;
     ref_disturb_until = $realtime + 4.0 * REF_PERIOD_MAX_NS;
     sys_disturb_until = $realtime + 2.0 * REF_PERIOD_MAX_NS + 10.0 * SYS_PERIOD_MAX_NS;
+  endtask
+
+  // One-cycle level pulse on a sys fault, set and cleared on falling edges of clk_sys
+  task automatic fault_event(input int b);
+    @(negedge clk_sys);
+    sys_faults[b] = 1'b1;
+    @(negedge clk_sys);
+    sys_faults[b] = 1'b0;
+  endtask
+
+  function automatic int unsigned sum_events();
+    int unsigned total = 0;
+    for (int b = 0; b < FAULT_N; b++) total += events_sent[b];
+    return total;
+  endfunction
+
+  function automatic int unsigned all_pulses();
+    int unsigned total = 0;
+    for (int b = 0; b < FAULT_N; b++) total += pulses_seen[b];
+    return total;
+  endfunction
+
+  // Directed events against the rate rule of the crossing
+  task automatic event_checks();
+    int          faults[$];
+    int unsigned first_count;
+    int unsigned total;
+    realtime     sent_at;
+    random_faults = 1'b0;
+    sys_faults    = '0;
+    run_ns(1_000.0);
+    for (int b = 0; b < FAULT_N; b++) if (SYS_FAULT_MASK[b]) faults.push_back(b);
+
+    // one event of every fault, with its pulse latency
+    foreach (faults[i]) begin
+      first_count = pulses_seen[faults[i]];
+      fault_event(faults[i]);
+      sent_at = $realtime - SYS_PERIOD_NS;
+      run_ns(300.0);
+      check(pulses_seen[faults[i]] - first_count == 1, $sformatf(
+            "one-cycle event of fault %0d confirmed %0d times", faults[i],
+            pulses_seen[faults[i]] - first_count));
+      check(last_pulse_time[faults[i]] - sent_at <= 4.0 * REF_PERIOD_MAX_NS, $sformatf(
+            "pulse of fault %0d came %0.1f ns after the event", faults[i],
+            last_pulse_time[faults[i]] - sent_at));
+    end
+
+    // back to back, two clk_sys cycles apart
+    foreach (faults[i]) begin
+      first_count = pulses_seen[faults[i]];
+      fault_event(faults[i]);
+      fault_event(faults[i]);
+      run_ns(400.0);
+      check(pulses_seen[faults[i]] - first_count == 2, $sformatf(
+            "two back-to-back events of fault %0d confirmed %0d times", faults[i],
+            pulses_seen[faults[i]] - first_count));
+    end
+
+    // a burst merges into the one in flight and one waiting
+    first_count = pulses_seen[F_ACCESS];
+    repeat (5) fault_event(F_ACCESS);
+    run_ns(400.0);
+    check(pulses_seen[F_ACCESS] - first_count == 2, $sformatf(
+          "burst of five events confirmed %0d times, expected 2", pulses_seen[F_ACCESS] - first_count));
+
+    // events further apart than the round trip
+    first_count = pulses_seen[F_MONOTONIC];
+    repeat (3) begin
+      fault_event(F_MONOTONIC);
+      run_ns(4.0 * REF_PERIOD_MAX_NS + 3.0 * SYS_PERIOD_MAX_NS);
+    end
+    run_ns(200.0);
+    check(pulses_seen[F_MONOTONIC] - first_count == 3, $sformatf(
+          "three spaced events confirmed %0d times", pulses_seen[F_MONOTONIC] - first_count));
+
+    // a level held high is one event
+    first_count = pulses_seen[F_BOTH_BAD];
+    @(negedge clk_sys);
+    sys_faults[F_BOTH_BAD] = 1'b1;
+    run_ns(1_000.0);
+    @(negedge clk_sys);
+    sys_faults[F_BOTH_BAD] = 1'b0;
+    run_ns(200.0);
+    check(pulses_seen[F_BOTH_BAD] - first_count == 1, $sformatf(
+          "a long level confirmed %0d times", pulses_seen[F_BOTH_BAD] - first_count));
+
+    // events during a clk_ref reset merge into one after it
+    first_count = pulses_seen[F_ACCESS];
+    fork
+      ref_reset_pulse(300.0);
+      begin
+        run_ns(60.0);
+        repeat (3) begin
+          fault_event(F_ACCESS);
+          run_ns(40.0);
+        end
+      end
+    join
+    check(pulses_seen[F_ACCESS] == first_count, "event pulse while clk_ref was in reset");
+    run_ns(400.0);
+    check(pulses_seen[F_ACCESS] - first_count == 1, $sformatf(
+          "events during a clk_ref reset confirmed %0d times, expected 1",
+          pulses_seen[F_ACCESS] - first_count));
+
+    // events during a clk_ref stall: the one in flight and one merged
+    first_count = pulses_seen[F_REG_INTEGRITY];
+    fork
+      ref_stall(600.0);
+      begin
+        run_ns(60.0);
+        repeat (4) begin
+          fault_event(F_REG_INTEGRITY);
+          run_ns(50.0);
+        end
+      end
+    join
+    run_ns(400.0);
+    check(pulses_seen[F_REG_INTEGRITY] - first_count == 2, $sformatf(
+          "events during a clk_ref stall confirmed %0d times, expected 2",
+          pulses_seen[F_REG_INTEGRITY] - first_count));
+
+    // a clk_sys reset is never taken for an event
+    total = all_pulses();
+    sys_reset_pulse(100.0);
+    run_ns(600.0);
+    check(all_pulses() == total, "pulse after a clk_sys reset without an event");
+
+    // an event in flight when clk_ref resets: at most one pulse after the reset, at least one in all
+    for (int offset = 0; offset < 12; offset++) begin
+      int unsigned after_reset;
+      first_count = pulses_seen[F_ACCESS];
+      fault_event(F_ACCESS);
+      if (offset > 0) run_ns(5.0 * offset);
+      ref_reset_pulse(80.0);
+      after_reset = pulses_seen[F_ACCESS];
+      run_ns(400.0);
+      check(pulses_seen[F_ACCESS] - after_reset <= 1, $sformatf(
+            "event in flight at a clk_ref reset %0d ns later confirmed %0d times after it",
+            5 * offset, pulses_seen[F_ACCESS] - after_reset));
+      check(pulses_seen[F_ACCESS] - first_count >= 1, $sformatf(
+            "event in flight at a clk_ref reset %0d ns later lost", 5 * offset));
+    end
+
+    // and nothing else moved
+    foreach (faults[i]) begin
+      check(pulses_seen[faults[i]] <= events_sent[faults[i]] + ref_resets, $sformatf(
+            "fault %0d: %0d pulses for %0d events", faults[i], pulses_seen[faults[i]],
+            events_sent[faults[i]]));
+    end
   endtask
 
   function automatic real rand_range(input real low, input real high);
@@ -507,7 +675,10 @@ module tb_bridges;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "nominal";
     rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
     for (int i = 0; i < HIST_BINS; i++) hist[i] = 0;
-    for (int i = 0; i < FAULT_N; i++) fault_change[i] = 0.0;
+    for (int i = 0; i < FAULT_N; i++) begin
+      events_sent[i] = 0;
+      pulses_seen[i] = 0;
+    end
     ref_k             = 0;
     tick_num_next     = 8'd1;
     bundle_next       = '0;
@@ -522,6 +693,7 @@ module tb_bridges;
     last_tick_known   = 1'b0;
     last_tick_num     = '0;
     sys_faults        = '0;
+    sys_lost          = 1'b0;
     act_prev          = '0;
     rst_ref_pin_n     = 1'b0;
     rst_sys_pin_n     = 1'b0;
@@ -609,10 +781,29 @@ module tb_bridges;
         end
         run_ns(3_000.0);
       end
+      "events": begin
+        check_latency_mean = 1'b0;
+        run_ns(20_000.0);
+        event_checks();
+      end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
       end
     endcase
+
+    // Fault events: exact in undisturbed runs, never more pulses than events and resends
+    random_faults = 1'b0;
+    run_ns(500.0);
+    for (int b = 0; b < FAULT_N; b++) begin
+      if (scenario inside {"nominal", "ppm", "jitter"}) begin
+        check(pulses_seen[b] == events_sent[b], $sformatf(
+              "fault %0d: %0d pulses for %0d events", b, pulses_seen[b], events_sent[b]));
+      end else begin
+        check(pulses_seen[b] <= events_sent[b] + ref_resets, $sformatf(
+              "fault %0d: %0d pulses for %0d events", b, pulses_seen[b], events_sent[b]));
+      end
+    end
+    $display("fault events sent %0d, pulses seen %0d", sum_events(), all_pulses());
 
     // Pairs still owed
     foreach (expect_snaps[i]) begin

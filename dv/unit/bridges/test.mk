@@ -1,10 +1,10 @@
 # Tick and snapshot bridges
-BRIDGES_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_snap_if.sv rtl/wtb_sync.sv \
-	rtl/wtb_reset_sync.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
-	rtl/chk/wtb_tick_bridge_chk.sv rtl/chk/wtb_snap_bridge_chk.sv
+BRIDGES_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_snap_if.sv rtl/wtb_sync.sv rtl/wtb_code_sync.sv \
+	rtl/wtb_reset_sync.sv rtl/wtb_event_bridge.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
+	rtl/chk/wtb_event_bridge_chk.sv rtl/chk/wtb_tick_bridge_chk.sv rtl/chk/wtb_snap_bridge_chk.sv
 BRIDGES_SRCS := dv/common/wtb_osc.sv dv/unit/bridges/tb_bridges.sv
 
-BRIDGES_TESTS := bridges_nominal bridges_ppm bridges_jitter bridges_stall bridges_reset
+BRIDGES_TESTS := bridges_nominal bridges_ppm bridges_jitter bridges_stall bridges_reset bridges_events
 TESTS += $(BRIDGES_TESTS)
 
 $(foreach t,$(BRIDGES_TESTS),$(eval $(t)_TOP := tb_bridges))
@@ -17,3 +17,4 @@ bridges_ppm_ARGS     := +seed=2 +scenario=ppm
 bridges_jitter_ARGS  := +seed=3 +scenario=jitter
 bridges_stall_ARGS   := +seed=4 +scenario=stall
 bridges_reset_ARGS   := +seed=5 +scenario=reset
+bridges_events_ARGS  := +seed=6 +scenario=events

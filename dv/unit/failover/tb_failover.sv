@@ -84,6 +84,7 @@ module tb_failover;
       .pri_time           (pri_time),
       .pri_valid          (pri_valid),
       .lost_ref           (lost_ref),
+      .sys_lost           (1'b0),
       .sys_faults         (sys_faults),
       .failover_req_other (failover_req_other),
       .excursion_tgl      (excursion_tgl),

@@ -131,6 +131,8 @@ module tb_regs #(
   logic cfg_load_next;
   logic lkg_load_next;
   logic lkg_update_next;
+  logic load_gen_next;
+  load_kind_t load_kind_next;
   logic fault_rollback;
   logic fault_reg_integrity_ref;
   fault_vec_t fault_confirm;
@@ -157,6 +159,8 @@ module tb_regs #(
       .cfg_load           (cfg_load_next),
       .lkg_load           (lkg_load_next),
       .lkg_update         (lkg_update_next),
+      .load_gen           (load_gen_next),
+      .load_kind          (load_kind_next),
       .fault_rollback     (fault_rollback),
       .fault_reg_integrity(fault_reg_integrity_ref)
   );
@@ -202,6 +206,8 @@ module tb_regs #(
     bundle_next.cfg_load   = cfg_load_next;
     bundle_next.lkg_load   = lkg_load_next;
     bundle_next.lkg_update = lkg_update_next;
+    bundle_next.load_gen   = load_gen_next;
+    bundle_next.load_kind  = load_kind_next;
     bundle_next.op_apply   = op_apply_next;
   end
 
@@ -213,6 +219,7 @@ module tb_regs #(
       .rst_ref_pin_n(rst_ref_pin_n),
       .bundle_next  (bundle_next),
       .tick_num_next(k_q[TICK_CNT_W-1:0] + 1'b1),
+      .sys_lost     (1'b0),
       .tick_out     (tick_if)
   );
 
@@ -277,6 +284,13 @@ module tb_regs #(
   int unsigned log_retires;
   fault_vec_t fault_clear_seen;
   longint unsigned sys_cycles;
+
+  // Fault 11 is one pulse per access violation
+  int unsigned access_events = 0;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys_n && fault_access) access_events <= access_events + 1;
+  end
 
   always @(posedge clk_sys) begin
     sys_cycles <= sys_cycles + 1;
@@ -540,6 +554,8 @@ module tb_regs #(
       "ref_reset": test_ref_reset();
       "traffic": test_traffic();
       "grace": test_grace();
+      "missed_load": test_missed_load();
+      "refwin_reset": test_refwin_reset();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

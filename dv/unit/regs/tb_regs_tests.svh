@@ -123,17 +123,20 @@ task automatic test_lock();
   logic [31:0] data;
   bit err;
   logic [31:0] saved;
+  int unsigned access_before;
 
   // Locked writes
+  access_before = access_events;
   rd(R_SYS_IRQ_EN, saved, err);
   wr_expect(R_SYS_IRQ_EN, 32'hFF, 1'b1, "protected write while locked");
   rd_expect(R_SYS_IRQ_EN, saved, "locked write has no effect");
   rd_expect(R_SYS_FAULT, 32'h2, "access fault after locked write", 32'h2);
-  check(fault_access, "fault_access level after locked write");
+  check(access_events == access_before + 1, $sformatf(
+        "one fault_access event for one locked write, %0d seen", access_events - access_before));
   wr_expect(R_SYS_FAULT, 32'h2, 1'b0, "W1C needs no unlock");
   rd_expect(R_SYS_FAULT, 32'h0, "access fault cleared", 32'h2);
   wait_sys(2);
-  check(!fault_access, "fault_access level cleared");
+  check(!fault_access, "fault_access low after the event");
   wr_expect(word_addr(0), 32'h1234, 1'b1, "shadow write while locked");
   wr_expect(R_CTRL, 32'h1, 1'b1, "commit while locked");
   wr_expect(R_OP_CTRL, 32'h1, 1'b1, "operation while locked");
@@ -1062,13 +1065,13 @@ task automatic test_resets();
   set_a = test_set(10);
   commit_and_wait(set_a, "commit saved the resets");
 
-  // Raise sys_irq and the access fault level, so the reset has something to clear
+  // Raise sys_irq and SYS_FAULT, so the reset has something to clear
   unlock();
   wr_expect(R_SYS_IRQ_EN, 32'h3, 1'b0, "enable the access interrupt");
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   wr_expect(R_SYS_IRQ_EN, 32'h0, 1'b1, "locked write raises the access fault");
   wait_sys(3);
-  check(sys_irq && fault_access, "sys_irq and fault_access high before the reset");
+  check(sys_irq, "sys_irq high before the reset");
 
   // sys reset in mid-traffic: outputs idle throughout
   fork
@@ -1356,4 +1359,177 @@ task automatic test_grace();
         "lkg_update at tick %0d, load at tick %0d", lkg_update_tick, load_tick));
   model_lkg = model_active;
   check_set_reads(model_lkg, LKG_OFS, "LKG holds the one-slot set");
+endtask
+
+// Stops clk_sys from a few ticks before slot boundary `boundary` until `after` ticks past it
+task automatic stall_sys_over(input longint unsigned boundary, input int unsigned after);
+  wait (rst_ref_n && k_q + 8 >= boundary);
+  u_osc_sys.stop();
+  wait (k_q >= boundary + after);
+  u_osc_sys.start();
+  wait_sys(30);
+endtask
+
+function automatic longint unsigned next_boundary();
+  return (k_q / SLOT_TICKS + 1) * SLOT_TICKS;
+endfunction
+
+// clk_sys stopped over the ticks that announce a commit, an LKG update and a rollback
+task automatic test_missed_load();
+  cfg_t set_a;
+  cfg_t set_b;
+  cfg_t set_c;
+  int unsigned loads;
+  int unsigned updates;
+  int unsigned rollbacks;
+  longint unsigned boundary;
+  longint unsigned load_tick;
+
+  // A commit whose cfg_load tick is missed
+  set_a = test_set(31);
+  set_a.grace_slots = 16'd2;
+  loads = sys_cfg_loads;
+  unlock();
+  write_set(set_a);
+  wait_slots(1);
+  commit_expect(1'b0, "commit before the stall");
+  boundary = next_boundary();
+  stall_sys_over(boundary, 4);
+  check(sys_cfg_loads == loads, "clk_sys did not observe the cfg_load tick");
+  check(cfg_load_tick == boundary, $sformatf("clk_ref loaded at tick %0d, boundary %0d",
+                                             cfg_load_tick, boundary));
+  model_active = model_shadow;
+  check(same_words(cfg_ref_if.active, model_active), "clk_ref holds the committed set");
+  check(same_words(cfg_sys.active, model_active), "clk_sys holds the committed set after the stall");
+  check_set_reads(model_active, ACTIVE_OFS, "active set read after the missed commit");
+  expect_commit_code(CS_OK, 1'b0, "missed commit no longer pending");
+
+  // The LKG update at the end of its grace period is missed
+  updates = sys_lkg_updates;
+  stall_sys_over(boundary + 2 * SLOT_TICKS, 4);
+  check(sys_lkg_updates == updates, "clk_sys did not observe the lkg_update tick");
+  check(lkg_update_tick == boundary + 2 * SLOT_TICKS, $sformatf(
+        "lkg_update at tick %0d, load at tick %0d", lkg_update_tick, boundary));
+  model_lkg = model_active;
+  check(same_words(cfg_sys.active, model_active), "clk_sys active set after the missed update");
+  check_set_reads(model_lkg, LKG_OFS, "LKG set after the missed update");
+
+  // A rollback whose lkg_load tick is missed
+  set_b = test_set(32);
+  set_b.grace_slots = 16'd4;
+  rollbacks = sys_lkg_loads;
+  commit_and_wait(set_b, "commit set B");
+  wait_sys(500);
+  confirm_fault(F_FAST);
+  boundary = next_boundary();
+  stall_sys_over(boundary, 4);
+  check(sys_lkg_loads == rollbacks, "clk_sys did not observe the lkg_load tick");
+  model_active = model_lkg;
+  check(same_words(cfg_ref_if.active, model_active), "clk_ref rolled back");
+  check(same_words(cfg_sys.active, model_active), "clk_sys rolled back after the stall");
+  check_set_reads(model_active, ACTIVE_OFS, "active set after the missed rollback");
+  expect_commit_code(CS_ROLLED_BACK, 1'b0, "missed rollback reported");
+  rd_expect(R_SYS_FAULT, 32'h80, "missed rollback in SYS_FAULT", 32'h80);
+  clear_sys_faults();
+
+  // Stopped over a commit load and the end of its one-slot grace period: the update waits for
+  // clk_sys to take the commit, and both sets agree in both domains afterwards
+  set_c = test_set(33);
+  set_c.grace_slots = 16'd1;
+  loads = sys_cfg_loads;
+  updates = sys_lkg_updates;
+  unlock();
+  write_set(set_c);
+  wait_slots(1);
+  commit_expect(1'b0, "commit before the long stall");
+  boundary = next_boundary();
+  stall_sys_over(boundary, 3 * SLOT_TICKS + 10);
+  load_tick = cfg_load_tick;
+  check(load_tick == boundary, $sformatf("clk_ref loaded at tick %0d, boundary %0d", load_tick,
+                                         boundary));
+  model_active = model_shadow;
+  check(same_words(cfg_sys.active, model_active), "clk_sys took the commit after the long stall");
+  check(lkg_update_tick < load_tick, "no LKG update while clk_sys had not taken the commit");
+  wait_slots(2);
+  check(sys_lkg_updates == updates + 1, "one LKG update after the long stall");
+  check(lkg_update_tick >= load_tick + 4 * SLOT_TICKS, $sformatf(
+        "LKG update at tick %0d waited for clk_sys, load at tick %0d", lkg_update_tick, load_tick));
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG set after the deferred update");
+  check_set_reads(model_active, ACTIVE_OFS, "active set after the deferred update");
+  check(same_words(cfg_ref_if.active, model_active), "clk_ref copy after the deferred update");
+  check(sys_cfg_loads == loads, "the long stall hid the cfg_load tick from clk_sys");
+endtask
+
+// A ref-window read cut by a clk_ref reset at every cycle of its access. An OKAY answer must
+// carry the value clk_ref held before the reset. A second pass keeps clk_sys blind to the reset,
+// as a late synchronizer would, so only the answer code can tell: a reset acknowledge must never
+// end the read, and an OKAY zero may only come from clk_ref serving the read after its reset.
+task automatic test_refwin_reset();
+  localparam logic [31:0] SCRATCH_VALUE = 32'h2468_ACE1;
+  apb_result_t r;
+  realtime ref_out_of_reset;
+  realtime ended;
+  int answered;
+  int aborted;
+  int served_after;
+
+  for (int blind = 0; blind < 2; blind++) begin
+    answered = 0;
+    aborted = 0;
+    served_after = 0;
+    unlock();
+    wr_expect(R_REF_TIMEOUT, blind ? 32'd400 : 32'd64, 1'b0, "ref timeout");
+    for (int delay = 0; delay <= 40; delay++) begin
+      unlock();
+      wr_expect(R_REF_SCRATCH, SCRATCH_VALUE, 1'b0, "scratch before the cut read");
+      rd_expect(R_REF_SCRATCH, SCRATCH_VALUE, "scratch before the cut read");
+      ref_out_of_reset = 0.0;
+      fork
+        begin
+          agent.transfer(1'b0, R_REF_SCRATCH, '0, 4'h0, PRIV, r);
+          ended = $realtime;
+        end
+        begin
+          wait (port.psel && port.penable);
+          repeat (delay + 1) @(posedge clk_sys);
+          if (blind) begin
+            force u_tick_bridge.ref_in_reset = 1'b0;
+            force lost_ref = 1'b0;
+            force ref_stalled = 1'b0;
+          end
+          rst_ref_pin_n = 1'b0;
+          repeat (4) @(posedge clk_ref);
+          @(negedge clk_ref);
+          rst_ref_pin_n = 1'b1;
+          wait (rst_ref_n);
+          ref_out_of_reset = $realtime;
+        end
+      join
+      release u_tick_bridge.ref_in_reset;
+      release lost_ref;
+      release ref_stalled;
+      if (r.err) begin
+        aborted++;
+        check(r.rdata == 32'h0, $sformatf("read cut after %0d cycles: error with 0x%08h", delay,
+                                          r.rdata));
+      end else if (r.rdata == SCRATCH_VALUE) begin
+        answered++;
+      end else begin
+        served_after++;
+        check(blind && r.rdata == 32'h0 && ended > ref_out_of_reset, $sformatf(
+              "read cut after %0d cycles ended OKAY with 0x%08h, clk_ref out of reset %0s",
+              delay, r.rdata, ended > ref_out_of_reset ? "before" : "after"));
+      end
+      wait_sys(60);
+      clear_sys_faults();
+      rd_expect(R_REF_SCRATCH, 32'h0, $sformatf("first read after the cut at %0d cycles", delay));
+    end
+    $display("%s reset: %0d answered before it, %0d ended with PSLVERR, %0d served after it",
+             blind ? "blind" : "seen", answered, aborted, served_after);
+    check(answered > 0 && (aborted > 0 || served_after > 0), "cut reads cover both outcomes");
+  end
+  unlock();
+  wr_expect(R_REF_TIMEOUT, 32'd64, 1'b0, "ref timeout back to reset");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
 endtask

@@ -1,14 +1,15 @@
 # Register unit and clk_ref configuration copy
 REGS_RTL := rtl/wtb_pkg.sv rtl/wtb_apb_if.sv rtl/wtb_cfg_if.sv rtl/wtb_xfer_if.sv rtl/wtb_tick_if.sv \
-	rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_reset_sync.sv rtl/wtb_cpl_reg.sv \
+	rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_code_sync.sv rtl/wtb_reset_sync.sv rtl/wtb_cpl_reg.sv \
 	rtl/wtb_cfg_sets.sv rtl/wtb_commit_ctrl.sv rtl/wtb_op_ctrl.sv rtl/wtb_ref_access.sv rtl/wtb_regs.sv \
-	rtl/wtb_ref_regs.sv rtl/wtb_cfg_ref.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
-	rtl/wtb_lost_ref.sv rtl/chk/wtb_regs_chk.sv rtl/chk/wtb_cfg_ref_chk.sv
+	rtl/wtb_ref_regs.sv rtl/wtb_cfg_ref.sv rtl/wtb_event_bridge.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
+	rtl/wtb_lost_ref.sv rtl/chk/wtb_event_bridge_chk.sv rtl/chk/wtb_regs_chk.sv rtl/chk/wtb_cfg_ref_chk.sv
 REGS_SRCS := dv/common/wtb_osc.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_tb_pkg.sv \
 	dv/unit/regs/tb_regs.sv
 
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
-	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace
+	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
+	regs_missed_load regs_refwin_reset
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -31,3 +32,5 @@ regs_resets_ARGS      := +seed=20 +test=resets
 regs_ref_reset_ARGS   := +seed=22 +test=ref_reset
 regs_traffic_ARGS     := +seed=21 +test=traffic
 regs_grace_ARGS       := +seed=23 +test=grace
+regs_missed_load_ARGS := +seed=24 +test=missed_load
+regs_refwin_reset_ARGS := +seed=25 +test=refwin_reset

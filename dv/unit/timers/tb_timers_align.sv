@@ -72,6 +72,7 @@ module tb_timers_align;
       .rst_ref_pin_n(rst_ref_n),
       .bundle_next  (bundle_next),
       .tick_num_next(tick_num_next),
+      .sys_lost     (1'b0),
       .tick_out     (ticks.bridge)
   );
 
