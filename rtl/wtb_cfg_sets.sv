@@ -271,7 +271,8 @@ module wtb_cfg_sets
 
       wtb_cpl_reg #(
           .WIDTH      (32),
-          .RESET_VALUE(RESET_WORDS[i])
+          .RESET_VALUE(RESET_WORDS[i]),
+          .USED       (WORD_MASK[i])
       ) u_word (
           .clk     (clk),
           .rst_n   (rst_n),

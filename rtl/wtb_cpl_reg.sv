@@ -1,7 +1,8 @@
 // Register kept together with its bitwise complement
 module wtb_cpl_reg #(
     parameter int unsigned WIDTH = 32,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter logic [WIDTH-1:0] USED = '1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -13,17 +14,30 @@ module wtb_cpl_reg #(
 
   // A flipped bit in either copy shows up as mismatch one cycle later. The compare is
   // registered because WIDTH can be a whole configuration set.
-  logic [WIDTH-1:0] value_q;
-  logic [WIDTH-1:0] cpl_q;
-  logic             mismatch_q;
+  //
+  // Synthesis can prove that cpl_q is always ~value_q and would then drop cpl_q and fold
+  // the compare to zero. dont_touch keeps both copies, each with its own input gates, and
+  // keep holds the compare register, so the check survives into the netlist. For the same
+  // reason the bits outside USED are not registers at all: kept flops with a constant input
+  // would only cost area.
+  (* dont_touch = "true" *) logic [WIDTH-1:0] value_q;
+  (* dont_touch = "true" *) logic [WIDTH-1:0] cpl_q;
+  (* keep = "true" *)       logic             mismatch_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      value_q <= RESET_VALUE;
-      cpl_q   <= ~RESET_VALUE;
-    end else if (we) begin
-      value_q <= d;
-      cpl_q   <= ~d;
+  for (genvar i = 0; i < WIDTH; i++) begin : g_bit
+    if (USED[i]) begin : g_stored
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          value_q[i] <= RESET_VALUE[i];
+          cpl_q[i]   <= ~RESET_VALUE[i];
+        end else if (we) begin
+          value_q[i] <= d[i];
+          cpl_q[i]   <= ~d[i];
+        end
+      end
+    end else begin : g_fixed
+      assign value_q[i] = RESET_VALUE[i];
+      assign cpl_q[i]   = ~RESET_VALUE[i];
     end
   end
 
@@ -37,5 +51,9 @@ module wtb_cpl_reg #(
 
   assign q = value_q;
   assign mismatch = mismatch_q;
+
+  // Unused inputs
+  logic unused_data;
+  assign unused_data = ^(d & ~USED);
 
 endmodule
