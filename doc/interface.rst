@@ -37,8 +37,9 @@ Two builds are shipped and both are linted, tested and timed. The default build
 sets all three parameters and the minimal build clears all three. When a unit is
 absent its status registers read as zero, its inputs are ignored, and its fault
 inputs are tied low. Its configuration fields stay in the configuration sets and
-can be written and read back, but they have no effect. The BUILD
-register tells software which units are present.
+can be written and read back, but they have no effect, except for the freshness
+words (see `Minimal build`_). The BUILD register tells software which units are
+present.
 
 
 Clocks and resets
@@ -1725,31 +1726,147 @@ below are this specification's until the units exist.
 Freshness monitors
 ------------------
 
-With EN_FRESH set, eight channels watch event sources. A channel takes events
-from its fresh_evt_tgl bit, or, when its heartbeat bit is set, from writes of 1
-to its HEARTBEAT bit (the toggle is then ignored). Each event is timestamped
-with the nanoseconds of tb_time in the cycle in which it is seen. The first
-event after the channel is enabled only starts the timing. For every later event
-the channel checks:
+The freshness monitors are built, and the rules of this section are final. With
+EN_FRESH set, eight channels on clk_sys watch event sources. A channel takes its
+events from its fresh_evt_tgl bit, or, when its heartbeat bit is set, from
+writes of 1 to its HEARTBEAT bit, and the toggle is then ignored. A toggle event
+is seen in the clk_sys cycle in which the synchronized toggle differs from its
+previous value, which is two or three cycles after the pin changes. The
+sequence and CRC of the event are taken from fresh_evt_seq and fresh_evt_crc in
+that cycle. A heartbeat event is seen in the cycle after the access phase of the
+HEARTBEAT write. Each event is timestamped with tb_time[95:32] of the cycle in
+which it is seen.
 
-* too early: the interval since the previous event is below FRESH_MIN
-* too late: no event came within FRESH_MAX of the previous one, checked also
-  while no event comes
-* sequence: with seq_check set, the sequence is not the previous one plus one,
-  modulo 256
-* frozen frame: the CRC equals the previous one for more than crc_limit events in
-  a row.
+Checks
+~~~~~~
 
-Any of these raises the channel's alarm, which is the input of fault 16 + c. The
-alarm ends with the next event that passes all checks.
+An interval is the time from the event that opens it to the next event. The
+first event after the channel is enabled only opens an interval. Every later
+event is judged once, by these checks:
 
-FRESH_STATUS holds the alarm of each channel in bits 7:0 and, in bits 15:8,
-whether the channel has seen an event since it was enabled. FRESH_LAST[c] holds
-the last sequence number in bits 7:0, the CRC repeat count in bits 15:8, and the
-cause of the present alarm in bits 16 (too early), 17 (too late), 18 (sequence)
-and 19 (frozen frame). An interval that started before a configuration load is
-judged against the looser of the old and new limits (the smaller minimum and the
-larger maximum).
+==============  ===  ==========================================================
+Cause           Bit  The event fails when
+==============  ===  ==========================================================
+too early       16   its interval is below the minimum of the interval
+too late        17   its interval is above the maximum of the interval
+sequence        18   seq_check is set and its sequence is not the previous
+                     sequence plus one, modulo 256
+frozen frame    19   its CRC equals the previous CRC and the repeat count, with
+                     this event, exceeds crc_limit
+overrun         20   it arrived while the channel still held an unjudged event
+==============  ===  ==========================================================
+
+The too-late check also runs while no event comes. An open interval is late in
+the first cycle in which tb_time[95:32] minus its opening timestamp exceeds its
+maximum. The repeat count is the number of events in a row whose CRC equalled
+the previous one, and it saturates at 255. With crc_limit 4, a CRC that stays
+the same over six events raises the alarm at the sixth event (five repeats).
+
+A failed check raises the channel's alarm, which is the input of fault 16 + c.
+The alarm ends in the cycle in which the next event that passes every check is
+judged. While the alarm is high, the causes of every failed check are collected,
+and they are cleared when the alarm ends. Note that the first event after a late
+interval has a long interval itself, so it fails the too-late check, and only
+the event after it can end the alarm.
+
+Heartbeat events carry no sequence or CRC. The sequence and frozen-frame checks
+skip them, the repeat count is zero after them, and the channel counts them in
+its sequence field (previous plus one).
+
+Alarm bound
+~~~~~~~~~~~
+
+The channels are judged in rotation by two checker lanes, each serving four
+channels, one channel per clk_sys cycle. A channel is therefore visited every
+four cycles, and a judgement takes four more cycles. The alarm of a failed
+event is high, and FRESH_STATUS and FRESH_LAST show the judgement, from a cycle
+between 5 and 8 clk_sys cycles after the cycle in which the event is seen. A
+late interval raises the alarm between 4 and 7 cycles after the first cycle in
+which it is late. Both bounds also hold for the end of an alarm.
+
+Registers
+~~~~~~~~~
+
+=============  ======  =======================================================
+Register       Bits    Field
+=============  ======  =======================================================
+FRESH_STATUS   7:0     Alarm of channel c in bit c
+FRESH_STATUS   15:8    Channel c has judged an event since it was enabled or
+                       its heartbeat bit changed, in bit 8 + c
+FRESH_LAST[c]  7:0     Sequence of the last judged event
+FRESH_LAST[c]  15:8    Repeat count of the CRC
+FRESH_LAST[c]  20:16   Causes collected while the alarm is high (see Checks)
+=============  ======  =======================================================
+
+All fields are zero after a clk_sys reset and for a disabled channel.
+
+Configuration loads
+~~~~~~~~~~~~~~~~~~~
+
+The channels read the clk_sys active set, so a commit takes effect in the
+cycle in which clk_sys loads it. The rules for a load in mid-stream are:
+
+* Limits. An interval is judged against the smallest FRESH_MIN and the largest
+  FRESH_MAX of the sets that were active in any cycle from the cycle its opening
+  event was seen to the cycle its closing event was seen. The too-late check of
+  an open interval uses the largest FRESH_MAX so far. A loosened limit thus
+  applies at once, and a tightened limit from the next interval.
+* Enable. Enabling a channel only starts it, and its first event opens an
+  interval without any check. A disabled channel holds no event, shows zero in
+  its fields, and its alarm falls without raising a fault.
+* Heartbeat mode. A load that changes the heartbeat bit restarts the channel as
+  if it had been disabled and enabled again. The next event from the new source
+  only opens an interval.
+* seq_check. The previous sequence is kept while seq_check is clear, so setting
+  it checks the next event against the last one.
+* crc_limit. The repeat count carries over a load, and the next event is judged
+  against the new limit. A lowered limit that the count already exceeds raises
+  the alarm at the next repeated CRC.
+
+Timebase events
+~~~~~~~~~~~~~~~
+
+The intervals are measured on tb_time. At a failover or failback the output
+moves by the new source's advance, so an interval that contains a switch is off
+by the discontinuity, at most 40 ns. FRESH_MIN and FRESH_MAX should leave that
+margin.
+
+The time is suspended in every cycle in which tb_valid is low, which covers a
+clk_sys stall, a reset of clk_ref and a lost clk_ref on the secondary, and for
+64 clk_sys cycles from the cycle in which clk_sys observes the apply tick of a
+step. A suspension stops the too-late check of every channel. An event seen
+while the time is suspended is checked for sequence and CRC but opens no
+interval. An interval that contains a suspended cycle gets no too-early or
+too-late check at its closing event. Once the suspension ends, each channel
+that has seen an event since it was enabled opens a new interval at its next
+rotation visit, at most four cycles later. That interval has no too-early
+check, and its too-late check applies. So a step never causes an alarm, and a
+channel that stops sending is still flagged within one FRESH_MAX (plus four
+cycles) of the end of the suspension.
+
+A clk_sys reset returns every channel to its reset state, and the reset set has
+every channel disabled. The event inputs are ignored during the reset.
+
+Events faster than the port rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel holds one event until its checker lane visits it. An event that
+arrives while the channel still holds an unjudged one is dropped, and the held
+event is judged with the overrun cause. An event that respects the port rule
+never overruns, because its channel is visited within four cycles. HEARTBEAT
+writes to one channel less than four cycles apart can overrun. Two toggle
+changes within one clk_sys cycle can cancel in the synchronizer, so that no
+event is seen, and the next sequence check then fails. In every case the other
+channels are not affected.
+
+Minimal build
+~~~~~~~~~~~~~
+
+Without EN_FRESH the freshness configuration words are not stored in any of
+the three sets. They read as zero, writes to them are ignored without an
+error, and the commit rule CS_BAD_FRESH is not checked. FRESH_STATUS and
+FRESH_LAST read zero, HEARTBEAT writes are accepted and ignored, faults 16 to 23
+are tied low and the event inputs are unused.
 
 Self-test
 ---------
