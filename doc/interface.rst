@@ -1818,7 +1818,8 @@ cycle in which clk_sys loads it. The rules for a load in mid-stream are:
   if it had been disabled and enabled again. The next event from the new source
   only opens an interval.
 * seq_check. The previous sequence is kept while seq_check is clear, so setting
-  it checks the next event against the last one.
+  it checks the next event against the last one. seq_check and crc_limit are
+  taken from the set active in the cycle in which the event is seen.
 * crc_limit. The repeat count carries over a load, and the next event is judged
   against the new limit. A lowered limit that the count already exceeds raises
   the alarm at the next repeated CRC.
@@ -1839,9 +1840,10 @@ while the time is suspended is checked for sequence and CRC but opens no
 interval. An interval that contains a suspended cycle gets no too-early or
 too-late check at its closing event. Once the suspension ends, each channel
 that has seen an event since it was enabled opens a new interval at its next
-rotation visit, at most four cycles later. That interval has no too-early
-check, and its too-late check applies. So a step never causes an alarm, and a
-channel that stops sending is still flagged within one FRESH_MAX (plus four
+rotation visit, at most three cycles later. That interval has no too-early
+check, and its too-late check applies. An event seen before that visit opens
+the interval itself, as a normal event. So a step never causes an alarm, and a
+channel that stops sending is still flagged within one FRESH_MAX (plus three
 cycles) of the end of the suspension.
 
 A clk_sys reset returns every channel to its reset state, and the reset set has
