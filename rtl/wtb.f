@@ -38,6 +38,12 @@ rtl/wtb_fo_ctrl.sv
 rtl/wtb_out_stage.sv
 rtl/wtb_failover.sv
 
+// Freshness monitors
+rtl/wtb_fresh_pkg.sv
+rtl/wtb_fresh_chan.sv
+rtl/wtb_fresh_lane.sv
+rtl/wtb_fresh.sv
+
 // Fault unit
 rtl/wtb_fault_core.sv
 rtl/wtb_fault_log.sv

@@ -243,9 +243,18 @@ module wtb_cfg_sets
     return s.no_rate || (!s.big && sum < STEP_SUM_W'(1 << STEP_P_W));
   endfunction
 
-  localparam cfg_t RESET_SET = cfg_reset();
+  // Without the freshness unit its words are not stored in any set and read as zero
+  function automatic cfg_t stored(cfg_t c);
+    cfg_t s;
+    s = c;
+    if (!EN_FRESH) s.fresh = '0;
+    return s;
+  endfunction
+
+  localparam cfg_t RESET_SET = stored(cfg_reset());
   localparam words_t RESET_WORDS = cfg_to_words(RESET_SET);
-  localparam words_t WORD_MASK = cfg_to_words('1);
+  localparam words_t WORD_MASK = cfg_to_words(stored('1));
+  localparam words_t MAPPED_MASK = cfg_to_words('1);
   localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
   localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
 
@@ -290,10 +299,12 @@ module wtb_cfg_sets
 
   // Active and last-known-good sets
   cfg_t active_d;
+  cfg_t active_q;
+  cfg_t lkg_q;
   logic active_mismatch;
   logic lkg_mismatch;
 
-  assign active_d = active_from_lkg ? lkg : shadow;
+  assign active_d = stored(active_from_lkg ? lkg : shadow);
 
   wtb_cpl_reg #(
       .WIDTH      (CFG_W),
@@ -303,7 +314,7 @@ module wtb_cfg_sets
       .rst_n   (rst_n),
       .we      (active_we),
       .d       (active_d),
-      .q       (active),
+      .q       (active_q),
       .mismatch(active_mismatch)
   );
 
@@ -315,9 +326,12 @@ module wtb_cfg_sets
       .rst_n   (rst_n),
       .we      (lkg_we),
       .d       (active),
-      .q       (lkg),
+      .q       (lkg_q),
       .mismatch(lkg_mismatch)
   );
+
+  assign active = stored(active_q);
+  assign lkg = stored(lkg_q);
 
   // Read port
   words_t active_words;
@@ -325,7 +339,7 @@ module wtb_cfg_sets
 
   assign active_words = cfg_to_words(active);
   assign lkg_words = cfg_to_words(lkg);
-  assign read_mapped = WORD_MASK[read_index] != '0;
+  assign read_mapped = MAPPED_MASK[read_index] != '0;
   assign read_shadow = shadow_words[read_index];
   assign read_active = active_words[read_index];
   assign read_lkg = lkg_words[read_index];

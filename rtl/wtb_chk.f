@@ -12,3 +12,5 @@ rtl/chk/wtb_failover_chk.sv
 rtl/chk/wtb_fault_chk.sv
 rtl/chk/wtb_regs_chk.sv
 rtl/chk/wtb_cfg_ref_chk.sv
+rtl/chk/wtb_fresh_chk.sv
+rtl/chk/wtb_fresh_lane_chk.sv

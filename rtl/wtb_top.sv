@@ -400,6 +400,38 @@ module wtb_top
       .reload_done()
   );
 
+  // Freshness monitors
+  logic [FRESH_N-1:0]       heartbeat;
+  logic [FRESH_N-1:0]       fresh_alarm;
+  logic [       31:0]       fresh_status;
+  logic [FRESH_N-1:0][31:0] fresh_last;
+
+  if (EN_FRESH) begin : g_fresh
+    logic step_apply;
+
+    assign step_apply = tick_if.tick && tick_if.bundle.op_apply && (xfer_if.op.kind == OP_STEP);
+
+    wtb_fresh u_fresh (
+        .clk       (clk_sys),
+        .rst_n     (rst_sys_sync_n),
+        .cfg       (sys_cfg_if),
+        .now       (tb_time[TIME_W-1:FRAC_W]),
+        .tb_valid  (tb_valid),
+        .step_apply(step_apply),
+        .heartbeat (heartbeat),
+        .evt_tgl   (fresh_evt_tgl),
+        .evt_seq   (fresh_evt_seq),
+        .evt_crc   (fresh_evt_crc),
+        .alarm     (fresh_alarm),
+        .status    (fresh_status),
+        .last      (fresh_last)
+    );
+  end else begin : g_no_fresh
+    assign fresh_alarm  = '0;
+    assign fresh_status = '0;
+    assign fresh_last   = '0;
+  end
+
   // Register unit
   logic manual_to_secondary;
   logic manual_to_primary;
@@ -425,9 +457,9 @@ module wtb_top
       .out_time           (tb_time),
       .tb_valid           (tb_valid),
       .tb_status          (tb_status_q),
-      .fresh_status       ('0),
-      .fresh_last         ('0),
-      .heartbeat          (),
+      .fresh_status       (fresh_status),
+      .fresh_last         (fresh_last),
+      .heartbeat          (heartbeat),
       .manual_to_secondary(manual_to_secondary),
       .manual_to_primary  (manual_to_primary),
       .sys_irq            (sys_irq),
@@ -446,6 +478,9 @@ module wtb_top
     sys_faults[F_ACCESS]        = sys_access;
     sys_faults[F_MONOTONIC]     = monotonic_fault;
     sys_faults[F_BOTH_BAD]      = both_bad;
+    for (int unsigned c = 0; c < FRESH_N; c++) begin
+      sys_faults[32'(F_FRESH0)+c] = fresh_alarm[c];
+    end
   end
 
   // The failover follows the live clk_ref stall, so the output resumes once clk_ref runs
@@ -477,13 +512,10 @@ module wtb_top
 
   assign tb_status = tb_status_q;
 
-  // Freshness monitors are not built, so their event inputs are unused
+  // Event inputs of the minimal build and the tick count above the slot index
   logic unused_inputs;
   assign unused_inputs = ^{
-    fresh_evt_tgl,
-    fresh_evt_seq,
-    fresh_evt_crc,
-    
+    EN_FRESH ? '0 : {fresh_evt_tgl, fresh_evt_seq, fresh_evt_crc, heartbeat},
     tick_count[RAW_TICK_W-1:SLOT_TICKS_LOG2+SLOT_IDX_W]
   };
 

@@ -231,8 +231,9 @@ package wtb_model_pkg;
   endfunction
 
   // Field masks and reset values of the shadow words, 0 mask for an unmapped word
+  // Without the freshness unit its words are mapped but store nothing
   function automatic void cfg_word_info(int index, output bit mapped, output logic [31:0] mask,
-                                        output logic [31:0] reset_value);
+                                        output logic [31:0] reset_value, input bit en_fresh = 1'b1);
     logic [11:0] offset;
     offset      = A_PRI_INC_LO + 12'(index * 4);
     mapped      = 1'b1;
@@ -314,6 +315,10 @@ package wtb_model_pkg;
               reset_value = 32'h400;
             end
           endcase
+          if (!en_fresh) begin
+            mask = 32'h0;
+            reset_value = 32'h0;
+          end
         end else if (offset >= A_FAULT_CFG && offset <= 12'h2FC) begin
           mask = 32'h1FF;
           reset_value = fault_cfg_reset(int'((offset - A_FAULT_CFG) >> 2));
@@ -630,7 +635,7 @@ package wtb_model_pkg;
       logic [31:0] mask;
       logic [31:0] value;
       for (int i = 0; i < CFG_WORDS; i++) begin
-        cfg_word_info(i, mapped, mask, value);
+        cfg_word_info(i, mapped, mask, value, en_fresh);
         shadow[i] = value;
         active[i] = value;
         lkg[i]    = value;
@@ -767,7 +772,7 @@ package wtb_model_pkg;
             if (base < 12'h100 || base > 12'h2FC) info.mapped = 1'b0;
             else begin
               info.set_index = cfg_index(base);
-              cfg_word_info(info.set_index, mapped, mask, value);
+              cfg_word_info(info.set_index, mapped, mask, value, en_fresh);
               info.mapped = mapped;
               info.mask = mask;
               info.reset_value = value;

@@ -92,13 +92,21 @@ module wtb_regs_chk
   else $error("ASSERTION FAILED: PREADY or PSLVERR high while clk_sys is in reset");
 
   // From the first edge of a reset on, every output holds its reset value
+  // The minimal build stores no freshness words
+  function automatic cfg_t reset_set();
+    cfg_t c;
+    c = cfg_reset();
+    if (!EN_FRESH) c.fresh = '0;
+    return c;
+  endfunction
+
   property outputs_reset;
     @(posedge clk) !rst_n && $past(
         !rst_n
     ) |-> prdata == '0 && !sys_irq && !lost_ref_clear && !manual_to_secondary &&
         !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
-        !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == cfg_reset() &&
-        lkg == cfg_reset() && shadow == cfg_reset();
+        !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == reset_set() &&
+        lkg == reset_set() && shadow == reset_set();
   endproperty
 
   assert property (outputs_reset)

@@ -423,6 +423,12 @@ module tb_regs #(
     return c;
   endfunction
 
+  // Bits each shadow word stores. The minimal build stores no freshness word.
+  function automatic logic [31:0] stored_mask(int unsigned i);
+    if (!EN_FRESH && i >= FRESH_WORD0 && i < FRESH_WORD0 + 3 * FRESH_N) return '0;
+    return cfg_word_mask(i);
+  endfunction
+
   // Writes every mapped word of a set into the shadow and the model
   task automatic write_set(input cfg_t c);
     words_t w;
@@ -430,7 +436,7 @@ module tb_regs #(
     for (int unsigned i = 0; i < CFG_WORDS; i++) begin
       if (cfg_word_mask(i) != '0 && w[i] != model_shadow[i]) begin
         wr_expect(word_addr(i), w[i], 1'b0, "shadow write");
-        model_shadow[i] = w[i];
+        model_shadow[i] = w[i] & stored_mask(i);
       end
     end
   endtask
@@ -511,6 +517,7 @@ module tb_regs #(
     fresh_status = $urandom();
     for (int ch = 0; ch < FRESH_N; ch++) fresh_last[ch] = $urandom();
     model_shadow = cfg_words(cfg_reset());
+    for (int unsigned i = 0; i < CFG_WORDS; i++) model_shadow[i] &= stored_mask(i);
     model_active = model_shadow;
     model_lkg = model_shadow;
 
