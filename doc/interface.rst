@@ -1740,9 +1740,11 @@ which it is seen.
 Checks
 ~~~~~~
 
-An interval is the time from the event that opens it to the next event. The
-first event after the channel is enabled only opens an interval. Every later
-event is judged once, by these checks:
+An interval is the time from the event that opens it to the next event. Every
+event is judged exactly once. The first event after the channel is enabled is
+judged without any check. It only opens an interval, and it already sets the
+channel's bit in FRESH_STATUS 15:8 and its sequence in FRESH_LAST. Every later
+event is judged by these checks:
 
 ==============  ===  ==========================================================
 Cause           Bit  The event fails when
