@@ -269,5 +269,15 @@
 /* Freshness status (clk_sys) */
 #define WTB_FRESH_STATUS        0xB00u
 #define WTB_FRESH_LAST(ch)      (0xB10u + 4u * (ch))
+#define WTB_FRESH_ALARM(ch)     (1u << (ch))
+#define WTB_FRESH_SEEN(ch)      (1u << (8 + (ch)))
+#define WTB_FRESH_SEQ_MASK      0x000000FFu
+#define WTB_FRESH_REPEATS_MASK  0x0000FF00u
+#define WTB_FRESH_REPEATS_SHIFT 8
+#define WTB_FRESH_CAUSE_EARLY   (1u << 16)
+#define WTB_FRESH_CAUSE_LATE    (1u << 17)
+#define WTB_FRESH_CAUSE_SEQ     (1u << 18)
+#define WTB_FRESH_CAUSE_FROZEN  (1u << 19)
+#define WTB_FRESH_CAUSE_OVERRUN (1u << 20)
 
 #endif /* WTB_REGS_H */
