@@ -246,28 +246,23 @@ module wtb_cfg_sets
     return s.no_rate || (!s.big && sum < STEP_SUM_W'(1 << STEP_P_W));
   endfunction
 
-  // Without the self-test its control word reads as zero and is not stored
-  function automatic cfg_t build_reset();
-    cfg_t c;
-    c = cfg_reset();
+  // Without the freshness unit or the self-test their words are not stored in any set and
+  // read as zero
+  function automatic cfg_t stored(cfg_t c);
+    cfg_t s;
+    s = c;
+    if (!EN_FRESH) s.fresh = '0;
     if (!EN_SELFTEST) begin
-      c.selftest_en     = 1'b0;
-      c.selftest_period = '0;
+      s.selftest_en     = 1'b0;
+      s.selftest_period = '0;
     end
-    return c;
+    return s;
   endfunction
 
-  function automatic words_t stored_mask();
-    words_t mask;
-    mask = cfg_to_words('1);
-    if (!EN_SELFTEST) mask[SELFTEST_WORD] = '0;
-    return mask;
-  endfunction
-
-  localparam cfg_t RESET_SET = build_reset();
+  localparam cfg_t RESET_SET = stored(cfg_reset());
   localparam words_t RESET_WORDS = cfg_to_words(RESET_SET);
-  localparam words_t WORD_MASK = cfg_to_words('1);
-  localparam words_t STORED_MASK = stored_mask();
+  localparam words_t WORD_MASK = cfg_to_words(stored('1));
+  localparam words_t MAPPED_MASK = cfg_to_words('1);
   localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
   localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
 
@@ -286,7 +281,7 @@ module wtb_cfg_sets
   assign merged_word = (shadow_words[write_index] & ~strb_mask) | (write_data & strb_mask);
 
   for (genvar i = 0; i < WORDS; i++) begin : g_word
-    if (STORED_MASK[i] != '0) begin : g_used
+    if (WORD_MASK[i] != '0) begin : g_used
       logic word_we;
 
       assign word_we = write_en && (write_index == INDEX_W'(i));
@@ -299,7 +294,7 @@ module wtb_cfg_sets
           .clk     (clk),
           .rst_n   (rst_n),
           .we      (word_we),
-          .d       (merged_word & STORED_MASK[i]),
+          .d       (merged_word & WORD_MASK[i]),
           .q       (shadow_words[i]),
           .mismatch(shadow_mismatch[i])
       );
@@ -313,10 +308,12 @@ module wtb_cfg_sets
 
   // Active and last-known-good sets
   cfg_t active_d;
+  cfg_t active_q;
+  cfg_t lkg_q;
   logic active_mismatch;
   logic lkg_mismatch;
 
-  assign active_d = active_from_lkg ? lkg : shadow;
+  assign active_d = stored(active_from_lkg ? lkg : shadow);
 
   wtb_cpl_reg #(
       .WIDTH      (CFG_W),
@@ -326,7 +323,7 @@ module wtb_cfg_sets
       .rst_n   (rst_n),
       .we      (active_we),
       .d       (active_d),
-      .q       (active),
+      .q       (active_q),
       .mismatch(active_mismatch)
   );
 
@@ -338,9 +335,12 @@ module wtb_cfg_sets
       .rst_n   (rst_n),
       .we      (lkg_we),
       .d       (active),
-      .q       (lkg),
+      .q       (lkg_q),
       .mismatch(lkg_mismatch)
   );
+
+  assign active = stored(active_q);
+  assign lkg = stored(lkg_q);
 
   // Read port
   words_t active_words;
@@ -348,7 +348,7 @@ module wtb_cfg_sets
 
   assign active_words = cfg_to_words(active);
   assign lkg_words = cfg_to_words(lkg);
-  assign read_mapped = WORD_MASK[read_index] != '0;
+  assign read_mapped = MAPPED_MASK[read_index] != '0;
   assign read_shadow = shadow_words[read_index];
   assign read_active = active_words[read_index];
   assign read_lkg = lkg_words[read_index];

@@ -16,3 +16,5 @@ rtl/chk/wtb_cfg_ref_chk.sv
 rtl/chk/wtb_selftest_chk.sv
 rtl/chk/wtb_lockstep_chk.sv
 rtl/chk/wtb_lockstep_pin_chk.sv
+rtl/chk/wtb_fresh_chk.sv
+rtl/chk/wtb_fresh_lane_chk.sv
