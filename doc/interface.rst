@@ -1810,9 +1810,9 @@ Cross-check  Above      band + 1, in 2^-16 ns       Outside the band
 Cross-check  Below      band - 1, in 2^-16 ns       Inside the band
 ===========  =========  ==========================  ========================================
 
-The sign of all injections of a round alternates from round to round, positive in the
-first round after a clk_ref reset, so both halves of the magnitude logic are
-exercised. The commit rules keep ON above OFF and the band above zero, so each
+The sign of all injections of a round alternates from round to round, positive
+in the first round after a clk_ref reset, so both halves of the magnitude logic
+are exercised. The commit rules keep ON above OFF and the band above zero, so each
 injection has exactly one correct answer.
 
 A round of the detector fails when any of its six answers is wrong, and a round
@@ -1851,14 +1851,14 @@ Resets, lost clocks and loads
 The comparators, their thresholds and the self-test all run on clk_ref, so
 nothing on clk_sys changes a round.
 
-* clk_sys lost, stalled or in reset: rounds go on as usual. The reload of the
-  active set that follows a clk_sys reset is a load like any other.
-* clk_ref stall: the self-test stops with its clock and continues where it was,
-  with the same count, when clk_ref runs again.
-* clk_ref reset: the count, the sign, both round counts and both fault levels are
-  cleared. The reset set (enabled, P = 4) is used until the load at tick 1,024.
-* Holdover, failover and re-phase: no effect on the rounds, and a round has no
-  effect on them.
+* While clk_sys is lost, stalled or in reset, rounds go on as usual. The reload
+  of the active set that follows a clk_sys reset is a load like any other.
+* A clk_ref stall stops the self-test with its clock, and it continues where it
+  was, with the same count, when clk_ref runs again.
+* A clk_ref reset clears the count, the sign, both round counts and both fault
+  levels. The reset set (enabled, P = 4) is used until the load at tick 1,024.
+* Holdover, failover and re-phase do not affect the rounds, and a round does not
+  affect them.
 * Commit, rollback and reload loads happen at position 0, never during a round.
   Their new period and enable are used from position 512 of the same slot, and
   their thresholds as described above.
