@@ -39,7 +39,6 @@ module wtb_cfg_sets
   localparam int unsigned FRESH_WORD0 = 32'(R_FRESH_BASE - R_PRI_INC_LO) / 4;
   localparam int unsigned FRESH_WORDS = 32'(FRESH_STRIDE) / 4;
   localparam int unsigned FAULT_WORD0 = 32'(R_FAULT_CFG_BASE - R_PRI_INC_LO) / 4;
-  localparam int unsigned SELFTEST_WORD = 32'(R_SELFTEST_CTRL - R_PRI_INC_LO) / 4;
 
   // Word view of a set
   function automatic words_t cfg_to_words(cfg_t c);
