@@ -1,0 +1,66 @@
+// Proof harness of the sys-side fault event crossing on two free-running clocks: clk_ref never
+// sees more events than clk_sys sent, and clk_sys never sends more than it saw. The
+// rules are checked until the first reset after the start.
+module wtb_event_bridge_prop (
+    input logic clk_sys,
+    input logic rst_sys_n,
+    input logic clk_ref,
+    input logic rst_ref_n,
+    input logic level
+);
+
+  localparam int unsigned COUNT_W = 6;
+
+  logic pulse;
+
+  wtb_event_bridge u_bridge (
+      .clk_sys  (clk_sys),
+      .rst_sys_n(rst_sys_n),
+      .clk_ref  (clk_ref),
+      .rst_ref_n(rst_ref_n),
+      .level    (level),
+      .pulse    (pulse)
+  );
+
+  // Both sides start in reset, and neither leaves it before the other has seen a clock edge
+  // in reset, as at power-up
+  logic sys_started_q = 1'b0;
+  logic ref_started_q = 1'b0;
+
+  always_comb begin
+    if (!sys_started_q || !ref_started_q) assume (!rst_sys_n && !rst_ref_n);
+  end
+
+  always_ff @(posedge clk_sys) sys_started_q <= 1'b1;
+  always_ff @(posedge clk_ref) ref_started_q <= 1'b1;
+
+  // Events seen and sent in clk_sys, pulses in clk_ref, counted since the start
+  logic [COUNT_W-1:0] seen_q = '0;
+  logic [COUNT_W-1:0] sent_q = '0;
+  logic [COUNT_W-1:0] pulses_q = '0;
+
+  always_ff @(posedge clk_sys) begin
+    if (rst_sys_n && u_bridge.event_seen) seen_q <= seen_q + 1'b1;
+    if (rst_sys_n && u_bridge.send) sent_q <= sent_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_ref) begin
+    if (rst_ref_n && pulse) pulses_q <= pulses_q + 1'b1;
+  end
+
+  // With no reset after the start, nothing is duplicated or invented
+  logic sys_reset_seen_q = 1'b0;
+  logic ref_reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk_sys) if (sys_started_q && !rst_sys_n) sys_reset_seen_q <= 1'b1;
+  always_ff @(posedge clk_ref) if (ref_started_q && !rst_ref_n) ref_reset_seen_q <= 1'b1;
+
+  always_comb begin
+    if (!sys_reset_seen_q && !ref_reset_seen_q) begin
+      assert (pulses_q <= sent_q);
+      assert (sent_q <= seen_q);
+      assert (sent_q <= pulses_q + 1'b1);
+    end
+  end
+
+endmodule
