@@ -438,7 +438,7 @@ Other runs
    * - formal
      - SymbiYosys proofs of the invariants at reduced widths, each bounded proof with its depth
    * - mutants
-     - 30 one-line RTL faults from ``dv/mutants/mutants.tsv``, each run against the test that must catch it
+     - 34 one-line RTL faults from ``dv/mutants/mutants.tsv``, each run against the test that must catch it
    * - synth
      - Synthesis and timing of the full-size design
    * - pnr

@@ -35,7 +35,8 @@ header is sw/wtb_regs.h.
 - Secondary timer computing base plus ticks times increment, rebasing every slot, reseeding
   after a ref-only reset or a clk_ref loss.
 - Tick and snapshot bridges with Gray-coded counts, tested at nominal rates, 3% offsets, jitter,
-  stalls and one-domain resets.
+  stalls and one-domain resets. Sys-side faults cross as acknowledged events, one confirmation
+  per event, and set loads missed by a stopped clk_sys are applied at its next tick.
 - Cross-check with band, N-of-M confirmation and missing-pair check.
 - Deviation detector with lost-clock checks, fast, slow and leaky phase windows, hysteresis and
   N-of-M, and reconfiguration at slot boundaries.
@@ -44,7 +45,8 @@ header is sw/wtb_regs.h.
   lockout and failback gate, manual switch and the monotonic guard.
 - Fault unit with 64 inputs, severity and reactions, error pin and 16-entry log.
 - APB4 register unit with the unlock key, complement-protected shadow, active and
-  last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback.
+  last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback,
+  and a ref register window whose answers survive a reset of either domain.
 
 The optional freshness monitors, self-test and lockstep units are not built yet (see
 doc/known_issues.rst). Their parameters exist and their registers read as zero.
@@ -81,5 +83,7 @@ each step, with their versions, are listed in tools/README.rst.
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 
 The detector and servo figures are unit-level, the failover figures come from the top-level
-testbench. Synthesis, layout and equivalence have not been run on this release (see
+testbench. After a clk_sys stall, tb_valid fell at the second clk_sys edge
+after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
+allows three. Synthesis, layout and equivalence have not been run on this release (see
 doc/known_issues.rst).
