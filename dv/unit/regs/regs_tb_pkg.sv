@@ -120,6 +120,10 @@ package regs_tb_pkg;
 
   typedef logic [31:0] words_t[CFG_WORDS];
 
+  // Cleared by a testbench of the build without the self-test, whose control word is not stored
+  bit selftest_built = 1'b1;
+  localparam int unsigned SELFTEST_WORD = 22;
+
   function automatic words_t cfg_words(cfg_t c);
     words_t w;
     foreach (w[i]) w[i] = '0;
@@ -173,6 +177,7 @@ package regs_tb_pkg;
         c.fault[id].enable
       };
     end
+    if (!selftest_built) w[SELFTEST_WORD] = '0;
     return w;
   endfunction
 
@@ -208,6 +213,12 @@ package regs_tb_pkg;
     end
     if (i >= FAULT_WORD0 && i < FAULT_WORD0 + FAULT_N) return 32'h0000_01FF;
     return '0;
+  endfunction
+
+  // Bits a shadow write keeps
+  function automatic logic [31:0] cfg_word_stored_mask(int unsigned i);
+    if (!selftest_built && i == SELFTEST_WORD) return '0;
+    return cfg_word_mask(i);
   endfunction
 
 endpackage

@@ -489,6 +489,7 @@ module tb_regs #(
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "map";
+    selftest_built = EN_SELFTEST;
     void'($urandom(seed));
 
     agent = new(port);

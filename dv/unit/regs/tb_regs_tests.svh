@@ -109,7 +109,8 @@ task automatic test_map();
   for (int i = 0; i < CFG_WORDS; i++) begin
     if (cfg_word_mask(i) != '0) begin
       wr_expect(word_addr(i), 32'hFFFF_FFFF, 1'b0, "shadow all ones");
-      rd_expect(word_addr(i), cfg_word_mask(i), $sformatf("shadow word %0d writable bits", i));
+      rd_expect(word_addr(i), cfg_word_stored_mask(i), $sformatf(
+                "shadow word %0d writable bits", i));
       wr_expect(word_addr(i), 32'h0, 1'b0, "shadow all zeros");
       rd_expect(word_addr(i), 32'h0, "shadow word zero");
       wr_expect(word_addr(i), model_shadow[i], 1'b0, "shadow restore");
@@ -1201,7 +1202,7 @@ task automatic test_traffic();
           wr(word_addr(index), value, err, strb);
           for (int b = 0; b < 4; b++) lanes[8*b+:8] = {8{strb[b]}};
           model_shadow[index] = ((model_shadow[index] & ~lanes) | (value & lanes)) &
-              cfg_word_mask(index);
+              cfg_word_stored_mask(index);
           check(!err, "random shadow write");
         end
       end
