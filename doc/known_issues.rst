@@ -22,8 +22,7 @@ Features not built
      - The self-test is built and tested at unit level (``make test-selftest``). top_selftest
        (on and off with the same seed, stuck compares forced at the top, random commits during
        rounds) is not written yet. The refusal of SELFTEST_CTRL with the enable set and a zero
-       period is checked only by the register unit's bound checker, whose reference rules come
-       from the same hands as the RTL, and by no directed case.
+       period has one directed case at unit level (regs_commit) and none at the top level.
    * - Lockstep copies
      - Not built. The failover controller and the fault core are separate modules, and the fault
        core has its inverted-state parameter, but no second copy or comparator exists. Faults 24

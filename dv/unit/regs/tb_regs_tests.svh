@@ -416,6 +416,7 @@ task automatic test_commit();
   expect_bad_commit(19, 32'h1_0000, CS_BAD_THRESH, "lockout zero");
   expect_bad_commit(20, 32'h0, CS_BAD_THRESH, "grace zero");
   expect_bad_commit(21, {w[21][31:16], 16'd1}, CS_BAD_THRESH, "error period 1");
+  expect_bad_commit(SELFTEST_WORD, 32'h0001_0000, CS_BAD_THRESH, "self-test enabled, period zero");
   expect_bad_commit(18, 32'd85_899_346, CS_BAD_SERVO, "servo clamp above its range");
   if (EN_FRESH) begin
     expect_bad_commit(FRESH_WORD0 + 3 * 1 + 2, w[FRESH_WORD0+3*1+2] & ~32'hFF00, CS_BAD_FRESH,
