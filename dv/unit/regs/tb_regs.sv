@@ -440,7 +440,7 @@ module tb_regs #(
   // Bits each shadow word stores. The minimal build stores no freshness word.
   function automatic logic [31:0] stored_mask(int unsigned i);
     if (!EN_FRESH && i >= FRESH_WORD0 && i < FRESH_WORD0 + 3 * FRESH_N) return '0;
-    return cfg_word_mask(i);
+    return cfg_word_stored_mask(i);
   endfunction
 
   // Writes every mapped word of a set into the shadow and the model
@@ -509,6 +509,7 @@ module tb_regs #(
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "map";
+    selftest_built = EN_SELFTEST;
     void'($urandom(seed));
 
     agent = new(port);
