@@ -104,28 +104,29 @@ module wtb_regs
   localparam reg_addr_t SET_SPAN = 12'h200;
 
   set_region_e        set_region;
-  reg_addr_t          set_offset;
   logic               set_mapped;
   logic        [31:0] set_shadow_word;
   logic        [31:0] set_active_word;
   logic        [31:0] set_lkg_word;
+  logic [INDEX_W-1:0] set_index;
 
   always_comb begin
     set_region = SET_NONE;
-    set_offset = '0;
     if (apb.paddr >= R_PRI_INC_LO && apb.paddr < R_PRI_INC_LO + SET_SPAN) begin
       set_region = SET_SHADOW;
-      set_offset = apb.paddr - R_PRI_INC_LO;
     end else if (apb.paddr >= R_PRI_INC_LO + ACTIVE_OFS &&
                  apb.paddr < R_PRI_INC_LO + ACTIVE_OFS + SET_SPAN) begin
       set_region = SET_ACTIVE;
-      set_offset = apb.paddr - (R_PRI_INC_LO + ACTIVE_OFS);
     end else if (apb.paddr >= R_PRI_INC_LO + LKG_OFS &&
                  apb.paddr < R_PRI_INC_LO + LKG_OFS + SET_SPAN) begin
       set_region = SET_LKG;
-      set_offset = apb.paddr - (R_PRI_INC_LO + LKG_OFS);
     end
   end
+
+  // The sets start at 0x100, 0x400 and 0x700 and span 0x200 bytes each, so inside a set the
+  // word index is the address with bit 8 inverted outside the active set. Taking it straight
+  // from the address keeps the region compares off the read path.
+  assign set_index = {apb.paddr[8] ^ (apb.paddr[11:9] != 3'b010), apb.paddr[7:2]};
 
   // Register kind of an address
   function automatic reg_kind_e kind_of(reg_addr_t addr, set_region_e region, logic mapped);
@@ -201,6 +202,16 @@ module wtb_regs
   logic                           dec_protect_q;
   logic                           dec_valid_q;
   logic           [         31:0] rdata_q;
+  set_region_e                    region_q;
+  logic           [         31:0] shadow_rdata_q;
+  logic           [         31:0] active_rdata_q;
+  logic           [         31:0] lkg_rdata_q;
+  reg_addr_t                      addr_q;
+  logic                           write_q;
+  logic           [         31:0] wdata_q;
+  logic           [          3:0] strb_q;
+  logic                           privileged_q;
+  logic           [  INDEX_W-1:0] write_index_q;
   reg_kind_e                      setup_kind;
   logic           [         31:0] setup_rdata;
   logic                           capture;
@@ -211,8 +222,10 @@ module wtb_regs
 
   assign setup_kind = kind_of(apb.paddr, set_region, set_mapped);
 
-  // An access phase with no decode behind it (its setup phase fell into reset) is decoded
-  // here and answered one cycle later.
+  // The request is registered here too, and the access phase works from these copies only,
+  // so no path runs from an APB input to PREADY, PSLVERR or PRDATA. An access phase with no
+  // decode behind it (its setup phase fell into reset) is decoded here and answered one cycle
+  // later.
   assign capture = apb.psel && (!apb.penable || !dec_valid_q);
 
   reg_addr_t fresh_offset;
@@ -263,30 +276,42 @@ module wtb_regs
       default: begin
         if (apb.paddr >= R_FRESH_LAST_BASE && apb.paddr < R_FRESH_LAST_BASE + reg_addr_t'(4 * FRESH_N)) begin
           setup_rdata = EN_FRESH ? fresh_last[fresh_offset[4:2]] : '0;
-        end else begin
-          case (set_region)
-            SET_SHADOW: setup_rdata = set_shadow_word;
-            SET_ACTIVE: setup_rdata = set_active_word;
-            SET_LKG: setup_rdata = set_lkg_word;
-            default: setup_rdata = '0;
-          endcase
         end
       end
     endcase
-    if (setup_kind == RK_NONE || setup_kind == RK_REF) setup_rdata = '0;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dec_kind_q    <= RK_NONE;
-      dec_protect_q <= 1'b0;
-      dec_valid_q   <= 1'b0;
-      rdata_q       <= '0;
+      dec_kind_q     <= RK_NONE;
+      dec_protect_q  <= 1'b0;
+      dec_valid_q    <= 1'b0;
+      rdata_q        <= '0;
+      region_q       <= SET_NONE;
+      shadow_rdata_q <= '0;
+      active_rdata_q <= '0;
+      lkg_rdata_q    <= '0;
+      addr_q         <= '0;
+      write_q        <= 1'b0;
+      wdata_q        <= '0;
+      strb_q         <= '0;
+      privileged_q   <= 1'b0;
+      write_index_q  <= '0;
     end else begin
       if (capture) begin
-        dec_kind_q    <= setup_kind;
-        dec_protect_q <= protected_of(apb.paddr, setup_kind);
-        rdata_q       <= setup_rdata;
+        dec_kind_q     <= setup_kind;
+        dec_protect_q  <= protected_of(apb.paddr, setup_kind);
+        rdata_q        <= setup_rdata;
+        region_q       <= set_region;
+        shadow_rdata_q <= set_shadow_word;
+        active_rdata_q <= set_active_word;
+        lkg_rdata_q    <= set_lkg_word;
+        addr_q         <= apb.paddr;
+        write_q        <= apb.pwrite;
+        wdata_q        <= apb.pwdata;
+        strb_q         <= apb.pstrb;
+        privileged_q   <= apb.pprot[0];
+        write_index_q  <= set_index;
       end
       if (capture) begin
         dec_valid_q <= 1'b1;
@@ -318,17 +343,19 @@ module wtb_regs
   logic base_ok;
   logic access_violation;
 
-  // The reset asserts before the first clock edge of the reset, and the decode register
-  // is only cleared at that edge, so the reset itself gates the access phase.
-  assign access = rst_n && apb.psel && apb.penable && dec_valid_q;
+  // The requester must follow a setup phase with its access phase and hold it until PREADY,
+  // so dec_valid_q stands for PSEL and PENABLE here (the checker asserts it). The reset
+  // asserts before the first clock edge of the reset, and the decode register is only
+  // cleared at that edge, so the reset itself gates the access phase.
+  assign access = rst_n && dec_valid_q;
   assign first = access && !ref_busy;
   assign ref_down = lost_ref || ticks.ref_in_reset;
-  assign wr = apb.pwrite;
-  assign full_strb = apb.pstrb == 4'hF;
+  assign wr = write_q;
+  assign full_strb = strb_q == 4'hF;
   assign unlocked = lock_q == LS_UNLOCKED;
 
   assign err_unmapped = dec_kind_q == RK_NONE;
-  assign err_priv = wr && !apb.pprot[0] && dec_kind_q != RK_LOCK;
+  assign err_priv = wr && !privileged_q && dec_kind_q != RK_LOCK;
   assign err_ro = wr && dec_kind_q == RK_RO;
   assign err_lock = wr && dec_protect_q && !unlocked;
   assign err_strb = wr && !full_strb &&
@@ -338,7 +365,7 @@ module wtb_regs
   assign base_ok = first && wr && !err_base;
   assign access_violation = first && wr && (err_priv || (err_lock && !err_unmapped && !err_ro &&
       (dec_kind_q != RK_REF || ref_writable(
-      apb.paddr
+      addr_q
   ))));
 
   // Register selects
@@ -353,16 +380,16 @@ module wtb_regs
   logic sel_amount_lo;
   logic sel_amount_hi;
 
-  assign sel_lock = apb.paddr == R_LOCK;
-  assign sel_ctrl = apb.paddr == R_CTRL;
-  assign sel_op_ctrl = apb.paddr == R_OP_CTRL;
-  assign sel_heartbeat = apb.paddr == R_HEARTBEAT;
-  assign sel_sys_fault = apb.paddr == R_SYS_FAULT;
-  assign sel_irq_en = apb.paddr == R_SYS_IRQ_EN;
-  assign sel_commit_timeout = apb.paddr == R_COMMIT_TIMEOUT;
-  assign sel_ref_timeout = apb.paddr == R_REF_TIMEOUT;
-  assign sel_amount_lo = apb.paddr == R_OP_AMOUNT_LO;
-  assign sel_amount_hi = apb.paddr == R_OP_AMOUNT_HI;
+  assign sel_lock = addr_q == R_LOCK;
+  assign sel_ctrl = addr_q == R_CTRL;
+  assign sel_op_ctrl = addr_q == R_OP_CTRL;
+  assign sel_heartbeat = addr_q == R_HEARTBEAT;
+  assign sel_sys_fault = addr_q == R_SYS_FAULT;
+  assign sel_irq_en = addr_q == R_SYS_IRQ_EN;
+  assign sel_commit_timeout = addr_q == R_COMMIT_TIMEOUT;
+  assign sel_ref_timeout = addr_q == R_REF_TIMEOUT;
+  assign sel_amount_lo = addr_q == R_OP_AMOUNT_LO;
+  assign sel_amount_hi = addr_q == R_OP_AMOUNT_HI;
 
   // CTRL commands
   logic commit_bit;
@@ -374,9 +401,9 @@ module wtb_regs
   logic commit_refuse;
   commit_status_e refuse_code;
 
-  assign commit_bit = apb.pwdata[CTRL_COMMIT];
-  assign to_secondary_bit = apb.pwdata[CTRL_TO_SECONDARY];
-  assign to_primary_bit = apb.pwdata[CTRL_TO_PRIMARY];
+  assign commit_bit = wdata_q[CTRL_COMMIT];
+  assign to_secondary_bit = wdata_q[CTRL_TO_SECONDARY];
+  assign to_primary_bit = wdata_q[CTRL_TO_PRIMARY];
   assign commit_unready = commit_pending || check_code != CS_OK;
   assign ctrl_err = (commit_bit && commit_unready) || (to_secondary_bit && to_primary_bit);
   assign commit_start = base_ok && sel_ctrl && commit_bit && !ctrl_err;
@@ -415,7 +442,25 @@ module wtb_regs
 
   assign apb.pready  = pready;
   assign apb.pslverr = pslverr;
-  assign apb.prdata  = dec_kind_q == RK_REF ? ref_rdata : rdata_q;
+
+  // The setup phase registers the word of each configuration set beside the other registers,
+  // and the choice between them and the zero of an unmapped read wait for the access phase.
+  // The address decode that picks the set and tests the mapping is too late on the setup path
+  // otherwise, and the output has time for one more multiplexer.
+  always_comb begin
+    if (dec_kind_q == RK_REF) begin
+      apb.prdata = ref_rdata;
+    end else if (dec_kind_q == RK_NONE) begin
+      apb.prdata = '0;
+    end else begin
+      case (region_q)
+        SET_SHADOW: apb.prdata = shadow_rdata_q;
+        SET_ACTIVE: apb.prdata = active_rdata_q;
+        SET_LKG: apb.prdata = lkg_rdata_q;
+        default: apb.prdata = rdata_q;
+      endcase
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Unlock sequence
@@ -429,9 +474,9 @@ module wtb_regs
       lock_q <= LS_LOCKED;
     end else if (write_event) begin
       if (sel_lock && dec_kind_q == RK_LOCK) begin
-        if (full_strb && apb.pwdata == UNLOCK_KEY1) begin
+        if (full_strb && wdata_q == UNLOCK_KEY1) begin
           lock_q <= LS_KEY1;
-        end else if (full_strb && apb.pwdata == UNLOCK_KEY2 && lock_q == LS_KEY1) begin
+        end else if (full_strb && wdata_q == UNLOCK_KEY2 && lock_q == LS_KEY1) begin
           lock_q <= LS_UNLOCKED;
         end else begin
           lock_q <= LS_LOCKED;
@@ -451,7 +496,7 @@ module wtb_regs
 
   always_comb begin
     for (int unsigned b = 0; b < 4; b++) begin
-      strb_mask[8*b+:8] = {8{apb.pstrb[b]}};
+      strb_mask[8*b+:8] = {8{strb_q[b]}};
     end
   end
 
@@ -465,7 +510,7 @@ module wtb_regs
       sel_ref_timeout: ctl_word[TIMEOUT_W-1:0] = ref_timeout;
       default: ctl_word = '0;
     endcase
-    ctl_word = (ctl_word & ~strb_mask) | (apb.pwdata & strb_mask);
+    ctl_word = (ctl_word & ~strb_mask) | (wdata_q & strb_mask);
   end
 
   wtb_cpl_reg #(
@@ -513,9 +558,6 @@ module wtb_regs
   logic               load_pulse;
   logic               commit_timeout_event;
   logic               rollback_event;
-  logic [INDEX_W-1:0] set_index;
-
-  assign set_index = set_offset[INDEX_W+1:2];
 
   wtb_cfg_sets #(
       .EN_FRESH(EN_FRESH),
@@ -524,9 +566,9 @@ module wtb_regs
       .clk            (clk),
       .rst_n          (rst_n),
       .write_en       (base_ok && dec_kind_q == RK_SHADOW),
-      .write_index    (set_index),
-      .write_data     (apb.pwdata),
-      .write_strb     (apb.pstrb),
+      .write_index    (write_index_q),
+      .write_data     (wdata_q),
+      .write_strb     (strb_q),
       .active_we      (active_we),
       .active_from_lkg(active_from_lkg),
       .lkg_we         (lkg_we),
@@ -580,10 +622,10 @@ module wtb_regs
       .rst_n        (rst_n),
       .amount_lo_we (rw_ok && sel_amount_lo),
       .amount_hi_we (rw_ok && sel_amount_hi),
-      .wdata        (apb.pwdata),
+      .wdata        (wdata_q),
       .strb_mask    (strb_mask),
       .request      (base_ok && sel_op_ctrl),
-      .request_kind (op_kind_e'(apb.pwdata[1:0])),
+      .request_kind (op_kind_e'(wdata_q[1:0])),
       .tick         (ticks.tick),
       .tick_op_apply(ticks.bundle.op_apply),
       .ref_in_reset (ticks.ref_in_reset),
@@ -609,10 +651,10 @@ module wtb_regs
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (ref_start),
-      .addr         (apb.paddr),
-      .write        (apb.pwrite),
-      .wdata        (apb.pwdata),
-      .strb         (apb.pstrb),
+      .addr         (addr_q),
+      .write        (write_q),
+      .wdata        (wdata_q),
+      .strb         (strb_q),
       .timeout_limit(ref_timeout),
       .ref_in_reset (ticks.ref_in_reset),
       .lost_ref     (lost_ref),
@@ -660,7 +702,7 @@ module wtb_regs
     fault_set[SF_ROLLBACK] = rollback_event;
   end
 
-  assign fault_clear = w1c_ok ? apb.pwdata[SF_W-1:0] : '0;
+  assign fault_clear = w1c_ok ? wdata_q[SF_W-1:0] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -680,7 +722,7 @@ module wtb_regs
       lost_clear_q <= fault_clear[SF_LOST_REF];
       to_secondary_q <= cmd_ok && sel_ctrl && to_secondary_bit;
       to_primary_q <= cmd_ok && sel_ctrl && to_primary_bit;
-      heartbeat_q <= (EN_FRESH && cmd_ok && sel_heartbeat) ? apb.pwdata[FRESH_N-1:0] : '0;
+      heartbeat_q <= (EN_FRESH && cmd_ok && sel_heartbeat) ? wdata_q[FRESH_N-1:0] : '0;
     end
   end
 
@@ -698,8 +740,6 @@ module wtb_regs
     ticks.tick_num,
     ticks.bundle,
     apb.pprot[2:1],
-    set_offset[APB_ADDR_W-1:INDEX_W+2],
-    set_offset[1:0],
     fresh_offset[APB_ADDR_W-1:5],
     fresh_offset[1:0]
   };

@@ -91,6 +91,14 @@ module wtb_regs_chk
   assert property (idle_in_reset)
   else $error("ASSERTION FAILED: PREADY or PSLVERR high while clk_sys is in reset");
 
+  // The response is registered from the setup phase, so it relies on the requester rules above
+  property ready_only_in_access;
+    @(posedge clk) disable iff (!rst_n) pready |-> psel && penable;
+  endproperty
+
+  assert property (ready_only_in_access)
+  else $error("ASSERTION FAILED: PREADY high outside an access phase");
+
   // From the first edge of a reset on, every output holds its reset value
   property outputs_reset;
     @(posedge clk) !rst_n && $past(
