@@ -345,25 +345,32 @@ module wtb_cfg_sets
     return words[i];
   endfunction
 
+  // The parts change only with a write to one of their three words, so the products are
+  // formed from the written value as if the write happened, and the write enable only decides
+  // at the register whether they load. That keeps the write checks off the product path.
   logic        [           31:0] pri_lo_next;
   logic        [INC_W-SEG_W-1:0] pri_hi_next;
   logic        [SLEW_RATE_W-1:0] slew_next;
+  logic                          parts_we;
   step_parts_t                   parts_q;
 
   assign pri_lo_next = word_next(
-      PRI_LO_WORD, shadow_words, write_en, write_index, write_data, strb_mask
+      PRI_LO_WORD, shadow_words, 1'b1, write_index, write_data, strb_mask
   );
   assign pri_hi_next = (INC_W - SEG_W)'(word_next(
-      PRI_HI_WORD, shadow_words, write_en, write_index, write_data, strb_mask
+      PRI_HI_WORD, shadow_words, 1'b1, write_index, write_data, strb_mask
   ));
   assign slew_next = SLEW_RATE_W'(word_next(
-      SLEW_WORD, shadow_words, write_en, write_index, write_data, strb_mask
+      SLEW_WORD, shadow_words, 1'b1, write_index, write_data, strb_mask
   ));
+  assign parts_we = write_en && (write_index == INDEX_W'(PRI_LO_WORD) ||
+                                 write_index == INDEX_W'(PRI_HI_WORD) ||
+                                 write_index == INDEX_W'(SLEW_WORD));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parts_q <= RESET_PARTS;
-    end else begin
+    end else if (parts_we) begin
       parts_q <= step_parts({pri_hi_next, pri_lo_next}, slew_next);
     end
   end

@@ -7,6 +7,15 @@ set ref_period 20000
 create_clock -name clk_sys -period $sys_period [get_ports clk_sys]
 create_clock -name clk_ref -period $ref_period [get_ports clk_ref]
 
+# Layout margin
+# Synthesis spends every picosecond of slack it is given on area, so a netlist that meets the
+# period exactly has nothing left for placement and routing. We hold back a tenth of each period
+# as setup uncertainty until a layout shows what it really needs.
+set sys_margin 278
+set ref_margin 2000
+set_clock_uncertainty -setup $sys_margin [get_clocks clk_sys]
+set_clock_uncertainty -setup $ref_margin [get_clocks clk_ref]
+
 # Crossings
 # The two clocks are asynchronous. We do not declare them as asynchronous clock
 # groups, because that would leave the crossing buses untimed. Every crossing bus
