@@ -172,11 +172,19 @@ def check_cpl(netlist, pattern):
     return len(prefixes), errors
 
 
-def check_reg(netlist, pattern):
+def check_reg(netlist, pattern, least=1):
     names = [name for name in netlist.flops if fits(name, pattern)]
-    if not names:
-        return 0, [f"reg {pattern}: no flip-flop of that name in the netlist"]
+    if len(names) < least:
+        return len(names), [f"reg {pattern}: {len(names)} flip-flops of that name, "
+                            f"{least} expected at least"]
     return len(names), []
+
+
+def check_none(netlist, pattern):
+    names = [name for name in netlist.flops if fits(name, pattern)]
+    if names:
+        return len(names), [f"none {pattern}: {len(names)} flip-flops such as {names[0]}"]
+    return 0, []
 
 
 def check_reads(netlist, register, source):
@@ -212,10 +220,11 @@ def main():
             words = line.split("#", 1)[0].split()
             if not words:
                 continue
-            if not ((len(words) == 3 and words[0] in ("cpl", "reg")) or
+            if not ((len(words) == 3 and words[0] in ("cpl", "reg", "none")) or
+                    (len(words) == 4 and words[0] == "reg" and words[3].isdigit()) or
                     (len(words) == 4 and words[0] == "reads")):
-                sys.exit(f"ERROR: {args.rules}:{number}: expected 'cpl|reg BUILDS PATTERN' "
-                         "or 'reads BUILDS REGISTER PATTERN'")
+                sys.exit(f"ERROR: {args.rules}:{number}: expected 'cpl|reg|none BUILDS PATTERN', "
+                         "'reg BUILDS PATTERN COUNT' or 'reads BUILDS REGISTER PATTERN'")
             kind, builds, pattern = words[:3]
             if builds != "all" and args.build not in builds.split(","):
                 continue
@@ -223,8 +232,13 @@ def main():
             if kind == "reads":
                 count, found = check_reads(netlist, pattern, words[3])
                 pattern = f"{pattern} <- {words[3]}"
+            elif kind == "reg":
+                least = int(words[3]) if len(words) == 4 else 1
+                count, found = check_reg(netlist, pattern, least)
+            elif kind == "none":
+                count, found = check_none(netlist, pattern)
             else:
-                count, found = (check_cpl if kind == "cpl" else check_reg)(netlist, pattern)
+                count, found = check_cpl(netlist, pattern)
             errors.extend(found)
             print(f"{kind:5} {pattern:72} {count:5} found")
     if rules == 0:
