@@ -7,7 +7,9 @@ only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
 was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
 the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
-the design decisions.
+the design decisions. A code review of the first release and one synthesis run
+of each build raised further faults. Their rows are named CR and carry the
+number under which each was raised.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -167,3 +169,39 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The load applies the same trim shift to the history entries from before
        it, so a restored trim belongs to the new nominal increment.
      - servo_case6 (unit), top_nominal_change
+   * - CR-1
+     - Synthesis proves that the complement copy of every complement-protected
+       register equals the inverted value, removes it, and turns the compare
+       into a constant. About 3,900 register bits became constants in each
+       build, the clk_ref integrity level among them, so the register-integrity
+       fault was not in the netlist.
+     - High
+     - Both copies in wtb_cpl_reg carry ``dont_touch`` and the compare register
+       ``keep``, and the bits outside a configuration word's field mask are no
+       longer registers. ``make synth`` lists every register bit that has no
+       flip-flop, and fails when a pair, its compare or an integrity level named
+       in syn/redundant.txt is missing from the netlist.
+     - ``make synth`` (both builds), regs_integrity
+   * - CR-7
+     - PREADY and PSLVERR were decoded in the access phase from PADDR, PWRITE,
+       PSTRB, PPROT and PWDATA, so combinational paths ran from the APB inputs
+       to the APB outputs (PADDR to PSLVERR was the latest path of the default
+       build).
+     - Medium
+     - The setup phase registers the request beside its decode, and the access
+       phase works from these registers only. The word of each configuration set
+       is registered in the setup phase too, and the choice between them waits
+       for the access phase. clk_sys registers still answer without a wait state.
+     - regs unit tests, top_reg_access, top_unlock, top_commit, top_ref_window;
+       ``make synth`` reports no path from an input port to an output port
+   * - CR-8
+     - Both builds met 2,778 ps by the synthesis estimate with 73 ps and 67 ps to
+       spare, which layout would not keep.
+     - Medium
+     - Synthesis spends all slack it is given on area, so the constraints now
+       hold back 10% of each period as setup uncertainty. The write path of the
+       slew-step products (from the lock state through the write checks into
+       the multiplier) loads the products under the write enable instead of
+       computing them behind it, and the setup-phase read path lost the set
+       choice (CR-7). No stated latency changed.
+     - ``make synth`` (both builds), figures in the README

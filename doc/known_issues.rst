@@ -43,10 +43,10 @@ Checks not run
        cells that cannot occur, and the rest are listed by the target.
    * - Formal proofs
      - Not written. The invariants are checked by bound assertions in simulation only.
-   * - Synthesis, layout and equivalence
-     - ``make synth`` exists and was run once on the default build during development, but the
-       timing of the full design has not been closed and no layout or equivalence run exists.
-       Several paths are known to exceed one 32-bit add per clk_sys cycle (see below).
+   * - Layout and equivalence
+     - ``make synth`` runs both builds outside CI and checks the register pairs in the netlist
+       (figures in the README). No layout and no equivalence check of the netlist against the
+       RTL has been run, so the timing figures rest on the synthesis estimate alone.
    * - Gate-level simulation
      - The synthesized netlist has not been simulated.
    * - Second simulator
@@ -97,10 +97,26 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Not closed. The monotonic guard's 96-bit compare into the output hold multiplexer, the
-       interpolator's 96-bit load equality and the operand multiplexer of the offset decay are
-       longer than one 32-bit add per cycle. The secondary's final stage does three 96-bit adds in
-       one clk_ref cycle, which is inside the 20 ns budget by estimate only.
+     - Met by the synthesis estimate only. ``make synth`` leaves 285 ps (default build) and 279 ps
+       (minimal build) of the 2,778 ps period, with 10% of the period held back as uncertainty.
+       The latest path of both builds is the slew-step product of the shadow set, from the
+       registered APB write through the word merge into the multiplier. Timed with ideal clocks
+       and before buffering it leaves only 87 ps and 24 ps, so a layout may need that product
+       split over two cycles, which would delay the validation that a commit right after a
+       slew-rate write relies on. The monotonic guard, the interpolator's load equality and the
+       offset decay meet the estimate with the uncertainty and were not pipelined. The
+       secondary's final stage leaves 8 ns of its 20 ns.
+   * - Constant register bits
+     - Of the register bits of the source, 645 have no flip-flop in either build (432 plainly
+       constant, 27 proved constant, 120 unread and 66 equal to another bit, listed by
+       ``make synth`` in removed_by_register.txt). A review by register name and width, without a
+       proof, found these expected: the fault log bits, fault core state and synchronizers of
+       faults 14 to 31, which are tied low while the optional units are missing (387 bits), the
+       zero upper bits of widened fields in the primary's load lead, the slew steps and a few
+       products (66 bits), and unread upper bits of counts and products. Three registers were not explained by the review and are left to their owners:
+       bank_bundle_q of the tick bridge (4 bits proved constant in bank 1), bank_num_q (1 bit)
+       and hold_count_q of the failover controller (1 bit). No bit of a register pair, compare or
+       integrity level is among them.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not

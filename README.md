@@ -81,5 +81,28 @@ each step, with their versions, are listed in tools/README.rst.
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 
 The detector and servo figures are unit-level, the failover figures come from the top-level
-testbench. Synthesis, layout and equivalence have not been run on this release (see
-doc/known_issues.rst).
+testbench. Layout and equivalence have not been run on this release (see doc/known_issues.rst).
+
+### Synthesis
+
+`make synth` maps both builds to the ASAP7 cells at the slow corner, writes its reports into
+`$(BUILD_DIR)/synth/<build>` and fails when a register pair, its compare or an integrity level
+listed in syn/redundant.txt is missing from the netlist (tools/README.rst describes the run). The
+constraints hold back 10% of each period as setup uncertainty, because synthesis spends any
+slack it is given on area. The spare time below is the slack plus that uncertainty.
+
+| Figure (`make synth`) | Default build | Minimal build |
+| --- | --- | --- |
+| Flip-flops | 35,247 | 35,247 |
+| Cells and area (library units) | 162,385 and 22,726 | 160,880 and 22,642 |
+| Register bits turned into constants | 133 | 141 |
+| Register bits of the source without a flip-flop | 645 | 645 |
+| clk_sys spare time by the layout estimate (target 10%) | 285 ps (10.3%) | 279 ps (10.0%) |
+| clk_sys spare time, ideal clocks before buffering | 87 ps (3.1%) | 24 ps (0.9%) |
+| clk_ref spare time, ideal clocks before buffering | 8,028 ps (40.1%) | 8,507 ps (42.5%) |
+| Paths from an input port to an output port | 0 | 0 |
+| Rules of syn/redundant.txt not met | 0 of 17 | 0 of 17 |
+
+The latest clk_sys path of both builds runs from the registered APB write into the slew-step
+products of the shadow set. The layout estimate counts wires, the clock tree and buffers at the
+ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
