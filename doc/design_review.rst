@@ -7,9 +7,9 @@ only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
 was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
 the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
-the design decisions. A code review of the first release and one synthesis run
-of each build raised further faults. Their rows are named CR and carry the
-number under which each was raised.
+the design decisions. A review of the landed RTL and one synthesis run of each
+build raised further faults. Their rows are named RR and carry the number under
+which each was raised.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -169,7 +169,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The load applies the same trim shift to the history entries from before
        it, so a restored trim belongs to the new nominal increment.
      - servo_case6 (unit), top_nominal_change
-   * - CR-1
+   * - RR-1
      - Synthesis proves that the complement copy of every complement-protected
        register equals the inverted value, removes it, and turns the compare
        into a constant. About 3,900 register bits became constants in each
@@ -182,7 +182,19 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        flip-flop, and fails when a pair, its compare or an integrity level named
        in syn/redundant.txt is missing from the netlist.
      - ``make synth`` (both builds), regs_integrity
-   * - CR-7
+   * - RR-2
+     - Review of the landed RTL, item 2. Holdover restores the whole trim from
+       the history, which holds the proportional response to that slot's pair
+       error. About 17 ppm per 1.4 ns of pair error stays in the holdover rate,
+       and the top level sees the trim wander by about 20 ppm at nominal clocks.
+     - High
+     - The history stores the integrator (the frequency estimate) next to the
+       running sum of the trims in force. Holdover restores the integrator, and
+       the base correction counts the trims in force against it.
+     - servo_hold_noise, servo_hold_slow, servo_hold_fast_only, servo_case3,
+       servo_case6 (unit, the model restores the integrator). The top-level
+       holdover rate is not measured yet
+   * - RR-7
      - PREADY and PSLVERR were decoded in the access phase from PADDR, PWRITE,
        PSTRB, PPROT and PWDATA, so combinational paths ran from the APB inputs
        to the APB outputs (PADDR to PSLVERR was the latest path of the default
@@ -194,7 +206,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        for the access phase. clk_sys registers still answer without a wait state.
      - regs unit tests, top_reg_access, top_unlock, top_commit, top_ref_window;
        ``make synth`` reports no path from an input port to an output port
-   * - CR-8
+   * - RR-8
      - Both builds met 2,778 ps by the synthesis estimate with 73 ps and 67 ps to
        spare, which layout would not keep.
      - Medium
@@ -203,5 +215,5 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        slew-step products (from the lock state through the write checks into
        the multiplier) loads the products under the write enable instead of
        computing them behind it, and the setup-phase read path lost the set
-       choice (CR-7). No stated latency changed.
+       choice (RR-7). No stated latency changed.
      - ``make synth`` (both builds), figures in the README
