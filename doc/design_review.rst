@@ -179,8 +179,10 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - Both copies in wtb_cpl_reg carry ``dont_touch`` and the compare register
        ``keep``, and the bits outside a configuration word's field mask are no
        longer registers. ``make synth`` lists every register bit that has no
-       flip-flop, and fails when a pair, its compare or an integrity level named
-       in syn/redundant.txt is missing from the netlist.
+       flip-flop, and fails when a pair, its compare, an integrity level or a
+       lockstep copy with its comparator named in syn/redundant.txt is missing
+       from the netlist. The lockstep copies are kept without attributes: the
+       run does not find them equal to the delayed main units.
      - ``make synth`` (both builds), regs_integrity
    * - RR-2
      - Review of the landed RTL, item 2. Holdover restores the whole trim from

@@ -112,26 +112,29 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met by the synthesis estimate only. ``make synth`` leaves 285 ps (default build) and 279 ps
+     - Met by the synthesis estimate only. ``make synth`` leaves 289 ps (default build) and 284 ps
        (minimal build) of the 2,778 ps period, with 10% of the period held back as uncertainty.
-       The latest path of both builds is the slew-step product of the shadow set, from the
-       registered APB write through the word merge into the multiplier. Timed with ideal clocks
-       and before buffering it leaves only 87 ps and 24 ps, so a layout may need that product
-       split over two cycles, which would delay the validation that a commit right after a
-       slew-rate write relies on. The monotonic guard, the interpolator's load equality and the
-       offset decay meet the estimate with the uncertainty and were not pipelined. The
-       secondary's final stage leaves 8 ns of its 20 ns.
+       The latest path of both builds by the estimate is the slew-step product of the shadow set,
+       from the registered APB write through the word merge into the multiplier. Timed with ideal
+       clocks and before buffering, the default build leaves only 15 ps (at the offset step of
+       the output stage) and the minimal build 70 ps (at the slew-step product), so a layout may
+       need these paths split over two cycles. For the product that would delay the validation
+       that a commit right after a slew-rate write relies on. The monotonic guard, the
+       interpolator's load equality and the offset decay meet the estimate with the uncertainty
+       and were not pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
-     - Of the register bits of the source, 645 have no flip-flop in either build (432 plainly
-       constant, 27 proved constant, 120 unread and 66 equal to another bit, listed by
-       ``make synth`` in removed_by_register.txt). A review by register name and width, without a
-       proof, found these expected: the fault log bits, fault core state and synchronizers of
-       faults 14 to 31, which are tied low while the optional units are missing (387 bits), the
+     - Of the register bits of the source, 645 have no flip-flop in the minimal build (432 plainly
+       constant, 27 proved constant, 120 unread and 66 equal to another bit) and 2,003 in the
+       default build, listed by ``make synth`` in removed_by_register.txt. A review by register
+       name and width, without a proof, found these expected: the fault log bits, fault core
+       state and synchronizers of faults that are tied low while the freshness monitors and the
+       self-test are missing, the same state bits in the lockstep copy of the fault core, the
        zero upper bits of widened fields in the primary's load lead, the slew steps and a few
-       products (66 bits), and unread upper bits of counts and products. Three registers were not explained by the review and are left to their owners:
-       bank_bundle_q of the tick bridge (4 bits proved constant in bank 1), bank_num_q (1 bit)
-       and hold_count_q of the failover controller (1 bit). No bit of a register pair, compare or
-       integrity level is among them.
+       products (66 bits), unread upper bits of counts and products, and bits of the lockstep
+       delay lines that equal another bit or carry a constant. Three registers were not
+       explained by the review and are left to their owners: bank_bundle_q of the tick bridge
+       (4 bits proved constant in bank 1), bank_num_q (1 bit in bank 0) and one bit of the failover
+       controller's state_q. No bit of a register pair, compare or integrity level is among them.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
@@ -174,9 +177,12 @@ These behaviours are known and are not covered by a failing test.
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
    * - Lockstep copies in synthesis
-     - The copies and comparators are separate instances so that synthesis can keep them, but no
-       synthesis run has shown them in the netlist yet, and nothing yet stops the tool from
-       storing a copy's state in true polarity.
+     - ``make synth`` keeps 51 of the 53 state bits of the failover controller's copy and 241 of
+       the 305 of the fault core's copy in the default build, and checks that each comparator
+       reads them. Of the rest, 64 bits of the fault core copy are constant (tied-low faults, as
+       in the main core) and 2 bits of the controller copy equal another bit. The synthesis keeps
+       the polarity of every register, so the copies store their state inverted as written. No
+       equivalence check of the netlist has been run.
    * - Lockstep coverage of the log storage
      - The fault log storage has no copy, as the specification allows. A flipped log entry is
        not detected, and neither is a fault in the fault_in synchronizers or in the merge of

@@ -87,23 +87,23 @@ testbench. Layout and equivalence have not been run on this release (see doc/kno
 ### Synthesis
 
 `make synth` maps both builds to the ASAP7 cells at the slow corner, writes its reports into
-`$(BUILD_DIR)/synth/<build>` and fails when a register pair, its compare or an integrity level
-listed in syn/redundant.txt is missing from the netlist (tools/README.rst describes the run). The
+`$(BUILD_DIR)/synth/<build>` and fails when a register pair, its compare, an integrity level or
+a lockstep copy listed in syn/redundant.txt is missing from the netlist (tools/README.rst describes the run). The
 constraints hold back 10% of each period as setup uncertainty, because synthesis spends any
 slack it is given on area. The spare time below is the slack plus that uncertainty.
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 35,247 | 35,247 |
-| Cells and area (library units) | 162,385 and 22,726 | 160,880 and 22,642 |
-| Register bits turned into constants | 133 | 141 |
-| Register bits of the source without a flip-flop | 645 | 645 |
-| clk_sys spare time by the layout estimate (target 10%) | 285 ps (10.3%) | 279 ps (10.0%) |
-| clk_sys spare time, ideal clocks before buffering | 87 ps (3.1%) | 24 ps (0.9%) |
-| clk_ref spare time, ideal clocks before buffering | 8,028 ps (40.1%) | 8,507 ps (42.5%) |
+| Flip-flops | 37,388 | 35,247 |
+| Cells and area (library units) | 166,023 and 23,572 | 161,959 and 22,735 |
+| Register bits turned into constants | 474 | 141 |
+| Register bits of the source without a flip-flop | 2,003 | 645 |
+| clk_sys spare time by the layout estimate (target 10%) | 289 ps (10.4%) | 284 ps (10.2%) |
+| clk_sys spare time, ideal clocks before buffering | 15 ps (0.5%) | 70 ps (2.5%) |
+| clk_ref spare time, ideal clocks before buffering | 8,659 ps (43.3%) | 8,540 ps (42.7%) |
 | Paths from an input port to an output port | 0 | 0 |
-| Rules of syn/redundant.txt not met | 0 of 17 | 0 of 17 |
+| Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-The latest clk_sys path of both builds runs from the registered APB write into the slew-step
-products of the shadow set. The layout estimate counts wires, the clock tree and buffers at the
+The latest clk_sys path of both builds by the estimate runs from the registered APB write into
+the slew-step products of the shadow set. The layout estimate counts wires, the clock tree and buffers at the
 ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
