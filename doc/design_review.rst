@@ -7,9 +7,9 @@ only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
 was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
 the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
-the design decisions. A code review of the first release
-found four faults in the clock-domain crossings (CR-1 to CR-4), and each was
-fixed in the RTL and, where it changed the behaviour, in the specification.
+the design decisions. A review of the landed RTL and one synthesis run of each
+build raised further faults. Their rows are named RR and carry the number under
+which each was raised.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -169,6 +169,21 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The load applies the same trim shift to the history entries from before
        it, so a restored trim belongs to the new nominal increment.
      - servo_case6 (unit), top_nominal_change
+   * - RR-1
+     - Synthesis proves that the complement copy of every complement-protected
+       register equals the inverted value, removes it, and turns the compare
+       into a constant. About 3,900 register bits became constants in each
+       build, the clk_ref integrity level among them, so the register-integrity
+       fault was not in the netlist.
+     - High
+     - Both copies in wtb_cpl_reg carry ``dont_touch`` and the compare register
+       ``keep``, and the bits outside a configuration word's field mask are no
+       longer registers. ``make synth`` lists every register bit that has no
+       flip-flop, and fails when a pair, its compare, an integrity level or a
+       lockstep copy with its comparator named in syn/redundant.txt is missing
+       from the netlist. The lockstep copies are kept without attributes: the
+       run does not find them equal to the delayed main units.
+     - ``make synth`` (both builds), regs_integrity
    * - RR-2
      - Review of the landed RTL, item 2. Holdover restores the whole trim from
        the history, which holds the proportional response to that slot's pair
@@ -181,7 +196,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - servo_hold_noise, servo_hold_slow, servo_hold_fast_only, servo_case3,
        servo_case6 (unit, the model restores the integrator). The top-level
        holdover rate is not measured yet
-   * - CR-1
+   * - RR-3
      - clk_sys is stopped over the slot tick whose bundle carries cfg_load.
        clk_ref loads the new set, but clk_sys never sees the load and keeps the
        commit pending with the old active set. No timeout ends it because
@@ -194,7 +209,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - regs_missed_load (unit): commit, LKG update and rollback each missed in
        a clk_sys stall, and a stall over a commit and the end of its grace
        period. Not covered at the top level
-   * - CR-2
+   * - RR-4
      - clk_sys restarts after a stall. tb_time holds its value from before the
        stall with tb_valid high until clk_sys observes a skipped tick, up to 16
        clk_sys cycles (12 measured).
@@ -204,7 +219,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        the stop, so tb_valid falls at the second edge after the restart.
      - top_sys_stall_valid (ten stalls of 120 ns to 3 us at random phases),
        top_sys_stall, bridges_* (the level through the tick bridge)
-   * - CR-3
+   * - RR-5
      - Software makes two access violations. Fault 11 was the sticky SYS_FAULT
        bit, so the second was neither confirmed nor logged. A sys-side fault
        level shorter than the synchronizer could be missed in clk_ref.
@@ -216,7 +231,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - bridges_events (one-cycle and back-to-back events of every sys-side
        fault, bursts, events across a clk_ref reset and stall, no event from a
        clk_sys reset), top_sys_fault_events, top_sys_fault_failover
-   * - CR-4
+   * - RR-6
      - A ref-window access is in flight when clk_ref resets. The reset returns
        the acknowledge toggle to zero, which looks like the answer when the
        outstanding request toggled to zero. Only the order of two
@@ -228,3 +243,26 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - regs_refwin_reset (unit): a read cut by a clk_ref reset at each of 41
        cycles of its access, once with clk_sys seeing the reset and once blind
        to it
+   * - RR-7
+     - PREADY and PSLVERR were decoded in the access phase from PADDR, PWRITE,
+       PSTRB, PPROT and PWDATA, so combinational paths ran from the APB inputs
+       to the APB outputs (PADDR to PSLVERR was the latest path of the default
+       build).
+     - Medium
+     - The setup phase registers the request beside its decode, and the access
+       phase works from these registers only. The word of each configuration set
+       is registered in the setup phase too, and the choice between them waits
+       for the access phase. clk_sys registers still answer without a wait state.
+     - regs unit tests, top_reg_access, top_unlock, top_commit, top_ref_window;
+       ``make synth`` reports no path from an input port to an output port
+   * - RR-8
+     - Both builds met 2,778 ps by the synthesis estimate with 73 ps and 67 ps to
+       spare, which layout would not keep.
+     - Medium
+     - Synthesis spends all slack it is given on area, so the constraints now
+       hold back 10% of each period as setup uncertainty. The write path of the
+       slew-step products (from the lock state through the write checks into
+       the multiplier) loads the products under the write enable instead of
+       computing them behind it, and the setup-phase read path lost the set
+       choice (RR-7). No stated latency changed.
+     - ``make synth`` (both builds), figures in the README

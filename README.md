@@ -86,5 +86,28 @@ each step, with their versions, are listed in tools/README.rst.
 The detector and servo figures are unit-level, the failover figures come from the top-level
 testbench. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
-allows three. Synthesis, layout and equivalence have not been run on this release (see
-doc/known_issues.rst).
+allows three. Layout and equivalence have not been run on this release (see doc/known_issues.rst).
+
+### Synthesis
+
+`make synth` maps both builds to the ASAP7 cells at the slow corner, writes its reports into
+`$(BUILD_DIR)/synth/<build>` and fails when a register pair, its compare, an integrity level or
+a lockstep copy listed in syn/redundant.txt is missing from the netlist (tools/README.rst describes the run). The
+constraints hold back 10% of each period as setup uncertainty, because synthesis spends any
+slack it is given on area. The spare time below is the slack plus that uncertainty.
+
+| Figure (`make synth`) | Default build | Minimal build |
+| --- | --- | --- |
+| Flip-flops | 37,388 | 35,247 |
+| Cells and area (library units) | 166,023 and 23,572 | 161,959 and 22,735 |
+| Register bits turned into constants | 474 | 141 |
+| Register bits of the source without a flip-flop | 2,003 | 645 |
+| clk_sys spare time by the layout estimate (target 10%) | 289 ps (10.4%) | 284 ps (10.2%) |
+| clk_sys spare time, ideal clocks before buffering | 15 ps (0.5%) | 70 ps (2.5%) |
+| clk_ref spare time, ideal clocks before buffering | 8,659 ps (43.3%) | 8,540 ps (42.7%) |
+| Paths from an input port to an output port | 0 | 0 |
+| Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
+
+The latest clk_sys path of both builds by the estimate runs from the registered APB write into
+the slew-step products of the shadow set. The layout estimate counts wires, the clock tree and buffers at the
+ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
