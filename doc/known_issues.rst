@@ -92,6 +92,13 @@ failing CI.
        primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
        whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
        is outside the servo phase target, which starts after 64 windows.
+   * - top_holdover, top_nominal_change
+     - Both check that the trim restored in holdover equals a trim that was in force in a slot
+       before the drift. The specification now restores the integrator, which the ports do not
+       show, so the check fails although the holdover runs as specified. top_holdover restored
+       -0.457 and +1.080 ppm where the trims before the drift spread from -16.6 to +23.4 ppm,
+       and every other check of both tests passed. The checks must be rewritten from the
+       current rule.
 
 Mutants
 =======
