@@ -11,8 +11,8 @@ the testbench, never from the design.
 
 The units whose corner cases are hard to reach from the ports also get their own
 testbenches: the crossing bridges, the timers, the cross-check, the deviation
-detector, the servo, the failover multiplexer, the fault unit and the register
-unit.
+detector, the servo, the failover multiplexer, the fault unit, the register
+unit and the freshness monitors.
 
 
 Testbench structure
@@ -49,6 +49,9 @@ Regs       dv/unit/regs         An APB driver and a model of the register map, l
                                 rollback and ref window, with resets of either domain.
 Servo      dv/unit/servo        Models of the secondary, the detector and the failover
                                 offset around the servo, and a real-valued model of the loop.
+Fresh      dv/unit/fresh        A model of the channel rules, compared every cycle with the
+                                state 4 to 8 cycles earlier, and the alarm latency of each
+                                rise against its bound.
 =========  ===================  ============================================================
 
 Top-level testbench
@@ -193,6 +196,20 @@ servo_feedforward        Feed-forward of a +100 ppm PRI_INC change
 servo_feedforward_neg    The same at -100 ppm
 servo_clip               Restore clamped at the bound
 servo_manual             Manual trim with both gains zero
+fresh_limits             Intervals 1 ns each side of FRESH_MIN and FRESH_MAX, late
+                         while idle, sequence +1 and +2, crc_limit and one more
+                         repeat, repeat count saturation, heartbeat channels
+fresh_reconfig           Limits tightened and loosened inside an interval, enable,
+                         disable with the alarm high, heartbeat switch, crc_limit
+                         lowered inside a run, seq_check set, random commits
+fresh_timebase           Steps, failover jumps of up to 40 ns, tb_valid low, and
+                         channels that stop during a suspension
+fresh_resets             clk_sys reset in mid-traffic and a toggle in the first
+                         cycle after it
+fresh_overrun            Heartbeats and toggles faster than the port rule on two
+                         channels, the other six checked throughout
+fresh_random             Random sources, commits, suspensions and jumps on all
+                         eight channels
 =======================  =============================================================
 
 Top-level tests

@@ -45,9 +45,11 @@ header is sw/wtb_regs.h.
 - Fault unit with 64 inputs, severity and reactions, error pin and 16-entry log.
 - APB4 register unit with the unlock key, complement-protected shadow, active and
   last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback.
+- Freshness monitors with eight channels, toggle or heartbeat events, interval, sequence and
+  frozen-frame checks judged in rotation by two checker lanes, and live reconfiguration.
 
-The optional freshness monitors, self-test and lockstep units are not built yet (see
-doc/known_issues.rst). Their parameters exist and their registers read as zero.
+The optional self-test and lockstep units are not built yet (see doc/known_issues.rst). Their
+parameters exist and their registers read as zero.
 
 ## Running the tests
 
