@@ -114,9 +114,10 @@ module wtb_fresh_chan
     end
   end
 
-  // Suspended time breaks the open interval until an event or a visit reopens it
+  // Suspended time breaks the open interval until an event or a visit reopens it. A restart
+  // leaves the flag alone, because it has no effect before the channel's first event.
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
+    if (!rst_n) begin
       broken_q <= 1'b0;
     end else if (suspended) begin
       broken_q <= 1'b1;
