@@ -11,8 +11,8 @@ the testbench, never from the design.
 
 The units whose corner cases are hard to reach from the ports also get their own
 testbenches: the crossing bridges, the timers, the cross-check, the deviation
-detector, the self-test, the servo, the failover multiplexer, the fault unit and
-the register unit.
+detector, the self-test, the servo, the failover multiplexer, the fault unit,
+the register unit and the freshness monitors.
 
 
 Testbench structure
@@ -58,6 +58,9 @@ Lockstep   dv/unit/lockstep     Both lockstepped units with their copies under r
                                 traffic and resets of either domain. Flips every state bit of
                                 the main unit and of the copy, and forces every compared bit
                                 on either side for one cycle.
+Fresh      dv/unit/fresh        A model of the channel rules, compared every cycle with the
+                                state 4 to 8 cycles earlier, and the alarm latency of each
+                                rise against its bound.
 =========  ===================  ============================================================
 
 Top-level testbench
@@ -228,6 +231,20 @@ lockstep_flip_main       Every state bit of both main units flipped in mid-traff
 lockstep_flip_copy       The same for every state bit of both copies
 lockstep_inject_main     Every compared bit forced for one cycle on the main side
 lockstep_inject_copy     Every compared bit forced for one cycle on the copy side
+fresh_limits             Intervals 1 ns each side of FRESH_MIN and FRESH_MAX, late
+                         while idle, sequence +1 and +2, crc_limit and one more
+                         repeat, repeat count saturation, heartbeat channels
+fresh_reconfig           Limits tightened and loosened inside an interval, enable,
+                         disable with the alarm high, heartbeat switch, crc_limit
+                         lowered inside a run, seq_check set, random commits
+fresh_timebase           Steps, failover jumps of up to 40 ns, tb_valid low, and
+                         channels that stop during a suspension
+fresh_resets             clk_sys reset in mid-traffic and a toggle in the first
+                         cycle after it
+fresh_overrun            Heartbeats and toggles faster than the port rule on two
+                         channels, the other six checked throughout
+fresh_random             Random sources, commits, suspensions and jumps on all
+                         eight channels
 =======================  =============================================================
 
 Top-level tests

@@ -47,10 +47,13 @@ header is sw/wtb_regs.h.
 - APB4 register unit with the unlock key, complement-protected shadow, active and
   last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback,
   and a ref register window whose answers survive a reset of either domain.
+- Freshness monitors with eight channels, toggle or heartbeat events, interval, sequence and
+  frozen-frame checks judged in rotation by two checker lanes, and live reconfiguration.
+- Latent-fault self-test of the detector and cross-check comparators.
+- Lockstep copies of the failover controller and the fault core.
 
-The lockstep copies of the failover controller and the fault core are built (EN_LOCKSTEP). The
-optional freshness monitors and self-test are not built yet (see doc/known_issues.rst). Their
-parameters exist and their registers read as zero.
+The three optional units are built in the default build and left out of the minimal build,
+where their registers read as zero.
 
 ## Running the tests
 
