@@ -340,17 +340,35 @@ These bounds hold at every clk_sys cycle outside a clk_sys reset:
   the output's advance in the switch cycle minus PRI_INC, is at most 40 ns in
   magnitude, and in practice one increment plus rounding.
 * While a trusted source drives the output, and outside a both-distrusted
-  episode, tb_time stays within XC_BAND + 100 ns of true time. True time is the
-  crystal time of the secondary as seeded. The bound assumes clk_sys within 3% of
-  nominal and the reset configuration of the band fault, under which the band
-  fault fails the output over within a few pairs of the band being crossed. A
-  step moves true time with it. The bound does not apply in the at most 16
-  clk_sys cycles after clk_sys restarts from a stall, during which tb_time may
-  still hold its stale value (see `clk_sys stall`_).
+  episode, tb_time is that source plus the output offset. The trusted source is
+  the primary while the output is on the primary and the interpolated secondary
+  while it is on the secondary. On the primary with a zero offset, tb_time is
+  therefore exactly the primary time of 9 cycles earlier. At a switch the output
+  keeps to the old source within the discontinuity bound above. The bound does
+  not apply in the at most 16 clk_sys cycles after clk_sys restarts from a
+  stall, during which tb_time may still hold its stale value (see `clk_sys
+  stall`_).
 * The output never differs from its source by more than the magnitude of the
   offset loaded at the last switch. That magnitude never grows between switches,
   except by a holdover base correction (see `Base correction without a step`_).
 
+The primary is the master time scale, and nothing in the block steers it to the
+crystal (the servo steers the secondary onto the primary). Against crystal time
+only the rate of the output is bounded. Take an interval of at least one slot of
+crystal time t in which one source drives the output, tb_valid stays high, and
+no step, switch, primary load or clk_sys restart falls. The advance of tb_time
+over the interval then differs from ``t * (1 + f)`` by at most ``r * t`` plus two
+increments of the source, where:
+
+* f is the clock offset in force. On the primary it is the sum of PRI_INC over
+  the clk_sys cycles of the interval divided by t, minus one. On the secondary
+  it is ``(SEC_INC + trim) / 20 ns - 1``, and because the trim is not seen at the
+  ports the bound on the secondary uses every trim within the servo clamp.
+* r is the slew rate (SLEW_RATE times 2^-20) when a slew or an offset decay runs
+  in the interval, and zero otherwise.
+
+The two increments cover the phase of the tick observation and of the
+interpolator at both ends of the interval.
 
 Failover
 ========
