@@ -356,7 +356,10 @@ The primary is the master time scale, and nothing in the block steers it to the
 crystal (the servo steers the secondary onto the primary). Against crystal time
 only the rate of the output is bounded. Take an interval of at least one slot of
 crystal time t in which one source drives the output, tb_valid stays high, and
-no step, switch, primary load or clk_sys restart falls. The advance of tb_time
+no step, switch, primary load or clk_sys restart falls, and which starts at
+least one tick after tb_valid rises. The first interpolator load after the
+secondary is seeded jumps forward over the ticks between the snapshot and the
+first valid secondary value, and the interval leaves that jump out. The advance of tb_time
 over the interval then differs from ``t * (1 + f)`` by at most ``r * t`` plus two
 increments of the source, where:
 

@@ -113,13 +113,6 @@ These behaviours are known and are not covered by a failing test.
      - The output holds while clk_ref is away, and the secondary is reseeded from that held
        value, so the timebase loses the time clk_ref was in reset (about 500 ns in
        ``make test-failover_refreset``).
-   * - Output against crystal time
-     - The specification bounds the output within XC_BAND + 100 ns of crystal time while a
-       trusted source drives it. With clk_sys at a steady in-tolerance offset nothing steers the
-       primary to the crystal (the servo steers the secondary onto the primary), so the gap
-       grows without limit: 1,093 ns after 21 ms at the offsets of
-       ``make top_commit_random_long``, which fails on it. The bound needs a specification
-       decision (against the trusted source, or a rate bound against the crystal).
    * - Monotonic guard
      - The guard is inactive while tb_valid is low. tb_time never decreases in any test, but the
        guard does not enforce it across an invalid interval.
@@ -139,6 +132,14 @@ These behaviours are known and are not covered by a failing test.
    * - Access violations
      - SYS_FAULT bit 11 is a sticky level, so a second access violation before software clears
        it is not confirmed or logged again.
+   * - Output time model at the top level
+     - The model follows the output exactly only on the primary. It takes the output value after
+       every primary load, so a wrong load value is not caught there (the timer and failover unit
+       tests check it). On the secondary the interpolator, the servo's trim per slot, the holdover
+       restore and the base correction are not modelled at the top level, and only the rate bound,
+       the legal controller moves, the lockout length and the never-decreasing output are checked.
+       A slew that is running when the output returns to the primary is followed only until it
+       ends, without its remaining amount.
    * - Servo holdover
      - The restored trim carries the proportional term of the slot it was taken from, so noise
        on that one pair stays in the holdover rate (about 17 ppm per 1.4 ns of pair error). A

@@ -98,13 +98,59 @@ wtb_top. It checks that:
   to the amount
 * the discontinuity at every switch is at most 40 ns
 * failback never happens while tb_status.lockout is set
-* tb_time stays within XC_BAND + 100 ns of true time, taken from real time scaled
-  by the clk_ref offset
 * the APB requester and completer follow the protocol, and PREADY is low in reset
 * safe_state falls only with a clk_ref reset, and every output has its reset value
   while its domain is in reset
 * irq, nmi, reset_req and safe_state follow a fault_in bit with that reaction
   within 5 clk_ref edges.
+
+Output time model and scoreboard
+--------------------------------
+
+The class wtb_time_scoreboard (package wtb_model_time_pkg) compares tb_time and
+tb_status with the model in every clk_sys cycle. It is fed by the clk_sys edges
+that the testbench counts, the clk_ref edges for crystal time, and the model's
+configuration sets and accepted timebase operations.
+
+While the output is on the primary, the model follows it exactly. It takes the
+output value once after each primary load, because the load value depends on the
+phase in which clk_sys observes the tick, and from then on predicts every cycle's
+advance as the sum of these terms, each of which must match to the LSB:
+
+* PRI_INC of the active set. After a load that changes it, the new value must
+  appear within 40 clk_sys cycles, once, and never before the load.
+* A step, exactly once, within 96 clk_sys cycles of its acceptance.
+* A slew addend of exactly the slew step with the sign of the amount in every
+  cycle from its start, and the exact remainder last, so that the whole amount is
+  absorbed. A change of the slew step may take effect within 70 cycles.
+* An offset decay move of exactly the slew step toward zero, or none, while
+  tb_status.decaying is set, and the remainder in the cycle where it clears. All
+  moves of one decay have the same sign.
+
+Any other advance is a mismatch. The model then takes the output value again
+and goes on. The offset absorbed by each decay on the primary is reported.
+
+Against the crystal only the rate is checked, as the specification states it.
+Crystal time is the count of clk_ref edges times 20 ns. Every interval of at
+least one slot with one source, tb_valid high for at least 16 cycles before its
+start, no step, switch, primary load,
+clk_sys restart or configuration change is judged. On the primary the advance
+must be the sum of PRI_INC over its cycles, within the slew rate times the
+interval when a slew or decay ran, plus two PRI_INC. On the secondary the advance
+must lie within SEC_INC plus or minus the servo clamp per 20 ns of crystal time,
+with the same slew term, plus two times SEC_INC and the clamp.
+
+The failover controller's states are taken from tb_status (primary, holdover,
+lockout, ready). Only the moves of the controller table are legal, and a lockout
+that runs to ready must end at the FO_CTRL.lockout-th slot tick after it started,
+within two ticks for the observation and the output pipeline.
+
+The secondary and the interpolator are not modelled exactly at the top level.
+On the secondary only the rate bound, the legal moves and the never-decreasing
+output are checked.
+
+Scoreboard of the transfers
+---------------------------
 
 The scoreboard compares every completed APB transfer with the reference model
 (PSLVERR and read data under a care mask, because a few bits change at moments
@@ -218,19 +264,19 @@ build except top_minimal.
    * - top_step_slew
      - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew
    * - top_time_bound
-     - TIME_MID against tb_time, exact advance and the true-time bound at 30 ppm with jitter, no detector or band fault
+     - TIME_MID against tb_time, exact advance and the rate bound against the crystal at 30 ppm with jitter, at least 30 judged intervals, no detector or band fault
    * - top_transient_recovery
-     - DR-1 and SR-2: clk_sys 0.5% fast for 10 slots, failover latency and discontinuity, holdover, re-phase, lockout, failback through the gate, log entries of faults 3 and 4 against the detector model, exact rate after the decay, true-time bound throughout
+     - DR-1 and SR-2: clk_sys 0.5% fast for 10 slots, failover latency and discontinuity, holdover, re-phase, lockout, failback through the gate, log entries of faults 3 and 4 against the detector model, exact rate after the decay, rate bound throughout
    * - top_ref_stall
-     - DR-6: clk_ref stopped for 1 us on the primary (sys_irq, lost flag, no frequency fault, no failover, small cross-check offset after the reseed), then on the secondary (tb_valid low, both_bad, fault 13, output lagging by the outage)
+     - DR-6: clk_ref stopped for 1 us on the primary (sys_irq, lost flag, no frequency fault, no failover, small cross-check offset after the reseed), then on the secondary (tb_valid low, both_bad, fault 13, output resuming from its frozen value)
    * - top_sys_stall
      - SR-1: clk_sys stopped for 1 us, tb_valid returns after the reload, fault 0 logged within 4 clk_ref cycles of the stop, no frequency fault, no failover
    * - top_sys_reset
-     - clk_sys reset during reads, a read in the first cycle after the reset, the output back on true time after the reload, clk_ref registers kept, fault 2
+     - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
      - DR-7: clk_ref reset during reads, REF_SCRATCH reset, still on the primary, and after a 0.5% failover no failback onto the bad primary for 10 slots
    * - top_clamp_decay
-     - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, true-time bound
+     - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: rollback only for confirmations after the load, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_flapping_primary
@@ -240,7 +286,7 @@ build except top_minimal.
    * - top_sys_fault_failover
      - DR-4: fault 11 with the failover reaction set by a commit, cycles from the PSLVERR edge to on_secondary, holdover while SYS_FAULT bit 1 stays set, failback after the clear, fault 11 logged once
    * - top_step_failback
-     - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output, offset unchanged, cross-check offset small
+     - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output placed by the time model within the decay, cross-check offset small
    * - top_fault_log
      - 20 confirmations: 16 entries and overflow 4, vectors, sequence numbers and time differences against the model, reads past the count, retire, W1C ignored while the input is high
    * - top_error_out

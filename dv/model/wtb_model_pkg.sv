@@ -606,6 +606,10 @@ package wtb_model_pkg;
 
     // Step and slew applied, for the checker
     longint      step_total_ns;
+    // every accepted operation, for the output time model
+    int          op_serial;
+    logic [1:0]  op_last_kind;
+    longint      op_last_amount;
 
     wtb_det_model det;
 
@@ -615,6 +619,7 @@ package wtb_model_pkg;
       en_lockstep = lockstep;
       det = new();
       step_total_ns = 0;
+      op_serial = 0;
       ref_in_reset = 1'b0;
       ref_stopped = 1'b0;
       ref_lost = 1'b0;
@@ -1252,6 +1257,9 @@ package wtb_model_pkg;
       op_aborted = 1'b0;
       op_kind = kind;
       op_known = 4'hF;
+      op_serial++;
+      op_last_kind = kind;
+      op_last_amount = amount;
       // clk_ref sees the request within 2 ticks and applies it 2 ticks later
       op_apply_time = $realtime + 5 * REF_PERIOD_NS;
       if (kind == OP_KIND_STEP) begin

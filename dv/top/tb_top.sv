@@ -4,6 +4,7 @@ module tb_top;
   timeunit 1ns; timeprecision 1ps;
 
   import wtb_model_pkg::*;
+  import wtb_model_time_pkg::*;
   import wtb_top_tb_pkg::*;
   import wtb_top_cov_pkg::*;
 
@@ -110,6 +111,7 @@ module tb_top;
 
   // Testbench state
   wtb_model    model;
+  wtb_time_scoreboard tsb;
   apb_agent    agent;
   top_coverage cov;
   int unsigned seed;
@@ -193,6 +195,39 @@ module tb_top;
     end
   end
 
+  // Crystal time from the clk_ref edges, which run also in the clk_ref reset
+  longint  crystal_edges = 0;
+  realtime crystal_edge_time = 0.0;
+  realtime sys_edge_time = 0.0;
+
+  always @(posedge clk_ref) begin
+    crystal_edges++;
+    crystal_edge_time = $realtime;
+  end
+
+  function automatic real crystal_ns();
+    real period;
+    real fraction;
+    period = u_osc_ref.current_period_ns();
+    fraction = ($realtime - crystal_edge_time) / period;
+    if (fraction > 1.0) fraction = 1.0;
+    return (real'(crystal_edges) + fraction) * REF_PERIOD_NS;
+  endfunction
+
+  // Output time model, every clk_sys cycle
+  always @(posedge clk_sys) begin
+    if (tsb != null && rst_sys_n) begin
+      if (sys_edge_time > 0.0 && $realtime - sys_edge_time > 4.0 * SYS_PERIOD_NS) tsb.sys_restart();
+      tsb.sys_edge(tb_time, tb_valid, tb_status, crystal_ns(),
+                   crystal_edges > 0 && $realtime - crystal_edge_time < 1.5 * u_osc_ref.current_period_ns());
+    end
+    sys_edge_time = $realtime;
+  end
+
+  always @(negedge rst_sys_n) if (tsb != null) tsb.sys_reset();
+
+  always @(negedge rst_ref_n) if (tsb != null) tsb.ref_reset();
+
   // Coverage sampling
   always @(posedge clk_sys)
     if (cov != null) cov.sys_edge(rst_sys_n, apb.psel, apb.penable, tb_time, tb_valid, tb_status, irq);
@@ -248,7 +283,6 @@ module tb_top;
     // the secondary starts from zero, so the first output is small
     check(ns_of(tb_time) < 2000.0, $sformatf("first valid tb_time %.1f ns after power-on", ns_of(tb_time)));
     @(posedge clk_sys);
-    dut.u_chk.calibrate();
   endtask
 
   // Reads and writes with the result returned
@@ -432,6 +466,7 @@ module tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4_000_000;
     void'($urandom(seed));
     model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP);
+    tsb = new(model);
     agent = new(apb, model, seed);
     cov = new(model);
     agent.board.cov = cov;
@@ -472,12 +507,13 @@ module tb_top;
   task automatic finish_test();
     int total_checks;
     int total_errors;
-    total_checks = checks + agent.board.checks + dut.u_chk.checks;
-    total_errors = errors + agent.board.errors + dut.u_chk.failures;
+    total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks;
+    total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors;
     $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",
              checks, agent.board.checks, dut.u_chk.checks, agent.transfers);
-    $display("output: max error against true time %.3f ns, switches %0d, max discontinuity %.3f ns",
-             dut.u_chk.max_error_ns, dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns);
+    tsb.report();
+    $display("output: switches %0d, max discontinuity %.3f ns, rate bound against the crystal exceeded by at most %.3f ns",
+             dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns, tsb.max_rate_error_ns);
     if (total_errors == 0 && total_checks > 0) $display("TEST PASSED: %s, %0d checks", test_name, total_checks);
     else $display("TEST FAILED: %s, %0d errors, %0d checks", test_name, total_errors, total_checks);
     $finish;

@@ -582,7 +582,9 @@ task automatic test_time_bound();
   check(data[OUT_VALID] && data[5:0] == 6'h0, $sformatf("OUT_STATUS %h on the primary", data));
   rd(A_FAULT_STATUS_LO, data);
   check(data[6:3] == 4'h0, $sformatf("no detector or band fault at 30 ppm, FAULT_STATUS %h", data));
-  $display("time bound: max error %.3f ns after %0d slots", dut.u_chk.max_error_ns, 40);
+  $display("time bound: %0d rate intervals after %0d slots, largest excess %.3f ns", tsb.rate_checks, 40,
+           tsb.max_rate_error_ns);
+  check(tsb.rate_checks >= 30, $sformatf("only %0d rate intervals judged on the primary", tsb.rate_checks));
 endtask
 
 // Configuration used by the failover tests: short lockout and grace, slow window of 16 slots
@@ -745,8 +747,6 @@ task automatic test_ref_stall();
   u_osc_ref.start();
   model.ref_start_event();
   stall_end_tick = model.tick;
-  // the output resumes from the frozen value and lags true time by the outage
-  dut.u_chk.shift_true(-1000.0);
   slot_disturbed = 1'b1;
   fork
     begin
@@ -871,10 +871,8 @@ task automatic test_sys_reset();
   $display("sys reset: setup phase in the reset took %0d wait states", waits);
   check(!ready_first && waits == 1, $sformatf("%0d wait states for a setup phase in the reset", waits));
   check(!error && data == 32'h400, $sformatf("COMMIT_TIMEOUT %h after the clk_sys reset", data));
-  // the secondary kept running, so the reloaded output is on true time
   wait (tb_valid === 1'b1);
   wait_sys(5);
-  $display("sys reset: output error against true time %.3f ns after the reload", dut.u_chk.last_error_ns);
   rd(A_REF_SCRATCH, data);
   check(data == 32'hA5A5_0001, "clk_ref register kept across the clk_sys reset");
   wait_slots(5);
@@ -936,8 +934,6 @@ task automatic test_ref_reset();
   model.ref_release_event();
   slots_since_reset = 0;
   have_boundary = 1'b0;
-  // the output lags by the reset while on the secondary
-  dut.u_chk.bound_ns = dut.u_chk.bound_ns + 300.0;
   for (int i = 0; i < 10; i++) begin
     wait_slots(1);
     check(tb_status[0], $sformatf("no failback onto the bad primary %0d slots after the clk_ref reset", i + 1));
@@ -966,8 +962,6 @@ task automatic test_clamp_decay();
   end
   rd(A_FAULT_STATUS_LO, data);
   check(!data[12], "monotonic guard fault not raised");
-  $display("clamp: error against true time %.3f ns, max %.3f ns", dut.u_chk.last_error_ns,
-           dut.u_chk.max_error_ns);
   u_osc_sys.set_ppm(0.0);
 endtask
 
@@ -1174,7 +1168,6 @@ task automatic test_random();
   u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
   u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
   u_osc_ref.set_jitter_bound(real'($urandom_range(0, 200)));
-  dut.u_chk.bound_ns = 800.0;
   // fault_in 8 to 15 get an irq reaction
   agent.unlock();
   begin
@@ -1302,8 +1295,7 @@ task automatic test_step_failback();
   bit error;
   longint done_tick;
   longint onset_tick;
-  real error_before;
-  real error_after;
+  int steps_before;
   cfg_write_t writes[$];
   agent.unlock();
   // a slow slew rate keeps the failover offset alive until well after the failback
@@ -1345,7 +1337,7 @@ task automatic test_step_failback();
   check(tb_status[3], "offset still decaying after the failback");
 
   // step of 1000 ns in the decay
-  error_before = dut.u_chk.last_error_ns;
+  steps_before = tsb.steps_seen;
   dut.u_chk.step_pending = 96'(1000) << 32;
   dut.u_chk.step_seen = 1'b0;
   dut.u_chk.step_count = 0;
@@ -1355,19 +1347,17 @@ task automatic test_step_failback();
   wr(A_OP_CTRL, 32'd1);
   wait_ticks(20);
   wait_sys(5);
-  error_after = dut.u_chk.last_error_ns;
   dut.u_chk.step_watch = 1'b0;
   rd(A_OP_STATUS, data);
   begin
     real extra_ns;
     extra_ns = ns_of(dut.u_chk.step_advance - 96'(dut.u_chk.pri_inc));
-    $display("step failback: %0d step cycles, extra %.6f ns, error against true time %.3f ns before, %.3f ns after",
-             dut.u_chk.step_count, extra_ns, error_before, error_after);
+    $display("step failback: %0d step cycles, extra %.6f ns, %0d steps in the time model",
+             dut.u_chk.step_count, extra_ns, tsb.steps_seen - steps_before);
     check(dut.u_chk.step_count == 1, $sformatf("the output stepped %0d times", dut.u_chk.step_count));
     check(extra_ns > 999.9 && extra_ns < 1000.1, $sformatf("step of %.6f ns at the output", extra_ns));
-    // both sources stepped, so the offset and the error against true time are unchanged
-    check(error_after - error_before < 1.0 && error_before - error_after < 1.0,
-          "error against true time unchanged by the step");
+    // both sources stepped, so the decay goes on around the step without a change of offset
+    check(tsb.steps_seen == steps_before + 1, "the time model placed the step once in the decay");
   end
   check(tb_status[3] && !tb_status[0], "still decaying on the primary after the step");
   dut.u_chk.step_pending = '0;
@@ -1866,7 +1856,6 @@ task automatic holdover_excursion(input string label, input real ppm, input int 
   check(tb_status[3] === 1'b0, $sformatf("%s: offset decayed within 40 slots", label));
   check(tb_status[0] === 1'b1 && tb_status[5] === 1'b1, $sformatf("%s: still in holdover on the secondary", label));
   holdover_rate(label, 24, sec_inc, restored, rate_ppm);
-  $display("%s: error against crystal time after the decay %.3f ns", label, dut.u_chk.last_error_ns);
 endtask
 
 // DR-2: holdover keeps crystal time after a slow clk_sys drift of +300 and -300 ppm
@@ -2047,7 +2036,6 @@ task automatic test_commit_random();
   u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
   u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
   u_osc_ref.set_jitter_bound(real'($urandom_range(0, 100)));
-  dut.u_chk.bound_ns = 800.0;
   agent.driver.max_gap = 6;
   agent.unlock();
   wait_slots(4);

@@ -48,13 +48,6 @@ module wtb_top_chk (
   logic [95:0] slew_step_limit = '0;
   logic [95:0] slew_extra_sum = '0;
   longint      slew_cycles = 0;
-  bit          bound_enable = 1'b0;
-  real         bound_ns = 600.0;
-  real         ref_ppm = 0.0;
-  real         true_base_ns = 0.0;
-  realtime     true_base_time = 0.0;
-  real         max_error_ns = 0.0;
-  real         last_error_ns = 0.0;
   logic [31:0] react_irq_mask = '0;
   logic [31:0] react_nmi_mask = '0;
   logic [31:0] react_reset_mask = '0;
@@ -81,23 +74,6 @@ module wtb_top_chk (
 
   function automatic real time_ns(logic [95:0] value);
     return real'(value[95:32]) + real'(value[31:0]) * LSB_NS;
-  endfunction
-
-  function automatic real true_time_ns();
-    return true_base_ns + real'($realtime - true_base_time) * (1.0 + ref_ppm * 1.0e-6);
-  endfunction
-
-  // Start the bound check from the present output value
-  function automatic void calibrate();
-    true_base_ns   = time_ns(tb_time);
-    true_base_time = $realtime;
-    max_error_ns   = 0.0;
-    bound_enable   = 1'b1;
-  endfunction
-
-  // A step moves the output and true time together
-  function automatic void shift_true(real amount_ns);
-    true_base_ns = true_base_ns + amount_ns;
   endfunction
 
   function automatic void fail(string message);
@@ -155,7 +131,6 @@ module wtb_top_chk (
         if (advance != 96'(pri_inc)) begin
           if (step_pending != '0 && !step_seen && advance == 96'(pri_inc) + step_pending) begin
             step_seen = 1'b1;
-            true_base_ns = true_base_ns + time_ns(step_pending);
           end else begin
             fail($sformatf("tb_time advanced by %h, expected %h", advance, 96'(pri_inc)));
           end
@@ -166,7 +141,6 @@ module wtb_top_chk (
           advance > 96'(pri_inc) + (step_pending >> 1)) begin
         step_count++;
         step_advance = advance;
-        if (!step_seen) true_base_ns = true_base_ns + time_ns(step_pending);
         step_seen = 1'b1;
       end
 
@@ -177,9 +151,6 @@ module wtb_top_chk (
         if (extra != '0) begin
           slew_cycles++;
           slew_extra_sum = slew_extra_sum + extra;
-          // true time follows the slew
-          if (extra[95]) true_base_ns = true_base_ns - time_ns(-extra);
-          else true_base_ns = true_base_ns + time_ns(extra);
           checks++;
           if (extra > slew_step_limit && -extra > slew_step_limit)
             fail($sformatf("slew added %h in one cycle, limit %h", extra, slew_step_limit));
@@ -237,19 +208,6 @@ module wtb_top_chk (
       if (sys_run_cycles > 3 && previous_status[STATUS_ON_SECONDARY] && !tb_status[STATUS_ON_SECONDARY]) begin
         checks++;
         if (tb_status[STATUS_LOCKOUT]) fail("failback while the lockout is counting");
-      end
-
-      // bound against true time
-      if (bound_enable && tb_valid && restart_countdown == 0) begin
-        real error_ns;
-        error_ns = time_ns(tb_time) - true_time_ns();
-        last_error_ns = error_ns;
-        if (error_ns < 0.0) error_ns = -error_ns;
-        if (error_ns > max_error_ns) max_error_ns = error_ns;
-        checks++;
-        if (error_ns > bound_ns)
-          fail($sformatf("tb_time %.3f ns is %.3f ns off true time, bound %.1f ns", time_ns(tb_time),
-                         error_ns, bound_ns));
       end
 
       previous_time   <= tb_time;
