@@ -5,6 +5,7 @@ module tb_top;
 
   import wtb_model_pkg::*;
   import wtb_model_time_pkg::*;
+  import wtb_model_servo_pkg::*;
   import wtb_top_tb_pkg::*;
   import wtb_top_cov_pkg::*;
 
@@ -499,6 +500,7 @@ module tb_top;
       "holdover": test_holdover();
       "nominal_change": test_nominal_change();
       "commit_random": test_commit_random();
+      "servo_model": test_servo_model();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -2098,3 +2098,71 @@ task automatic test_commit_random();
   check(false_faults * 1000 <= commits, $sformatf("%0d false faults in %0d commits", false_faults, commits));
   check(accepted == commits, "every random valid commit accepted");
 endtask
+
+// Servo loop per slot against the exact and the real-valued model, clk_sys +50 ppm from power-on.
+// The boundary pair's offset is read between positions 6 and 22, before the pair of tick 16
+// arrives, and the trim after the decision at position 32 has become visible at 41. The reset
+// gains are powers of two, so after the phase target a commit sets gains whose products need
+// the guard bits and the rounding, with a shift above 16 for Ki.
+task automatic test_servo_model();
+  wtb_servo_model servo;
+  logic [31:0] first_low;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] status;
+  logic [31:0] trim_word;
+  longint error;
+  int read_position;
+  int kept;
+  real phase_ns;
+  servo = new();
+  u_osc_sys.set_ppm(50.0);
+  check(model.tick < SLOT_TICKS, $sformatf("servo model started at tick %0d, after the first update", model.tick));
+  kept = 0;
+  phase_ns = 0.0;
+  for (int slot = 1; slot <= 84; slot++) begin
+    wait_tick_phase(6);
+    rd(A_XC_OFFSET_LO, first_low);
+    if (int'(model.tick % SLOT_TICKS) < 12) wait_tick_phase(12);
+    rd(A_XC_OFFSET_LO, low);
+    rd(A_XC_OFFSET_HI, high);
+    read_position = int'(model.tick % SLOT_TICKS);
+    check(read_position <= 22, $sformatf("slot %0d: offset read ended at position %0d", slot, read_position));
+    if (low != first_low)
+      $display("servo model: slot %0d, the boundary pair arrived between positions 6 and 12", slot);
+    error = wtb_servo_model::error_of({high[15:0], low});
+    phase_ns = real'(error) / 65536.0;
+
+    wait_tick_phase(44);
+    rd(A_SERVO_STATUS, status);
+    rd(A_SERVO_TRIM_ACT, trim_word);
+    if (status[6])
+      servo.update(error, model.active[cfg_index(A_SERVO_KP)], model.active[cfg_index(A_SERVO_KI)],
+                   model.active[cfg_index(A_SERVO_CLAMP)]);
+    else kept++;
+    check(longint'($signed(trim_word)) == servo.trim,
+          $sformatf("slot %0d: SERVO_TRIM_ACT %0d, model %0d (error %0d, updated %0d)", slot, $signed(trim_word),
+                    servo.trim, error, status[6]));
+    if (status[6])
+      check(servo.real_error(longint'($signed(trim_word))) <= 1.0,
+            $sformatf("slot %0d: trim %0d is %.3f LSB off the real-valued loop", slot, $signed(trim_word),
+                      servo.real_error(longint'($signed(trim_word)))));
+    if (slot == 65) begin
+      $display("servo model: phase error %.3f ns after 64 slots at +50 ppm", phase_ns);
+      check(phase_ns <= 20.0 && phase_ns >= -20.0, $sformatf("phase error %.3f ns after 64 slots", phase_ns));
+      begin
+        cfg_write_t writes[$];
+        bit error_flag;
+        wait_tick_phase(60);
+        writes.push_back(cw(A_SERVO_KP, 32'h000B_5BA0));
+        writes.push_back(cw(A_SERVO_KI, 32'h0012_C350));
+        commit(writes, error_flag);
+        check(!error_flag, "gain commit accepted");
+      end
+    end
+  end
+  $display("servo model: %0d updates, %0d slots kept, trim %0d LSB, worst %.3f LSB from the real-valued loop",
+           servo.updates, kept, servo.trim, servo.max_real_error);
+  check(servo.updates >= 78, $sformatf("only %0d loop updates in 84 slots", servo.updates));
+  check(model.active[cfg_index(A_SERVO_KI)] == 32'h0012_C350, "the new gains were in force at the end");
+endtask

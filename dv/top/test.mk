@@ -3,7 +3,7 @@
 # Every test in TESTS runs in CI. top_holdover runs about 290 s and top_nominal_change about
 # 100 s, because each needs 64 disciplined slots and a slow-check confirmation. The others run
 # under 60 s each. top_commit_random_long below is the only run outside TESTS.
-TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
+TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv dv/model/wtb_model_servo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
@@ -43,6 +43,7 @@ $(eval $(call top_test,minimal,122,3000000,$$(TOP_MINIMAL_VFLAGS)))
 $(eval $(call top_test,holdover,123,5000000))
 $(eval $(call top_test,nominal_change,124,2000000))
 $(eval $(call top_test,commit_random,125,1500000))
+$(eval $(call top_test,servo_model,127,1200000))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.

@@ -1,0 +1,86 @@
+// Discipline servo loop, exact in integer arithmetic and as a real-valued loop
+package wtb_model_servo_pkg;
+
+  class wtb_servo_model;
+    // integrator with 16 guard bits below the trim LSB
+    logic signed [127:0] integrator;
+    longint              trim;
+    real                 integrator_real;
+    real                 trim_real;
+    int                  updates;
+    real                 max_real_error;
+
+    function new();
+      integrator = '0;
+      trim = 0;
+      integrator_real = 0.0;
+      trim_real = 0.0;
+      updates = 0;
+      max_real_error = 0.0;
+    endfunction
+
+    // Error of a pair: the Q32.16 offset saturated to signed 32 bits
+    static function longint error_of(logic [47:0] offset);
+      longint value;
+      value = longint'($signed(offset));
+      if (value > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
+      if (value < -64'sh8000_0000) return -64'sh8000_0000;
+      return value;
+    endfunction
+
+    // Gain times error in units of 2^-16 trim LSB, exact up to a shift of 16, rounded down beyond
+    static function logic signed [127:0] product(logic [31:0] gain_word, longint error);
+      logic signed [127:0] value;
+      int shift;
+      value = 128'(signed'({1'b0, gain_word[15:0]})) * 128'(error);
+      shift = int'(gain_word[20:16]);
+      if (shift <= 16) return value <<< (16 - shift);
+      return value >>> (shift - 16);
+    endfunction
+
+    static function real gain_of(logic [31:0] gain_word);
+      return real'(gain_word[15:0]) / real'(longint'(1) << gain_word[20:16]);
+    endfunction
+
+    // One PI step: trim = clamp(round((Kp * e + I) / 2^16)), I = clamp(I + Ki * e)
+    function void update(longint error, logic [31:0] kp_word, logic [31:0] ki_word, logic [31:0] clamp_word);
+      logic signed [127:0] bound;
+      logic signed [127:0] sum;
+      logic signed [127:0] rounded;
+      logic signed [127:0] next_integrator;
+      real                 bound_real;
+      real                 error_real;
+      bound = (clamp_word > 32'h7FFF_FFFF) ? 128'sh7FFF_FFFF : 128'(clamp_word);
+      bound_real = real'(longint'(bound));
+
+      sum = product(kp_word, error) + integrator;
+      rounded = (sum + 128'sh8000) >>> 16;
+      if (rounded > bound) rounded = bound;
+      if (rounded < -bound) rounded = -bound;
+      trim = longint'(rounded);
+      next_integrator = integrator + product(ki_word, error);
+      if (next_integrator > (bound <<< 16)) next_integrator = bound <<< 16;
+      if (next_integrator < -(bound <<< 16)) next_integrator = -(bound <<< 16);
+      integrator = next_integrator;
+
+      error_real = real'(error);
+      trim_real = gain_of(kp_word) * error_real + integrator_real;
+      if (trim_real > bound_real) trim_real = bound_real;
+      if (trim_real < -bound_real) trim_real = -bound_real;
+      integrator_real = integrator_real + gain_of(ki_word) * error_real;
+      if (integrator_real > bound_real) integrator_real = bound_real;
+      if (integrator_real < -bound_real) integrator_real = -bound_real;
+      updates++;
+    endfunction
+
+    // Distance of a trim from the real-valued loop, in trim LSB
+    function real real_error(longint value);
+      real difference;
+      difference = real'(value) - trim_real;
+      if (difference < 0.0) difference = -difference;
+      if (difference > max_real_error) max_real_error = difference;
+      return difference;
+    endfunction
+  endclass
+
+endpackage
