@@ -71,8 +71,9 @@ Targets not yet measured
    * - Every invalid commit rolled back within one grace period
      - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
        (top_rollback) is not written.
-   * - Servo phase and trim at the top level
-     - Measured at unit level only (servo_lock, servo_gains). top_holdover checks the holdover
+   * - Servo holdover at the top level
+     - The loop arithmetic and the phase target are checked at the top level by top_servo_model,
+       but the holdover restore and the base correction only at unit level. top_holdover checks the holdover
        rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
        nominal clocks, which the specification gives no figure for.
    * - 90% line and branch coverage

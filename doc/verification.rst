@@ -145,6 +145,11 @@ lockout, ready). Only the moves of the controller table are legal, and a lockout
 that runs to ready must end at the FO_CTRL.lockout-th slot tick after it started,
 within two ticks for the observation and the output pipeline.
 
+While tb_status.both_bad is set, tb_valid must be low and the output may move at
+most one secondary increment (SEC_INC plus the servo clamp) from its value when
+the episode began, because the interpolator freezes at its clamp and the offset
+decay pauses.
+
 The secondary and the interpolator are not modelled exactly at the top level.
 On the secondary only the rate bound, the legal moves and the never-decreasing
 output are checked.
@@ -295,6 +300,8 @@ build except top_minimal.
      - DR-5: 64 slots disciplined at clk_sys +20 ppm, then +0.5%: failover latency and discontinuity
    * - top_minimal
      - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
+   * - top_servo_model
+     - clk_sys +50 ppm from power-on: the boundary pair's offset and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18)
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
 
@@ -305,9 +312,10 @@ top_false_alarm, top_failover_latency, top_fresh, top_selftest, top_lockstep and
 top_netlist (one test on the synthesized netlist, started from X).
 
 The servo is connected in wtb_top, and its unit tests use models of the
-secondary, the detector and the failover offset. Its top-level tests are planned
-and not written yet: top_servo_phase (phase error after 64 windows and the 2 LSB
-trim match), top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
+secondary, the detector and the failover offset. At the top level,
+top_servo_model follows the loop arithmetic of every slot against the model
+wtb_servo_model. These top-level servo tests are planned and not written yet:
+top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
 top_holdover_nominal_change (SR-6).
 
 
@@ -359,14 +367,14 @@ design) and stays empty until then.
      - test
      - 0.000 ns (top_discontinuity)
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
-     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_phase
-       (planned)
+     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model
      - test
-     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track)
+     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track), 1.484 ns
+       (top_servo_model)
    * - Trimmed increment within 2 LSB of a real-valued model
-     - servo_gains (unit), top_servo_phase (planned)
+     - servo_gains (unit), top_servo_model
      - test
-     - 0.487 LSB worst (servo_gains)
+     - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model)
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random (planned)
      - test
@@ -380,9 +388,11 @@ design) and stays empty until then.
      - coverage
      - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
 
-The servo phase and trim targets are measured at unit level, against models of
-the secondary and the detector, until top_servo_phase exists. top_discontinuity
-disciplines the secondary for 64 slots at +20 ppm but does not check the servo
+The servo phase and trim targets are measured at unit level against models of the
+secondary and the detector, and at the top level by top_servo_model, which reads
+the phase error through XC_OFFSET. The specification's own bound for the trim is
+1 LSB of the real-valued loop, tighter than the target's 2 LSB, and the test
+checks that. top_discontinuity disciplines the secondary for 64 slots at +20 ppm but does not check the servo
 phase target.
 
 

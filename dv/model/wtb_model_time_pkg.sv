@@ -41,7 +41,8 @@ package wtb_model_time_pkg;
     EV_RATE_SECONDARY_SLEWING,
     EV_LOCKOUT_TIMED,
     EV_CLAMPED,
-    EV_CLAMPED_DECAYING
+    EV_CLAMPED_DECAYING,
+    EV_FROZEN
   } time_event_e;
 
   // A sample at the start of a rate interval
@@ -130,6 +131,11 @@ package wtb_model_time_pkg;
     int        lockouts_timed;
     int        illegal_moves;
 
+    // both sources distrusted: the interpolator freezes at its clamp
+    bit          frozen;
+    logic [95:0] freeze_start;
+    int          freezes;
+
     // rate against the crystal
     interval_t interval;
     real       slot_ns;
@@ -162,6 +168,7 @@ package wtb_model_time_pkg;
       max_rate_margin_ppm = 1.0e9;
       lockouts_timed = 0;
       illegal_moves = 0;
+      freezes = 0;
       slot_ns = real'(SLOT_TICKS) * REF_PERIOD_NS;
       op_serial = handle.op_serial;
       sys_reset();
@@ -194,6 +201,7 @@ package wtb_model_time_pkg;
       interval.open = 1'b0;
       fo_state = FO_PRIMARY;
       lockout_start_tick = -1;
+      frozen = 1'b0;
     endfunction
 
     // clk_sys sees clk_ref in reset: the primary ends its slew and a slew not yet started is dropped
@@ -383,6 +391,7 @@ package wtb_model_time_pkg;
       end
 
       failover_edge(status);
+      freeze_edge(time_value, time_valid, status);
       // the interpolator held at its clamp, shown by an advance below PRI_INC and any decay move
       if (time_valid && previous_valid && status[ON_SECONDARY] && previous_status[ON_SECONDARY] &&
           time_value - previous_time + (status[DECAYING] ? slew_step : '0) < increment)
@@ -495,6 +504,33 @@ package wtb_model_time_pkg;
       fo_state = next;
     endfunction
 
+    // While both sources are distrusted tb_valid is low and the output moves at most to the clamp,
+    // one secondary increment beyond the secondary time, because the offset decay pauses
+    function void freeze_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status);
+      if (!status[BOTH_BAD]) begin
+        frozen = 1'b0;
+        return;
+      end
+      checks++;
+      if (time_valid) fail("tb_valid high with both sources distrusted");
+      if (!frozen) begin
+        frozen = 1'b1;
+        freeze_start = time_value;
+        freezes++;
+        cg_time_model.sample(EV_FROZEN);
+      end else begin
+        logic [95:0] limit;
+        logic [31:0] clamp;
+        clamp = model.active[cfg_index(A_SERVO_CLAMP)];
+        if (clamp > 32'h7FFF_FFFF) clamp = 32'h7FFF_FFFF;
+        limit = 96'({model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]}) + 96'(clamp);
+        checks++;
+        if (time_value - freeze_start > limit)
+          fail($sformatf("output moved %.3f ns while both sources are distrusted, limit %.3f ns",
+                         time_to_ns(time_value - freeze_start), time_to_ns(limit)));
+      end
+    endfunction
+
     // Rate against the crystal over intervals of at least one slot
     function void rate_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status, real crystal_ns,
                             bit crystal_running);
@@ -574,8 +610,8 @@ package wtb_model_time_pkg;
     endfunction
 
     function void report();
-      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d rate intervals, %0d lockouts timed",
-               exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, rate_checks, lockouts_timed);
+      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d rate intervals, %0d lockouts timed, %0d freezes",
+               exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, rate_checks, lockouts_timed, freezes);
     endfunction
   endclass
 
