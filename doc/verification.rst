@@ -149,6 +149,11 @@ lockout, ready). Only the moves of the controller table are legal, and a lockout
 that runs to ready must end at the FO_CTRL.lockout-th slot tick after it started,
 within two ticks for the observation and the output pipeline.
 
+As a probe of the model, the planted fault of mutant row m004 (in the primary's
+slew arithmetic) was applied to a copy of the design and top_step_slew was run on
+it by hand. The time model reported that the slew never started at the output,
+next to the register scoreboard's OP_STATUS mismatches.
+
 While tb_status.both_bad is set, tb_valid must be low and the output may move at
 most one secondary increment (SEC_INC plus the servo clamp) from its value when
 the episode began, because the interpolator freezes at its clamp and the offset
@@ -281,7 +286,7 @@ build except top_minimal.
    * - top_ref_window
      - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset
    * - top_step_slew
-     - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew
+     - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew, PRI_INC 100 ppm up and back by commits with a slew under the new increment, each change placed by the time model
    * - top_time_bound
      - TIME_MID against tb_time, exact advance and the rate bound against the crystal at 30 ppm with jitter, at least 30 judged intervals, no detector or band fault
    * - top_transient_recovery

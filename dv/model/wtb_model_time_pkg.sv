@@ -122,7 +122,7 @@ package wtb_model_time_pkg;
     int     decays_done;
     real    max_offset_ns;
     real    last_offset_ns;
-    bit     increment_change_seen;
+    int     increment_changes;
 
     // failover states and the lockout length in observed slot ticks
     fo_state_e fo_state;
@@ -160,6 +160,7 @@ package wtb_model_time_pkg;
       exact_cycles = 0;
       steps_seen = 0;
       slews_done = 0;
+      increment_changes = 0;
       decays_done = 0;
       max_offset_ns = 0.0;
       last_offset_ns = 0.0;
@@ -407,7 +408,7 @@ package wtb_model_time_pkg;
       if (new_increment) begin
         increment = increment_next;
         increment_deadline = -1;
-        increment_change_seen = 1'b1;
+        increment_changes++;
         cg_time_model.sample(EV_INCREMENT_CHANGE);
       end
       if (with_step) begin
@@ -610,8 +611,8 @@ package wtb_model_time_pkg;
     endfunction
 
     function void report();
-      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d rate intervals, %0d lockouts timed, %0d freezes",
-               exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, rate_checks, lockouts_timed, freezes);
+      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals, %0d lockouts timed, %0d freezes",
+               exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks, lockouts_timed, freezes);
     endfunction
   endclass
 

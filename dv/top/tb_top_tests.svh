@@ -559,6 +559,41 @@ task automatic test_step_slew();
   wr(A_OP_AMOUNT_HI, 32'h0000_0001);
   agent.write_err(A_OP_CTRL, 32'd2, error);
   check(error, "slew above 2^31 ns refused");
+
+  // PRI_INC 100 ppm up and back, with a slew under the new increment, against the time model
+  begin
+    cfg_write_t writes[$];
+    longint done_tick;
+    int changes_before;
+    int slews_before;
+    changes_before = tsb.increment_changes;
+    slews_before = tsb.slews_done;
+    dut.u_chk.exact_rate = 1'b0;
+    wait_tick_phase(300);
+    writes.push_back(cw(A_PRI_INC_LO, 32'hC72E_A61D));
+    commit(writes, error);
+    check(!error, "PRI_INC change accepted");
+    wait_commit_done(2, done_tick);
+    wait_ticks(20);
+    wr(A_OP_AMOUNT_LO, 32'd10);
+    wr(A_OP_AMOUNT_HI, 32'd0);
+    wr(A_OP_CTRL, 32'd2);
+    wait_ticks(900);
+    writes.delete();
+    wait_tick_phase(300);
+    writes.push_back(cw(A_PRI_INC_LO, 32'hC71C_71C7));
+    commit(writes, error);
+    check(!error, "PRI_INC change back accepted");
+    wait_commit_done(2, done_tick);
+    wait_ticks(20);
+    dut.u_chk.pri_inc = model.pri_inc();
+    dut.u_chk.exact_rate = 1'b1;
+    wait_ticks(100);
+    $display("step_slew: %0d PRI_INC changes and %0d slews placed by the time model",
+             tsb.increment_changes - changes_before, tsb.slews_done - slews_before);
+    check(tsb.increment_changes == changes_before + 2, "both PRI_INC changes placed at the output");
+    check(tsb.slews_done == slews_before + 1, "slew under the new increment absorbed exactly");
+  end
 endtask
 
 // End-to-end time on the primary within its bound of true time
