@@ -154,10 +154,11 @@ slew arithmetic) was applied to a copy of the design and top_step_slew was run o
 it by hand. The time model reported that the slew never started at the output,
 next to the register scoreboard's OP_STATUS mismatches.
 
-While tb_status.both_bad is set, tb_valid must be low and the output may move at
-most one secondary increment (SEC_INC plus the servo clamp) from its value when
-the episode began, because the interpolator freezes at its clamp and the offset
-decay pauses.
+While tb_status.both_bad is set, tb_valid must be low, and from the 18th cycle of
+the episode on the output must hold. The interpolator reaches its clamp at most 8
+cycles after the last tick (a secondary increment of 21 ns over the smallest
+valid PRI_INC), the output pipeline adds 9, and the offset decay pauses while the
+source stands still.
 
 The secondary and the interpolator are not modelled exactly at the top level.
 On the secondary only the rate bound, the legal moves and the never-decreasing

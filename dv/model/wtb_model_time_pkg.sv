@@ -17,6 +17,9 @@ package wtb_model_time_pkg;
   localparam int SLEW_STEP_WINDOW = 70;
   localparam int OP_WINDOW = 96;
   localparam int RESTART_CYCLES = 16;
+  // the interpolator reaches its clamp at most 8 cycles after a tick (21 ns of secondary increment
+  // over the smallest valid PRI_INC), and the output pipeline adds 9
+  localparam int FREEZE_CYCLES = 17;
   // a rate interval starts one tick after tb_valid rises, past the first interpolator load
   localparam int VALID_SETTLE_CYCLES = 16;
 
@@ -133,7 +136,7 @@ package wtb_model_time_pkg;
 
     // both sources distrusted: the interpolator freezes at its clamp
     bit          frozen;
-    logic [95:0] freeze_start;
+    int          frozen_cycles;
     int          freezes;
 
     // rate against the crystal
@@ -505,8 +508,8 @@ package wtb_model_time_pkg;
       fo_state = next;
     endfunction
 
-    // While both sources are distrusted tb_valid is low and the output moves at most to the clamp,
-    // one secondary increment beyond the secondary time, because the offset decay pauses
+    // While both sources are distrusted tb_valid is low, and once the interpolator has reached its
+    // clamp the output holds, because no tick arrives and the offset decay pauses
     function void freeze_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status);
       if (!status[BOTH_BAD]) begin
         frozen = 1'b0;
@@ -516,19 +519,17 @@ package wtb_model_time_pkg;
       if (time_valid) fail("tb_valid high with both sources distrusted");
       if (!frozen) begin
         frozen = 1'b1;
-        freeze_start = time_value;
+        frozen_cycles = 0;
         freezes++;
         cg_time_model.sample(EV_FROZEN);
       end else begin
-        logic [95:0] limit;
-        logic [31:0] clamp;
-        clamp = model.active[cfg_index(A_SERVO_CLAMP)];
-        if (clamp > 32'h7FFF_FFFF) clamp = 32'h7FFF_FFFF;
-        limit = 96'({model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]}) + 96'(clamp);
-        checks++;
-        if (time_value - freeze_start > limit)
-          fail($sformatf("output moved %.3f ns while both sources are distrusted, limit %.3f ns",
-                         time_to_ns(time_value - freeze_start), time_to_ns(limit)));
+        frozen_cycles++;
+        if (frozen_cycles > FREEZE_CYCLES) begin
+          checks++;
+          if (time_value != previous_time)
+            fail($sformatf("output moved by %.3f ns %0d cycles into a both-distrusted episode",
+                           time_to_ns(time_value - previous_time), frozen_cycles));
+        end
       end
     endfunction
 
