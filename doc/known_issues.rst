@@ -22,6 +22,24 @@ Features not built
      - Not built. The injection ports of the detector and the cross-check exist and are tied
        off in the top level, and faults 14 and 15 are tied low.
 
+Tests that fail
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - top_holdover, top_nominal_change
+     - Both check that the trim restored on entering holdover equals the trim in force in one of
+       the slots before the drift (for top_nominal_change, plus the load shift). The
+       specification now restores the frequency estimate, the integrator rounded to the trim LSB,
+       and not the trim, so the restored value differs from every stored trim by the proportional
+       term of its slot. The holdover rate and the base correction still pass in both tests. The
+       expectation needs the integrator of every slot, which only the servo model of
+       top_servo_model follows, from power-on. Both tests are listed in dv/known_fail.mk.
+
 Checks not run
 ==============
 
