@@ -473,7 +473,7 @@ select is on the secondary, the output stays on the interpolator, which freezes
 at its clamp, tb_valid falls and tb_status.both_bad is set. The level of fault
 13 follows both_bad. The select stays on the secondary. When clk_ref runs again,
 the secondary is seeded from the frozen source time and the output resumes from
-it, so it lags true time by the length of the outage. While the select is on the
+it, so it lags the crystal by the length of the outage. While the select is on the
 primary, a failed secondary changes nothing on the output.
 
 
@@ -1652,8 +1652,8 @@ never reseeded from clk_sys. When clk_ref sees clk_sys activity again, the
 bundles of the next 4 ticks carry sys_reload. clk_sys cannot see its own stall
 until it observes the first tick after the restart. From the restart until
 tb_valid falls, tb_time may hold its stale value for at most 16 clk_sys cycles
-(synchronizer, tick observation and output pipeline), and the bound against true
-time does not apply in that window. clk_sys sees a skipped tick first and drops
+(synchronizer, tick observation and output pipeline), and the bounds against the
+trusted source and the crystal do not apply in that window. clk_sys sees a skipped tick first and drops
 tb_valid. At the first tick with sys_reload it loads the primary once and clears
 the output offset, and tb_valid returns 4 cycles after the load. The slots and
 pairs that span the stall are excluded.

@@ -596,7 +596,7 @@ task automatic test_step_slew();
   end
 endtask
 
-// End-to-end time on the primary within its bound of true time
+// End-to-end time on the primary, exact and within the rate bound against the crystal
 task automatic test_time_bound();
   logic [31:0] data;
   u_osc_sys.set_ppm(30.0);
