@@ -56,7 +56,6 @@ package wtb_model_time_pkg;
     real         increment_sum_ns;
     bit          slewing;
     bit          on_secondary;
-    longint      cycles;
   } interval_t;
 
   // Failover controller states as tb_status shows them
@@ -132,7 +131,6 @@ package wtb_model_time_pkg;
     longint    lockout_start_tick;
     int        lockout_slots;
     int        lockouts_timed;
-    int        illegal_moves;
 
     // both sources distrusted: the interpolator freezes at its clamp
     bit          frozen;
@@ -144,7 +142,6 @@ package wtb_model_time_pkg;
     real       slot_ns;
     int        rate_checks;
     real       max_rate_error_ns;
-    real       max_rate_margin_ppm;
 
     bit        trace;
 
@@ -169,9 +166,7 @@ package wtb_model_time_pkg;
       last_offset_ns = 0.0;
       rate_checks = 0;
       max_rate_error_ns = 0.0;
-      max_rate_margin_ppm = 1.0e9;
       lockouts_timed = 0;
-      illegal_moves = 0;
       freezes = 0;
       slot_ns = real'(SLOT_TICKS) * REF_PERIOD_NS;
       op_serial = handle.op_serial;
@@ -469,7 +464,6 @@ package wtb_model_time_pkg;
       bit legal;
       next = fo_state_of(status);
       if (next == FO_ILLEGAL) begin
-        illegal_moves++;
         fail($sformatf("tb_status %b is no controller state", status));
         return;
       end
@@ -483,7 +477,6 @@ package wtb_model_time_pkg;
       endcase
       checks++;
       if (!legal) begin
-        illegal_moves++;
         fail($sformatf("controller moved from %s to %s", fo_state.name(), next.name()));
       end
       if (next == FO_LOCKOUT) begin
@@ -548,7 +541,6 @@ package wtb_model_time_pkg;
         return;
       end
       interval.increment_sum_ns += time_to_ns(increment);
-      interval.cycles++;
       if (status[DECAYING] || slew_state != SLEW_NONE) interval.slewing = 1'b1;
       if (crystal_ns - interval.crystal_ns >= slot_ns) begin
         judge_interval(time_value, crystal_ns);
@@ -561,7 +553,6 @@ package wtb_model_time_pkg;
       interval.time_value = time_value;
       interval.crystal_ns = crystal_ns;
       interval.increment_sum_ns = 0.0;
-      interval.cycles = 0;
       interval.on_secondary = status[ON_SECONDARY];
       interval.slewing = status[DECAYING] || slew_state != SLEW_NONE;
     endfunction
@@ -599,8 +590,6 @@ package wtb_model_time_pkg;
       if (interval.on_secondary) cg_time_model.sample(interval.slewing ? EV_RATE_SECONDARY_SLEWING : EV_RATE_SECONDARY);
       else cg_time_model.sample(interval.slewing ? EV_RATE_PRIMARY_SLEWING : EV_RATE_PRIMARY);
       error_ns = (advance_ns < low_ns) ? low_ns - advance_ns : (advance_ns > high_ns ? advance_ns - high_ns : 0.0);
-      if ((high_ns - advance_ns) / t * 1.0e6 < max_rate_margin_ppm) max_rate_margin_ppm = (high_ns - advance_ns) / t * 1.0e6;
-      if ((advance_ns - low_ns) / t * 1.0e6 < max_rate_margin_ppm) max_rate_margin_ppm = (advance_ns - low_ns) / t * 1.0e6;
       if (error_ns > max_rate_error_ns) max_rate_error_ns = error_ns;
       if (trace)
         $display("time model: %0t interval on the %s, %.3f ns over %.3f ns, bound %.3f to %.3f, slewing %0d",
