@@ -173,7 +173,9 @@ These behaviours are known and are not covered by a failing test.
        restore and the base correction are not modelled at the top level, and only the rate bound,
        the legal controller moves, the lockout length and the never-decreasing output are checked.
        A slew that is running when the output returns to the primary is followed only until it
-       ends, without its remaining amount.
+       ends, without its remaining amount. Rollbacks are not modelled, so tests that may roll back
+       mask the active and LKG reads as before. The covergroup of the time model (cg_time_model)
+       has not been through ``make coverage``.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
