@@ -24,6 +24,24 @@ Features not built
        rounds) is not written yet. The refusal of SELFTEST_CTRL with the enable set and a zero
        period has one directed case at unit level (regs_commit) and none at the top level.
 
+Tests that fail
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - top_holdover, top_nominal_change
+     - Both check that the trim restored on entering holdover equals the trim in force in one of
+       the slots before the drift (for top_nominal_change, plus the load shift). The
+       specification now restores the frequency estimate, the integrator rounded to the trim LSB,
+       and not the trim, so the restored value differs from every stored trim by the proportional
+       term of its slot. The holdover rate and the base correction still pass in both tests. The
+       expectation needs the integrator of every slot, which only the servo model of
+       top_servo_model follows, from power-on. Both tests are listed in dv/known_fail.mk.
+
 Checks not run
 ==============
 
@@ -69,8 +87,9 @@ Targets not yet measured
    * - Every invalid commit rolled back within one grace period
      - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
        (top_rollback) is not written.
-   * - Servo phase and trim at the top level
-     - Measured at unit level only (servo_lock, servo_gains). top_holdover checks the holdover
+   * - Servo holdover at the top level
+     - The loop arithmetic and the phase target are checked at the top level by top_servo_model,
+       but the holdover restore and the base correction only at unit level. top_holdover checks the holdover
        rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
        nominal clocks, which the specification gives no figure for.
    * - 90% line and branch coverage
@@ -162,13 +181,6 @@ These behaviours are known and are not covered by a failing test.
      - The output holds while clk_ref is away, and the secondary is reseeded from that held
        value, so the timebase loses the time clk_ref was in reset (about 500 ns in
        ``make test-failover_refreset``).
-   * - Output against crystal time
-     - The specification bounds the output within XC_BAND + 100 ns of crystal time while a
-       trusted source drives it. With clk_sys at a steady in-tolerance offset nothing steers the
-       primary to the crystal (the servo steers the secondary onto the primary), so the gap
-       grows without limit: 1,093 ns after 21 ms at the offsets of
-       ``make top_commit_random_long``, which fails on it. The bound needs a specification
-       decision (against the trusted source, or a rate bound against the crystal).
    * - Monotonic guard
      - The guard is inactive while tb_valid is low. tb_time never decreases in any test, but the
        guard does not enforce it across an invalid interval.
@@ -196,6 +208,16 @@ These behaviours are known and are not covered by a failing test.
      - While clk_sys has not taken an announced load, clk_ref defers the next LKG update,
        rollback or commit load, and the grace period stays open. No test covers a rollback
        requested in those extra slots.
+   * - Output time model at the top level
+     - The model follows the output exactly only on the primary. It takes the output value after
+       every primary load, so a wrong load value is not caught there (the timer and failover unit
+       tests check it). On the secondary the interpolator, the servo's trim per slot, the holdover
+       restore and the base correction are not modelled at the top level, and only the rate bound,
+       the legal controller moves, the lockout length and the never-decreasing output are checked.
+       A slew that is running when the output returns to the primary is followed only until it
+       ends, without its remaining amount. Rollbacks are not modelled, so tests that may roll back
+       mask the active and LKG reads as before. The covergroup of the time model (cg_time_model)
+       has not been through ``make coverage``.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

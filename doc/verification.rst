@@ -110,13 +110,70 @@ wtb_top. It checks that:
   to the amount
 * the discontinuity at every switch is at most 40 ns
 * failback never happens while tb_status.lockout is set
-* tb_time stays within XC_BAND + 100 ns of true time, taken from real time scaled
-  by the clk_ref offset
 * the APB requester and completer follow the protocol, and PREADY is low in reset
 * safe_state falls only with a clk_ref reset, and every output has its reset value
   while its domain is in reset
 * irq, nmi, reset_req and safe_state follow a fault_in bit with that reaction
   within 5 clk_ref edges.
+
+Output time model and scoreboard
+--------------------------------
+
+The class wtb_time_scoreboard (package wtb_model_time_pkg) compares tb_time and
+tb_status with the model in every clk_sys cycle. It is fed by the clk_sys edges
+that the testbench counts, the clk_ref edges for crystal time, and the model's
+configuration sets and accepted timebase operations.
+
+While the output is on the primary, the model follows it exactly. It takes the
+output value once after each primary load, because the load value depends on the
+phase in which clk_sys observes the tick, and from then on predicts every cycle's
+advance as the sum of these terms, each of which must match to the LSB:
+
+* PRI_INC of the active set. After a load that changes it, the new value must
+  appear within 40 clk_sys cycles, once, and never before the load.
+* A step, exactly once, within 96 clk_sys cycles of its acceptance.
+* A slew addend of exactly the slew step with the sign of the amount in every
+  cycle from its start, and the exact remainder last, so that the whole amount is
+  absorbed. A change of the slew step may take effect within 70 cycles.
+* An offset decay move of exactly the slew step toward zero, or none, while
+  tb_status.decaying is set, and the remainder in the cycle where it clears. All
+  moves of one decay have the same sign.
+
+Any other advance is a mismatch. The model then takes the output value again
+and goes on. The offset absorbed by each decay on the primary is reported.
+
+Against the crystal only the rate is checked, as the specification states it.
+Crystal time is the count of clk_ref edges times 20 ns. Every interval of at
+least one slot with one source, tb_valid high for at least 16 cycles before its
+start, no step, switch, primary load,
+clk_sys restart or configuration change is judged. On the primary the advance
+must be the sum of PRI_INC over its cycles, within the slew rate times the
+interval when a slew or decay ran, plus two PRI_INC. On the secondary the advance
+must lie within SEC_INC plus or minus the servo clamp per 20 ns of crystal time,
+with the same slew term, plus two times SEC_INC and the clamp.
+
+The failover controller's states are taken from tb_status (primary, holdover,
+lockout, ready). Only the moves of the controller table are legal, and a lockout
+that runs to ready must end at the FO_CTRL.lockout-th slot tick after it started,
+within two ticks for the observation and the output pipeline.
+
+As a probe of the model, the planted fault of mutant row m004 (in the primary's
+slew arithmetic) was applied to a copy of the design and top_step_slew was run on
+it by hand. The time model reported that the slew never started at the output,
+next to the register scoreboard's OP_STATUS mismatches.
+
+While tb_status.both_bad is set, tb_valid must be low, and from the 18th cycle of
+the episode on the output must hold. The interpolator reaches its clamp at most 8
+cycles after the last tick (a secondary increment of 21 ns over the smallest
+valid PRI_INC), the output pipeline adds 9, and the offset decay pauses while the
+source stands still.
+
+The secondary and the interpolator are not modelled exactly at the top level.
+On the secondary only the rate bound, the legal moves and the never-decreasing
+output are checked.
+
+Scoreboard of the transfers
+---------------------------
 
 The scoreboard compares every completed APB transfer with the reference model
 (PSLVERR and read data under a care mask, because a few bits change at moments
@@ -268,23 +325,23 @@ build except top_minimal.
    * - top_ref_window
      - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset
    * - top_step_slew
-     - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew
+     - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew, PRI_INC 100 ppm up and back by commits with a slew under the new increment, each change placed by the time model
    * - top_time_bound
-     - TIME_MID against tb_time, exact advance and the true-time bound at 30 ppm with jitter, no detector or band fault
+     - TIME_MID against tb_time, exact advance and the rate bound against the crystal at 30 ppm with jitter, at least 30 judged intervals, no detector or band fault
    * - top_transient_recovery
-     - DR-1 and SR-2: clk_sys 0.5% fast for 10 slots, failover latency and discontinuity, holdover, re-phase, lockout, failback through the gate, log entries of faults 3 and 4 against the detector model, exact rate after the decay, true-time bound throughout
+     - DR-1 and SR-2: clk_sys 0.5% fast for 10 slots, failover latency and discontinuity, holdover, re-phase, lockout, failback through the gate, log entries of faults 3 and 4 against the detector model, exact rate after the decay, rate bound throughout
    * - top_ref_stall
-     - DR-6: clk_ref stopped for 1 us on the primary (sys_irq, lost flag, no frequency fault, no failover, small cross-check offset after the reseed), then on the secondary (tb_valid low, both_bad, fault 13, output lagging by the outage)
+     - DR-6: clk_ref stopped for 1 us on the primary (sys_irq, lost flag, no frequency fault, no failover, small cross-check offset after the reseed), then on the secondary (tb_valid low, both_bad, fault 13, output resuming from its frozen value)
    * - top_sys_stall
      - SR-1: clk_sys stopped for 1 us, at most 3 cycles of stale output with tb_valid high, tb_valid returns after the reload, fault 0 logged within 4 clk_ref cycles of the stop, no frequency fault, no failover
    * - top_sys_stall_valid
      - RR-4: ten clk_sys stalls of 120 ns to 3 us at random phases, tb_valid low after the third edge of each restart, one rise of tb_valid after it, at most 3 cycles of stale output, no frequency fault
    * - top_sys_reset
-     - clk_sys reset during reads, a read in the first cycle after the reset, the output back on true time after the reload, clk_ref registers kept, fault 2
+     - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
      - DR-7: clk_ref reset during reads, REF_SCRATCH reset, still on the primary, and after a 0.5% failover no failback onto the bad primary for 10 slots
    * - top_clamp_decay
-     - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, true-time bound
+     - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: rollback only for confirmations after the load, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_flapping_primary
@@ -296,7 +353,7 @@ build except top_minimal.
    * - top_sys_fault_events
      - RR-5: two access violations back to back logged twice, a third while SYS_FAULT bit 1 and the status bit are set logged again, a one-cycle clk_sys integrity mismatch confirmed and logged once
    * - top_step_failback
-     - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output, offset unchanged, cross-check offset small
+     - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output placed by the time model within the decay, cross-check offset small
    * - top_fault_log
      - 20 confirmations: 16 entries and overflow 4, vectors, sequence numbers and time differences against the model, reads past the count, retire, W1C ignored while the input is high
    * - top_error_out
@@ -305,6 +362,8 @@ build except top_minimal.
      - DR-5: 64 slots disciplined at clk_sys +20 ppm, then +0.5%: failover latency and discontinuity
    * - top_minimal
      - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
+   * - top_servo_model
+     - clk_sys +50 ppm from power-on: the boundary pair's offset and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18)
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
 
@@ -315,9 +374,10 @@ top_false_alarm, top_failover_latency, top_fresh, top_selftest, top_lockstep and
 top_netlist (one test on the synthesized netlist, started from X).
 
 The servo is connected in wtb_top, and its unit tests use models of the
-secondary, the detector and the failover offset. Its top-level tests are planned
-and not written yet: top_servo_phase (phase error after 64 windows and the 2 LSB
-trim match), top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
+secondary, the detector and the failover offset. At the top level,
+top_servo_model follows the loop arithmetic of every slot against the model
+wtb_servo_model. These top-level servo tests are planned and not written yet:
+top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
 top_holdover_nominal_change (SR-6).
 
 
@@ -369,14 +429,14 @@ design) and stays empty until then.
      - test
      - 0.000 ns (top_discontinuity)
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
-     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_phase
-       (planned)
+     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model
      - test
-     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track)
+     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track), 1.484 ns
+       (top_servo_model)
    * - Trimmed increment within 2 LSB of a real-valued model
-     - servo_gains (unit), top_servo_phase (planned)
+     - servo_gains (unit), top_servo_model
      - test
-     - 0.487 LSB worst (servo_gains)
+     - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model)
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random (planned)
      - test
@@ -390,13 +450,15 @@ design) and stays empty until then.
      - coverage
      - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
 
-The servo phase and trim targets are measured at unit level, against models of
-the secondary and the detector, until top_servo_phase exists. The holdover rate
-has no figure in the requirements. ``make test-servo_hold_noise`` measures it at
-unit level as 0.289 ppm from the primary's rate before the fault, with 1.389 ns
-of pair jitter. The same test gave 7.131 ppm on the design that restored the
-whole trim. The top-level figure at nominal clocks and at 50 ppm is not measured
-yet. top_discontinuity
+The servo phase and trim targets are measured at unit level against models of the
+secondary and the detector, and at the top level by top_servo_model, which reads
+the phase error through XC_OFFSET. The specification's own bound for the trim is
+1 LSB of the real-valued loop, tighter than the target's 2 LSB, and the test
+checks that. The holdover rate has no figure in the requirements.
+``make test-servo_hold_noise`` measures it at unit level as 0.289 ppm from the
+primary's rate before the fault, with 1.389 ns of pair jitter. The same test gave
+7.131 ppm on the design that restored the whole trim. The top-level figure at
+nominal clocks and at 50 ppm is not measured yet. top_discontinuity
 disciplines the secondary for 64 slots at +20 ppm but does not check the servo
 phase target.
 

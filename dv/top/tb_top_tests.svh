@@ -559,9 +559,44 @@ task automatic test_step_slew();
   wr(A_OP_AMOUNT_HI, 32'h0000_0001);
   agent.write_err(A_OP_CTRL, 32'd2, error);
   check(error, "slew above 2^31 ns refused");
+
+  // PRI_INC 100 ppm up and back, with a slew under the new increment, against the time model
+  begin
+    cfg_write_t writes[$];
+    longint done_tick;
+    int changes_before;
+    int slews_before;
+    changes_before = tsb.increment_changes;
+    slews_before = tsb.slews_done;
+    dut.u_chk.exact_rate = 1'b0;
+    wait_tick_phase(300);
+    writes.push_back(cw(A_PRI_INC_LO, 32'hC72E_A61D));
+    commit(writes, error);
+    check(!error, "PRI_INC change accepted");
+    wait_commit_done(2, done_tick);
+    wait_ticks(20);
+    wr(A_OP_AMOUNT_LO, 32'd10);
+    wr(A_OP_AMOUNT_HI, 32'd0);
+    wr(A_OP_CTRL, 32'd2);
+    wait_ticks(900);
+    writes.delete();
+    wait_tick_phase(300);
+    writes.push_back(cw(A_PRI_INC_LO, 32'hC71C_71C7));
+    commit(writes, error);
+    check(!error, "PRI_INC change back accepted");
+    wait_commit_done(2, done_tick);
+    wait_ticks(20);
+    dut.u_chk.pri_inc = model.pri_inc();
+    dut.u_chk.exact_rate = 1'b1;
+    wait_ticks(100);
+    $display("step_slew: %0d PRI_INC changes and %0d slews placed by the time model",
+             tsb.increment_changes - changes_before, tsb.slews_done - slews_before);
+    check(tsb.increment_changes == changes_before + 2, "both PRI_INC changes placed at the output");
+    check(tsb.slews_done == slews_before + 1, "slew under the new increment absorbed exactly");
+  end
 endtask
 
-// End-to-end time on the primary within its bound of true time
+// End-to-end time on the primary, exact and within the rate bound against the crystal
 task automatic test_time_bound();
   logic [31:0] data;
   u_osc_sys.set_ppm(30.0);
@@ -582,7 +617,9 @@ task automatic test_time_bound();
   check(data[OUT_VALID] && data[5:0] == 6'h0, $sformatf("OUT_STATUS %h on the primary", data));
   rd(A_FAULT_STATUS_LO, data);
   check(data[6:3] == 4'h0, $sformatf("no detector or band fault at 30 ppm, FAULT_STATUS %h", data));
-  $display("time bound: max error %.3f ns after %0d slots", dut.u_chk.max_error_ns, 40);
+  $display("time bound: %0d rate intervals after %0d slots, largest excess %.3f ns", tsb.rate_checks, 40,
+           tsb.max_rate_error_ns);
+  check(tsb.rate_checks >= 30, $sformatf("only %0d rate intervals judged on the primary", tsb.rate_checks));
 endtask
 
 // Configuration used by the failover tests: short lockout and grace, slow window of 16 slots
@@ -745,8 +782,6 @@ task automatic test_ref_stall();
   u_osc_ref.start();
   model.ref_start_event();
   stall_end_tick = model.tick;
-  // the output resumes from the frozen value and lags true time by the outage
-  dut.u_chk.shift_true(-1000.0);
   slot_disturbed = 1'b1;
   fork
     begin
@@ -872,10 +907,8 @@ task automatic test_sys_reset();
   $display("sys reset: setup phase in the reset took %0d wait states", waits);
   check(!ready_first && waits == 1, $sformatf("%0d wait states for a setup phase in the reset", waits));
   check(!error && data == 32'h400, $sformatf("COMMIT_TIMEOUT %h after the clk_sys reset", data));
-  // the secondary kept running, so the reloaded output is on true time
   wait (tb_valid === 1'b1);
   wait_sys(5);
-  $display("sys reset: output error against true time %.3f ns after the reload", dut.u_chk.last_error_ns);
   rd(A_REF_SCRATCH, data);
   check(data == 32'hA5A5_0001, "clk_ref register kept across the clk_sys reset");
   wait_slots(5);
@@ -937,8 +970,6 @@ task automatic test_ref_reset();
   model.ref_release_event();
   slots_since_reset = 0;
   have_boundary = 1'b0;
-  // the output lags by the reset while on the secondary
-  dut.u_chk.bound_ns = dut.u_chk.bound_ns + 300.0;
   for (int i = 0; i < 10; i++) begin
     wait_slots(1);
     check(tb_status[0], $sformatf("no failback onto the bad primary %0d slots after the clk_ref reset", i + 1));
@@ -967,8 +998,6 @@ task automatic test_clamp_decay();
   end
   rd(A_FAULT_STATUS_LO, data);
   check(!data[12], "monotonic guard fault not raised");
-  $display("clamp: error against true time %.3f ns, max %.3f ns", dut.u_chk.last_error_ns,
-           dut.u_chk.max_error_ns);
   u_osc_sys.set_ppm(0.0);
 endtask
 
@@ -1175,7 +1204,6 @@ task automatic test_random();
   u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
   u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
   u_osc_ref.set_jitter_bound(real'($urandom_range(0, 200)));
-  dut.u_chk.bound_ns = 800.0;
   // fault_in 8 to 15 get an irq reaction
   agent.unlock();
   begin
@@ -1300,8 +1328,7 @@ task automatic test_step_failback();
   bit error;
   longint done_tick;
   longint onset_tick;
-  real error_before;
-  real error_after;
+  int steps_before;
   cfg_write_t writes[$];
   agent.unlock();
   // a slow slew rate keeps the failover offset alive until well after the failback
@@ -1343,7 +1370,7 @@ task automatic test_step_failback();
   check(tb_status[3], "offset still decaying after the failback");
 
   // step of 1000 ns in the decay
-  error_before = dut.u_chk.last_error_ns;
+  steps_before = tsb.steps_seen;
   dut.u_chk.step_pending = 96'(1000) << 32;
   dut.u_chk.step_seen = 1'b0;
   dut.u_chk.step_count = 0;
@@ -1353,19 +1380,17 @@ task automatic test_step_failback();
   wr(A_OP_CTRL, 32'd1);
   wait_ticks(20);
   wait_sys(5);
-  error_after = dut.u_chk.last_error_ns;
   dut.u_chk.step_watch = 1'b0;
   rd(A_OP_STATUS, data);
   begin
     real extra_ns;
     extra_ns = ns_of(dut.u_chk.step_advance - 96'(dut.u_chk.pri_inc));
-    $display("step failback: %0d step cycles, extra %.6f ns, error against true time %.3f ns before, %.3f ns after",
-             dut.u_chk.step_count, extra_ns, error_before, error_after);
+    $display("step failback: %0d step cycles, extra %.6f ns, %0d steps in the time model",
+             dut.u_chk.step_count, extra_ns, tsb.steps_seen - steps_before);
     check(dut.u_chk.step_count == 1, $sformatf("the output stepped %0d times", dut.u_chk.step_count));
     check(extra_ns > 999.9 && extra_ns < 1000.1, $sformatf("step of %.6f ns at the output", extra_ns));
-    // both sources stepped, so the offset and the error against true time are unchanged
-    check(error_after - error_before < 1.0 && error_before - error_after < 1.0,
-          "error against true time unchanged by the step");
+    // both sources stepped, so the decay goes on around the step without a change of offset
+    check(tsb.steps_seen == steps_before + 1, "the time model placed the step once in the decay");
   end
   check(tb_status[3] && !tb_status[0], "still decaying on the primary after the step");
   dut.u_chk.step_pending = '0;
@@ -1864,7 +1889,6 @@ task automatic holdover_excursion(input string label, input real ppm, input int 
   check(tb_status[3] === 1'b0, $sformatf("%s: offset decayed within 40 slots", label));
   check(tb_status[0] === 1'b1 && tb_status[5] === 1'b1, $sformatf("%s: still in holdover on the secondary", label));
   holdover_rate(label, 24, sec_inc, restored, rate_ppm);
-  $display("%s: error against crystal time after the decay %.3f ns", label, dut.u_chk.last_error_ns);
 endtask
 
 // DR-2: holdover keeps crystal time after a slow clk_sys drift of +300 and -300 ppm
@@ -2045,7 +2069,6 @@ task automatic test_commit_random();
   u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
   u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
   u_osc_ref.set_jitter_bound(real'($urandom_range(0, 100)));
-  dut.u_chk.bound_ns = 800.0;
   agent.driver.max_gap = 6;
   agent.unlock();
   wait_slots(4);
@@ -2218,4 +2241,70 @@ task automatic test_sys_fault_events();
   wait_ticks(20);
   rd(A_FAULT_STATUS_LO, data);
   check(!data[10] && !data[11], "fault status clears after the events");
+// Servo loop per slot against the exact and the real-valued model, clk_sys +50 ppm from power-on.
+// The boundary pair's offset is read between positions 6 and 22, before the pair of tick 16
+// arrives, and the trim after the decision at position 32 has become visible at 41. The reset
+// gains are powers of two, so after the phase target a commit sets gains whose products need
+// the guard bits and the rounding, with a shift above 16 for Ki.
+task automatic test_servo_model();
+  wtb_servo_model servo;
+  logic [31:0] first_low;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] status;
+  logic [31:0] trim_word;
+  longint error;
+  int read_position;
+  int kept;
+  real phase_ns;
+  servo = new();
+  u_osc_sys.set_ppm(50.0);
+  check(model.tick < SLOT_TICKS, $sformatf("servo model started at tick %0d, after the first update", model.tick));
+  kept = 0;
+  phase_ns = 0.0;
+  for (int slot = 1; slot <= 84; slot++) begin
+    wait_tick_phase(6);
+    rd(A_XC_OFFSET_LO, first_low);
+    if (int'(model.tick % SLOT_TICKS) < 12) wait_tick_phase(12);
+    rd(A_XC_OFFSET_LO, low);
+    rd(A_XC_OFFSET_HI, high);
+    read_position = int'(model.tick % SLOT_TICKS);
+    check(read_position <= 22, $sformatf("slot %0d: offset read ended at position %0d", slot, read_position));
+    if (low != first_low)
+      $display("servo model: slot %0d, the boundary pair arrived between positions 6 and 12", slot);
+    error = wtb_servo_model::error_of({high[15:0], low});
+    phase_ns = real'(error) / 65536.0;
+
+    wait_tick_phase(44);
+    rd(A_SERVO_STATUS, status);
+    rd(A_SERVO_TRIM_ACT, trim_word);
+    if (status[6])
+      servo.update(error, model.active[cfg_index(A_SERVO_KP)], model.active[cfg_index(A_SERVO_KI)],
+                   model.active[cfg_index(A_SERVO_CLAMP)]);
+    else kept++;
+    check(longint'($signed(trim_word)) == servo.trim,
+          $sformatf("slot %0d: SERVO_TRIM_ACT %0d, model %0d (error %0d, updated %0d)", slot, $signed(trim_word),
+                    servo.trim, error, status[6]));
+    if (status[6])
+      check(servo.real_error(longint'($signed(trim_word))) <= 1.0,
+            $sformatf("slot %0d: trim %0d is %.3f LSB off the real-valued loop", slot, $signed(trim_word),
+                      servo.real_error(longint'($signed(trim_word)))));
+    if (slot == 65) begin
+      $display("servo model: phase error %.3f ns after 64 slots at +50 ppm", phase_ns);
+      check(phase_ns <= 20.0 && phase_ns >= -20.0, $sformatf("phase error %.3f ns after 64 slots", phase_ns));
+      begin
+        cfg_write_t writes[$];
+        bit error_flag;
+        wait_tick_phase(60);
+        writes.push_back(cw(A_SERVO_KP, 32'h000B_5BA0));
+        writes.push_back(cw(A_SERVO_KI, 32'h0012_C350));
+        commit(writes, error_flag);
+        check(!error_flag, "gain commit accepted");
+      end
+    end
+  end
+  $display("servo model: %0d updates, %0d slots kept, trim %0d LSB, worst %.3f LSB from the real-valued loop",
+           servo.updates, kept, servo.trim, servo.max_real_error);
+  check(servo.updates >= 78, $sformatf("only %0d loop updates in 84 slots", servo.updates));
+  check(model.active[cfg_index(A_SERVO_KI)] == 32'h0012_C350, "the new gains were in force at the end");
 endtask
