@@ -351,9 +351,9 @@ These bounds hold at every clk_sys cycle outside a clk_sys reset:
   while it is on the secondary. On the primary with a zero offset, tb_time is
   therefore exactly the primary time of 9 cycles earlier. At a switch the output
   keeps to the old source within the discontinuity bound above. The bound does
-  not apply in the at most 16 clk_sys cycles after clk_sys restarts from a
-  stall, during which tb_time may still hold its stale value (see `clk_sys
-  stall`_).
+  not apply in the first three clk_sys cycles after clk_sys restarts from a
+  stall, during which tb_time may still hold its stale value with tb_valid high
+  (see `clk_sys stall`_).
 * The output never differs from its source by more than the magnitude of the
   offset loaded at the last switch. That magnitude never grows between switches,
   except by a holdover base correction (see `Base correction without a step`_).
