@@ -68,7 +68,21 @@ has no UVM. Its parts are plain classes and modules:
   level
 * a scoreboard that compares the model with the monitors
 * covergroups for the cover points below (package wtb_top_cov_pkg), sampled from
-  the scoreboard, the pins and the model.
+  the scoreboard, the pins and the model
+* transaction classes with rand fields and constraints (package
+  wtb_top_rand_pkg) for configuration sets, oscillator scenarios, fault_in
+  injections, APB bursts, steps and slews, manual switches and resets.
+
+A configuration set is drawn as one of four kinds. A nominal set is safe for the
+clocks in force. An edge set has every field at or next to an end of its range.
+An invalid set breaks one chosen commit rule and passes every rule before it. A
+sensitive set is valid but too tight for the clocks (a band below 1 ps, or a slow
+threshold below the window value the model expects), so a
+configuration-sensitive fault confirms within its grace period. An APB burst is
+one slot of traffic, and its transfers are filled in post_randomize, so a test
+calls randomize() only a few times per slot. Seeds are fixed in ``test.mk``, and
+the targets in `Other runs`_ repeat a test over more seeds by hand. Verilator
+solves the constraints with Z3, which CI installs.
 
 The reference model (package wtb_model_pkg) is fed by the same events that the
 testbench creates, that is, the clock edges it generates, the APB transactions,
@@ -251,18 +265,24 @@ build except top_minimal.
      - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
+   * - top_rollback
+     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter: every sensitive set rolled back at a slot boundary no later than the end of its grace period, CS_ROLLED_BACK, SYS_FAULT bit 7, fault 9 logged once and the cause logged, active and LKG sets back on the last good set, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
+   * - top_servo_phase
+     - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
+   * - top_failover_onset
+     - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% off either way at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns)
+   * - top_commit_rules
+     - Random invalid sets that break each commit rule in turn, with the later rules free: PSLVERR, commit_status and SYS_FAULT bit 4, and the model's validation against the rule the set was drawn for. Every fourth set is an edge set that must be accepted and loaded, with the faults it would raise disabled and the bound against crystal time off
+   * - top_random_mix
+     - 24 slots, each with a random APB burst (gaps, ref-window accesses, wrong PSTRB and PPROT, unlocks) and one event: a fault_in pulse or level on one of 8 inputs with random severity and reactions, a step or slew (also refused ones), a manual switch, or a reset of either domain in mid-traffic followed by a second reset with an access right after it. Clock offset in tolerance or a ramp. Checked by the scoreboard, the reaction and switch checks of the checker, and the reset values after each reset
+   * - top_minimal_sys_reset, top_minimal_ref_reset, top_minimal_commit, top_minimal_discontinuity, top_minimal_holdover, top_minimal_random, top_minimal_rollback
+     - The core tests of the same names on the minimal build
 
 
-These top-level tests are planned and do not exist yet: top_commit_random
-(1,000 random commits), top_rollback, top_detect_fast, top_detect_slow,
-top_false_alarm, top_failover_latency, top_fresh, top_selftest, top_lockstep and
-top_netlist (one test on the synthesized netlist, started from X).
-
-The servo is connected in wtb_top, and its unit tests use models of the
-secondary, the detector and the failover offset. Its top-level tests are planned
-and not written yet: top_servo_phase (phase error after 64 windows and the 2 LSB
-trim match), top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
-top_holdover_nominal_change (SR-6).
+These top-level tests are planned and do not exist yet: top_detect_fast,
+top_detect_slow, top_false_alarm, top_fresh, top_selftest, top_lockstep and
+top_netlist (one test on the synthesized netlist, started from X). The holdover
+correction (SR-3) is checked at unit level only.
 
 
 Targets

@@ -6,6 +6,7 @@ module tb_top;
   import wtb_model_pkg::*;
   import wtb_top_tb_pkg::*;
   import wtb_top_cov_pkg::*;
+  import wtb_top_rand_pkg::*;
 
   parameter bit EN_FRESH = 1'b1;
   parameter bit EN_SELFTEST = 1'b1;
@@ -425,6 +426,7 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_rand_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -464,6 +466,12 @@ module tb_top;
       "holdover": test_holdover();
       "nominal_change": test_nominal_change();
       "commit_random": test_commit_random();
+      "rollback": test_rollback();
+      "servo_phase": test_servo_phase();
+      "failover_onset": test_failover_onset();
+      "commit_rules": test_commit_rules();
+      "random_mix": test_random_mix();
+      "holdover_rate": test_holdover_rate();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

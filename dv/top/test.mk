@@ -1,20 +1,20 @@
 # Top-level tests, one scenario of tb_top each
 #
-# Every test in TESTS runs in CI. top_holdover runs about 290 s and top_nominal_change about
-# 100 s, because each needs 64 disciplined slots and a slow-check confirmation. The others run
-# under 60 s each. top_commit_random_long below is the only run outside TESTS.
+# Every test in TESTS runs in CI. top_holdover and top_minimal_holdover run about 290 s and
+# top_nominal_change about 100 s, because each needs 64 disciplined slots and a slow-check
+# confirmation. The others run under 90 s each. The runs below TESTS are outside CI.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
-	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
+	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 
-# name, seed, cycle watchdog, extra build flags
+# name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name
 define top_test
 TESTS += top_$(1)
 top_$(1)_TOP    := tb_top
 top_$(1)_SRCS   := $$(TOP_SRCS)
 top_$(1)_RTL    := $$(RTL_ALL) $$(RTL_CHK)
-top_$(1)_ARGS   := +test=$(1) +seed=$(2) +watchdog=$(3)
+top_$(1)_ARGS   := +test=$(if $(5),$(5),$(1)) +seed=$(2) +watchdog=$(3)
 top_$(1)_VFLAGS := $$(if $(4),$(4),$$(TOP_VFLAGS))
 endef
 
@@ -43,9 +43,26 @@ $(eval $(call top_test,minimal,122,3000000,$$(TOP_MINIMAL_VFLAGS)))
 $(eval $(call top_test,holdover,123,5000000))
 $(eval $(call top_test,nominal_change,124,2000000))
 $(eval $(call top_test,commit_random,125,1500000))
+$(eval $(call top_test,rollback,127,1500000))
+$(eval $(call top_test,servo_phase,128,1000000))
+$(eval $(call top_test,failover_onset,129,2000000))
+$(eval $(call top_test,commit_rules,130,3000000))
+$(eval $(call top_test,random_mix,131,8000000))
+
+# The core tests again on the minimal build, so that both shipped builds are tested
+$(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
+$(eval $(call top_test,minimal_ref_reset,141,20000000,$$(TOP_MINIMAL_VFLAGS),ref_reset))
+$(eval $(call top_test,minimal_commit,142,4000000,$$(TOP_MINIMAL_VFLAGS),commit))
+$(eval $(call top_test,minimal_discontinuity,143,2000000,$$(TOP_MINIMAL_VFLAGS),discontinuity))
+$(eval $(call top_test,minimal_holdover,144,5000000,$$(TOP_MINIMAL_VFLAGS),holdover))
+$(eval $(call top_test,minimal_random,145,20000000,$$(TOP_MINIMAL_VFLAGS),random))
+$(eval $(call top_test,minimal_rollback,146,1500000,$$(TOP_MINIMAL_VFLAGS),rollback))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
+# The runs outside CI get a wall-clock limit of 3 hours, because a shared machine can slow them
+# down several times.
+LONG_TIMEOUT ?= 10800
 COMMIT_RANDOM_LONG_ARGS := +test=commit_random +seed=126 +watchdog=20000000 +commits=1000
 
 .PHONY: top_commit_random_long
@@ -56,7 +73,7 @@ top_commit_random_long:
 	  cat $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status; exit 1; \
 	fi
 	@echo "run   top_commit_random_long"
-	@rc=0; timeout -k 10 3600 $(BUILD_DIR)/$(top_commit_random_BUILD)/sim $(VRUN_FLAGS) \
+	@rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_commit_random_BUILD)/sim $(VRUN_FLAGS) \
 	  $(COMMIT_RANDOM_LONG_ARGS) > $(LOGS)/top_commit_random_long.log 2>&1 || rc=$$?; \
 	$(call verdict,$(LOGS)/top_commit_random_long.log,rc) > $(RESULTS)/top_commit_random_long.res
 	@cat $(RESULTS)/top_commit_random_long.res
@@ -130,4 +147,65 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 	echo "coverage of $(words $(COV_TESTS)) tests, merged in $(COV_DIR)/merged.dat"; \
 	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
+	exit $$status
+
+# Failover latency and discontinuity at random onsets over many seeds, reported as worst case.
+# About 80 s a seed, run by hand and not part of make test or CI.
+ONSET_SEEDS ?= $(shell seq 301 316)
+
+$(RESULTS)/failover_onset.seed%.res: FORCE
+	@$(MAKE) --no-print-directory $(BUILD_DIR)/$(top_failover_onset_BUILD)/build.status
+	@mkdir -p $(RESULTS) $(LOGS)
+	@if [ "$$(cat $(BUILD_DIR)/$(top_failover_onset_BUILD)/build.status)" = ok ]; then \
+	  echo "run   failover_onset seed $*"; \
+	  rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_failover_onset_BUILD)/sim $(VRUN_FLAGS) \
+	    +test=failover_onset +seed=$* +watchdog=2000000 > $(LOGS)/failover_onset.seed$*.log 2>&1 || rc=$$?; \
+	  $(call verdict,$(LOGS)/failover_onset.seed$*.log,rc) > $@; \
+	else \
+	  cat $(BUILD_DIR)/$(top_failover_onset_BUILD)/build.status > $@; \
+	fi
+
+.PHONY: top-failover-seeds
+top-failover-seeds: $(ONSET_SEEDS:%=$(RESULTS)/failover_onset.seed%.res)
+	@status=0; worst_cycles=-1; worst_ns=-1; \
+	for s in $(ONSET_SEEDS); do \
+	  r=$$(cat $(RESULTS)/failover_onset.seed$$s.res); \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
+	  cycles=$$(sed -n 's/^TARGET failover_cycles \([-0-9]*\).*/\1/p' $(LOGS)/failover_onset.seed$$s.log); \
+	  ns=$$(sed -n 's/^TARGET discontinuity_ns \([0-9.]*\).*/\1/p' $(LOGS)/failover_onset.seed$$s.log); \
+	  onset=$$(sed -n 's/^onset: //p' $(LOGS)/failover_onset.seed$$s.log); \
+	  if [ -z "$$cycles" ] || [ -z "$$ns" ]; then echo "seed $$s: no figure in the log" >&2; status=1; continue; fi; \
+	  printf 'seed %-5s %-9s %3s cycles %8s ns  %s\n' $$s "$${r%% *}" "$$cycles" "$$ns" "$$onset"; \
+	  [ "$$cycles" -gt "$$worst_cycles" ] && worst_cycles=$$cycles; \
+	  worst_ns=$$(echo "$$ns $$worst_ns" | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'); \
+	done; \
+	echo "worst over $(words $(ONSET_SEEDS)) seeds: failover $$worst_cycles clk_sys cycles (limit 32), discontinuity $$worst_ns ns (limit 40)"; \
+	exit $$status
+
+# Holdover rate against the crystal at nominal clocks and at +50 ppm, outside CI (several minutes
+# each). The figure is the TARGET line of each log.
+HOLDOVER_BASES := 0 50
+
+$(RESULTS)/holdover_rate.base%.res: FORCE
+	@$(MAKE) --no-print-directory $(BUILD_DIR)/$(top_rollback_BUILD)/build.status
+	@mkdir -p $(RESULTS) $(LOGS)
+	@if [ "$$(cat $(BUILD_DIR)/$(top_rollback_BUILD)/build.status)" = ok ]; then \
+	  echo "run   holdover_rate base $*"; \
+	  rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_rollback_BUILD)/sim $(VRUN_FLAGS) \
+	    +test=holdover_rate +seed=150 +base=$* +watchdog=6000000 > $(LOGS)/holdover_rate.base$*.log 2>&1 || rc=$$?; \
+	  $(call verdict,$(LOGS)/holdover_rate.base$*.log,rc) > $@; \
+	else \
+	  cat $(BUILD_DIR)/$(top_rollback_BUILD)/build.status > $@; \
+	fi
+
+.PHONY: top-holdover-rate
+top-holdover-rate: $(HOLDOVER_BASES:%=$(RESULTS)/holdover_rate.base%.res)
+	@status=0; \
+	for b in $(HOLDOVER_BASES); do \
+	  r=$$(cat $(RESULTS)/holdover_rate.base$$b.res); \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
+	  line=$$(grep '^TARGET holdover_rate_error_ppm' $(LOGS)/holdover_rate.base$$b.log); \
+	  [ -n "$$line" ] || { echo "base $$b ppm: no figure in the log" >&2; status=1; }; \
+	  echo "base $$b ppm: $$r: $$line"; \
+	done; \
 	exit $$status

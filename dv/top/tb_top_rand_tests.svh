@@ -1,0 +1,676 @@
+// Top-level tests on constrained-random transactions, included in tb_top
+
+task automatic apply_clocks(wtb_osc_scenario clocks);
+  u_osc_sys.set_ppm(clocks.sys_ppm());
+  u_osc_ref.set_ppm(clocks.ref_ppm());
+  if (clocks.kind == OSC_RAMP) u_osc_sys.set_ramp(clocks.ramp_ppm_per_us());
+  u_osc_sys.set_jitter_rms(real'(clocks.sys_jitter_rms_ps));
+  u_osc_ref.set_jitter_bound(real'(clocks.ref_jitter_bound_ps));
+  $display("clocks: %s", clocks.describe());
+endtask
+
+// Tests that move the output away from crystal time on purpose
+task automatic crystal_bound_off();
+  dut.u_chk.bound_enable = 1'b0;
+endtask
+
+task automatic write_set(wtb_cfg_set set);
+  set_word_t words[$];
+  set.pack(words);
+  agent.unlock();
+  foreach (words[i]) wr(words[i].address, words[i].value);
+endtask
+
+// Commit write away from a slot boundary, where the model cannot place the load
+task automatic commit_mid_slot(output bit error);
+  do wait_ticks(1); while (model.tick % SLOT_TICKS < 8 || model.tick % SLOT_TICKS > 1000);
+  agent.write_err(A_CTRL, 32'h1, error);
+endtask
+
+function automatic int log_count_of(int fault);
+  int count;
+  count = 0;
+  foreach (log_read[i]) if (log_read[i].vector[fault]) count++;
+  return count;
+endfunction
+
+// Sets too tight for the clocks in force, mixed with good sets, under traffic
+task automatic test_rollback();
+  wtb_cfg_set set;
+  wtb_osc_scenario clocks;
+  logic [31:0] data;
+  logic [31:0] good_band;
+  logic [31:0] good_slow;
+  logic [11:0] reads[$];
+  int commits;
+  int sensitive_count;
+  int good_count;
+  int rolled_back;
+  int least_margin_ticks;
+  int predicted_before[3];
+  bit error;
+  longint done_tick;
+  if (!$value$plusargs("commits=%d", commits)) commits = 12;
+  reads = '{A_ID, A_TIME_LO, A_OUT_STATUS, A_OP_STATUS, A_FAULT_STATUS_LO, A_SERVO_STATUS, A_XC_OFFSET_LO,
+            A_DET_SLOW_VAL, A_XC_STATUS, A_REF_SCRATCH};
+
+  clocks = new();
+  check(clocks.randomize() with {
+    kind == OSC_WITHIN;
+    sys_offset - ref_offset inside {[600 : 900], [-900 : -600]};
+  }, "clock scenario randomized");
+  apply_clocks(clocks);
+
+  // detector and band faults raise irq and roll back, but do not fail the output over
+  agent.unlock();
+  wait_slots(2);
+  wait_tick_phase(100);
+  begin
+    cfg_write_t writes[$];
+    for (int f = 3; f <= 6; f++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * f), 32'h10B));
+    writes.push_back(cw(A_GRACE, 32'd1));
+    commit(writes, error);
+    check(!error, "setup commit accepted");
+    wait_commit_done(2, done_tick);
+  end
+  wait_slots(2);
+  clear_fault_status();
+  drain_log();
+  log_read.delete();
+  for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
+  good_band = 32'h01F4_0000;
+  good_slow = 32'h003C_005E;
+  dut.u_chk.pri_inc = model.pri_inc();
+  dut.u_chk.exact_rate = 1'b1;
+  model.rollback_possible = 1'b1;
+  agent.driver.max_gap = 6;
+
+  set = new();
+  sensitive_count = 0;
+  good_count = 0;
+  rolled_back = 0;
+  least_margin_ticks = 1 << 30;
+  for (int n = 0; n < commits; n++) begin
+    longint boundary;
+    longint grace_end;
+    longint seen_tick;
+    int slow_level;
+    bit sensitive;
+    cfg_kind_e set_kind;
+    cfg_cause_e set_cause;
+    slow_level = model.det.window_value(16);
+    if (slow_level < 0) slow_level = -slow_level;
+    set.slow_level = slow_level;
+    // the kind and cause are drawn here, because the solver does not spread a dist evenly
+    set_kind = ($urandom_range(0, 1) == 0) ? SET_NOMINAL : SET_SENSITIVE;
+    set_cause = (slow_level >= 12 && $urandom_range(0, 1) == 0) ? CAUSE_SLOW : CAUSE_BAND;
+    check(set.randomize() with { kind == set_kind; cause == set_cause; }, "set randomized");
+    sensitive = (set.kind == SET_SENSITIVE);
+    $display("rollback: commit %0d, slow window %0d counts: %s", n, slow_level, set.describe());
+    write_set(set);
+    repeat ($urandom_range(0, 4)) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+    commit_mid_slot(error);
+    check(!error, $sformatf("commit %0d accepted", n));
+    boundary = model.commit_boundary;
+    grace_end = boundary + longint'(SLOT_TICKS) * longint'(set.grace);
+    wait_commit_done(3, done_tick);
+    // the model knows no rollback, so it must not take this set as last known good
+    while (model.tick <= boundary + 1) wait_ticks(1);
+    if (sensitive) model.grace_running = 1'b0;
+
+    // traffic and STATUS polls until the rollback or past the end of the grace period
+    seen_tick = -1;
+    while (model.tick <= grace_end + 12) begin
+      rd(A_STATUS, data);
+      if (data[3:0] == 4'(CS_ROLLED_BACK)) begin
+        seen_tick = model.tick;
+        break;
+      end
+      if ($urandom_range(0, 3) == 0) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+      wait_ticks(2);
+    end
+
+    if (sensitive) begin
+      longint position;
+      sensitive_count++;
+      check(seen_tick >= 0, $sformatf("commit %0d (%s) rolled back within its grace period of %0d slots", n,
+                                      set.cause.name(), set.grace));
+      if (seen_tick >= 0) begin
+        rolled_back++;
+        position = (seen_tick - boundary) % SLOT_TICKS;
+        $display("rollback: commit %0d rolled back %0d ticks after its load, grace period ends %0d ticks after it",
+                 n, seen_tick - boundary, grace_end - boundary);
+        check(position <= 8, $sformatf("rollback seen %0d ticks after a slot boundary", position));
+        check(seen_tick <= grace_end + 8, "rollback load at or before the end of the grace period");
+        if (grace_end + 8 - seen_tick < least_margin_ticks) least_margin_ticks = int'(grace_end + 8 - seen_tick);
+        model.active = model.lkg;
+        model.det.load_config(model.active);
+        model.commit_status = CS_ROLLED_BACK;
+      end
+      rd(A_SYS_FAULT, data);
+      check(data[SF_ROLLBACK], "SYS_FAULT rollback bit set");
+      wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
+    end else begin
+      good_count++;
+      check(seen_tick < 0, $sformatf("good commit %0d not rolled back", n));
+      rd(A_STATUS, data);
+      check(data[3:0] == 4'(CS_OK), $sformatf("commit_status %0d after a clean grace period", data[3:0]));
+      good_band = set.xc_band;
+      good_slow = {set.slow_off, set.slow_on};
+    end
+
+    // the active set is the good one, and the LKG set holds it after the clean grace period
+    rd(A_XC_BAND + ACTIVE_OFFSET, data);
+    check(data == good_band, $sformatf("active XC_BAND %h, expected %h", data, good_band));
+    rd(A_DET_SLOW_THR + ACTIVE_OFFSET, data);
+    check(data == good_slow, $sformatf("active DET_SLOW_THR %h, expected %h", data, good_slow));
+    if (!sensitive) wait_ticks(16);
+    rd(A_XC_BAND + LKG_OFFSET, data);
+    check(data == good_band, $sformatf("LKG XC_BAND %h, expected %h", data, good_band));
+    rd(A_DET_SLOW_THR + LKG_OFFSET, data);
+    check(data == good_slow, $sformatf("LKG DET_SLOW_THR %h, expected %h", data, good_slow));
+
+    // a slot for the fault levels to settle, then every logged fault against the expectation
+    wait_slots(2);
+    agent.unlock();
+    drain_log();
+    for (int f = 0; f < 64; f++) begin
+      int logged;
+      int expected;
+      logged = log_count_of(f);
+      expected = 0;
+      if (f >= 3 && f <= 5) expected = model.det.confirmations[f - 3] - predicted_before[f - 3];
+      if (f == 9) expected = sensitive ? 1 : 0;
+      if (f == 6 && sensitive && set.cause == CAUSE_BAND) begin
+        check(logged >= 1, $sformatf("commit %0d: band fault logged", n));
+      end else begin
+        check(logged == expected, $sformatf("commit %0d: fault %0d logged %0d times, expected %0d", n, f, logged,
+                                            expected));
+      end
+    end
+    if (sensitive && set.cause == CAUSE_SLOW)
+      check(model.det.confirmations[1] - predicted_before[1] == 1,
+            $sformatf("commit %0d: model confirms the slow check once", n));
+    for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
+    log_read.delete();
+    agent.unlock();
+    clear_fault_status();
+  end
+  $display("rollback: %0d commits, %0d too tight and %0d rolled back, %0d good and none rolled back",
+           commits, sensitive_count, rolled_back, good_count);
+  $display("rollback: least margin %0d ticks before the end of a grace period", least_margin_ticks);
+  check(sensitive_count > 0 && good_count > 0, "both kinds of set committed");
+  check(dut.u_chk.switch_count == 0 && tb_status[0] === 1'b0, "output stays on the primary");
+endtask
+
+// Servo at the top level: constant offset between the oscillators, jitter on both
+task automatic test_servo_phase();
+  wtb_osc_scenario clocks;
+  real integrator;
+  real kp;
+  real ki;
+  real worst_lsb;
+  real phase_ns;
+  int difference_ppm;
+  int updates;
+  int slots;
+  logic [31:0] data;
+  if (!$value$plusargs("ppm=%d", difference_ppm)) difference_ppm = 50;
+  if (!$value$plusargs("slots=%d", slots)) slots = 72;
+  clocks = new();
+  clocks.fixed_difference = 10 * difference_ppm;
+  check(clocks.randomize() with {
+    kind == OSC_WITHIN;
+    sys_jitter_rms_ps >= 5;
+    ref_jitter_bound_ps >= 20;
+  }, "clock scenario randomized");
+  apply_clocks(clocks);
+  // reset gains, Kp 16,384 / 2^10 and Ki 16,384 / 2^14
+  kp = 16.0;
+  ki = 1.0;
+  integrator = 0.0;
+  worst_lsb = 0.0;
+  updates = 0;
+  check(model.tick < SLOT_TICKS, "the loop is followed from its first update");
+  for (int slot = 1; slot <= slots; slot++) begin
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] low_again;
+    longint offset;
+    longint servo_error;
+    int trim;
+    real model_trim;
+    // the boundary pair arrives at position 1 to 24, the pair of tick 16 later
+    wait_tick_phase(4);
+    rd(A_XC_OFFSET_LO, low);
+    rd(A_XC_OFFSET_HI, high);
+    rd(A_XC_OFFSET_LO, low_again);
+    check(low_again == low, $sformatf("slot %0d: XC_OFFSET read within one pair", slot));
+    offset = longint'({{16{high[15]}}, high[15:0], low});
+    servo_error = offset;
+    if (servo_error > 64'sd2147483647) servo_error = 64'sd2147483647;
+    if (servo_error < -64'sd2147483648) servo_error = -64'sd2147483648;
+    phase_ns = real'(offset) / 65536.0;
+    wait_tick_phase(48);
+    rd(A_SERVO_STATUS, data);
+    rd(A_SERVO_TRIM_ACT, low);
+    trim = int'(low);
+    if (data[6]) begin
+      updates++;
+      model_trim = kp * real'(servo_error) + integrator;
+      integrator = integrator + ki * real'(servo_error);
+      if (model_trim - real'(trim) > worst_lsb) worst_lsb = model_trim - real'(trim);
+      if (real'(trim) - model_trim > worst_lsb) worst_lsb = real'(trim) - model_trim;
+      check(model_trim - real'(trim) <= 2.0 && real'(trim) - model_trim <= 2.0,
+            $sformatf("slot %0d: trim %0d, real-valued model %.3f", slot, trim, model_trim));
+    end
+    if (slot <= 3 || slot % 8 == 0)
+      $display("servo: slot %0d offset %.3f ns trim %0d (%.3f ppm) status %h", slot, phase_ns, trim,
+               real'(trim) / (20.0 * 4294967296.0) * 1.0e6, data);
+    if (slot == 65) begin
+      $display("servo: phase %.3f ns after 64 windows at %0d ppm (requirement 20 ns)", phase_ns, difference_ppm);
+      check(phase_ns <= 20.0 && phase_ns >= -20.0, $sformatf("phase %.3f ns after 64 windows", phase_ns));
+    end
+  end
+  $display("servo: %0d updates in %0d slots, trim at most %.3f LSB from the real-valued model (requirement 2 LSB)",
+           updates, slots, worst_lsb);
+  check(updates >= slots - 2, "the loop updated in every slot but the first");
+endtask
+
+// Failover latency and discontinuity at a random onset after 64 disciplined slots. The onset
+// falls at a random tick of the slot and a random phase within that tick, and the deviation is
+// 0.5% to 3% either way. Run over many seeds by make top-failover-seeds.
+task automatic test_failover_onset();
+  wtb_osc_scenario clocks;
+  wtb_osc_scenario fault;
+  logic [31:0] data;
+  int latency;
+  int onset_position;
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  clocks = new();
+  check(clocks.randomize() with { kind == OSC_WITHIN; sys_offset - ref_offset inside {[-800 : 800]}; },
+        "clock scenario randomized");
+  fault = new();
+  check(fault.randomize() with {
+    kind == OSC_BEYOND;
+    ref_offset == clocks.ref_offset;
+    sys_offset - ref_offset inside {[50000 : 300000], [-300000 : -50000]};
+  }, "fault scenario randomized");
+  onset_position = $urandom_range(0, SLOT_TICKS - 1);
+  apply_clocks(clocks);
+  agent.unlock();
+  wait_slots(1);
+  wait_tick_phase(200);
+  // servo saturation keeps its log entry but drops its irq, so irq marks the failover confirmation
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 8), 32'h001));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(64);
+  rd(A_SERVO_STATUS, data);
+  check(data[2] && !data[0], $sformatf("servo drives the trim and is not in holdover, SERVO_STATUS %h", data));
+  clear_fault_status();
+  wait_ticks(20);
+  check(!irq, "irq low before the deviation");
+  dut.u_chk.pri_inc = model.pri_inc();
+  wait_tick_phase(onset_position);
+  #(real'(fault.stop_phase_ps) / 1000.0);
+  $display("onset: clk_sys to %.1f ppm at slot position %0d plus %0d ps", fault.sys_ppm(), onset_position,
+           fault.stop_phase_ps);
+  u_osc_sys.set_ppm(fault.sys_ppm());
+  measure_failover(12, latency);
+  $display("TARGET failover_cycles %0d limit 32", latency);
+  $display("TARGET discontinuity_ns %.3f limit 40", dut.u_chk.last_discontinuity_ns);
+  check(latency >= 0 && latency <= 32, $sformatf("failover %0d cycles after irq", latency));
+  check(dut.u_chk.switch_count == 1, $sformatf("%0d switches", dut.u_chk.switch_count));
+  u_osc_sys.set_ppm(clocks.sys_ppm());
+endtask
+
+// Commit validation with random sets: invalid ones by each rule and valid ones near the ends of
+// every range. The faults that an edge set raises are disabled first, because such a set may run
+// the primary 3% off nominal or expect 6,000 counts a slot. For the same reason the bound of the
+// output against crystal time is not checked in this test.
+task automatic test_commit_rules();
+  wtb_cfg_set set;
+  logic [31:0] data;
+  int sets;
+  int refused[commit_status_e];
+  commit_status_e rules[$];
+  int edges;
+  bit error;
+  longint done_tick;
+  if (!$value$plusargs("sets=%d", sets)) sets = 40;
+  crystal_bound_off();
+  agent.unlock();
+  wait_slots(2);
+  wait_tick_phase(100);
+  begin
+    cfg_write_t writes[$];
+    for (int f = 3; f <= 8; f++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * f), 32'h004));
+    for (int f = 12; f <= 13; f++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * f), 32'h004));
+    commit(writes, error);
+    check(!error, "setup commit accepted");
+    wait_commit_done(2, done_tick);
+  end
+  set = new();
+  set.fresh_checked = EN_FRESH;
+  edges = 0;
+  rules = '{CS_BAD_INC, CS_BAD_WINDOW, CS_BAD_THRESH, CS_BAD_NOFM, CS_BAD_SLEW, CS_BAD_LOST, CS_BAD_SERVO};
+  if (EN_FRESH) rules.push_back(CS_BAD_FRESH);
+  // every fourth set is an edge set, and the invalid ones take the rules in turn
+  for (int n = 0; n < sets; n++) begin
+    commit_status_e code;
+    commit_status_e broken;
+    cfg_kind_e set_kind;
+    set_kind = (n % 4 == 3) ? SET_EDGE : SET_INVALID;
+    broken = (set_kind == SET_EDGE) ? CS_OK : rules[(n - n / 4) % rules.size()];
+    check(set.randomize() with { kind == set_kind; rule == broken; }, "set randomized");
+    $display("commit rules: set %0d: %s", n, set.describe());
+    write_set(set);
+    code = model.validate(model.shadow);
+    check(code == set.rule, $sformatf("model finds rule %s, the set was drawn to break %s", code.name(),
+                                      set.rule.name()));
+    commit_mid_slot(error);
+    rd(A_STATUS, data);
+    if (set.kind == SET_INVALID) begin
+      refused[set.rule]++;
+      check(error, $sformatf("set %0d refused", n));
+      check(data[3:0] == 4'(set.rule), $sformatf("commit_status %0d, expected %0d", data[3:0], set.rule));
+      rd(A_SYS_FAULT, data);
+      check(data[SF_COMMIT_REFUSED], "SYS_FAULT commit refused");
+      wr(A_SYS_FAULT, 32'h1 << SF_COMMIT_REFUSED);
+      // the freshness words go back to their reset values
+      if (set.rule == CS_BAD_FRESH) begin
+        agent.unlock();
+        wr(A_FRESH + 12'(12 * set.fresh_channel), 32'h0);
+        wr(A_FRESH + 12'(12 * set.fresh_channel) + 12'd4, 32'hFFFF_FFFF);
+        wr(A_FRESH + 12'(12 * set.fresh_channel) + 12'd8, 32'h0000_0400);
+      end
+    end else begin
+      set_word_t words[$];
+      edges++;
+      check(!error, $sformatf("edge set %0d accepted", n));
+      wait_commit_done(3, done_tick);
+      // every word of the active set against the model, a few against the set itself
+      set.pack(words);
+      foreach (words[i]) rd(words[i].address + ACTIVE_OFFSET, data);
+      rd(A_PRI_INC_LO + ACTIVE_OFFSET, data);
+      check(data == set.pri_inc[31:0], $sformatf("active PRI_INC_LO %h", data));
+      rd(A_XC_BAND + ACTIVE_OFFSET, data);
+      check(data == set.xc_band, $sformatf("active XC_BAND %h", data));
+      rd(A_DET_NOFM + ACTIVE_OFFSET, data);
+      check(data[23:0] == {set.phase_m, set.phase_n, set.slow_m, set.slow_n, set.fast_m, set.fast_n},
+            $sformatf("active DET_NOFM %h", data));
+    end
+  end
+  foreach (refused[rule]) $display("commit rules: %0d sets refused with %s", refused[rule], rule.name());
+  $display("commit rules: %0d edge sets accepted", edges);
+  check(refused.size() == rules.size(), $sformatf("%0d of %0d rules broken", refused.size(), rules.size()));
+endtask
+
+// fault_in inputs of the mix, their configuration words and the reactions the checker expects
+int          mix_inputs[$];
+logic [31:0] mix_words[int];
+
+task automatic mix_configure_faults();
+  cfg_write_t writes[$];
+  bit error;
+  longint done_tick;
+  dut.u_chk.reaction_enable = 1'b0;
+  dut.u_chk.react_irq_mask = '0;
+  dut.u_chk.react_nmi_mask = '0;
+  dut.u_chk.react_reset_mask = '0;
+  dut.u_chk.react_safe_mask = '0;
+  foreach (mix_inputs[i]) writes.push_back(cw(A_FAULT_CFG + 12'(4 * (32 + mix_inputs[i])), mix_words[mix_inputs[i]]));
+  wait_tick_phase(100);
+  commit(writes, error);
+  check(!error, "fault_in configuration accepted");
+  wait_commit_done(2, done_tick);
+  foreach (mix_inputs[i]) begin
+    logic [31:0] word;
+    word = mix_words[mix_inputs[i]];
+    dut.u_chk.react_irq_mask[mix_inputs[i]] = word[0] & word[3];
+    dut.u_chk.react_nmi_mask[mix_inputs[i]] = word[0] & word[4];
+    dut.u_chk.react_reset_mask[mix_inputs[i]] = word[0] & word[6];
+    dut.u_chk.react_safe_mask[mix_inputs[i]] = word[0] & word[7];
+  end
+  dut.u_chk.reaction_enable = 1'b1;
+endtask
+
+// One bus owner at a time: the traffic of a slot and the accesses of its event
+bit mix_bus_taken = 1'b0;
+
+task automatic mix_bus_get();
+  forever begin
+    wait (!mix_bus_taken);
+    if (!mix_bus_taken) break;
+  end
+  mix_bus_taken = 1'b1;
+endtask
+
+task automatic mix_bus_put();
+  mix_bus_taken = 1'b0;
+endtask
+
+task automatic mix_traffic(wtb_apb_burst burst);
+  logic [31:0] data;
+  bit error;
+  foreach (burst.items[i]) begin
+    wait_sys(burst.items[i].gap);
+    mix_bus_get();
+    if (burst.items[i].unlock) agent.unlock();
+    agent.access(burst.items[i].address, burst.items[i].write, burst.items[i].wdata, data, error,
+                 burst.items[i].strobe, burst.items[i].prot, 1'b1);
+    mix_bus_put();
+  end
+endtask
+
+// Reset of one domain while the traffic runs. Transfers caught in a clk_sys reset wait for its
+// end, and ref-window accesses in a clk_ref reset end with an error.
+task automatic mix_reset_in_traffic(wtb_reset_event event_item);
+  #(event_item.delay_ns);
+  dut.u_chk.reaction_enable = 1'b0;
+  if (event_item.sys_domain) begin
+    rst_sys_n = 1'b0;
+    model.sys_reset_event();
+    slot_disturbed = 1'b1;
+    #(event_item.length_ns);
+    @(negedge clk_sys);
+    rst_sys_n = 1'b1;
+  end else begin
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    #(event_item.length_ns);
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+  end
+endtask
+
+// The same reset again with the bus otherwise idle, and an access right after it
+task automatic mix_reset_then_access(wtb_reset_event event_item, output int first_cycle_accesses);
+  logic [31:0] data;
+  bit error;
+  bit ready_first;
+  int waits;
+  first_cycle_accesses = 0;
+  if (event_item.sys_domain) begin
+    wait_ticks(30);
+    rst_sys_n = 1'b0;
+    model.sys_reset_event();
+    slot_disturbed = 1'b1;
+    #(event_item.length_ns);
+    @(negedge clk_sys);
+    rst_sys_n = 1'b1;
+    first_cycle_access(A_SYS_IRQ_EN, data, error, ready_first, event_item.access_edge, waits);
+    check(!error && data == SYS_IRQ_EN_RESET, $sformatf("SYS_IRQ_EN %h after the clk_sys reset", data));
+    if (event_item.access_edge == 3) begin
+      first_cycle_accesses++;
+      check(ready_first, "no wait state for a setup phase in the first cycle after the clk_sys reset");
+    end
+    wait (tb_valid === 1'b1);
+    // the configuration sets are back at reset, so the fault_in words are committed again
+    agent.unlock();
+    mix_configure_faults();
+  end else begin
+    wait_ticks(30);
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    #(event_item.length_ns);
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+    // a ref-window access right after the release ends with an error or the reset value
+    rd(A_REF_SCRATCH, data);
+    first_cycle_accesses++;
+    wait_ticks(30);
+    rd(A_REF_SCRATCH, data);
+    check(data == 32'h0, "REF_SCRATCH reset by the clk_ref reset");
+    // clk_ref takes the active set, and so the fault_in words, at its first slot boundary
+    wait_slots(2);
+    dut.u_chk.reaction_enable = 1'b1;
+  end
+endtask
+
+// Traffic with random gaps and ref-window accesses, fault_in injections with random reactions,
+// steps and slews, manual switches and resets of either domain, one event per slot. Steps and
+// slews move the output away from crystal time, so its bound is not checked here.
+task automatic test_random_mix();
+  wtb_osc_scenario clocks;
+  wtb_apb_burst burst;
+  wtb_fault_injection injection;
+  wtb_time_op operation;
+  wtb_manual_switch switch_request;
+  wtb_reset_event reset_item;
+  int slots;
+  int counts[string];
+  int first_cycle_accesses;
+  if (!$value$plusargs("slots=%d", slots)) slots = 24;
+  clocks = new();
+  check(clocks.randomize() with { kind inside {OSC_WITHIN, OSC_RAMP}; }, "clock scenario randomized");
+  apply_clocks(clocks);
+  crystal_bound_off();
+  agent.unlock();
+  wait_slots(1);
+
+  // eight fault_in inputs with random words
+  injection = new();
+  injection.allow_failover = 1'b1;
+  injection.allow_safe = 1'b1;
+  while (mix_inputs.size() < 8) begin
+    int index;
+    index = $urandom_range(0, 31);
+    if (!mix_words.exists(index)) begin
+      check(injection.randomize(), "fault word randomized");
+      mix_inputs.push_back(index);
+      mix_words[index] = injection.cfg_word();
+    end
+  end
+  mix_configure_faults();
+
+  burst = new();
+  burst.sys_addresses = '{A_ID, A_BUILD, A_LOCK, A_STATUS, A_SYS_FAULT, A_SYS_IRQ_EN, A_COMMIT_TIMEOUT,
+                          A_OP_AMOUNT_LO, A_OP_STATUS, A_TIME_LO, A_TIME_MID, A_OUT_STATUS, A_REF_TIMEOUT,
+                          A_XC_BAND, A_SERVO_KP, A_GRACE, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET,
+                          12'h15C, 12'hC00};
+  burst.ref_addresses = '{A_REF_SCRATCH, A_SERVO_TRIM, A_LOG_INDEX, A_FAULT_STATUS_HI, A_FAULT_LIVE_HI,
+                          A_SERVO_STATUS, A_XC_STATUS, A_DET_STATUS, A_LOG_STATUS, 12'hAFC};
+  operation = new();
+  switch_request = new();
+  reset_item = new();
+  first_cycle_accesses = 0;
+  for (int slot = 0; slot < slots; slot++) begin
+    int roll;
+    bit reset_done;
+    reset_done = 1'b0;
+    check(burst.randomize(), "burst randomized");
+    roll = $urandom_range(0, 99);
+    fork
+      mix_traffic(burst);
+      begin
+        if (roll < 35) begin
+          check(injection.randomize() with { input_index inside {mix_inputs}; }, "injection randomized");
+          counts[injection.level ? "fault_in level" : "fault_in pulse"]++;
+          wait_ticks(int'(injection.gap_ticks));
+          @(negedge clk_ref);
+          fault_in[injection.input_index] = 1'b1;
+          wait_ticks(int'(injection.high_ticks));
+          @(negedge clk_ref);
+          fault_in[injection.input_index] = 1'b0;
+        end else if (roll < 55) begin
+          logic [31:0] data;
+          bit error;
+          check(operation.randomize(), "operation randomized");
+          counts[operation.kind.name()]++;
+          mix_bus_get();
+          agent.unlock();
+          wr(A_OP_AMOUNT_LO, operation.amount[31:0]);
+          wr(A_OP_AMOUNT_HI, operation.amount[63:32]);
+          agent.access(A_OP_CTRL, 1'b1, 32'(operation.ctrl_kind()), data, error);
+          if (operation.kind inside {OP_NEGATIVE_STEP, OP_BAD_SLEW})
+            check(error, $sformatf("%s of %0d ns refused", operation.kind.name(), operation.amount));
+          mix_bus_put();
+        end else if (roll < 70) begin
+          check(switch_request.randomize(), "switch randomized");
+          counts[switch_request.to_secondary ? "switch to secondary" : "switch to primary"]++;
+          mix_bus_get();
+          agent.unlock();
+          wr(A_CTRL, switch_request.to_secondary ? 32'h2 : 32'h4);
+          mix_bus_put();
+          wait_slots(switch_request.hold_slots);
+        end else if (roll < 85) begin
+          check(reset_item.randomize(), "reset randomized");
+          counts[reset_item.sys_domain ? "clk_sys reset" : "clk_ref reset"]++;
+          reset_done = 1'b1;
+          mix_reset_in_traffic(reset_item);
+        end
+      end
+    join
+    if (reset_done) begin
+      int accesses;
+      mix_reset_then_access(reset_item, accesses);
+      first_cycle_accesses += accesses;
+    end
+    wait_ticks(20);
+  end
+  dut.u_chk.reaction_enable = 1'b0;
+  foreach (counts[kind]) $display("mix: %0d x %s", counts[kind], kind);
+  $display("mix: %0d transfers, %0d accesses right after a reset, %0d switches, max discontinuity %.3f ns",
+           agent.transfers, first_cycle_accesses, dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns);
+endtask
+
+// Holdover rate against the crystal after 64 slots disciplined at a clk_sys offset of +base ppm,
+// then a 300 ppm drift on top of it. The rate in holdover should stay at the disciplined offset.
+task automatic test_holdover_rate();
+  int trims[$];
+  int trim;
+  int restored;
+  int base_ppm;
+  real rate_ppm;
+  logic [39:0] sec_inc;
+  string label;
+  if (!$value$plusargs("base=%d", base_ppm)) base_ppm = 0;
+  label = $sformatf("holdover rate at %0d ppm", base_ppm);
+  u_osc_sys.set_ppm(real'(base_ppm));
+  u_osc_sys.set_jitter_rms(10.0);
+  u_osc_ref.set_jitter_bound(50.0);
+  holdover_setup(1);
+  read_sec_inc(sec_inc);
+  for (int slot = 0; slot < 64; slot++) begin
+    wait_tick_phase(100);
+    read_trim(trim);
+    trims.push_back(trim);
+  end
+  holdover_excursion(label, real'(base_ppm) + 300.0, trims, sec_inc, restored);
+  holdover_rate(label, 16, sec_inc, restored, rate_ppm);
+  $display("TARGET holdover_rate_error_ppm %.2f at clk_sys %0d ppm (rate %.2f ppm against the crystal)",
+           rate_ppm - real'(base_ppm), base_ppm, rate_ppm);
+  u_osc_sys.set_ppm(real'(base_ppm));
+endtask
