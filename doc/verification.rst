@@ -49,6 +49,10 @@ Regs       dv/unit/regs         An APB driver and a model of the register map, l
                                 rollback and ref window, with resets of either domain.
 Servo      dv/unit/servo        Models of the secondary, the detector and the failover
                                 offset around the servo, and a real-valued model of the loop.
+Lockstep   dv/unit/lockstep     Both lockstepped units with their copies under random
+                                traffic and resets of either domain. Flips every state bit of
+                                the main unit and of the copy, and forces every compared bit
+                                on either side for one cycle.
 =========  ===================  ============================================================
 
 Top-level testbench
@@ -197,8 +201,8 @@ servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
 servo_gains              Trim against a real-valued model of the loop
 servo_clamp              Clamp, saturation level, a smaller clamp at a load
-servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore and correction
-                         (DR-2)
+servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore of the
+                         integrator and correction (DR-2, RR-2)
 servo_hold_fast          Holdover on a 0.5% fault with both checks set
 servo_hold_fast_only     Holdover on a fast-check fault alone
 servo_case3              Output continuity across the base correction (SR-3)
@@ -207,6 +211,14 @@ servo_feedforward        Feed-forward of a +100 ppm PRI_INC change
 servo_feedforward_neg    The same at -100 ppm
 servo_clip               Restore clamped at the bound
 servo_manual             Manual trim with both gains zero
+lockstep_random          No mismatch over 100,000 clk_ref cycles of random traffic with
+                         random resets of either domain, error_out running
+lockstep_flip_main       Every state bit of both main units flipped in mid-traffic,
+                         mismatch within 3 cycles, sticky, cleared by the domain reset,
+                         safe_state and a frozen error_out on a fault core mismatch
+lockstep_flip_copy       The same for every state bit of both copies
+lockstep_inject_main     Every compared bit forced for one cycle on the main side
+lockstep_inject_copy     Every compared bit forced for one cycle on the copy side
 =======================  =============================================================
 
 Top-level tests
@@ -447,7 +459,7 @@ Other runs
    * - formal
      - SymbiYosys proofs of the invariants at reduced widths, each bounded proof with its depth
    * - mutants
-     - 30 one-line RTL faults from ``dv/mutants/mutants.tsv``, each run against the test that must catch it
+     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it
    * - synth
      - Synthesis and timing of the full-size design
    * - pnr
@@ -463,7 +475,7 @@ Icarus Verilog 13.
 Not yet built
 =============
 
-The freshness monitors, the self-test and the lockstep copies are not built. The
+The freshness monitors and the self-test are not built. The
 formal and pnr targets do not exist yet, and the coverage and synth targets are
 not part of CI.
 The top-level tests listed as planned do not exist, among them those of the
