@@ -59,18 +59,14 @@ Targets not yet measured
    * - Target
      - State
    * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random runs 40 random commits under traffic in CI and counts no false fault.
-       The 1,000-commit run (``make top_commit_random_long``, about 15 minutes, outside CI)
-       counted no false fault in 1,000 commits, but the run fails its bound of the output
-       against crystal time (see below). The test predicts only detector and fault_in
-       confirmations, so a false fault of another source would not be counted as such.
-   * - Every invalid commit rolled back within one grace period
-     - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
-       (top_rollback) is not written.
-   * - Servo phase and trim at the top level
-     - Measured at unit level only (servo_lock, servo_gains). top_holdover checks the holdover
-       rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
-       nominal clocks, which the specification gives no figure for.
+     - top_commit_random runs 40 random commits under traffic in CI. It counts every logged
+       fault that the detector model does not predict as false, whatever its source, because
+       the commits inject nothing else. The 1,000-commit run (``make
+       top_commit_random_long``) was started once in this release and was stopped by its
+       former wall-clock limit of one hour on a loaded machine, after about a quarter of its
+       commits, so no figure was recorded. Its log held only failures of the bound against
+       crystal time, which the specification has since replaced by a bound against the
+       trusted source. The limit is now three hours.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 
@@ -172,3 +168,23 @@ These behaviours are known and are not covered by a failing test.
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
        minutes, 2,000 injections) is outside CI and was not run.
+   * - Constrained-random distributions
+     - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
+       the kind of a configuration set, the rule it breaks and the cause of a sensitive set with
+       plain random numbers, and leave the fields to the solver. Within an edge set the ends of
+       each range are drawn through ``dist`` and come up less often than its weights say.
+   * - Rollback causes
+     - top_rollback makes sets too tight through the band and the slow check only. The fast
+       and phase checks, the missing-pair check and servo saturation are not drawn as causes.
+       The model does not predict rollbacks, so the test itself puts the LKG set into the
+       model's active set when it reads CS_ROLLED_BACK.
+   * - Bound against crystal time
+     - top_commit_rules and top_random_mix switch the bound of the output against crystal time
+       off, because edge sets, steps and slews move the output on purpose. Monotonicity, the
+       switch discontinuity, the reactions and the scoreboard stay on.
+   * - Servo at the top level
+     - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
+       that a second read agrees, so an update taken on a later pair would show as a trim
+       mismatch. With jitter on both clocks the trim wanders by about 20 ppm around the
+       offset (from 40 to 72 ppm at a 50 ppm offset), for which the specification gives no
+       figure.

@@ -286,7 +286,7 @@ build except top_minimal.
    * - top_commit_rules
      - Random invalid sets that break each commit rule in turn, with the later rules free: PSLVERR, commit_status and SYS_FAULT bit 4, and the model's validation against the rule the set was drawn for. Every fourth set is an edge set that must be accepted and loaded, with the faults it would raise disabled and the bound against crystal time off
    * - top_random_mix
-     - 24 slots, each with a random APB burst (gaps, ref-window accesses, wrong PSTRB and PPROT, unlocks) and one event: a fault_in pulse or level on one of 8 inputs with random severity and reactions, a step or slew (also refused ones), a manual switch, or a reset of either domain in mid-traffic followed by a second reset with an access right after it. Clock offset in tolerance or a ramp. Checked by the scoreboard, the reaction and switch checks of the checker, and the reset values after each reset
+     - 24 slots, each with a random APB burst (gaps, ref-window accesses, wrong PSTRB and PPROT, unlocks) and one event: a fault_in pulse or level on one of 8 inputs with random severity and reactions, a step or slew (also refused ones), a manual switch, a reset of either domain in mid-traffic followed by a second reset with an access right after it, or a stop of either clock for 0.2 to 2 us at a random phase. Clock offset in tolerance or a ramp. Checked by the scoreboard, the reaction and switch checks of the checker, and the reset values after each reset
    * - top_minimal_sys_reset, top_minimal_ref_reset, top_minimal_commit, top_minimal_discontinuity, top_minimal_holdover, top_minimal_random, top_minimal_rollback
      - The core tests of the same names on the minimal build
 
@@ -346,21 +346,24 @@ design) and stays empty until then.
      - 0.000 ns (top_discontinuity)
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_phase
-       (planned)
-     - test
-     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track)
+     - test, test-top_servo_phase
+     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track),
+       1.046 ns with jitter on both clocks (top_servo_phase)
    * - Trimmed increment within 2 LSB of a real-valued model
-     - servo_gains (unit), top_servo_phase (planned)
-     - test
-     - 0.487 LSB worst (servo_gains)
+     - servo_gains (unit), top_servo_phase
+     - test, test-top_servo_phase
+     - 0.487 LSB worst (servo_gains), 0.000 LSB over 72 updates (top_servo_phase)
    * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random (planned)
-     - test
-     -
+     - top_commit_random, 1,000 commits in top_commit_random_long
+     - top_commit_random_long
+     - not measured (see Known issues, Targets not yet measured)
    * - Every invalid commit rolled back within one grace period
-     - regs_rollback, top_rollback (planned)
-     - test
-     -
+     - regs_rollback, top_rollback
+     - test-top_rollback
+     - 8 of 8 sets too tight for the clocks rolled back, the latest 6 ticks
+       before the end of its grace period, and none of 4 good sets
+       (top_rollback); 7 of 7 and none of 5 on the minimal build
+       (test-top_minimal_rollback)
    * - 90% of lines and branches covered
      - all tests
      - coverage
@@ -454,6 +457,17 @@ Other runs
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
      - A longer run of detector_targets (about ten minutes), outside make test
+   * - top_commit_random_long
+     - top_commit_random with 1,000 commits, outside make test
+   * - top-failover-seeds
+     - top_failover_onset over the seeds of ONSET_SEEDS (16 by default), with the worst failover latency and discontinuity, outside make test
+   * - top-holdover-rate
+     - The holdover rate against the crystal after 64 slots disciplined at clk_sys offsets of 0 and +50 ppm, outside make test
+   * - top-seeds
+     - Any top-level scenario (SEED_TEST, top_random_mix by default) over the seeds of SEEDS, outside make test
+
+The runs outside make test have a wall-clock limit of three hours (LONG_TIMEOUT),
+because a shared machine can slow them down several times.
    * - coverage
      - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points
    * - formal

@@ -103,7 +103,9 @@ task automatic test_rollback();
     set.slow_level = slow_level;
     // the kind and cause are drawn here, because the solver does not spread a dist evenly
     set_kind = ($urandom_range(0, 1) == 0) ? SET_NOMINAL : SET_SENSITIVE;
-    set_cause = (slow_level >= 12 && $urandom_range(0, 1) == 0) ? CAUSE_SLOW : CAUSE_BAND;
+    // a slow fault still set from an earlier set would hide the confirmation
+    set_cause = (slow_level >= 12 && !model.det.slow_fault && $urandom_range(0, 1) == 0) ? CAUSE_SLOW :
+        CAUSE_BAND;
     check(set.randomize() with { kind == set_kind; cause == set_cause; }, "set randomized");
     sensitive = (set.kind == SET_SENSITIVE);
     $display("rollback: commit %0d, slow window %0d counts: %s", n, slow_level, set.describe());
@@ -539,9 +541,36 @@ task automatic mix_reset_then_access(wtb_reset_event event_item, output int firs
   end
 endtask
 
+// A clock stopped at a random phase of both clocks and restarted while the traffic runs
+task automatic mix_clock_stop(wtb_osc_scenario stop_item);
+  wait_ticks(int'(stop_item.stop_phase_ps % 200));
+  #(real'(stop_item.stop_phase_ps) / 1000.0);
+  dut.u_chk.reaction_enable = 1'b0;
+  slot_disturbed = 1'b1;
+  if (stop_item.stop_sys) begin
+    u_osc_sys.stop();
+    #(stop_item.stop_ns);
+    u_osc_sys.start();
+  end else begin
+    u_osc_ref.stop();
+    model.ref_stop_event();
+    model.ref_state_unknown($realtime + real'(stop_item.stop_ns) + 2000.0);
+    // declared lost within LOST_REF + 4 clk_sys cycles of the last edge
+    #100;
+    model.ref_declared_event();
+    #(stop_item.stop_ns - 100);
+    u_osc_ref.start();
+    model.ref_start_event();
+  end
+  wait_slots(1);
+  slot_disturbed = 1'b1;
+  wait_slots(2);
+  dut.u_chk.reaction_enable = 1'b1;
+endtask
+
 // Traffic with random gaps and ref-window accesses, fault_in injections with random reactions,
-// steps and slews, manual switches and resets of either domain, one event per slot. Steps and
-// slews move the output away from crystal time, so its bound is not checked here.
+// steps and slews, manual switches, resets of either domain and clock stops, one event per slot.
+// Steps and slews move the output away from crystal time, so its bound is not checked here.
 task automatic test_random_mix();
   wtb_osc_scenario clocks;
   wtb_apb_burst burst;
@@ -549,6 +578,7 @@ task automatic test_random_mix();
   wtb_time_op operation;
   wtb_manual_switch switch_request;
   wtb_reset_event reset_item;
+  wtb_osc_scenario stop_item;
   int slots;
   int counts[string];
   int first_cycle_accesses;
@@ -585,6 +615,7 @@ task automatic test_random_mix();
   operation = new();
   switch_request = new();
   reset_item = new();
+  stop_item = new();
   first_cycle_accesses = 0;
   for (int slot = 0; slot < slots; slot++) begin
     int roll;
@@ -630,6 +661,10 @@ task automatic test_random_mix();
           counts[reset_item.sys_domain ? "clk_sys reset" : "clk_ref reset"]++;
           reset_done = 1'b1;
           mix_reset_in_traffic(reset_item);
+        end else if (roll < 95) begin
+          check(stop_item.randomize() with { kind == OSC_STOP; }, "clock stop randomized");
+          counts[stop_item.stop_sys ? "clk_sys stop" : "clk_ref stop"]++;
+          mix_clock_stop(stop_item);
         end
       end
     join

@@ -149,24 +149,30 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 	cat $(COV_DIR)/report.txt; \
 	exit $$status
 
+# Runs of a top-level scenario outside CI, on the shared build of the default tests. The
+# targets name BUILD_DIR itself, because RESULTS is set after this file is read.
+# $(1) run name, $(2) plusargs
+define top_long_run
+$(BUILD_DIR)/results/$(1).res: FORCE
+	@$$(MAKE) --no-print-directory $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status
+	@mkdir -p $$(RESULTS) $$(LOGS)
+	@if [ "$$$$(cat $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status)" = ok ]; then \
+	  echo "run   $(1)"; \
+	  rc=0; timeout -k 10 $$(LONG_TIMEOUT) $$(BUILD_DIR)/$$(top_rollback_BUILD)/sim $$(VRUN_FLAGS) $(2) \
+	    > $$(LOGS)/$(1).log 2>&1 || rc=$$$$?; \
+	  $$(call verdict,$$(LOGS)/$(1).log,rc) > $$@; \
+	else \
+	  cat $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status > $$@; \
+	fi
+endef
+
 # Failover latency and discontinuity at random onsets over many seeds, reported as worst case.
 # About 80 s a seed, run by hand and not part of make test or CI.
 ONSET_SEEDS ?= $(shell seq 301 316)
-
-$(RESULTS)/failover_onset.seed%.res: FORCE
-	@$(MAKE) --no-print-directory $(BUILD_DIR)/$(top_failover_onset_BUILD)/build.status
-	@mkdir -p $(RESULTS) $(LOGS)
-	@if [ "$$(cat $(BUILD_DIR)/$(top_failover_onset_BUILD)/build.status)" = ok ]; then \
-	  echo "run   failover_onset seed $*"; \
-	  rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_failover_onset_BUILD)/sim $(VRUN_FLAGS) \
-	    +test=failover_onset +seed=$* +watchdog=2000000 > $(LOGS)/failover_onset.seed$*.log 2>&1 || rc=$$?; \
-	  $(call verdict,$(LOGS)/failover_onset.seed$*.log,rc) > $@; \
-	else \
-	  cat $(BUILD_DIR)/$(top_failover_onset_BUILD)/build.status > $@; \
-	fi
+$(foreach seed,$(ONSET_SEEDS),$(eval $(call top_long_run,failover_onset.seed$(seed),+test=failover_onset +seed=$(seed) +watchdog=2000000)))
 
 .PHONY: top-failover-seeds
-top-failover-seeds: $(ONSET_SEEDS:%=$(RESULTS)/failover_onset.seed%.res)
+top-failover-seeds: $(ONSET_SEEDS:%=$(BUILD_DIR)/results/failover_onset.seed%.res)
 	@status=0; worst_cycles=-1; worst_ns=-1; \
 	for s in $(ONSET_SEEDS); do \
 	  r=$$(cat $(RESULTS)/failover_onset.seed$$s.res); \
@@ -185,21 +191,10 @@ top-failover-seeds: $(ONSET_SEEDS:%=$(RESULTS)/failover_onset.seed%.res)
 # Holdover rate against the crystal at nominal clocks and at +50 ppm, outside CI (several minutes
 # each). The figure is the TARGET line of each log.
 HOLDOVER_BASES := 0 50
-
-$(RESULTS)/holdover_rate.base%.res: FORCE
-	@$(MAKE) --no-print-directory $(BUILD_DIR)/$(top_rollback_BUILD)/build.status
-	@mkdir -p $(RESULTS) $(LOGS)
-	@if [ "$$(cat $(BUILD_DIR)/$(top_rollback_BUILD)/build.status)" = ok ]; then \
-	  echo "run   holdover_rate base $*"; \
-	  rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_rollback_BUILD)/sim $(VRUN_FLAGS) \
-	    +test=holdover_rate +seed=150 +base=$* +watchdog=6000000 > $(LOGS)/holdover_rate.base$*.log 2>&1 || rc=$$?; \
-	  $(call verdict,$(LOGS)/holdover_rate.base$*.log,rc) > $@; \
-	else \
-	  cat $(BUILD_DIR)/$(top_rollback_BUILD)/build.status > $@; \
-	fi
+$(foreach base,$(HOLDOVER_BASES),$(eval $(call top_long_run,holdover_rate.base$(base),+test=holdover_rate +seed=150 +base=$(base) +watchdog=6000000)))
 
 .PHONY: top-holdover-rate
-top-holdover-rate: $(HOLDOVER_BASES:%=$(RESULTS)/holdover_rate.base%.res)
+top-holdover-rate: $(HOLDOVER_BASES:%=$(BUILD_DIR)/results/holdover_rate.base%.res)
 	@status=0; \
 	for b in $(HOLDOVER_BASES); do \
 	  r=$$(cat $(RESULTS)/holdover_rate.base$$b.res); \
@@ -207,5 +202,20 @@ top-holdover-rate: $(HOLDOVER_BASES:%=$(RESULTS)/holdover_rate.base%.res)
 	  line=$$(grep '^TARGET holdover_rate_error_ppm' $(LOGS)/holdover_rate.base$$b.log); \
 	  [ -n "$$line" ] || { echo "base $$b ppm: no figure in the log" >&2; status=1; }; \
 	  echo "base $$b ppm: $$r: $$line"; \
+	done; \
+	exit $$status
+
+# Any top-level scenario over more seeds, by hand: make top-seeds SEED_TEST=random_mix SEEDS='1 2 3'
+SEED_TEST ?= random_mix
+SEEDS     ?= $(shell seq 1001 1008)
+$(foreach seed,$(SEEDS),$(eval $(call top_long_run,seeds.$(SEED_TEST).$(seed),+test=$(SEED_TEST) +seed=$(seed) +watchdog=40000000)))
+
+.PHONY: top-seeds
+top-seeds: $(SEEDS:%=$(BUILD_DIR)/results/seeds.$(SEED_TEST).%.res)
+	@status=0; \
+	for s in $(SEEDS); do \
+	  r=$$(cat $(RESULTS)/seeds.$(SEED_TEST).$$s.res); \
+	  printf '%s seed %-6s %s\n' $(SEED_TEST) $$s "$$r"; \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status

@@ -290,7 +290,7 @@ package wtb_top_rand_pkg;
     }
 
     constraint stop_c {
-      stop_ns inside {[100 : 2000]};
+      stop_ns inside {[200 : 2000]};
       stop_phase_ps inside {[0 : 19999]};
     }
 

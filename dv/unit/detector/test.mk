@@ -35,6 +35,6 @@ detector-targets: $(addprefix $(BUILD_DIR)/results/,detector_directed.res detect
 
 # Longer statistical run of the detection targets (about ten minutes), not part of make test
 detector-stats:
-	$(MAKE) --no-print-directory TEST_TIMEOUT=3600 \
+	$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
 	  detector_targets_ARGS="+seed=8 +test=targets +fast_runs=100 +slow_runs=50 +random_runs=2000 +windows=100000 +max_cycles=2000000000" \
 	  detector-targets

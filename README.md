@@ -76,11 +76,14 @@ each step, with their versions, are listed in tools/README.rst.
 | Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
 | Servo phase within 20 ns after 64 windows at 50 ppm | 0.015 ns | `make test-servo_lock` |
 | Trim within 2 LSB of a real-valued model | 0.487 LSB worst | `make test-servo_gains` |
+| Servo phase at the top level, 50 ppm with jitter on both clocks | 1.046 ns | `make test-top_servo_phase` |
+| Trim at the top level against a real-valued model | 0.000 LSB over 72 updates | `make test-top_servo_phase` |
+| Every invalid commit rolled back within one grace period | 8 of 8 too-tight sets, none of 4 good ones | `make test-top_rollback` |
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 
-The detector and servo figures are unit-level, the failover figures come from the top-level
-testbench. Synthesis, layout and equivalence have not been run on this release (see
+The detector figures and the first two servo figures are unit-level, the others come from the
+top-level testbench. Synthesis, layout and equivalence have not been run on this release (see
 doc/known_issues.rst).
