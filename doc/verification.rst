@@ -80,7 +80,21 @@ has no UVM. Its parts are plain classes and modules:
   level
 * a scoreboard that compares the model with the monitors
 * covergroups for the cover points below (package wtb_top_cov_pkg), sampled from
-  the scoreboard, the pins and the model.
+  the scoreboard, the pins and the model
+* transaction classes with rand fields and constraints (package
+  wtb_top_rand_pkg) for configuration sets, oscillator scenarios, fault_in
+  injections, APB bursts, steps and slews, manual switches and resets.
+
+A configuration set is drawn as one of four kinds. A nominal set is safe for the
+clocks in force. An edge set has every field at or next to an end of its range.
+An invalid set breaks one chosen commit rule and passes every rule before it. A
+sensitive set is valid but too tight for the clocks (a band below 1 ps, or a slow
+threshold below the window value the model expects), so a
+configuration-sensitive fault confirms within its grace period. An APB burst is
+one slot of traffic, and its transfers are filled in post_randomize, so a test
+calls randomize() only a few times per slot. Seeds are fixed in ``test.mk``, and
+the targets in `Other runs`_ repeat a test over more seeds by hand. Verilator
+solves the constraints with Z3, which CI installs.
 
 The reference model (package wtb_model_pkg) is fed by the same events that the
 testbench creates, that is, the clock edges it generates, the APB transactions,
@@ -366,19 +380,24 @@ build except top_minimal.
      - clk_sys +50 ppm from power-on: the boundary pair's offset and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18)
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
+   * - top_rollback
+     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter: every sensitive set rolled back at a slot boundary no later than the end of its grace period, CS_ROLLED_BACK, SYS_FAULT bit 7, fault 9 logged once and the cause logged, active and LKG sets back on the last good set, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
+   * - top_servo_phase
+     - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
+   * - top_failover_onset
+     - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% off either way at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns)
+   * - top_commit_rules
+     - Random invalid sets that break each commit rule in turn, with the later rules free: PSLVERR, commit_status and SYS_FAULT bit 4, and the model's validation against the rule the set was drawn for. Every fourth set is an edge set that must be accepted and loaded, with the faults it would raise disabled and the bound against crystal time off
+   * - top_random_mix
+     - 24 slots, each with a random APB burst (gaps, ref-window accesses, wrong PSTRB and PPROT, unlocks) and one event: a fault_in pulse or level on one of 8 inputs with random severity and reactions, a step or slew (also refused ones), a manual switch, a reset of either domain in mid-traffic followed by a second reset with an access right after it, or a stop of either clock for 0.2 to 2 us at a random phase. Clock offset in tolerance or a ramp. Checked by the scoreboard, the reaction and switch checks of the checker, and the reset values after each reset
+   * - top_minimal_sys_reset, top_minimal_ref_reset, top_minimal_commit, top_minimal_discontinuity, top_minimal_holdover, top_minimal_random, top_minimal_rollback
+     - The core tests of the same names on the minimal build
 
 
-These top-level tests are planned and do not exist yet: top_commit_random
-(1,000 random commits), top_rollback, top_detect_fast, top_detect_slow,
-top_false_alarm, top_failover_latency, top_fresh, top_selftest, top_lockstep and
-top_netlist (one test on the synthesized netlist, started from X).
-
-The servo is connected in wtb_top, and its unit tests use models of the
-secondary, the detector and the failover offset. At the top level,
-top_servo_model follows the loop arithmetic of every slot against the model
-wtb_servo_model. These top-level servo tests are planned and not written yet:
-top_holdover_rate (DR-2), top_holdover_correction (SR-3) and
-top_holdover_nominal_change (SR-6).
+These top-level tests are planned and do not exist yet: top_detect_fast,
+top_detect_slow, top_false_alarm, top_fresh, top_selftest, top_lockstep and
+top_netlist (one test on the synthesized netlist, started from X). The holdover
+correction (SR-3) is checked at unit level only.
 
 
 Targets
@@ -429,22 +448,26 @@ design) and stays empty until then.
      - test
      - 0.000 ns (top_discontinuity)
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
-     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model
+     - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model, top_servo_phase
      - test
      - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track), 1.484 ns
-       (top_servo_model)
+       (top_servo_model), 1.046 ns with jitter on both clocks (top_servo_phase)
    * - Trimmed increment within 2 LSB of a real-valued model
-     - servo_gains (unit), top_servo_model
+     - servo_gains (unit), top_servo_model, top_servo_phase
      - test
-     - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model)
+     - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model),
+       0.000 LSB over 72 updates (top_servo_phase)
    * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random (planned)
-     - test
-     -
+     - top_commit_random, 1,000 commits in top_commit_random_long
+     - top_commit_random_long
+     - not measured (see Known issues, Targets not yet measured)
    * - Every invalid commit rolled back within one grace period
-     - regs_rollback, top_rollback (planned)
-     - test
-     -
+     - regs_rollback, top_rollback
+     - test-top_rollback
+     - 8 of 8 sets too tight for the clocks rolled back, the latest 6 ticks
+       before the end of its grace period, and none of 4 good sets
+       (top_rollback); 7 of 7 and none of 5 on the minimal build
+       (test-top_minimal_rollback)
    * - 90% of lines and branches covered
      - all tests
      - coverage
@@ -545,6 +568,17 @@ Other runs
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
      - A longer run of detector_targets (about ten minutes), outside make test
+   * - top_commit_random_long
+     - top_commit_random with 1,000 commits, outside make test
+   * - top-failover-seeds
+     - top_failover_onset over the seeds of ONSET_SEEDS (16 by default), with the worst failover latency and discontinuity, outside make test
+   * - top-holdover-rate
+     - The holdover rate against the crystal after 64 slots disciplined at clk_sys offsets of 0 and +50 ppm, outside make test
+   * - top-seeds
+     - Any top-level scenario (SEED_TEST, top_random_mix by default) over the seeds of SEEDS, outside make test
+
+The runs outside make test have a wall-clock limit of three hours (LONG_TIMEOUT),
+because a shared machine can slow them down several times.
    * - coverage
      - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points
    * - formal

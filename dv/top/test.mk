@@ -1,20 +1,21 @@
 # Top-level tests, one scenario of tb_top each
 #
-# Every test in TESTS runs in CI. top_holdover runs about 290 s and top_nominal_change about
-# 100 s, because each needs 64 disciplined slots and a slow-check confirmation. The others run
-# under 60 s each. top_commit_random_long below is the only run outside TESTS.
-TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv dv/model/wtb_model_servo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
-	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
+# Every test in TESTS runs in CI. top_holdover and top_minimal_holdover run about 290 s and
+# top_nominal_change about 100 s, because each needs 64 disciplined slots and a slow-check
+# confirmation. The others run under 90 s each. The runs below TESTS are outside CI.
+TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
+	dv/model/wtb_model_servo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
+	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 
-# name, seed, cycle watchdog, extra build flags
+# name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name
 define top_test
 TESTS += top_$(1)
 top_$(1)_TOP    := tb_top
 top_$(1)_SRCS   := $$(TOP_SRCS)
 top_$(1)_RTL    := $$(RTL_ALL) $$(RTL_CHK)
-top_$(1)_ARGS   := +test=$(1) +seed=$(2) +watchdog=$(3)
+top_$(1)_ARGS   := +test=$(if $(5),$(5),$(1)) +seed=$(2) +watchdog=$(3)
 top_$(1)_VFLAGS := $$(if $(4),$(4),$$(TOP_VFLAGS))
 endef
 
@@ -46,9 +47,26 @@ $(eval $(call top_test,commit_random,125,1500000))
 $(eval $(call top_test,sys_stall_valid,127,8000000))
 $(eval $(call top_test,sys_fault_events,128,2000000))
 $(eval $(call top_test,servo_model,129,1200000))
+$(eval $(call top_test,rollback,132,1500000))
+$(eval $(call top_test,servo_phase,133,1000000))
+$(eval $(call top_test,failover_onset,134,2000000))
+$(eval $(call top_test,commit_rules,135,3000000))
+$(eval $(call top_test,random_mix,136,8000000))
+
+# The core tests again on the minimal build, so that both shipped builds are tested
+$(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
+$(eval $(call top_test,minimal_ref_reset,141,20000000,$$(TOP_MINIMAL_VFLAGS),ref_reset))
+$(eval $(call top_test,minimal_commit,142,4000000,$$(TOP_MINIMAL_VFLAGS),commit))
+$(eval $(call top_test,minimal_discontinuity,143,2000000,$$(TOP_MINIMAL_VFLAGS),discontinuity))
+$(eval $(call top_test,minimal_holdover,144,5000000,$$(TOP_MINIMAL_VFLAGS),holdover))
+$(eval $(call top_test,minimal_random,145,20000000,$$(TOP_MINIMAL_VFLAGS),random))
+$(eval $(call top_test,minimal_rollback,146,1500000,$$(TOP_MINIMAL_VFLAGS),rollback))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
+# The runs outside CI get a wall-clock limit of 3 hours, because a shared machine can slow them
+# down several times.
+LONG_TIMEOUT ?= 10800
 COMMIT_RANDOM_LONG_ARGS := +test=commit_random +seed=126 +watchdog=20000000 +commits=1000
 
 .PHONY: top_commit_random_long
@@ -59,7 +77,7 @@ top_commit_random_long:
 	  cat $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status; exit 1; \
 	fi
 	@echo "run   top_commit_random_long"
-	@rc=0; timeout -k 10 3600 $(BUILD_DIR)/$(top_commit_random_BUILD)/sim $(VRUN_FLAGS) \
+	@rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_commit_random_BUILD)/sim $(VRUN_FLAGS) \
 	  $(COMMIT_RANDOM_LONG_ARGS) > $(LOGS)/top_commit_random_long.log 2>&1 || rc=$$?; \
 	$(call verdict,$(LOGS)/top_commit_random_long.log,rc) > $(RESULTS)/top_commit_random_long.res
 	@cat $(RESULTS)/top_commit_random_long.res
@@ -133,4 +151,75 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 	echo "coverage of $(words $(COV_TESTS)) tests, merged in $(COV_DIR)/merged.dat"; \
 	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
+	exit $$status
+
+# Runs of a top-level scenario outside CI, on the shared build of the default tests. The
+# targets name BUILD_DIR itself, because RESULTS is set after this file is read.
+# $(1) run name, $(2) plusargs
+define top_long_run
+$(BUILD_DIR)/results/$(1).res: FORCE
+	@$$(MAKE) --no-print-directory $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status
+	@mkdir -p $$(RESULTS) $$(LOGS)
+	@if [ "$$$$(cat $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status)" = ok ]; then \
+	  echo "run   $(1)"; \
+	  rc=0; timeout -k 10 $$(LONG_TIMEOUT) $$(BUILD_DIR)/$$(top_rollback_BUILD)/sim $$(VRUN_FLAGS) $(2) \
+	    > $$(LOGS)/$(1).log 2>&1 || rc=$$$$?; \
+	  $$(call verdict,$$(LOGS)/$(1).log,rc) > $$@; \
+	else \
+	  cat $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status > $$@; \
+	fi
+endef
+
+# Failover latency and discontinuity at random onsets over many seeds, reported as worst case.
+# About 80 s a seed, run by hand and not part of make test or CI.
+ONSET_SEEDS ?= $(shell seq 301 316)
+$(foreach seed,$(ONSET_SEEDS),$(eval $(call top_long_run,failover_onset.seed$(seed),+test=failover_onset +seed=$(seed) +watchdog=2000000)))
+
+.PHONY: top-failover-seeds
+top-failover-seeds: $(ONSET_SEEDS:%=$(BUILD_DIR)/results/failover_onset.seed%.res)
+	@status=0; worst_cycles=-1; worst_ns=-1; \
+	for s in $(ONSET_SEEDS); do \
+	  r=$$(cat $(RESULTS)/failover_onset.seed$$s.res); \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
+	  cycles=$$(sed -n 's/^TARGET failover_cycles \([-0-9]*\).*/\1/p' $(LOGS)/failover_onset.seed$$s.log); \
+	  ns=$$(sed -n 's/^TARGET discontinuity_ns \([0-9.]*\).*/\1/p' $(LOGS)/failover_onset.seed$$s.log); \
+	  onset=$$(sed -n 's/^onset: //p' $(LOGS)/failover_onset.seed$$s.log); \
+	  if [ -z "$$cycles" ] || [ -z "$$ns" ]; then echo "seed $$s: no figure in the log" >&2; status=1; continue; fi; \
+	  printf 'seed %-5s %-9s %3s cycles %8s ns  %s\n' $$s "$${r%% *}" "$$cycles" "$$ns" "$$onset"; \
+	  [ "$$cycles" -gt "$$worst_cycles" ] && worst_cycles=$$cycles; \
+	  worst_ns=$$(echo "$$ns $$worst_ns" | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'); \
+	done; \
+	echo "worst over $(words $(ONSET_SEEDS)) seeds: failover $$worst_cycles clk_sys cycles (limit 32), discontinuity $$worst_ns ns (limit 40)"; \
+	exit $$status
+
+# Holdover rate against the crystal at nominal clocks and at +50 ppm, outside CI (several minutes
+# each). The figure is the TARGET line of each log.
+HOLDOVER_BASES := 0 50
+$(foreach base,$(HOLDOVER_BASES),$(eval $(call top_long_run,holdover_rate.base$(base),+test=holdover_rate +seed=150 +base=$(base) +watchdog=6000000)))
+
+.PHONY: top-holdover-rate
+top-holdover-rate: $(HOLDOVER_BASES:%=$(BUILD_DIR)/results/holdover_rate.base%.res)
+	@status=0; \
+	for b in $(HOLDOVER_BASES); do \
+	  r=$$(cat $(RESULTS)/holdover_rate.base$$b.res); \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
+	  line=$$(grep '^TARGET holdover_rate_error_ppm' $(LOGS)/holdover_rate.base$$b.log); \
+	  [ -n "$$line" ] || { echo "base $$b ppm: no figure in the log" >&2; status=1; }; \
+	  echo "base $$b ppm: $$r: $$line"; \
+	done; \
+	exit $$status
+
+# Any top-level scenario over more seeds, by hand: make top-seeds SEED_TEST=random_mix SEEDS='1 2 3'
+SEED_TEST ?= random_mix
+SEEDS     ?= $(shell seq 1001 1008)
+$(foreach seed,$(SEEDS),$(eval $(call top_long_run,seeds.$(SEED_TEST).$(seed),+test=$(SEED_TEST) +seed=$(seed) +watchdog=40000000)))
+
+.PHONY: top-seeds
+top-seeds: $(SEEDS:%=$(BUILD_DIR)/results/seeds.$(SEED_TEST).%.res)
+	@status=0; \
+	for s in $(SEEDS); do \
+	  r=$$(cat $(RESULTS)/seeds.$(SEED_TEST).$$s.res); \
+	  printf '%s seed %-6s %s\n' $(SEED_TEST) $$s "$$r"; \
+	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
 	exit $$status
