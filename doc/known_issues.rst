@@ -26,6 +26,26 @@ Features not built
        core has its inverted-state parameter, but no second copy or comparator exists. Faults 24
        and 25 are tied low.
 
+Known failing tests
+===================
+
+These tests are listed in dv/known_fail.mk. They run and report, but do not fail CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - top_fresh_limits, top_fresh_heartbeat, top_fresh_reconfig, top_fresh_timebase,
+       top_fresh_resets, top_fresh_failover, top_fresh_random
+     - The freshness monitors are specified but not yet built into wtb_top on this branch, so
+       FRESH_STATUS and FRESH_LAST read zero where the channel model expects alarms and judged
+       events.
+   * - selftest_pair
+     - The self-test is not yet built, so SELFTEST_STATUS counts no rounds. The comparison of the
+       two copies itself passes.
+
 Checks not run
 ==============
 

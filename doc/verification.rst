@@ -251,11 +251,27 @@ build except top_minimal.
      - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
+   * - top_fresh_limits
+     - Freshness channel 0 at one output step each side of FRESH_MIN and FRESH_MAX, the late alarm while no event comes, sequence +1 and +2, crc_limit and crc_limit + 1 repeats, two causes at once, FRESH_STATUS, FRESH_LAST and fault 16 in the log against the channel model
+   * - top_fresh_heartbeat
+     - Random heartbeat source (period, jitter, a missing beat) on heartbeat channels, toggles of a heartbeat channel and HEARTBEAT bits of a toggle channel ignored, an early heartbeat
+   * - top_fresh_reconfig
+     - Loads in mid-interval: raised FRESH_MIN and lowered FRESH_MAX apply from the next interval, a raised FRESH_MAX at once, a lowered crc_limit, seq_check cleared and set, disable with the alarm high, enable, heartbeat bit changed
+   * - top_fresh_timebase
+     - A 10,000 ns step inside an interval gives no alarm (suspension), the interval after it has no too-early check, a manual failover inside a 3,000 ns interval with limits 100 ns away gives no alarm
+   * - top_fresh_resets
+     - Four channels in traffic through a clk_sys reset (channels back to reset, an event and a FRESH_STATUS read in the first cycle after it) and a clk_ref reset (an event in the first cycle after it)
+   * - top_fresh_failover
+     - Fault 19 set to the failover reaction: on_secondary follows an early event within 3 + 8 + 32 clk_sys cycles of the edge that samples the toggle
+   * - top_fresh_random
+     - Vsync and CRC sources (jitter, a missing and an early frame, CRC runs, sequence slips) on all eight channels while random commits change their windows, registers and log against the channel model
+   * - selftest_pair
+     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round
 
 
 These top-level tests are planned and do not exist yet: top_commit_random
 (1,000 random commits), top_rollback, top_detect_fast, top_detect_slow,
-top_false_alarm, top_failover_latency, top_fresh, top_selftest, top_lockstep and
+top_false_alarm, top_failover_latency, top_selftest_stuck, top_lockstep and
 top_netlist (one test on the synthesized netlist, started from X).
 
 The servo is connected in wtb_top, and its unit tests use models of the

@@ -425,6 +425,7 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_optv_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -464,7 +465,11 @@ module tb_top;
       "holdover": test_holdover();
       "nominal_change": test_nominal_change();
       "commit_random": test_commit_random();
-      default: check(1'b0, $sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_optv_test(test_name, known);
+        check(known, $sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end

@@ -4,7 +4,8 @@
 # 100 s, because each needs 64 disciplined slots and a slow-check confirmation. The others run
 # under 60 s each. top_commit_random_long below is the only run outside TESTS.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
-	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
+	dv/top/wtb_top_tb_pkg.sv dv/model/wtb_fresh_model_pkg.sv dv/top/wtb_top_fresh_pkg.sv dv/top/wtb_top_chk.sv \
+	dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 
@@ -43,6 +44,13 @@ $(eval $(call top_test,minimal,122,3000000,$$(TOP_MINIMAL_VFLAGS)))
 $(eval $(call top_test,holdover,123,5000000))
 $(eval $(call top_test,nominal_change,124,2000000))
 $(eval $(call top_test,commit_random,125,1500000))
+$(eval $(call top_test,fresh_limits,201,400000))
+$(eval $(call top_test,fresh_heartbeat,202,400000))
+$(eval $(call top_test,fresh_random,203,600000))
+$(eval $(call top_test,fresh_reconfig,205,800000))
+$(eval $(call top_test,fresh_timebase,206,400000))
+$(eval $(call top_test,fresh_resets,207,400000))
+$(eval $(call top_test,fresh_failover,208,400000))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
@@ -131,3 +139,11 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
 	exit $$status
+
+# Two copies of the top on one stimulus, the self-test on in one of them: outputs compared every cycle
+TESTS += selftest_pair
+selftest_pair_TOP    := tb_selftest_pair
+selftest_pair_SRCS   := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/tb_selftest_pair.sv
+selftest_pair_RTL    := $(RTL_ALL) $(RTL_CHK)
+selftest_pair_ARGS   := +seed=204 +watchdog=2000000
+selftest_pair_VFLAGS := $(TOP_VFLAGS)
