@@ -45,9 +45,6 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
      - The freshness monitors are specified but not yet built into wtb_top on this branch, so
        FRESH_STATUS and FRESH_LAST read zero where the channel model expects alarms and judged
        events.
-   * - selftest_pair
-     - The self-test is not yet built, so SELFTEST_STATUS counts no rounds. The comparison of the
-       two copies itself passes.
 
 Checks not run
 ==============

@@ -116,6 +116,23 @@ The scoreboard compares every completed APB transfer with the reference model
 the model can only place to within a cycle). The detector part of the model is
 fed with the clk_sys edge count of every slot, counted by the testbench.
 
+In every tb_top test the testbench watches the fault 14 and 15 levels of the
+self-test and fails the test when one rises that the test does not expect, and at
+the end it reads FAULT_STATUS_LO and SELFTEST_STATUS and fails on a set bit 14,
+15, 24 or 25 that the test does not expect. The end-of-test read misses a fault
+whose status bit a test cleared or a clk_ref reset removed, and faults 24 and 25
+are not yet watched as levels.
+
+The freshness tests use a channel model (``dv/model/wtb_fresh_model_pkg.sv``)
+that timestamps events from its own model of the output time, the anchor value of
+tb_time plus PRI_INC for every clk_sys edge since the anchor, moved by exactly the
+amount of a step. It places the suspension of a step from the output's jump, and
+the suspension of tb_valid low from the port. Where a judgement lies within
+2 ns of a limit, within 60 ns of a configuration load or of a late limit, or
+within 40 ns of the event, the model leaves the affected bits out of the
+comparison, and a channel with such an open judgement is left out of the count
+of fault log entries. Intervals that contain a failover get a 40 ns tolerance.
+
 
 Tests
 =====
@@ -281,6 +298,10 @@ build except top_minimal.
      - Vsync and CRC sources (jitter, a missing and an early frame, CRC runs, sequence slips) on all eight channels while random commits change their windows, registers and log against the channel model
    * - selftest_pair
      - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round
+   * - force_selftest_stuck_det, force_selftest_stuck_xc
+     - The fast compare of the detector, and in the other test the band compare of the cross-check, forced to "not over" by the testbench: fault 14 or 15 live within one self-test period plus 8 clk_ref cycles, only that fault, no failover, the level low again after the first passing round
+   * - top_opt_minimal
+     - Minimal build: SELFTEST_CTRL and the freshness words read zero in all three sets before and after writes and a commit, the commit takes an invalid channel and a zero self-test period, events and heartbeats leave FRESH_STATUS, FRESH_LAST, SELFTEST_STATUS and faults 14 to 25 at zero
 
 
 These top-level tests are planned and do not exist yet: top_commit_random

@@ -2,8 +2,8 @@
 # Each entry needs a reason comment here and a row in doc/known_issues.rst, e.g.
 #   KNOWN_FAIL += some_test  # reason in one line
 KNOWN_FAIL +=
-# The freshness monitors and the self-test are not merged into this branch yet, so their
-# registers read zero and these tests fail on every check of a channel or a round.
+# The freshness monitors are not merged into this branch yet, so their registers read zero and
+# these tests fail on every check of a channel.
 KNOWN_FAIL += top_fresh_limits  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_heartbeat  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_reconfig  # freshness monitors not merged
@@ -11,4 +11,3 @@ KNOWN_FAIL += top_fresh_timebase  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_resets  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_failover  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_random  # freshness monitors not merged
-KNOWN_FAIL += selftest_pair  # self-test not merged

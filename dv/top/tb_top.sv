@@ -477,6 +477,7 @@ module tb_top;
   task automatic finish_test();
     int total_checks;
     int total_errors;
+    optv_final_check();
     total_checks = checks + agent.board.checks + dut.u_chk.checks;
     total_errors = errors + agent.board.errors + dut.u_chk.failures;
     $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",

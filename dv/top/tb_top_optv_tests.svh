@@ -4,6 +4,8 @@ import wtb_fresh_model_pkg::*;
 import wtb_top_fresh_pkg::*;
 
 fresh_model  fm;
+// faults of the optional units that the running test expects, any other must never rise
+logic [31:0] optv_expected_faults = 32'h0;
 
 // Output time model: in normal operation the output advances by PRI_INC every clk_sys cycle, so
 // the testbench timestamps events from a count of clk_sys edges and one anchor.
@@ -543,6 +545,9 @@ task automatic test_fresh_timebase();
   wr(A_OP_AMOUNT_LO, 32'd10000);
   wr(A_OP_AMOUNT_HI, 32'd0);
   step_expected = 96'(10000) << 32;
+  dut.u_chk.step_pending = step_expected;
+  dut.u_chk.step_seen = 1'b0;
+  dut.u_chk.step_watch = 1'b1;
   wr(A_OP_CTRL, 32'd1);
   wait (step_expected == '0);
   while (fm.channel[0].suspended) @(posedge clk_sys);
@@ -698,6 +703,282 @@ task automatic test_fresh_failover();
   fresh_log_check("failover");
 endtask
 
+// Self-test: a comparator stuck at "not over" is found by the next round. The force is placed in
+// the compare result that real evaluations and injections share, and a healthy clk_sys never
+// needs "over", so nothing but the self-test notices it.
+`ifdef OPTV_FORCES
+task automatic selftest_stuck(input bit cross_check);
+  logic [31:0] data;
+  logic [31:0] status_before;
+  longint force_tick;
+  longint seen_tick;
+  int fault;
+  int status_bit;
+  int period;
+  fault = cross_check ? 15 : 14;
+  status_bit = cross_check ? 17 : 16;
+  period = 4;
+  agent.unlock();
+  clear_fault_status();
+  // rounds run and pass status_before the force
+  wait_slots(2 * period);
+  rd(A_SELFTEST_STATUS, status_before);
+  check(status_before[7:0] != 8'h0 && status_before[15:8] != 8'h0 && status_before[17:16] == 2'b00,
+        $sformatf("rounds pass status_before the force, SELFTEST_STATUS %h", status_before));
+  optv_expected_faults = 32'h1 << fault;
+  wait_tick_phase(600);
+  force_tick = model.tick;
+  if (cross_check) force dut.u_xcheck.over_band = 1'b0;
+  else force dut.u_detector.u_fast.over = 1'b0;
+  seen_tick = -1;
+  while (model.tick < force_tick + longint'(period + 1) * SLOT_TICKS) begin
+    rd(A_FAULT_LIVE_LO, data);
+    if (data[fault]) begin
+      seen_tick = model.tick;
+      break;
+    end
+    wait_ticks(2);
+  end
+  $display("self-test: fault %0d live %0d clk_ref cycles after the force (bound %0d slots + 8 cycles)",
+           fault, seen_tick - force_tick, period);
+  check(seen_tick >= 0 && seen_tick - force_tick <= longint'(period) * SLOT_TICKS + 8 + 4,
+        $sformatf("fault %0d %0d clk_ref cycles after the stuck compare", fault, seen_tick - force_tick));
+  rd(A_SELFTEST_STATUS, data);
+  check(data[status_bit] && !data[33 - status_bit], $sformatf("SELFTEST_STATUS %h with one stuck compare", data));
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[fault] && data[13:3] == 11'h0, $sformatf("FAULT_STATUS_LO %h: only the self-test fault", data));
+  check(tb_status[0] === 1'b0, "no failover from a stuck compare at not over");
+  // released, the next round passes and the level falls
+  if (cross_check) release dut.u_xcheck.over_band;
+  else release dut.u_detector.u_fast.over;
+  wait_slots(period + 1);
+  rd(A_FAULT_LIVE_LO, data);
+  check(!data[fault], $sformatf("fault %0d low after a passing round, FAULT_LIVE_LO %h", fault, data));
+  rd(A_SELFTEST_STATUS, data);
+  check(!data[status_bit], $sformatf("SELFTEST_STATUS %h after a passing round", data));
+endtask
+`endif
+
+// Lockstep: one state bit of a lockstepped unit, main or copy, flipped in mid-traffic between two
+// rising edges. The bits are the quiet-slot count of the failover controller and the error pin
+// counter of the fault core, whose flips the unit checkers allow.
+`ifdef OPTV_FORCES
+`define OPTV_LOCKSTEP_NAMES
+`define LOCKSTEP_FO_MAIN dut.u_failover.u_ctrl.state_q.quiet[0]
+`define LOCKSTEP_FO_COPY dut.u_failover.g_lockstep.u_lockstep_sys.u_copy.state_q.quiet[0]
+`define LOCKSTEP_FO_LEVEL dut.ls_failover_mismatch
+`define LOCKSTEP_FC_MAIN dut.u_fault.u_core.state_q.err_count[0]
+`define LOCKSTEP_FC_COPY dut.u_fault.g_lockstep.u_lockstep_ref.u_copy.state_q.err_count[0]
+`define LOCKSTEP_FC_LEVEL dut.ls_fault_mismatch
+`endif
+
+`ifdef OPTV_LOCKSTEP_NAMES
+task automatic lockstep_flip(input bit fault_core, input bit in_copy);
+  logic [31:0] data;
+  longint flip_edge;
+  longint level_edge;
+  int fault;
+  bit traffic;
+  fault = fault_core ? 25 : 24;
+  optv_expected_faults = 32'h1 << fault;
+  agent.unlock();
+  clear_fault_status();
+  if (fault_core) begin
+    cfg_write_t writes[$];
+    bit error;
+    longint done_tick;
+    // fault 25 disabled with no reaction: safe_state and the frozen pin come without the fault core
+    writes.push_back(cw(A_FAULT_CFG + 12'(4 * 25), 32'h004));
+    writes.push_back(cw(A_ERR_OUT, 32'h0002_0032));
+    commit(writes, error);
+    check(!error, "fault 25 disabled, ERR_OUT period 50");
+    wait_commit_done(2, done_tick);
+    wait_slots(1);
+  end
+  traffic = 1'b1;
+  fork
+    while (traffic) begin
+      fault_in[3] = ~fault_in[3];
+      wait_ticks($urandom_range(3, 12));
+    end
+  join_none
+  wait_slots(1);
+  check(safe_state === 1'b0 && nmi === 1'b0, "no safe state and no nmi status_before the flip");
+  level_edge = -1;
+  if (fault_core) begin
+    logic pin_before;
+    @(negedge clk_ref);
+    flip_edge = ref_edges_since_release;
+    if (in_copy) begin
+      `LOCKSTEP_FC_COPY = ~`LOCKSTEP_FC_COPY;
+    end else begin
+      `LOCKSTEP_FC_MAIN = ~`LOCKSTEP_FC_MAIN;
+    end
+    for (int cycle = 1; cycle <= 6 && level_edge < 0; cycle++) begin
+      pin_before = error_out;
+      @(posedge clk_ref);
+      #0.05;
+      if (`LOCKSTEP_FC_LEVEL === 1'b1) begin
+        level_edge = ref_edges_since_release;
+        check(safe_state === 1'b1, "safe_state rises with the fault 25 level");
+        check(error_out === pin_before, "error_out keeps its level in the cycle of the fault 25 level");
+      end
+    end
+    $display("lockstep: fault 25 level %0d clk_ref cycles after the flip (bound 3)", level_edge - flip_edge);
+    check(level_edge > 0 && level_edge - flip_edge <= 3,
+          $sformatf("fault 25 level %0d clk_ref cycles after the flip", level_edge - flip_edge));
+    // error_out stays frozen over several periods, safe_state stays set
+    begin
+      logic frozen;
+      frozen = error_out;
+      repeat (200) begin
+        @(posedge clk_ref);
+        #0.05;
+        if (error_out !== frozen || safe_state !== 1'b1) break;
+      end
+      check(error_out === frozen && safe_state === 1'b1, "error_out frozen and safe_state held after fault 25");
+    end
+  end else begin
+    @(negedge clk_sys);
+    flip_edge = sys_edges;
+    if (in_copy) begin
+      `LOCKSTEP_FO_COPY = ~`LOCKSTEP_FO_COPY;
+    end else begin
+      `LOCKSTEP_FO_MAIN = ~`LOCKSTEP_FO_MAIN;
+    end
+    for (int cycle = 1; cycle <= 6 && level_edge < 0; cycle++) begin
+      @(posedge clk_sys);
+      #0.05;
+      if (`LOCKSTEP_FO_LEVEL === 1'b1) level_edge = sys_edges;
+    end
+    $display("lockstep: fault 24 level %0d clk_sys cycles after the flip (bound 3)", level_edge - flip_edge);
+    check(level_edge > 0 && level_edge - flip_edge <= 3,
+          $sformatf("fault 24 level %0d clk_sys cycles after the flip", level_edge - flip_edge));
+    wait_ticks(8);
+    check(nmi === 1'b1, "fault 24 raises nmi with the reset configuration");
+  end
+  traffic = 1'b0;
+  fault_in[3] = 1'b0;
+  // sticky: no write clears it
+  wait_slots(1);
+  clear_fault_status();
+  wait_ticks(8);
+  rd(A_FAULT_LIVE_LO, data);
+  check(data[fault], $sformatf("fault %0d level sticky, FAULT_LIVE_LO %h", fault, data));
+  check(data[25:24] == 2'(1 << (fault - 24)), $sformatf("only fault %0d, FAULT_LIVE_LO %h", fault, data));
+endtask
+`endif
+
+// The self-test fault levels stay low in every test that does not expect them
+bit optv_level_reported = 1'b0;
+
+always @(posedge clk_ref) begin
+  if (rst_ref_n === 1'b1 && !optv_level_reported &&
+      ((dut.st_fault_det === 1'b1 && !optv_expected_faults[14]) ||
+       (dut.st_fault_xc === 1'b1 && !optv_expected_faults[15]))) begin
+    optv_level_reported = 1'b1;
+    check(1'b0, $sformatf("self-test fault level high (14: %b, 15: %b)", dut.st_fault_det, dut.st_fault_xc));
+  end
+end
+
+task automatic optv_final_check();
+  logic [31:0] status;
+  logic [31:0] selftest;
+  logic [31:0] unexpected;
+  bit error;
+  if (rst_ref_n !== 1'b1 || model.ref_lost || model.ref_in_reset) return;
+  agent.access(A_FAULT_STATUS_LO, 1'b0, 32'h0, status, error);
+  if (error) return;
+  agent.access(A_SELFTEST_STATUS, 1'b0, 32'h0, selftest, error);
+  unexpected = (status & 32'h0300_C000) & ~optv_expected_faults;
+  check(unexpected == 32'h0, $sformatf("faults of the self-test or lockstep in FAULT_STATUS_LO %h", status));
+  if (!error && optv_expected_faults[15:14] == 2'b00)
+    check(selftest[17:16] == 2'b00, $sformatf("failed self-test round, SELFTEST_STATUS %h", selftest));
+endtask
+
+// A read that the scoreboard does not see, for words on which the transaction model and the
+// specification part ways
+task automatic raw_rd(input logic [11:0] address, output logic [31:0] data, output bit error);
+  apb_txn t;
+  t = new();
+  t.address = address;
+  t.write = 1'b0;
+  t.strobe = 4'h0;
+  t.prot = 3'b001;
+  agent.driver.run(t);
+  data = t.rdata;
+  error = t.error;
+endtask
+
+// Minimal build: the words of the absent units are not stored, their registers and faults stay zero
+task automatic test_opt_minimal();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  logic [11:0] words[$];
+  check(!EN_FRESH && !EN_SELFTEST && !EN_LOCKSTEP, "built without the optional units");
+  rd(A_BUILD, data);
+  check(data[18:16] == 3'b000, $sformatf("BUILD %h without unit bits", data));
+  words.push_back(A_SELFTEST_CTRL);
+  for (int c = 0; c < FRESH_CHANNELS; c++)
+    for (int w = 0; w < 3; w++) words.push_back(A_FRESH + 12'(12 * c + 4 * w));
+  // reset values
+  foreach (words[i]) begin
+    for (int set = 0; set < 3; set++) begin
+      raw_rd(words[i] + 12'(set * 'h300), data, error);
+      check(!error && data == 32'h0, $sformatf("word 0x%03h reads %h (error %0d) after reset", words[i] + 12'(set * 'h300), data, error));
+    end
+  end
+  // writes complete without an error and are not stored, and neither rule is checked at the commit
+  agent.unlock();
+  wait_tick_phase(100);
+  foreach (words[i]) writes.push_back(cw(words[i], 32'hFFFF_FFFF));
+  writes.push_back(cw(A_FRESH, 32'd500));
+  writes.push_back(cw(A_FRESH + 12'd4, 32'd100));
+  writes.push_back(cw(A_FRESH + 12'd8, 32'h0000_0007));
+  writes.push_back(cw(A_SELFTEST_CTRL, 32'h0001_0000));
+  agent.unlock();
+  foreach (writes[i]) begin
+    agent.write_err(writes[i].address, writes[i].value, error);
+    check(!error, $sformatf("write of word 0x%03h completes without an error", writes[i].address));
+  end
+  agent.write_err(A_CTRL, 32'h1, error);
+  check(!error, "commit accepted with an invalid freshness channel and a zero self-test period");
+  agent.unlock();
+  wait_commit_done(2, done_tick);
+  wait_slots(1);
+  foreach (words[i]) begin
+    for (int set = 0; set < 3; set++) begin
+      raw_rd(words[i] + 12'(set * 'h300), data, error);
+      check(!error && data == 32'h0, $sformatf("word 0x%03h reads %h (error %0d) after writes and a commit", words[i] + 12'(set * 'h300), data, error));
+    end
+  end
+  clear_fault_status();
+  // events, heartbeats and traffic leave the unit registers and faults 14 to 25 at zero
+  for (int i = 0; i < 40; i++) begin
+    wait_sys(30);
+    fresh_evt_seq = {$urandom(), $urandom()};
+    fresh_evt_crc[31:0] = 32'h0;
+    wait_sys(4);
+    fresh_evt_tgl = fresh_evt_tgl ^ 8'($urandom());
+    wr(A_HEARTBEAT, 32'hFF);
+  end
+  wait_slots(3);
+  raw_rd(A_FRESH_STATUS, data, error);
+  check(data == 32'h0, $sformatf("FRESH_STATUS %h", data));
+  for (int c = 0; c < FRESH_CHANNELS; c++) begin
+    raw_rd(A_FRESH_LAST + 12'(4 * c), data, error);
+    check(data == 32'h0, $sformatf("FRESH_LAST[%0d] %h", c, data));
+  end
+  raw_rd(A_SELFTEST_STATUS, data, error);
+  check(data == 32'h0, $sformatf("SELFTEST_STATUS %h", data));
+  raw_rd(A_FAULT_STATUS_LO, data, error);
+  check(data[25:14] == 12'h0, $sformatf("no fault of an absent unit, FAULT_STATUS_LO %h", data));
+  raw_rd(A_FAULT_LIVE_LO, data, error);
+  check(data[25:14] == 12'h0, $sformatf("inputs of absent units tied low, FAULT_LIVE_LO %h", data));
+endtask
+
 // Test dispatch of this file
 task automatic run_optv_test(input string name, output bit known);
   known = 1'b1;
@@ -709,6 +990,17 @@ task automatic run_optv_test(input string name, output bit known);
     "fresh_timebase": test_fresh_timebase();
     "fresh_resets": test_fresh_resets();
     "fresh_failover": test_fresh_failover();
+    "opt_minimal": test_opt_minimal();
+`ifdef OPTV_FORCES
+    "selftest_stuck_det": selftest_stuck(1'b0);
+    "selftest_stuck_xc": selftest_stuck(1'b1);
+`endif
+`ifdef OPTV_LOCKSTEP_NAMES
+    "lockstep_fo_main": lockstep_flip(1'b0, 1'b0);
+    "lockstep_fo_copy": lockstep_flip(1'b0, 1'b1);
+    "lockstep_fault_main": lockstep_flip(1'b1, 1'b0);
+    "lockstep_fault_copy": lockstep_flip(1'b1, 1'b1);
+`endif
     default: known = 1'b0;
   endcase
 endtask

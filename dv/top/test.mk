@@ -9,14 +9,15 @@ TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/wtb_apb_vif.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 
-# name, seed, cycle watchdog, extra build flags
+# name, seed, cycle watchdog, extra build flags, name prefix (top unless given)
 define top_test
-TESTS += top_$(1)
-top_$(1)_TOP    := tb_top
-top_$(1)_SRCS   := $$(TOP_SRCS)
-top_$(1)_RTL    := $$(RTL_ALL) $$(RTL_CHK)
-top_$(1)_ARGS   := +test=$(1) +seed=$(2) +watchdog=$(3)
-top_$(1)_VFLAGS := $$(if $(4),$(4),$$(TOP_VFLAGS))
+$(eval top_test_name := $(if $(5),$(5),top)_$(1))
+TESTS += $(top_test_name)
+$(top_test_name)_TOP    := tb_top
+$(top_test_name)_SRCS   := $$(TOP_SRCS)
+$(top_test_name)_RTL    := $$(RTL_ALL) $$(RTL_CHK)
+$(top_test_name)_ARGS   := +test=$(1) +seed=$(2) +watchdog=$(3)
+$(top_test_name)_VFLAGS := $$(if $(4),$(4),$$(TOP_VFLAGS))
 endef
 
 $(eval $(call top_test,reg_access,101,2000000))
@@ -51,6 +52,18 @@ $(eval $(call top_test,fresh_reconfig,205,800000))
 $(eval $(call top_test,fresh_timebase,206,400000))
 $(eval $(call top_test,fresh_resets,207,400000))
 $(eval $(call top_test,fresh_failover,208,400000))
+$(eval $(call top_test,opt_minimal,211,1500000,$$(TOP_MINIMAL_VFLAGS)))
+
+# Tests that force signals inside the design are built with the force points, in a build of their
+# own, and are left out of the coverage run of the top-level tests
+TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES
+
+$(eval $(call top_test,selftest_stuck_det,209,1500000,$$(TOP_FORCE_VFLAGS),force))
+$(eval $(call top_test,selftest_stuck_xc,210,1500000,$$(TOP_FORCE_VFLAGS),force))
+$(eval $(call top_test,lockstep_fo_main,212,400000,$$(TOP_FORCE_VFLAGS),force))
+$(eval $(call top_test,lockstep_fo_copy,213,400000,$$(TOP_FORCE_VFLAGS),force))
+$(eval $(call top_test,lockstep_fault_main,214,400000,$$(TOP_FORCE_VFLAGS),force))
+$(eval $(call top_test,lockstep_fault_copy,215,400000,$$(TOP_FORCE_VFLAGS),force))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
