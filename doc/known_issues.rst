@@ -45,6 +45,10 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
      - The freshness monitors are specified but not yet built into wtb_top on this branch, so
        FRESH_STATUS and FRESH_LAST read zero where the channel model expects alarms and judged
        events.
+   * - force_lockstep_fo_main, force_lockstep_fo_copy, force_lockstep_fault_main,
+       force_lockstep_fault_copy
+     - The lockstep copies are not yet merged into this branch, so the tests are built without
+       the names of the registers they flip and end as unknown tests.
 
 Checks not run
 ==============
@@ -176,6 +180,21 @@ These behaviours are known and are not covered by a failing test.
        injected values follow those same thresholds. The below injection checks only that the
        value is not over, so a calm answer stuck at false goes unflagged (the selftest test shows
        it). That fault keeps a detector fault from clearing, which errs on the safe side.
+   * - Freshness tests
+     - The channel model does not place the alarm to the cycle. The 5 to 8 cycle bound after an
+       event and the 4 to 7 cycle bound after a late limit are checked only as far as a register
+       read after 40 ns and 60 ns sees them, and the overrun cause and events faster than the
+       port rule are not tested. top_fresh_timebase places the step's suspension from the jump
+       of tb_time and does not check its 64-cycle length.
+   * - Opening event of a freshness channel
+     - The specification says both that the first event only opens an interval and that FRESH_STATUS
+       and FRESH_LAST show judged events. The channel model reads the first event as not judged,
+       so bit 8 + c and FRESH_LAST[7:0] stay zero until the second event. This waits for a
+       decision in the specification.
+   * - Faults 24 and 25 outside the lockstep tests
+     - Only the end-of-test read of FAULT_STATUS_LO checks them, which misses a status bit that a
+       test cleared or that a clk_ref reset removed. The fault 14 and 15 levels are watched in
+       every cycle.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten

@@ -11,3 +11,9 @@ KNOWN_FAIL += top_fresh_timebase  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_resets  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_failover  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_random  # freshness monitors not merged
+# The lockstep copies are not merged into this branch yet, so the flip tests are built without
+# their hierarchical names and end as unknown tests.
+KNOWN_FAIL += force_lockstep_fo_main  # lockstep copies not merged
+KNOWN_FAIL += force_lockstep_fo_copy  # lockstep copies not merged
+KNOWN_FAIL += force_lockstep_fault_main  # lockstep copies not merged
+KNOWN_FAIL += force_lockstep_fault_copy  # lockstep copies not merged

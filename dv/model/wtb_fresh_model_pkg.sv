@@ -134,6 +134,7 @@ package wtb_fresh_model_pkg;
       last_ns = now_ns;
       interval_min = longint'(cfg.min_ns);
       interval_max = longint'(cfg.max_ns);
+      no_early = 1'b0;
       no_timing = 1'b0;
       extra_tolerance_ns = 0;
     endfunction

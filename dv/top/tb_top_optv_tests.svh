@@ -762,8 +762,7 @@ endtask
 // Lockstep: one state bit of a lockstepped unit, main or copy, flipped in mid-traffic between two
 // rising edges. The bits are the quiet-slot count of the failover controller and the error pin
 // counter of the fault core, whose flips the unit checkers allow.
-`ifdef OPTV_FORCES
-`define OPTV_LOCKSTEP_NAMES
+`ifdef OPTV_LOCKSTEP_NAMES
 `define LOCKSTEP_FO_MAIN dut.u_failover.u_ctrl.state_q.quiet[0]
 `define LOCKSTEP_FO_COPY dut.u_failover.g_lockstep.u_lockstep_sys.u_copy.state_q.quiet[0]
 `define LOCKSTEP_FO_LEVEL dut.ls_failover_mismatch
