@@ -109,6 +109,8 @@ module tb_selftest_pair;
   longint      compared_sys = 0;
   longint      compared_ref = 0;
   int          mismatch_reports = 0;
+  longint      secondary_cycles = 0;
+  int          entries_compared = 0;
   // reads whose data may differ between the copies
   bit          read_may_differ = 1'b0;
 
@@ -144,6 +146,7 @@ module tb_selftest_pair;
         b.prdata = '0;
       end
       compared_sys++;
+      if (sys_a.tb_status[0]) secondary_cycles++;
       if (a !== b)
         mismatch($sformatf("clk_sys outputs differ: tb_time %h/%h valid %b/%b status %h/%h sys_irq %b/%b ready %b/%b err %b/%b rdata %h/%h",
                            sys_a.tb_time, sys_b.tb_time, sys_a.tb_valid, sys_b.tb_valid, sys_a.tb_status,
@@ -240,6 +243,7 @@ module tb_selftest_pair;
         rd(log_words[w], a, b);
         check(a == b, $sformatf("%s: log entry %0d word 0x%03h %h and %h", where, i, log_words[w], a, b));
       end
+      entries_compared++;
     end
   endtask
 
@@ -290,7 +294,8 @@ module tb_selftest_pair;
 
     // traffic: clk_sys offsets and a 0.5% excursion, fault_in pulses, threshold commits
     for (int s = 0; s < slots; s++) begin
-      case ($urandom_range(5))
+      // one excursion at a known slot, so that a failover is always among the compared cycles
+      case (s == 3 ? 1 : $urandom_range(5))
         0: u_osc_sys.set_ppm(real'($urandom_range(0, 600)) - 300.0);
         1: begin
           u_osc_sys.set_ppm(5000.0);
@@ -326,8 +331,9 @@ module tb_selftest_pair;
     check(a[7:0] >= 8'(slots) && a[15:8] >= 8'(slots), $sformatf("rounds ran in every slot, SELFTEST_STATUS %h", a));
     check(a[17:16] == 2'b00, $sformatf("no failed round, SELFTEST_STATUS %h", a));
     check(b == 32'h0, $sformatf("no round with the self-test off, SELFTEST_STATUS %h", b));
-    $display("compared %0d clk_sys and %0d clk_ref cycles, %0d mismatches", compared_sys, compared_ref,
-             mismatch_reports);
+    $display("compared %0d clk_sys and %0d clk_ref cycles (%0d on the secondary) and %0d log entries, %0d mismatches",
+             compared_sys, compared_ref, secondary_cycles, entries_compared, mismatch_reports);
+    check(secondary_cycles > 0 && entries_compared > 0, "the comparison includes a failover and log entries");
     if (errors == 0 && checks > 0 && compared_sys > 0) $display("TEST PASSED: selftest_pair, %0d checks", checks);
     else $display("TEST FAILED: selftest_pair, %0d errors, %0d checks", errors, checks);
     $finish;

@@ -79,6 +79,9 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
+| Stuck detector compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_det` |
+| Stuck cross-check compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_xc` |
+| Self-test on and off give the same outputs, cycle for cycle | 359,606 clk_sys and 49,894 clk_ref cycles, no difference | `make test-selftest_pair` |
 
 The detector and servo figures are unit-level, the failover figures come from the top-level
 testbench. Synthesis, layout and equivalence have not been run on this release (see
