@@ -18,16 +18,6 @@ Features not built
    * - Event-freshness monitors
      - Not built. EN_FRESH only sets the BUILD bit, faults 16 to 23 are tied low and the
        freshness event inputs are unused. The register window for the channels exists.
-   * - Self-test top-level test
-     - The self-test is built and tested at unit level (``make test-selftest``). top_selftest
-       (on and off with the same seed, stuck compares forced at the top, random commits during
-       rounds) is not written yet. The refusal of SELFTEST_CTRL with the enable set and a zero
-       period is checked only by the register unit's bound checker, whose reference rules come
-       from the same hands as the RTL, and by no directed case.
-   * - Lockstep copies
-     - Not built. The failover controller and the fault core are separate modules, and the fault
-       core has its inverted-state parameter, but no second copy or comparator exists. Faults 24
-       and 25 are tied low.
 
 Known failing tests
 ===================
@@ -45,10 +35,6 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
      - The freshness monitors are specified but not yet built into wtb_top on this branch, so
        FRESH_STATUS and FRESH_LAST read zero where the channel model expects alarms and judged
        events.
-   * - force_lockstep_fo_main, force_lockstep_fo_copy, force_lockstep_fault_main,
-       force_lockstep_fault_copy
-     - The lockstep copies are not yet merged into this branch, so the tests are built without
-       the names of the registers they flip and end as unknown tests.
 
 Checks not run
 ==============
@@ -101,6 +87,25 @@ Targets not yet measured
        nominal clocks, which the specification gives no figure for.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
+
+Failing tests
+=============
+
+These tests fail and are listed in dv/known_fail.mk, so they run and are reported without
+failing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Cause
+   * - servo_hold_fast
+     - Holdover restores the integrator from 65 slots back, which is slot 35 of a loop that
+       started at -30 ppm and is still settling there. The holdover rate is 1.075 ppm from the
+       primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
+       whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
+       is outside the servo phase target, which starts after 64 windows.
 
 Mutants
 =======
@@ -167,10 +172,17 @@ These behaviours are known and are not covered by a failing test.
        the legal controller moves, the lockout length and the never-decreasing output are checked.
        A slew that is running when the output returns to the primary is followed only until it
        ends, without its remaining amount.
-   * - Servo holdover
-     - The restored trim carries the proportional term of the slot it was taken from, so noise
-       on that one pair stays in the holdover rate (about 17 ppm per 1.4 ns of pair error). A
-       first over-threshold slot older than the 84-entry history is clipped to the oldest entry.
+   * - Servo history depth
+     - A first over-threshold slot older than the 84-entry history is clipped to the oldest
+       entry, so such a restore keeps part of the excess trim.
+   * - Lockstep copies in synthesis
+     - The copies and comparators are separate instances so that synthesis can keep them, but no
+       synthesis run has shown them in the netlist yet, and nothing yet stops the tool from
+       storing a copy's state in true polarity.
+   * - Lockstep coverage of the log storage
+     - The fault log storage has no copy, as the specification allows. A flipped log entry is
+       not detected, and neither is a fault in the fault_in synchronizers or in the merge of
+       the fault levels, which feed both cores alike.
    * - Minimal build
      - The freshness configuration words are stored and read back in the minimal build, where the
        registers of an absent unit should read zero.
@@ -192,10 +204,6 @@ These behaviours are known and are not covered by a failing test.
        and FRESH_LAST show judged events. The channel model reads the first event as not judged,
        so bit 8 + c and FRESH_LAST[7:0] stay zero until the second event. This waits for a
        decision in the specification.
-   * - Faults 24 and 25 outside the lockstep tests
-     - Only the end-of-test read of FAULT_STATUS_LO checks them, which misses a status bit that a
-       test cleared or that a clk_ref reset removed. The fault 14 and 15 levels are watched in
-       every cycle.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten

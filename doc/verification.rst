@@ -54,6 +54,10 @@ Regs       dv/unit/regs         An APB driver and a model of the register map, l
                                 rollback and ref window, with resets of either domain.
 Servo      dv/unit/servo        Models of the secondary, the detector and the failover
                                 offset around the servo, and a real-valued model of the loop.
+Lockstep   dv/unit/lockstep     Both lockstepped units with their copies under random
+                                traffic and resets of either domain. Flips every state bit of
+                                the main unit and of the copy, and forces every compared bit
+                                on either side for one cycle.
 =========  ===================  ============================================================
 
 Top-level testbench
@@ -162,12 +166,10 @@ The scoreboard compares every completed APB transfer with the reference model
 the model can only place to within a cycle). The detector part of the model is
 fed with the clk_sys edge count of every slot, counted by the testbench.
 
-In every tb_top test the testbench watches the fault 14 and 15 levels of the
-self-test and fails the test when one rises that the test does not expect, and at
-the end it reads FAULT_STATUS_LO and SELFTEST_STATUS and fails on a set bit 14,
-15, 24 or 25 that the test does not expect. The end-of-test read misses a fault
-whose status bit a test cleared or a clk_ref reset removed, and faults 24 and 25
-are not yet watched as levels.
+In every tb_top test the testbench watches the fault 14, 15, 24 and 25 levels of
+the self-test and the lockstep comparators in every cycle and fails the test when
+one rises that the test does not expect. At the end it also reads FAULT_STATUS_LO
+and SELFTEST_STATUS and fails on such a bit.
 
 The freshness tests use a channel model (``dv/model/wtb_fresh_model_pkg.sv``)
 that timestamps events from its own model of the output time, the anchor value of
@@ -260,8 +262,8 @@ servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
 servo_gains              Trim against a real-valued model of the loop
 servo_clamp              Clamp, saturation level, a smaller clamp at a load
-servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore and correction
-                         (DR-2)
+servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore of the
+                         integrator and correction (DR-2, RR-2)
 servo_hold_fast          Holdover on a 0.5% fault with both checks set
 servo_hold_fast_only     Holdover on a fast-check fault alone
 servo_case3              Output continuity across the base correction (SR-3)
@@ -270,6 +272,14 @@ servo_feedforward        Feed-forward of a +100 ppm PRI_INC change
 servo_feedforward_neg    The same at -100 ppm
 servo_clip               Restore clamped at the bound
 servo_manual             Manual trim with both gains zero
+lockstep_random          No mismatch over 100,000 clk_ref cycles of random traffic with
+                         random resets of either domain, error_out running
+lockstep_flip_main       Every state bit of both main units flipped in mid-traffic,
+                         mismatch within 3 cycles, sticky, cleared by the domain reset,
+                         safe_state and a frozen error_out on a fault core mismatch
+lockstep_flip_copy       The same for every state bit of both copies
+lockstep_inject_main     Every compared bit forced for one cycle on the main side
+lockstep_inject_copy     Every compared bit forced for one cycle on the copy side
 =======================  =============================================================
 
 Top-level tests
@@ -346,6 +356,10 @@ build except top_minimal.
      - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round
    * - force_selftest_stuck_det, force_selftest_stuck_xc
      - The fast compare of the detector, and in the other test the band compare of the cross-check, forced to "not over" by the testbench: fault 14 or 15 live within one self-test period plus 8 clk_ref cycles, only that fault, no failover, the level low again after the first passing round
+   * - top_selftest_rule
+     - SELFTEST_CTRL enabled with a zero period refused with CS_BAD_THRESH and SYS_FAULT bit 4, disabled with a zero period and enabled with period 1 accepted, then rounds in every slot
+   * - force_lockstep_fo_main, force_lockstep_fo_copy, force_lockstep_fault_main, force_lockstep_fault_copy
+     - One state bit of the failover controller or the fault core, main or lagging copy, flipped between two edges in mid-traffic: the fault 24 or 25 level within 3 cycles of its clock, nmi for fault 24, and for fault 25 (disabled in the fault configuration) safe_state in the same cycle and error_out frozen over 200 clk_ref cycles at ERR_OUT period 50, the level sticky after a status clear
    * - top_opt_minimal
      - Minimal build: SELFTEST_CTRL and the freshness words read zero in all three sets before and after writes and a commit, the commit takes an invalid channel and a zero self-test period, events and heartbeats leave FRESH_STATUS, FRESH_LAST, SELFTEST_STATUS and faults 14 to 25 at zero
 
@@ -524,7 +538,7 @@ Other runs
    * - formal
      - SymbiYosys proofs of the invariants at reduced widths, each bounded proof with its depth
    * - mutants
-     - 30 one-line RTL faults from ``dv/mutants/mutants.tsv``, each run against the test that must catch it
+     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it
    * - synth
      - Synthesis and timing of the full-size design
    * - pnr
@@ -540,8 +554,8 @@ Icarus Verilog 13.
 Not yet built
 =============
 
-The freshness monitors and the lockstep copies are not built. The self-test is
-built and has its unit test, and its top-level test (top_selftest) is planned. The
+The freshness monitors are not built. The self-test and the lockstep copies are
+built and have their unit tests, and their top-level tests are listed above. The
 formal and pnr targets do not exist yet, and the coverage and synth targets are
 not part of CI.
 The top-level tests listed as planned do not exist, among them those of the

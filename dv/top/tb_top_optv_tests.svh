@@ -868,17 +868,22 @@ task automatic lockstep_flip(input bit fault_core, input bit in_copy);
 endtask
 `endif
 
-// The self-test fault levels stay low in every test that does not expect them
+// The fault levels of the self-test and lockstep stay low in every test that does not expect them
 bit optv_level_reported = 1'b0;
 
-always @(posedge clk_ref) begin
-  if (rst_ref_n === 1'b1 && !optv_level_reported &&
-      ((dut.st_fault_det === 1'b1 && !optv_expected_faults[14]) ||
-       (dut.st_fault_xc === 1'b1 && !optv_expected_faults[15]))) begin
-    optv_level_reported = 1'b1;
-    check(1'b0, $sformatf("self-test fault level high (14: %b, 15: %b)", dut.st_fault_det, dut.st_fault_xc));
-  end
-end
+function automatic void optv_level_check(logic [31:0] levels);
+  if (optv_level_reported || (levels & ~optv_expected_faults) == 32'h0) return;
+  optv_level_reported = 1'b1;
+  check(1'b0, $sformatf("unexpected fault level of the self-test or lockstep, faults %h", levels));
+endfunction
+
+always @(posedge clk_ref)
+  if (rst_ref_n === 1'b1)
+    optv_level_check({6'h0, dut.ls_fault_mismatch === 1'b1, 10'h0, dut.st_fault_xc === 1'b1,
+                      dut.st_fault_det === 1'b1, 14'h0});
+
+always @(posedge clk_sys)
+  if (rst_sys_n === 1'b1) optv_level_check({7'h0, dut.ls_failover_mismatch === 1'b1, 24'h0});
 
 task automatic optv_final_check();
   logic [31:0] status;
@@ -978,6 +983,37 @@ task automatic test_opt_minimal();
   check(data[25:14] == 12'h0, $sformatf("inputs of absent units tied low, FAULT_LIVE_LO %h", data));
 endtask
 
+// The commit rule of SELFTEST_CTRL: enabled with a zero period is refused
+task automatic test_selftest_rule();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  agent.unlock();
+  wr(A_SYS_FAULT, 32'hFF);
+  writes.push_back(cw(A_SELFTEST_CTRL, 32'h0001_0000));
+  commit(writes, error);
+  check(error, "SELFTEST_CTRL enabled with period 0 refused");
+  rd(A_STATUS, data);
+  check(data[3:0] == 4'(CS_BAD_THRESH), $sformatf("commit_status %0d, expected CS_BAD_THRESH", data[3:0]));
+  rd(A_SYS_FAULT, data);
+  check(data[SF_COMMIT_REFUSED], "SYS_FAULT commit refused");
+  writes.delete();
+  writes.push_back(cw(A_SELFTEST_CTRL, 32'h0000_0000));
+  commit(writes, error);
+  check(!error, "SELFTEST_CTRL disabled with period 0 accepted");
+  wait_commit_done(2, done_tick);
+  writes.delete();
+  writes.push_back(cw(A_SELFTEST_CTRL, 32'h0001_0001));
+  commit(writes, error);
+  check(!error, "SELFTEST_CTRL enabled with period 1 accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(3);
+  rd(A_SELFTEST_STATUS, data);
+  check(data[7:0] >= 8'd2 && data[15:8] >= 8'd2 && data[17:16] == 2'b00,
+        $sformatf("rounds in every slot with period 1, SELFTEST_STATUS %h", data));
+endtask
+
 // Test dispatch of this file
 task automatic run_optv_test(input string name, output bit known);
   known = 1'b1;
@@ -990,6 +1026,7 @@ task automatic run_optv_test(input string name, output bit known);
     "fresh_resets": test_fresh_resets();
     "fresh_failover": test_fresh_failover();
     "opt_minimal": test_opt_minimal();
+    "selftest_rule": test_selftest_rule();
 `ifdef OPTV_FORCES
     "selftest_stuck_det": selftest_stuck(1'b0);
     "selftest_stuck_xc": selftest_stuck(1'b1);

@@ -53,10 +53,11 @@ $(eval $(call top_test,fresh_timebase,206,400000))
 $(eval $(call top_test,fresh_resets,207,400000))
 $(eval $(call top_test,fresh_failover,208,400000))
 $(eval $(call top_test,opt_minimal,211,1500000,$$(TOP_MINIMAL_VFLAGS)))
+$(eval $(call top_test,selftest_rule,216,400000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
-TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES
+TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
 
 $(eval $(call top_test,selftest_stuck_det,209,1500000,$$(TOP_FORCE_VFLAGS),force))
 $(eval $(call top_test,selftest_stuck_xc,210,1500000,$$(TOP_FORCE_VFLAGS),force))
