@@ -35,6 +35,9 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
      - The freshness monitors are specified but not yet built into wtb_top on this branch, so
        FRESH_STATUS and FRESH_LAST read zero where the channel model expects alarms and judged
        events.
+   * - top_opt_minimal
+     - The freshness words are still stored and read back in the minimal build, where the
+       specification says they read zero. SELFTEST_CTRL and the other checks of the test pass.
 
 Checks not run
 ==============
@@ -183,9 +186,6 @@ These behaviours are known and are not covered by a failing test.
      - The fault log storage has no copy, as the specification allows. A flipped log entry is
        not detected, and neither is a fault in the fault_in synchronizers or in the merge of
        the fault levels, which feed both cores alike.
-   * - Minimal build
-     - The freshness configuration words are stored and read back in the minimal build, where the
-       registers of an absent unit should read zero.
    * - Self-test reach
      - A round checks the over and calm answers of the three detector compares and the band
        compare of the cross-check. The window arithmetic, the histories, the N-of-M counts, the
