@@ -199,11 +199,6 @@ These behaviours are known and are not covered by a failing test.
        read after 40 ns and 60 ns sees them, and the overrun cause and events faster than the
        port rule are not tested. top_fresh_timebase places the step's suspension from the jump
        of tb_time and does not check its 64-cycle length.
-   * - Opening event of a freshness channel
-     - The specification says both that the first event only opens an interval and that FRESH_STATUS
-       and FRESH_LAST show judged events. The channel model reads the first event as not judged,
-       so bit 8 + c and FRESH_LAST[7:0] stay zero until the second event. This waits for a
-       decision in the specification.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten

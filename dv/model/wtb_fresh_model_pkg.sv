@@ -148,10 +148,13 @@ package wtb_fresh_model_pkg;
       verdict = '{default: 0};
       if (!enabled() || heartbeat != cfg.ctrl[FRESH_HEARTBEAT]) return verdict;
       event_ns = now_ns;
+      // the opening event is judged without a check, and it shows in the registers
       if (!opened) begin
         opened = 1'b1;
+        judged = 1'b1;
         verdict.timing_only = 1'b1;
-        last_seq = heartbeat ? 8'h0 : seq;
+        last_seq = heartbeat ? last_seq + 8'd1 : seq;
+        shown_seq = last_seq;
         last_crc = crc;
         repeats = 0;
         if (!suspended) open_interval(now_ns);
