@@ -39,7 +39,6 @@ module wtb_cfg_sets
   localparam int unsigned FRESH_WORD0 = 32'(R_FRESH_BASE - R_PRI_INC_LO) / 4;
   localparam int unsigned FRESH_WORDS = 32'(FRESH_STRIDE) / 4;
   localparam int unsigned FAULT_WORD0 = 32'(R_FAULT_CFG_BASE - R_PRI_INC_LO) / 4;
-  localparam int unsigned SELFTEST_WORD = 32'(R_SELFTEST_CTRL - R_PRI_INC_LO) / 4;
 
   // Word view of a set
   function automatic words_t cfg_to_words(cfg_t c);
@@ -246,28 +245,23 @@ module wtb_cfg_sets
     return s.no_rate || (!s.big && sum < STEP_SUM_W'(1 << STEP_P_W));
   endfunction
 
-  // Without the self-test its control word reads as zero and is not stored
-  function automatic cfg_t build_reset();
-    cfg_t c;
-    c = cfg_reset();
+  // Without an optional unit its configuration words are not stored in any set and read as zero
+  function automatic cfg_t stored(cfg_t c);
+    cfg_t s;
+    s = c;
+    if (!EN_FRESH) s.fresh = '0;
     if (!EN_SELFTEST) begin
-      c.selftest_en     = 1'b0;
-      c.selftest_period = '0;
+      s.selftest_en     = 1'b0;
+      s.selftest_period = '0;
     end
-    return c;
+    return s;
   endfunction
 
-  function automatic words_t stored_mask();
-    words_t mask;
-    mask = cfg_to_words('1);
-    if (!EN_SELFTEST) mask[SELFTEST_WORD] = '0;
-    return mask;
-  endfunction
-
-  localparam cfg_t RESET_SET = build_reset();
+  localparam cfg_t RESET_SET = stored(cfg_reset());
   localparam words_t RESET_WORDS = cfg_to_words(RESET_SET);
-  localparam words_t WORD_MASK = cfg_to_words('1);
-  localparam words_t STORED_MASK = stored_mask();
+  localparam words_t WORD_MASK = cfg_to_words(stored('1));
+  localparam words_t STORED_MASK = WORD_MASK;
+  localparam words_t MAPPED_MASK = cfg_to_words('1);
   localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
   localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
 
@@ -312,10 +306,12 @@ module wtb_cfg_sets
 
   // Active and last-known-good sets
   cfg_t active_d;
+  cfg_t active_q;
+  cfg_t lkg_q;
   logic active_mismatch;
   logic lkg_mismatch;
 
-  assign active_d = active_from_lkg ? lkg : shadow;
+  assign active_d = stored(active_from_lkg ? lkg : shadow);
 
   wtb_cpl_reg #(
       .WIDTH      (CFG_W),
@@ -325,7 +321,7 @@ module wtb_cfg_sets
       .rst_n   (rst_n),
       .we      (active_we),
       .d       (active_d),
-      .q       (active),
+      .q       (active_q),
       .mismatch(active_mismatch)
   );
 
@@ -337,9 +333,12 @@ module wtb_cfg_sets
       .rst_n   (rst_n),
       .we      (lkg_we),
       .d       (active),
-      .q       (lkg),
+      .q       (lkg_q),
       .mismatch(lkg_mismatch)
   );
+
+  assign active = stored(active_q);
+  assign lkg = stored(lkg_q);
 
   // Read port
   words_t active_words;
@@ -347,7 +346,7 @@ module wtb_cfg_sets
 
   assign active_words = cfg_to_words(active);
   assign lkg_words = cfg_to_words(lkg);
-  assign read_mapped = WORD_MASK[read_index] != '0;
+  assign read_mapped = MAPPED_MASK[read_index] != '0;
   assign read_shadow = shadow_words[read_index];
   assign read_active = active_words[read_index];
   assign read_lkg = lkg_words[read_index];

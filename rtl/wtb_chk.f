@@ -12,6 +12,8 @@ rtl/chk/wtb_failover_chk.sv
 rtl/chk/wtb_fault_chk.sv
 rtl/chk/wtb_regs_chk.sv
 rtl/chk/wtb_cfg_ref_chk.sv
+rtl/chk/wtb_fresh_chk.sv
+rtl/chk/wtb_fresh_lane_chk.sv
 rtl/chk/wtb_selftest_chk.sv
 rtl/chk/wtb_lockstep_chk.sv
 rtl/chk/wtb_lockstep_pin_chk.sv

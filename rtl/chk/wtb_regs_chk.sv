@@ -97,6 +97,7 @@ module wtb_regs_chk
     cfg_t c;
     c = cfg_reset();
     if (!EN_SELFTEST) {c.selftest_en, c.selftest_period} = '0;
+    if (!EN_FRESH) c.fresh = '0;
     return c;
   endfunction
 
