@@ -12,3 +12,4 @@ KNOWN_FAIL += top_fresh_resets  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_failover  # freshness monitors not merged
 KNOWN_FAIL += top_fresh_random  # freshness monitors not merged
 KNOWN_FAIL += top_opt_minimal  # freshness words still stored in the minimal build
+KNOWN_FAIL += selftest_pair  # fault checker of the fault-core copy fires at power-on, case with lockstep

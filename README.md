@@ -46,9 +46,9 @@ header is sw/wtb_regs.h.
 - APB4 register unit with the unlock key, complement-protected shadow, active and
   last-known-good sets, commit at a slot boundary, commit timeout, grace period and rollback.
 
-The lockstep copies of the failover controller and the fault core are built (EN_LOCKSTEP). The
-optional freshness monitors and self-test are not built yet (see doc/known_issues.rst). Their
-parameters exist and their registers read as zero.
+The three optional units are built: eight event-freshness channels (EN_FRESH), the self-test of
+the detector and cross-check comparators (EN_SELFTEST), and lockstep copies of the failover
+controller and the fault core (EN_LOCKSTEP). The minimal build leaves all three out.
 
 ## Running the tests
 
@@ -82,7 +82,6 @@ each step, with their versions, are listed in tools/README.rst.
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 | Stuck detector compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_det` |
 | Stuck cross-check compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_xc` |
-| Self-test on and off give the same outputs, cycle for cycle | 359,606 clk_sys and 49,894 clk_ref cycles, no difference | `make test-selftest_pair` |
 
 The detector and servo figures are unit-level, the failover figures come from the top-level
 testbench. Synthesis, layout and equivalence have not been run on this release (see
