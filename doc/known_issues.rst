@@ -22,19 +22,11 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
 
    * - Test
      - Reason
-   * - top_fresh_limits, top_fresh_heartbeat, top_fresh_reconfig, top_fresh_timebase,
-       top_fresh_resets, top_fresh_failover, top_fresh_random
-     - The freshness monitors are specified but not yet built into wtb_top on this branch, so
-       FRESH_STATUS and FRESH_LAST read zero where the channel model expects alarms and judged
-       events.
    * - selftest_pair
      - A bound checker of the fault core's lockstep copy fires at the first clk_ref edge of the
        power-on reset in the second design copy, which depends on the random start state, and
        stops the run. The comparison of the two copies passed before the lockstep copies were
        merged (359,606 clk_sys cycles, no difference).
-   * - top_opt_minimal
-     - The freshness words are still stored and read back in the minimal build, where the
-       specification says they read zero. SELFTEST_CTRL and the other checks of the test pass.
 
 Checks not run
 ==============

@@ -359,7 +359,7 @@ build except top_minimal.
    * - top_selftest_rule
      - SELFTEST_CTRL enabled with a zero period refused with CS_BAD_THRESH and SYS_FAULT bit 4, disabled with a zero period and enabled with period 1 accepted, then rounds in every slot
    * - force_lockstep_fo_main, force_lockstep_fo_copy, force_lockstep_fault_main, force_lockstep_fault_copy
-     - One state bit of the failover controller or the fault core, main or lagging copy, flipped between two edges in mid-traffic: the fault 24 or 25 level within 3 cycles of its clock, nmi for fault 24, and for fault 25 (disabled in the fault configuration) safe_state in the same cycle and error_out frozen over 200 clk_ref cycles at ERR_OUT period 50, the level sticky after a status clear
+     - One state bit of the failover controller (quiet-slot count) or the fault core (error pin counter), main or lagging copy, flipped between two edges while fault_in[3] keeps confirming as fault 35: the fault 24 or 25 level within 3 cycles of its clock, nmi for fault 24, and for fault 25 (disabled in the fault configuration) safe_state in the same cycle and error_out frozen over 200 clk_ref cycles at ERR_OUT period 50, the level sticky after a status clear
    * - top_opt_minimal
      - Minimal build: SELFTEST_CTRL and the freshness words read zero in all three sets before and after writes and a commit, the commit takes an invalid channel and a zero self-test period, events and heartbeats leave FRESH_STATUS, FRESH_LAST, SELFTEST_STATUS and faults 14 to 25 at zero
 

@@ -14,6 +14,7 @@ longint      out_base_edge;
 logic [39:0] out_inc = 40'h02_C71C_71C7;
 int          fresh_rises[FRESH_CHANNELS];
 longint      fresh_toggle_edge[FRESH_CHANNELS];
+int          fresh_masked_bits = 0;
 bit          fresh_rises_open[FRESH_CHANNELS];
 
 function automatic longint out_ns(longint at_edge);
@@ -95,11 +96,14 @@ endtask
 
 function automatic void fresh_model_event(int c, longint at_ns, logic [7:0] seq, logic [31:0] crc, bit heartbeat);
   bit alarm_before;
+  bit near_late;
   fresh_verdict_t verdict;
   fresh_advance_channel(c, at_ns - 1);
   alarm_before = fm.channel[c].alarm;
-  if (fm.channel[c].late_near(at_ns, fm.late_margin_ns)) fresh_rises_open[c] = 1'b1;
+  near_late = fm.channel[c].late_near(at_ns, fm.late_margin_ns);
   verdict = fm.channel[c].event_seen(at_ns, seq, crc, heartbeat);
+  // a late alarm may have risen and fallen just before a passing event
+  if (near_late && !verdict.alarm) fresh_rises_open[c] = 1'b1;
   fresh_note(c, alarm_before, verdict);
 endfunction
 
@@ -133,6 +137,7 @@ task automatic fresh_check(string where);
   at_ns = now_ns();
   fresh_advance(at_ns);
   care = fm.status_care(at_ns);
+  fresh_masked_bits += $countones(~care);
   check(((data ^ fm.status_word()) & care) == 32'h0,
         $sformatf("%s: FRESH_STATUS %h, expected %h (mask %h)", where, data, fm.status_word(), care));
   foreach (fm.channel[c]) begin
@@ -176,8 +181,18 @@ endfunction
 
 // Alarms against the fault log: every certain rise of a channel's alarm is one confirmation
 task automatic fresh_log_check(string where);
+  int rises;
+  int open_channels;
   wait_ticks(8);
   drain_log();
+  rises = 0;
+  open_channels = 0;
+  foreach (fm.channel[c]) begin
+    rises += fresh_rises[c];
+    if (fresh_rises_open[c]) open_channels++;
+  end
+  $display("%s: %0d alarm rises predicted, %0d FRESH_STATUS bits left out of the comparison, %0d channels not counted in the log",
+           where, rises, fresh_masked_bits, open_channels);
   foreach (fm.channel[c]) begin
     if (fresh_rises_open[c]) continue;
     check(count_log(16 + c) == fresh_rises[c],
@@ -782,15 +797,19 @@ task automatic lockstep_flip(input bit fault_core, input bit in_copy);
   optv_expected_faults = 32'h1 << fault;
   agent.unlock();
   clear_fault_status();
-  if (fault_core) begin
+  // fault_in[3] (fault 35) confirms with irq, so the fault core logs while the bit flips
+  begin
     cfg_write_t writes[$];
     bit error;
     longint done_tick;
+    writes.push_back(cw(A_FAULT_CFG + 12'(4 * 35), 32'h00B));
     // fault 25 disabled with no reaction: safe_state and the frozen pin come without the fault core
-    writes.push_back(cw(A_FAULT_CFG + 12'(4 * 25), 32'h004));
-    writes.push_back(cw(A_ERR_OUT, 32'h0002_0032));
+    if (fault_core) begin
+      writes.push_back(cw(A_FAULT_CFG + 12'(4 * 25), 32'h004));
+      writes.push_back(cw(A_ERR_OUT, 32'h0002_0032));
+    end
     commit(writes, error);
-    check(!error, "fault 25 disabled, ERR_OUT period 50");
+    check(!error, "traffic configuration accepted");
     wait_commit_done(2, done_tick);
     wait_slots(1);
   end
@@ -857,6 +876,7 @@ task automatic lockstep_flip(input bit fault_core, input bit in_copy);
     check(nmi === 1'b1, "fault 24 raises nmi with the reset configuration");
   end
   traffic = 1'b0;
+  wait_ticks(13);
   fault_in[3] = 1'b0;
   // sticky: no write clears it
   wait_slots(1);
@@ -879,7 +899,7 @@ endfunction
 
 always @(posedge clk_ref)
   if (rst_ref_n === 1'b1)
-    optv_level_check({6'h0, dut.ls_fault_mismatch === 1'b1, 10'h0, dut.st_fault_xc === 1'b1,
+    optv_level_check({6'h0, dut.ls_fault_mismatch === 1'b1, 9'h0, dut.st_fault_xc === 1'b1,
                       dut.st_fault_det === 1'b1, 14'h0});
 
 always @(posedge clk_sys)

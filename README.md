@@ -80,6 +80,9 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
+| Failover within 32 sys cycles (freshness fault 19 with the failover reaction) | 17 cycles from the edge sampling the toggle, alarm included | `make test-top_fresh_failover` |
+| Lockstep mismatch within 3 cycles of a flipped state bit (failover controller, main and copy) | 3 and 1 clk_sys cycles | `make test-force_lockstep_fo_main`, `make test-force_lockstep_fo_copy` |
+| Lockstep mismatch within 3 cycles of a flipped state bit (fault core, main and copy) | 3 and 1 clk_ref cycles | `make test-force_lockstep_fault_main`, `make test-force_lockstep_fault_copy` |
 | Stuck detector compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_det` |
 | Stuck cross-check compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_xc` |
 
