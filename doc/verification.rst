@@ -194,6 +194,21 @@ The scoreboard compares every completed APB transfer with the reference model
 the model can only place to within a cycle). The detector part of the model is
 fed with the clk_sys edge count of every slot, counted by the testbench.
 
+In every tb_top test the testbench watches the fault 14, 15, 24 and 25 levels of
+the self-test and the lockstep comparators in every cycle and fails the test when
+one rises that the test does not expect. At the end it also reads FAULT_STATUS_LO
+and SELFTEST_STATUS and fails on such a bit.
+
+The freshness tests use a channel model (``dv/model/wtb_fresh_model_pkg.sv``)
+that timestamps events from its own model of the output time, the anchor value of
+tb_time plus PRI_INC for every clk_sys edge since the anchor, moved by exactly the
+amount of a step. It places the suspension of a step from the output's jump, and
+the suspension of tb_valid low from the port. Where a judgement lies within
+2 ns of a limit, within 60 ns of a configuration load or of a late limit, or
+within 40 ns of the event, the model leaves the affected bits out of the
+comparison, and a channel with such an open judgement is left out of the count
+of fault log entries. Intervals that contain a failover get a 40 ns tolerance.
+
 
 Tests
 =====
@@ -393,11 +408,36 @@ build except top_minimal.
    * - top_minimal_sys_reset, top_minimal_ref_reset, top_minimal_commit, top_minimal_discontinuity, top_minimal_holdover, top_minimal_random, top_minimal_rollback
      - The core tests of the same names on the minimal build
 
+   * - top_fresh_limits
+     - Freshness channel 0 at one output step each side of FRESH_MIN and FRESH_MAX, the late alarm while no event comes, sequence +1 and +2, crc_limit and crc_limit + 1 repeats, two causes at once, FRESH_STATUS, FRESH_LAST and fault 16 in the log against the channel model
+   * - top_fresh_heartbeat
+     - Random heartbeat source (period, jitter, a missing beat) on heartbeat channels, toggles of a heartbeat channel and HEARTBEAT bits of a toggle channel ignored, an early heartbeat
+   * - top_fresh_reconfig
+     - Loads in mid-interval: raised FRESH_MIN and lowered FRESH_MAX apply from the next interval, a raised FRESH_MAX at once, a lowered crc_limit, seq_check cleared and set, disable with the alarm high, enable, heartbeat bit changed
+   * - top_fresh_timebase
+     - A 10,000 ns step inside an interval gives no alarm (suspension), the interval after it has no too-early check, a manual failover inside a 3,000 ns interval with limits 100 ns away gives no alarm
+   * - top_fresh_resets
+     - Four channels in traffic through a clk_sys reset (channels back to reset, an event and a FRESH_STATUS read in the first cycle after it) and a clk_ref reset (an event in the first cycle after it)
+   * - top_fresh_failover
+     - Fault 19 set to the failover reaction: on_secondary follows an early event within 3 + 8 + 32 clk_sys cycles of the edge that samples the toggle
+   * - top_fresh_random
+     - Vsync and CRC sources (jitter, a missing and an early frame, CRC runs, sequence slips) on all eight channels while random commits change their windows, registers and log against the channel model
+   * - selftest_pair
+     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round
+   * - force_selftest_stuck_det, force_selftest_stuck_xc
+     - The fast compare of the detector, and in the other test the band compare of the cross-check, forced to "not over" by the testbench: fault 14 or 15 live within one self-test period plus 8 clk_ref cycles, only that fault, no failover, the level low again after the first passing round
+   * - top_selftest_rule
+     - SELFTEST_CTRL enabled with a zero period refused with CS_BAD_THRESH and SYS_FAULT bit 4, disabled with a zero period and enabled with period 1 accepted, then rounds in every slot
+   * - force_lockstep_fo_main, force_lockstep_fo_copy, force_lockstep_fault_main, force_lockstep_fault_copy
+     - One state bit of the failover controller (quiet-slot count) or the fault core (error pin counter), main or lagging copy, flipped between two edges while fault_in[3] keeps confirming as fault 35: the fault 24 or 25 level within 3 cycles of its clock, nmi for fault 24, and for fault 25 (disabled in the fault configuration) safe_state in the same cycle and error_out frozen over 200 clk_ref cycles at ERR_OUT period 50, the level sticky after a status clear
+   * - top_opt_minimal
+     - Minimal build: SELFTEST_CTRL and the freshness words read zero in all three sets before and after writes and a commit, the commit takes an invalid channel and a zero self-test period, events and heartbeats leave FRESH_STATUS, FRESH_LAST, SELFTEST_STATUS and faults 14 to 25 at zero
+
 
 These top-level tests are planned and do not exist yet: top_detect_fast,
-top_detect_slow, top_false_alarm, top_fresh, top_selftest, top_lockstep and
-top_netlist (one test on the synthesized netlist, started from X). The holdover
-correction (SR-3) is checked at unit level only.
+top_detect_slow, top_false_alarm and top_netlist (one test on the synthesized
+netlist, started from X). The holdover correction (SR-3) is checked at unit level
+only.
 
 
 Targets
@@ -601,7 +641,7 @@ Not yet built
 =============
 
 The freshness monitors are not built. The self-test and the lockstep copies are
-built and have their unit tests. The
+built and have their unit tests, and their top-level tests are listed above. The
 formal and pnr targets do not exist yet, and the coverage and synth targets are
 not part of CI.
 The top-level tests listed as planned do not exist, among them those of the

@@ -462,6 +462,7 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_rand_tests.svh"
+  `include "tb_top_optv_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -511,7 +512,11 @@ module tb_top;
       "commit_rules": test_commit_rules();
       "random_mix": test_random_mix();
       "holdover_rate": test_holdover_rate();
-      default: check(1'b0, $sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_optv_test(test_name, known);
+        check(known, $sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end
@@ -519,6 +524,7 @@ module tb_top;
   task automatic finish_test();
     int total_checks;
     int total_errors;
+    optv_final_check();
     total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks;
     total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors;
     $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",

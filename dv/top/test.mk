@@ -5,18 +5,21 @@
 # confirmation. The others run under 90 s each. The runs below TESTS are outside CI.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
 	dv/model/wtb_model_servo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
-	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
+	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/model/wtb_fresh_model_pkg.sv \
+	dv/top/wtb_top_fresh_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 
-# name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name
+# name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name,
+# name prefix (top unless given)
 define top_test
-TESTS += top_$(1)
-top_$(1)_TOP    := tb_top
-top_$(1)_SRCS   := $$(TOP_SRCS)
-top_$(1)_RTL    := $$(RTL_ALL) $$(RTL_CHK)
-top_$(1)_ARGS   := +test=$(if $(5),$(5),$(1)) +seed=$(2) +watchdog=$(3)
-top_$(1)_VFLAGS := $$(if $(4),$(4),$$(TOP_VFLAGS))
+$(eval top_test_name := $(if $(6),$(6),top)_$(1))
+TESTS += $(top_test_name)
+$(top_test_name)_TOP    := tb_top
+$(top_test_name)_SRCS   := $$(TOP_SRCS)
+$(top_test_name)_RTL    := $$(RTL_ALL) $$(RTL_CHK)
+$(top_test_name)_ARGS   := +test=$(if $(5),$(5),$(1)) +seed=$(2) +watchdog=$(3)
+$(top_test_name)_VFLAGS := $$(if $(4),$(4),$$(TOP_VFLAGS))
 endef
 
 $(eval $(call top_test,reg_access,101,2000000))
@@ -61,6 +64,27 @@ $(eval $(call top_test,minimal_discontinuity,143,2000000,$$(TOP_MINIMAL_VFLAGS),
 $(eval $(call top_test,minimal_holdover,144,5000000,$$(TOP_MINIMAL_VFLAGS),holdover))
 $(eval $(call top_test,minimal_random,145,20000000,$$(TOP_MINIMAL_VFLAGS),random))
 $(eval $(call top_test,minimal_rollback,146,1500000,$$(TOP_MINIMAL_VFLAGS),rollback))
+
+$(eval $(call top_test,fresh_limits,201,400000))
+$(eval $(call top_test,fresh_heartbeat,202,400000))
+$(eval $(call top_test,fresh_random,203,600000))
+$(eval $(call top_test,fresh_reconfig,205,800000))
+$(eval $(call top_test,fresh_timebase,206,400000))
+$(eval $(call top_test,fresh_resets,207,400000))
+$(eval $(call top_test,fresh_failover,208,400000))
+$(eval $(call top_test,opt_minimal,211,1500000,$$(TOP_MINIMAL_VFLAGS)))
+$(eval $(call top_test,selftest_rule,216,400000))
+
+# Tests that force signals inside the design are built with the force points, in a build of their
+# own, and are left out of the coverage run of the top-level tests
+TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
+
+$(eval $(call top_test,selftest_stuck_det,209,1500000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,selftest_stuck_xc,210,1500000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,lockstep_fo_main,212,400000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,lockstep_fo_copy,213,400000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,lockstep_fault_main,214,400000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,lockstep_fault_copy,215,400000,$$(TOP_FORCE_VFLAGS),,force))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
 # per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
@@ -223,3 +247,10 @@ top-seeds: $(SEEDS:%=$(BUILD_DIR)/results/seeds.$(SEED_TEST).%.res)
 	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
+# Two copies of the top on one stimulus, the self-test on in one of them: outputs compared every cycle
+TESTS += selftest_pair
+selftest_pair_TOP    := tb_selftest_pair
+selftest_pair_SRCS   := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/tb_selftest_pair.sv
+selftest_pair_RTL    := $(RTL_ALL) $(RTL_CHK)
+selftest_pair_ARGS   := +seed=204 +watchdog=2000000
+selftest_pair_VFLAGS := $(TOP_VFLAGS)
