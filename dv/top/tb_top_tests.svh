@@ -2251,6 +2251,8 @@ task automatic test_sys_fault_events();
   wait_ticks(20);
   rd(A_FAULT_STATUS_LO, data);
   check(!data[10] && !data[11], "fault status clears after the events");
+endtask
+
 // Servo loop per slot against the exact and the real-valued model, clk_sys +50 ppm from power-on.
 // The boundary pair's offset is read between positions 6 and 22, before the pair of tick 16
 // arrives, and the trim after the decision at position 32 has become visible at 41. The reset
