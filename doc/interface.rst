@@ -1823,8 +1823,8 @@ the fault core does. irq and nmi follow the fault core as usual.
 Resets, stalls and loads
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy leaves its reset two cycles after the main unit, and the comparator
-starts in the third cycle after the domain leaves reset. It is off while the
+The copy enters reset with the main unit and leaves it two cycles later, and the
+comparator starts in the third cycle after the domain leaves reset. It is off while the
 domain is in reset. A reset of the other domain reaches a copy only through its
 inputs, which are delayed like all other inputs, so it causes no mismatch. A
 stall of either clock stops the main unit, its copy and its comparator together

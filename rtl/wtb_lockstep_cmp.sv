@@ -37,7 +37,9 @@ module wtb_lockstep_cmp #(
     end
   end
 
-  assign copy_rst_n = reset_q[LAG-1];
+  // The copy follows the domain into reset at once, because reset_q itself is only
+  // cleared at the first edge and starts from any value.
+  assign copy_rst_n = rst_n && reset_q[LAG-1];
 
   // Comparator
   logic compare;

@@ -32,6 +32,10 @@ module wtb_lockstep_chk #(
   assert property (@(posedge clk) !rst_n |=> !copy_rst_n ##1 !copy_rst_n)
   else $error("ASSERTION FAILED: lockstep copy left reset early");
 
+  a_copy_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !copy_rst_n)
+  else $error("ASSERTION FAILED: lockstep copy out of reset while the domain is in reset");
+
   a_copy_run :
   assert property (@(posedge clk) compared |-> copy_rst_n)
   else $error("ASSERTION FAILED: lockstep copy still in reset");
