@@ -176,7 +176,7 @@ that timestamps events from its own model of the output time, the anchor value o
 tb_time plus PRI_INC for every clk_sys edge since the anchor, moved by exactly the
 amount of a step. It places the suspension of a step from the output's jump, and
 the suspension of tb_valid low from the port. Where a judgement lies within
-2 ns of a limit, within 60 ns of a configuration load or of a late limit, or
+1 ns of a limit, within 60 ns of a configuration load or of a late limit, or
 within 40 ns of the event, the model leaves the affected bits out of the
 comparison, and a channel with such an open judgement is left out of the count
 of fault log entries. Intervals that contain a failover get a 40 ns tolerance.

@@ -74,7 +74,7 @@ package wtb_fresh_model_pkg;
     longint     extra_tolerance_ns;
 
     function new();
-      tolerance_ns = 2;
+      tolerance_ns = 1;
       load_margin_ns = 60;
       load_ns = -1_000_000_000;
       extra_tolerance_ns = 0;
