@@ -187,7 +187,12 @@ These behaviours are known and are not covered by a failing test.
        event and the 4 to 7 cycle bound after a late limit are checked only as far as a register
        read after 40 ns and 60 ns sees them, and the overrun cause and events faster than the
        port rule are not tested. top_fresh_timebase places the step's suspension from the jump
-       of tb_time and does not check its 64-cycle length.
+       of tb_time and does not check its 64-cycle length. The registers are compared at
+       checkpoints, so an alarm that rises and ends between two of them is seen only in the count
+       of fault log entries, and a channel with an open judgement drops out of that count (the
+       tests print which). A passing event seen just before its late limit allows one extra
+       entry, because the specification does not say whether the late check runs while the
+       event waits for its judgement.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten

@@ -16,6 +16,9 @@ int          fresh_rises[FRESH_CHANNELS];
 longint      fresh_toggle_edge[FRESH_CHANNELS];
 int          fresh_masked_bits = 0;
 bit          fresh_rises_open[FRESH_CHANNELS];
+// rises that may come on top: a passing event seen just before its late limit is judged a few
+// cycles later, and the late check may fire in between
+int          fresh_rises_extra[FRESH_CHANNELS];
 
 function automatic longint out_ns(longint at_edge);
   logic [95:0] value;
@@ -74,6 +77,8 @@ task automatic out_model_check(string where, real tolerance_ns = 1.0);
 endtask
 
 function automatic void fresh_note(int c, bit alarm_before, fresh_verdict_t verdict);
+  if (verdict.interval_open && !fresh_rises_open[c])
+    $display("channel %0d: judgement at %0d ns open, its log entries are not counted", c, now_ns());
   if (verdict.interval_open) fresh_rises_open[c] = 1'b1;
   else if (verdict.alarm && !alarm_before) fresh_rises[c]++;
 endfunction
@@ -103,7 +108,7 @@ function automatic void fresh_model_event(int c, longint at_ns, logic [7:0] seq,
   near_late = fm.channel[c].late_near(at_ns, fm.late_margin_ns);
   verdict = fm.channel[c].event_seen(at_ns, seq, crc, heartbeat);
   // a late alarm may have risen and fallen just before a passing event
-  if (near_late && !verdict.alarm) fresh_rises_open[c] = 1'b1;
+  if (near_late && !verdict.alarm) fresh_rises_extra[c]++;
   fresh_note(c, alarm_before, verdict);
 endfunction
 
@@ -195,9 +200,9 @@ task automatic fresh_log_check(string where);
            where, rises, fresh_masked_bits, open_channels);
   foreach (fm.channel[c]) begin
     if (fresh_rises_open[c]) continue;
-    check(count_log(16 + c) == fresh_rises[c],
-          $sformatf("%s: fault %0d logged %0d times, %0d alarm rises predicted", where, 16 + c,
-                    count_log(16 + c), fresh_rises[c]));
+    check(count_log(16 + c) >= fresh_rises[c] && count_log(16 + c) <= fresh_rises[c] + fresh_rises_extra[c],
+          $sformatf("%s: fault %0d logged %0d times, %0d alarm rises predicted and %0d possible", where, 16 + c,
+                    count_log(16 + c), fresh_rises[c], fresh_rises_extra[c]));
   end
 endtask
 
@@ -207,6 +212,7 @@ task automatic fresh_setup();
   agent.unlock();
   foreach (fresh_rises[c]) begin
     fresh_rises[c] = 0;
+    fresh_rises_extra[c] = 0;
     fresh_rises_open[c] = 1'b0;
   end
   wait_slots(3);
