@@ -366,8 +366,8 @@ build except top_minimal.
 
 These top-level tests are planned and do not exist yet: top_commit_random
 (1,000 random commits), top_rollback, top_detect_fast, top_detect_slow,
-top_false_alarm, top_failover_latency, top_selftest_stuck, top_lockstep and
-top_netlist (one test on the synthesized netlist, started from X).
+top_false_alarm, top_failover_latency and top_netlist (one test on the
+synthesized netlist, started from X).
 
 The servo is connected in wtb_top, and its unit tests use models of the
 secondary, the detector and the failover offset. Its top-level tests are planned
