@@ -15,9 +15,6 @@ Features not built
 
    * - Item
      - Reason and state
-   * - Event-freshness monitors
-     - Not built. EN_FRESH only sets the BUILD bit, faults 16 to 23 are tied low and the
-       freshness event inputs are unused. The register window for the channels exists.
    * - Latent-fault self-test
      - Not built. The injection ports of the detector and the cross-check exist and are tied
        off in the top level, and faults 14 and 15 are tied low.
@@ -75,6 +72,13 @@ Targets not yet measured
      - Measured at unit level only (servo_lock, servo_gains). top_holdover checks the holdover
        rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
        nominal clocks, which the specification gives no figure for.
+   * - Freshness alarm bound at the top level
+     - The bound of 5 to 8 clk_sys cycles from an event (4 to 7 from a late deadline) is
+       checked on every alarm rise in the unit tests (dv/unit/fresh). No top-level test of the
+       freshness monitors is part of this release yet, and the unit was not synthesized on its
+       own, so its timing at 360 MHz rests on its structure. Every stage holds at most one 32-bit
+       subtract or compare, and the longest path is the loosened FRESH_MAX of a channel (a
+       32-bit compare and a 2:1 multiplexer) through the 4:1 visit multiplexer of its lane.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 
@@ -83,7 +87,11 @@ Mutants
 
 Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
 (``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
-on it. Every other row must be killed by its test in ``make mutants``.
+on it. Row m031 is waived as equivalent too: it changes the reset value of a stage-3 data register
+of a freshness checker lane, which is never written back because the write-back is gated by the
+stage-3 valid bit, low in the first cycle after reset. No proof tool was run on it either. These
+two rows use up the two waivers the table allows. Every other row must be killed by its test in
+``make mutants``.
 
 Weaknesses found by reasoning or by probes
 ==========================================
@@ -143,9 +151,17 @@ These behaviours are known and are not covered by a failing test.
      - The restored trim carries the proportional term of the slot it was taken from, so noise
        on that one pair stays in the holdover rate (about 17 ppm per 1.4 ns of pair error). A
        first over-threshold slot older than the 84-entry history is clipped to the oldest entry.
-   * - Minimal build
-     - The freshness configuration words are stored and read back in the minimal build, where the
-       registers of an absent unit should read zero.
+   * - Short freshness alarms
+     - A freshness alarm can last only until the next good event, about 8 clk_sys cycles (22 ns)
+       at the port rule. Faults 16 to 23 still reach clk_ref through the two-stage level
+       synchronizer of the sys-side faults, which can miss a level shorter than two clk_ref
+       cycles, so such an alarm may be neither confirmed nor logged until the sys-side fault event
+       crossing replaces that path. FRESH_STATUS and FRESH_LAST show it in clk_sys.
+   * - Step suspension of the freshness monitors
+     - The channels suspend the time for 64 clk_sys cycles from the apply tick of a step. This
+       assumes the step reaches tb_time within that time on either source, which holds by
+       inspection of the primary and the interpolator paths but is checked at unit level only,
+       where the testbench applies the jump inside the window.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
