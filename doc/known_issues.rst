@@ -86,6 +86,13 @@ Targets not yet measured
        but the holdover restore and the base correction only at unit level. top_holdover checks the holdover
        rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
        nominal clocks, which the specification gives no figure for.
+   * - Freshness alarm bound at the top level
+     - The bound of 5 to 8 clk_sys cycles from an event (4 to 7 from a late deadline) is
+       checked on every alarm rise in the unit tests (dv/unit/fresh). No top-level test of the
+       freshness monitors is part of this release yet, and the unit was not synthesized on its
+       own, so its timing at 360 MHz rests on its structure. Every stage holds at most one 32-bit
+       subtract or compare, and the longest path is the loosened FRESH_MAX of a channel (a
+       32-bit compare and a 2:1 multiplexer) through the 4:1 visit multiplexer of its lane.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 
@@ -119,11 +126,8 @@ Mutants
 =======
 
 Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
-(``unused_inputs``) that drives nothing, so no output or state can differ. Row m033 is waived as
-equivalent too: it changes the reset value of a self-test flop that is written by every detector
-injection before its answer, the only time it is read. No proof tool was run on either. Every other
-row must be killed by its test in ``make mutants``. With these two the table holds the most
-waivers it allows.
+(``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
+on it. Every other row must be killed by its test in ``make mutants``.
 
 Weaknesses found by reasoning or by probes
 ==========================================
@@ -244,6 +248,11 @@ These behaviours are known and are not covered by a failing test.
        tests print which). A passing event seen just before its late limit allows one extra
        entry, because the specification does not say whether the late check runs while the
        event waits for its judgement.
+   * - Step suspension of the freshness monitors
+     - The channels suspend the time for 64 clk_sys cycles from the apply tick of a step. This
+       assumes the step reaches tb_time within that time on either source, which holds by
+       inspection of the primary and the interpolator paths but is checked at unit level only,
+       where the testbench applies the jump inside the window.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
