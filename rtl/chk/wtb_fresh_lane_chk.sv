@@ -8,7 +8,9 @@ module wtb_fresh_lane_chk
     input logic [FRESH_LANE_CHANNELS-1:0] take,
     input logic [FRESH_LANE_CHANNELS-1:0] wb_valid,
     input logic [   FRESH_LANE_IDX_W-1:0] s3_index_q,
-    input logic                           s3_valid_q
+    input logic                           s3_valid_q,
+    input logic                           s3_broken_q,
+    input logic                           s3_suspended_q
 );
 
   property rotation_steps_by_one;
@@ -33,6 +35,11 @@ module wtb_fresh_lane_chk
     @(posedge clk) disable iff (!rst_n) s3_valid_q |-> s3_index_q == rotation_q - 2'd3;
   endproperty
 
+  // The write-back stage takes its reset values
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> !s3_valid_q && !s3_broken_q && !s3_suspended_q)
+  else $error("ASSERTION FAILED: write-back stage not cleared by the reset");
+
   a_rotation_steps_by_one :
   assert property (rotation_steps_by_one)
   else $error("ASSERTION FAILED: rotation skipped a channel");
@@ -55,5 +62,7 @@ bind wtb_fresh_lane wtb_fresh_lane_chk u_fresh_lane_chk (
     .take      (take),
     .wb_valid  (wb_valid),
     .s3_index_q(s3_index_q),
-    .s3_valid_q(s3_valid_q)
+    .s3_valid_q(s3_valid_q),
+    .s3_broken_q(s3_broken_q),
+    .s3_suspended_q(s3_suspended_q)
 );

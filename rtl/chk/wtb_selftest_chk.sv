@@ -22,6 +22,11 @@ module wtb_selftest_chk (
     input logic       fault_xc
 );
 
+  // Answer tags take their reset values
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> !det_last && !xc_last)
+  else $error("ASSERTION FAILED: answer tags not cleared by the reset");
+
   // A request holds its fields until it is taken
   a_det_hold :
   assert property (@(posedge clk) disable iff (!rst_n) det_valid && !det_ready |=>

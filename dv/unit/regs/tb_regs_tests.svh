@@ -806,6 +806,7 @@ task automatic test_refwin();
   unlock();
   wr_expect(R_REF_SCRATCH, 32'h5555_AAAA, 1'b0, "scratch write");
   rd_expect(R_REF_SCRATCH, 32'h5555_AAAA, "scratch read back");
+  rd_expect(R_SYS_FAULT, 32'h0, "no ref timeout from answered accesses", 32'h40);
   wr_expect(R_SERVO_TRIM, 32'hFFFF_FF00, 1'b0, "manual trim write");
   rd_expect(R_SERVO_TRIM, 32'hFFFF_FF00, "manual trim read back");
   check(stat.manual_trim == trim_t'(32'hFFFF_FF00), "manual trim reaches the secondary");
