@@ -78,10 +78,11 @@ Targets not yet measured
      - State
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random runs 40 random commits under traffic in CI and counts no false fault.
-       The 1,000-commit run (``make top_commit_random_long``, about 15 minutes, outside CI)
-       counted no false fault in 1,000 commits, but the run fails its bound of the output
-       against crystal time (see below). The test predicts only detector and fault_in
-       confirmations, so a false fault of another source would not be counted as such.
+       The 1,000-commit run (``make top_commit_random_long``, about 15 minutes on an idle
+       machine, outside CI) counted no false fault in 1,000 commits and passes, with the output
+       exact on the primary and within the rate bound against the crystal throughout. The test
+       predicts only detector and fault_in confirmations, so a false fault of another source
+       would not be counted as such.
    * - Every invalid commit rolled back within one grace period
      - Checked at unit level by regs_rollback and regs_grace. The planned top-level test
        (top_rollback) is not written.

@@ -396,9 +396,9 @@ design) and stays empty until then.
      - test
      - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model)
    * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random (planned)
-     - test
-     -
+     - top_commit_random (40 commits in CI, 1,000 in the long run)
+     - top_commit_random_long
+     - 0 in 1,000 commits
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback (planned)
      - test
