@@ -78,6 +78,7 @@ each step, with their versions, are listed in tools/README.rst.
 | Trim within 2 LSB of a real-valued model | 0.487 LSB worst | `make test-servo_gains` |
 | Servo phase within 20 ns after 64 windows at 50 ppm (top level) | 1.484 ns | `make test-top_servo_model` |
 | Trim within 2 LSB of a real-valued model (top level, 84 slots) | 0.424 LSB worst | `make test-top_servo_model` |
+| At most 1 false fault per 1,000 random commits | 0 in 1,000 | `make top_commit_random_long` |
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
