@@ -152,7 +152,9 @@ within two ticks for the observation and the output pipeline.
 As a probe of the model, the planted fault of mutant row m004 (in the primary's
 slew arithmetic) was applied to a copy of the design and top_step_slew was run on
 it by hand. The time model reported that the slew never started at the output,
-next to the register scoreboard's OP_STATUS mismatches.
+next to the register scoreboard's OP_STATUS mismatches. In the same way, row m019
+(in the slew step of the output offset decay) failed top_manual_switch on the
+time model, which found decay moves other than the slew step after the failback.
 
 While tb_status.both_bad is set, tb_valid must be low, and from the 18th cycle of
 the episode on the output must hold. The interpolator reaches its clamp at most 8
