@@ -174,7 +174,9 @@ within two ticks for the observation and the output pipeline.
 As a probe of the model, the planted fault of mutant row m004 (in the primary's
 slew arithmetic) was applied to a copy of the design and top_step_slew was run on
 it by hand. The time model reported that the slew never started at the output,
-next to the register scoreboard's OP_STATUS mismatches.
+next to the register scoreboard's OP_STATUS mismatches. In the same way, row m019
+(in the slew step of the output offset decay) failed top_manual_switch on the
+time model, which found decay moves other than the slew step after the failback.
 
 While tb_status.both_bad is set, tb_valid must be low, and from the 18th cycle of
 the episode on the output must hold. The interpolator reaches its clamp at most 8
@@ -498,9 +500,9 @@ design) and stays empty until then.
      - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model),
        0.000 LSB over 72 updates (top_servo_phase)
    * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random, 1,000 commits in top_commit_random_long
+     - top_commit_random (40 commits in CI, 1,000 in the long run)
      - top_commit_random_long
-     - not measured (see Known issues, Targets not yet measured)
+     - 0 in 1,000 commits
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback
      - test-top_rollback
