@@ -168,6 +168,12 @@ These behaviours are known and are not covered by a failing test.
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
        minutes, 2,000 injections) is outside CI and was not run.
+   * - Seeds of the older top-level tests
+     - The simulator seeds the random streams of processes and objects from its own option
+       (``+verilator+seed+1`` in every run), not from ``+seed``. The tests of the constrained-random
+       classes reseed their process from ``+seed`` first. The older top-level tests do not, so
+       their ``+seed`` changes only the oscillator jitter and the APB gaps, and the draws of
+       ``$urandom`` are the same on every seed.
    * - Constrained-random distributions
      - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with

@@ -360,19 +360,28 @@ design) and stays empty until then.
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback
      - test-top_rollback
-     - 8 of 8 sets too tight for the clocks rolled back, the latest 6 ticks
-       before the end of its grace period, and none of 4 good sets
-       (top_rollback); 7 of 7 and none of 5 on the minimal build
+     - 7 of 7 sets too tight for the clocks rolled back, the latest 7 ticks
+       before the end of its grace period, and none of 5 good sets
+       (top_rollback); the same counts on the minimal build
        (test-top_minimal_rollback)
    * - 90% of lines and branches covered
      - all tests
      - coverage
      - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
 
-The servo phase and trim targets are measured at unit level, against models of
-the secondary and the detector, until top_servo_phase exists. top_discontinuity
-disciplines the secondary for 64 slots at +20 ppm but does not check the servo
-phase target.
+The servo phase and trim targets are measured at unit level against models of
+the secondary and the detector, and at the top level by top_servo_phase. There
+the trim matches the real-valued model exactly, because the reset gains (16 and
+1 trim LSB per 2^-16 ns) make every product a whole number.
+
+The requirements give no figure for the holdover rate. ``make top-holdover-rate``
+disciplines the secondary for 64 slots, drifts clk_sys by a further 300 ppm until
+the slow check fails the output over, and measures the rate of the output
+against the crystal over 16 slots of holdover after the offset has decayed. It
+measured 0.91 ppm at nominal clocks and 46.49 ppm at a clk_sys offset of +50 ppm,
+which is 3.51 ppm below the disciplined offset. Both runs also check the rate
+within 100 ppm and the output within 4 PRI_INC of the ticks times the secondary
+increment.
 
 
 Corner cases

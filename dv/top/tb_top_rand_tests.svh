@@ -1,5 +1,11 @@
 // Top-level tests on constrained-random transactions, included in tb_top
 
+// The simulator seeds its random streams from its own option, not from +seed, so the tests of
+// this file reseed their process from +seed before they create any transaction.
+task automatic reseed_from_plusarg();
+  process::self().srandom(seed);
+endtask
+
 task automatic apply_clocks(wtb_osc_scenario clocks);
   u_osc_sys.set_ppm(clocks.sys_ppm());
   u_osc_ref.set_ppm(clocks.ref_ppm());
@@ -50,6 +56,7 @@ task automatic test_rollback();
   int predicted_before[3];
   bit error;
   longint done_tick;
+  reseed_from_plusarg();
   if (!$value$plusargs("commits=%d", commits)) commits = 12;
   reads = '{A_ID, A_TIME_LO, A_OUT_STATUS, A_OP_STATUS, A_FAULT_STATUS_LO, A_SERVO_STATUS, A_XC_OFFSET_LO,
             A_DET_SLOW_VAL, A_XC_STATUS, A_REF_SCRATCH};
@@ -217,6 +224,7 @@ task automatic test_servo_phase();
   int updates;
   int slots;
   logic [31:0] data;
+  reseed_from_plusarg();
   if (!$value$plusargs("ppm=%d", difference_ppm)) difference_ppm = 50;
   if (!$value$plusargs("slots=%d", slots)) slots = 72;
   clocks = new();
@@ -291,6 +299,7 @@ task automatic test_failover_onset();
   bit error;
   longint done_tick;
   cfg_write_t writes[$];
+  reseed_from_plusarg();
   clocks = new();
   check(clocks.randomize() with { kind == OSC_WITHIN; sys_offset - ref_offset inside {[-800 : 800]}; },
         "clock scenario randomized");
@@ -344,6 +353,7 @@ task automatic test_commit_rules();
   int edges;
   bit error;
   longint done_tick;
+  reseed_from_plusarg();
   if (!$value$plusargs("sets=%d", sets)) sets = 40;
   crystal_bound_off();
   agent.unlock();
@@ -582,6 +592,7 @@ task automatic test_random_mix();
   int slots;
   int counts[string];
   int first_cycle_accesses;
+  reseed_from_plusarg();
   if (!$value$plusargs("slots=%d", slots)) slots = 24;
   clocks = new();
   check(clocks.randomize() with { kind inside {OSC_WITHIN, OSC_RAMP}; }, "clock scenario randomized");
@@ -691,6 +702,7 @@ task automatic test_holdover_rate();
   real rate_ppm;
   logic [39:0] sec_inc;
   string label;
+  reseed_from_plusarg();
   if (!$value$plusargs("base=%d", base_ppm)) base_ppm = 0;
   label = $sformatf("holdover rate at %0d ppm", base_ppm);
   u_osc_sys.set_ppm(real'(base_ppm));

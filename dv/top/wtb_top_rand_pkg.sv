@@ -61,8 +61,6 @@ package wtb_top_rand_pkg;
     // magnitude of the slow window value the model expects at the next evaluations
     bit fresh_checked = 1'b1;
     int slow_level = 0;
-    // Largest in-tolerance offset between the clocks, in ppm
-    int tolerance_ppm = 110;
 
     constraint rule_results_c {
       inc_ok == (pri_inc inside {[40'h02_B000_0000 : 40'h02_E000_0000]} &&
