@@ -46,8 +46,10 @@ Checks not run
    * - Gate-level simulation
      - The synthesized netlist has not been simulated.
    * - Second simulator
-     - The 22 top-level tests run in the second simulator in CI (``make sim-alt``). The unit
-       tests run in Verilator only.
+     - Every top-level test runs in the second simulator in CI (``make sim-alt``). Of the tests
+       added with the constrained-random classes only top_commit_rules was run there by hand
+       (it passes), and the minimal-build copies of the core tests were not. The unit tests run
+       in Verilator only.
 
 Targets not yet measured
 ========================
@@ -67,6 +69,9 @@ Targets not yet measured
        commits, so no figure was recorded. Its log held only failures of the bound against
        crystal time, which the specification has since replaced by a bound against the
        trusted source. The limit is now three hours.
+   * - Failover at random onsets over many seeds
+     - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
+       308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 

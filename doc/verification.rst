@@ -337,13 +337,14 @@ design) and stays empty until then.
      - detector-targets
      - 4 cycles worst of 16 stops
    * - Source switch within 32 clk_sys cycles of confirmation
-     - failover_switch, top_sys_fault_failover, top_discontinuity
-     - test
-     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch)
+     - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
+     - test, top-failover-seeds
+     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
+       21 cycles worst over 8 random onsets (top-failover-seeds with ONSET_SEEDS 301 to 308)
    * - Discontinuity at most 40 ns after 64 disciplined windows
-     - top_discontinuity, failover_switch
-     - test
-     - 0.000 ns (top_discontinuity)
+     - top_discontinuity, failover_switch, top_failover_onset
+     - test, top-failover-seeds
+     - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 8 random onsets
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_phase
      - test, test-top_servo_phase

@@ -82,6 +82,7 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
+| Failover and discontinuity at random onsets of a 0.5% to 3% fault | 21 cycles and 0.000 ns worst over 8 seeds | `make top-failover-seeds` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 
 The detector figures and the first two servo figures are unit-level, the others come from the
