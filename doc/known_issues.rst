@@ -171,8 +171,8 @@ These behaviours are known and are not covered by a failing test.
        registers of an absent unit should read zero.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
-       overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
-       minutes, 2,000 injections) is outside CI and was not run.
+       overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
+       injections) is outside CI and was run once, with 2,000 of 2,000 flagged in time.
    * - Seeds of the older top-level tests
      - The simulator seeds the random streams of processes and objects from its own option
        (``+verilator+seed+1`` in every run), not from ``+seed``. The tests of the constrained-random

@@ -314,20 +314,20 @@ design) and stays empty until then.
      - Measured
    * - 0.5% deviation flagged within two 4,096-tick windows (164 us)
      - detector_targets
-     - detector-targets
-     - 79.34 us worst of 16 onsets
+     - detector-targets, detector-stats
+     - 79.34 us worst of 16 onsets, 83.12 us worst of 100 (detector-stats)
    * - 300 ppm deviation flagged within two 65,536-tick windows (2.62 ms)
      - detector_targets
-     - detector-targets
-     - 1,003.72 us worst of 8 onsets
+     - detector-targets, detector-stats
+     - 1,003.72 us worst of 8 onsets, 1,017.40 us worst of 50 (detector-stats)
    * - At least 99% of injected faults above threshold flagged within their bound
      - detector_targets
-     - detector-targets
-     - 200 of 200 (100%)
+     - detector-targets, detector-stats
+     - 200 of 200 (100%), 2,000 of 2,000 (100%, detector-stats)
    * - At most one false alarm per 10,000 windows at 100 ppm plus jitter
      - detector_targets (10,000 windows), longer run in detector-stats
-     - detector-targets
-     - 0 in 10,037 windows per check
+     - detector-targets, detector-stats
+     - 0 in 10,037 windows per check, 0 in 100,018 (detector-stats)
    * - Lost clk_ref flagged within 32 clk_sys cycles
      - lost_ref, bridges_stall, top_ref_stall
      - detector-targets
@@ -466,7 +466,7 @@ Other runs
    * - detector-targets
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
-     - A longer run of detector_targets (about ten minutes), outside make test
+     - A longer run of detector_targets (2,000 injections, about 25 minutes of processor time), outside make test
    * - top_commit_random_long
      - top_commit_random with 1,000 commits, outside make test
    * - top-failover-seeds

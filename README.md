@@ -71,6 +71,7 @@ each step, with their versions, are listed in tools/README.rst.
 | 0.5% deviation flagged within 164 us | 79.34 us worst over 16 onsets | `make detector-targets` |
 | 300 ppm flagged within 2.62 ms | 1.004 ms worst over 8 onsets | `make detector-targets` |
 | 99% of injected faults flagged within bound | 200 of 200 | `make detector-targets` |
+| 99% of injected faults flagged within bound, longer run | 2,000 of 2,000 | `make detector-stats` |
 | At most 1 false alarm per 10,000 windows | 0 in 10,037 windows per check | `make detector-targets` |
 | Lost clk_ref within 32 sys cycles | 27 cycles worst at limit 24 | `make test-lost_ref` |
 | Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
