@@ -47,9 +47,9 @@ Checks not run
      - The synthesized netlist has not been simulated.
    * - Second simulator
      - Every top-level test runs in the second simulator in CI (``make sim-alt``). Of the tests
-       added with the constrained-random classes only top_commit_rules was run there by hand
-       (it passes), and the minimal-build copies of the core tests were not. The unit tests run
-       in Verilator only.
+       added with the constrained-random classes only top_commit_rules and top_rollback were run
+       there by hand (both pass), and the minimal-build copies of the core tests were not. The
+       unit tests run in Verilator only.
 
 Targets not yet measured
 ========================
