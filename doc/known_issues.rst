@@ -60,8 +60,10 @@ Checks not run
    * - Gate-level simulation
      - The synthesized netlist has not been simulated.
    * - Second simulator
-     - The 22 top-level tests run in the second simulator in CI (``make sim-alt``). The unit
-       tests run in Verilator only.
+     - Every top-level test runs in the second simulator in CI (``make sim-alt``). Of the tests
+       added with the constrained-random classes only top_commit_rules and top_rollback were run
+       there by hand (both pass), and the minimal-build copies of the core tests were not. The
+       unit tests run in Verilator only.
 
 Targets not yet measured
 ========================
@@ -93,6 +95,9 @@ Targets not yet measured
        own, so its timing at 360 MHz rests on its structure. Every stage holds at most one 32-bit
        subtract or compare, and the longest path is the loosened FRESH_MAX of a channel (a
        32-bit compare and a 2:1 multiplexer) through the 4:1 visit multiplexer of its lane.
+   * - Failover at random onsets over many seeds
+     - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
+       308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
    * - 90% line and branch coverage
      - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
 
@@ -255,8 +260,14 @@ These behaviours are known and are not covered by a failing test.
        where the testbench applies the jump inside the window.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
-       overlap. The 99% figure rests on 200 injections in CI; ``make detector-stats`` (about ten
-       minutes, 2,000 injections) is outside CI and was not run.
+       overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
+       injections) is outside CI and was run once, with 2,000 of 2,000 flagged in time.
+   * - Seeds of the older top-level tests
+     - The simulator seeds the random streams of processes and objects from its own option
+       (``+verilator+seed+1`` in every run), not from ``+seed``. The tests of the constrained-random
+       classes reseed their process from ``+seed`` first. The older top-level tests do not, so
+       their ``+seed`` changes only the oscillator jitter and the APB gaps, and the draws of
+       ``$urandom`` are the same on every seed.
    * - Constrained-random distributions
      - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with

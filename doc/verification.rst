@@ -459,20 +459,20 @@ design) and stays empty until then.
      - Measured
    * - 0.5% deviation flagged within two 4,096-tick windows (164 us)
      - detector_targets
-     - detector-targets
-     - 79.34 us worst of 16 onsets
+     - detector-targets, detector-stats
+     - 79.34 us worst of 16 onsets, 83.12 us worst of 100 (detector-stats)
    * - 300 ppm deviation flagged within two 65,536-tick windows (2.62 ms)
      - detector_targets
-     - detector-targets
-     - 1,003.72 us worst of 8 onsets
+     - detector-targets, detector-stats
+     - 1,003.72 us worst of 8 onsets, 1,017.40 us worst of 50 (detector-stats)
    * - At least 99% of injected faults above threshold flagged within their bound
      - detector_targets
-     - detector-targets
-     - 200 of 200 (100%)
+     - detector-targets, detector-stats
+     - 200 of 200 (100%), 2,000 of 2,000 (100%, detector-stats)
    * - At most one false alarm per 10,000 windows at 100 ppm plus jitter
      - detector_targets (10,000 windows), longer run in detector-stats
-     - detector-targets
-     - 0 in 10,037 windows per check
+     - detector-targets, detector-stats
+     - 0 in 10,037 windows per check, 0 in 100,018 (detector-stats)
    * - Lost clk_ref flagged within 32 clk_sys cycles
      - lost_ref, bridges_stall, top_ref_stall
      - detector-targets
@@ -482,13 +482,14 @@ design) and stays empty until then.
      - detector-targets
      - 4 cycles worst of 16 stops
    * - Source switch within 32 clk_sys cycles of confirmation
-     - failover_switch, top_sys_fault_failover, top_discontinuity
-     - test
-     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch)
+     - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
+     - test, top-failover-seeds
+     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
+       21 cycles worst over 8 random onsets (top-failover-seeds with ONSET_SEEDS 301 to 308)
    * - Discontinuity at most 40 ns after 64 disciplined windows
-     - top_discontinuity, failover_switch
-     - test
-     - 0.000 ns (top_discontinuity)
+     - top_discontinuity, failover_switch, top_failover_onset
+     - test, top-failover-seeds
+     - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 8 random onsets
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model, top_servo_phase
      - test
@@ -506,9 +507,9 @@ design) and stays empty until then.
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback
      - test-top_rollback
-     - 8 of 8 sets too tight for the clocks rolled back, the latest 6 ticks
-       before the end of its grace period, and none of 4 good sets
-       (top_rollback); 7 of 7 and none of 5 on the minimal build
+     - 7 of 7 sets too tight for the clocks rolled back, the latest 7 ticks
+       before the end of its grace period, and none of 5 good sets
+       (top_rollback); the same counts on the minimal build
        (test-top_minimal_rollback)
    * - 90% of lines and branches covered
      - all tests
@@ -516,16 +517,22 @@ design) and stays empty until then.
      - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
 
 The servo phase and trim targets are measured at unit level against models of the
-secondary and the detector, and at the top level by top_servo_model, which reads
-the phase error through XC_OFFSET. The specification's own bound for the trim is
-1 LSB of the real-valued loop, tighter than the target's 2 LSB, and the test
-checks that. The holdover rate has no figure in the requirements.
-``make test-servo_hold_noise`` measures it at unit level as 0.289 ppm from the
-primary's rate before the fault, with 1.389 ns of pair jitter. The same test gave
-7.131 ppm on the design that restored the whole trim. The top-level figure at
-nominal clocks and at 50 ppm is not measured yet. top_discontinuity
-disciplines the secondary for 64 slots at +20 ppm but does not check the servo
-phase target.
+secondary and the detector, and at the top level by top_servo_model, which follows
+the loop arithmetic of every slot, and top_servo_phase, which runs with jitter on
+both clocks. The specification's own bound for the trim is 1 LSB of the real-valued
+loop, tighter than the target's 2 LSB, and top_servo_model checks that.
+``make test-servo_hold_noise`` measures the holdover rate at unit level as 0.289 ppm
+from the primary's rate before the fault, with 1.389 ns of pair jitter. The same
+test gave 7.131 ppm on the design that restored the whole trim.
+
+The requirements give no figure for the holdover rate. ``make top-holdover-rate``
+disciplines the secondary for 64 slots, drifts clk_sys by a further 300 ppm until
+the slow check fails the output over, and measures the rate of the output
+against the crystal over 16 slots of holdover after the offset has decayed. It
+measured 0.91 ppm at nominal clocks and 46.49 ppm at a clk_sys offset of +50 ppm,
+which is 3.51 ppm below the disciplined offset. Both runs also check the rate
+within 100 ppm and the output within 4 PRI_INC of the ticks times the secondary
+increment.
 
 
 Corner cases
@@ -609,7 +616,7 @@ Other runs
    * - detector-targets
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
-     - A longer run of detector_targets (about ten minutes), outside make test
+     - A longer run of detector_targets (2,000 injections, about 25 minutes of processor time), outside make test
    * - top_commit_random_long
      - top_commit_random with 1,000 commits, outside make test
    * - top-failover-seeds

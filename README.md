@@ -77,6 +77,7 @@ each step, with their versions, are listed in tools/README.rst.
 | 0.5% deviation flagged within 164 us | 79.34 us worst over 16 onsets | `make detector-targets` |
 | 300 ppm flagged within 2.62 ms | 1.004 ms worst over 8 onsets | `make detector-targets` |
 | 99% of injected faults flagged within bound | 200 of 200 | `make detector-targets` |
+| 99% of injected faults flagged within bound, longer run | 2,000 of 2,000 | `make detector-stats` |
 | At most 1 false alarm per 10,000 windows | 0 in 10,037 windows per check | `make detector-targets` |
 | Lost clk_ref within 32 sys cycles | 27 cycles worst at limit 24 | `make test-lost_ref` |
 | Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
@@ -86,11 +87,11 @@ each step, with their versions, are listed in tools/README.rst.
 | Trim within 2 LSB of a real-valued model (top level, 84 slots) | 0.424 LSB worst | `make test-top_servo_model` |
 | Servo phase at the top level, 50 ppm with jitter on both clocks | 1.046 ns | `make test-top_servo_phase` |
 | Trim at the top level against a real-valued model | 0.000 LSB over 72 updates | `make test-top_servo_phase` |
-| Every invalid commit rolled back within one grace period | 8 of 8 too-tight sets, none of 4 good ones | `make test-top_rollback` |
-| At most 1 false fault per 1,000 random commits | 0 in 1,000 | `make top_commit_random_long` |
+| Every invalid commit rolled back within one grace period | 7 of 7 too-tight sets, none of 5 good ones | `make test-top_rollback` |
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
+| Failover and discontinuity at random onsets of a 0.5% to 3% fault | 21 cycles and 0.000 ns worst over 8 seeds | `make top-failover-seeds` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 | Failover within 32 sys cycles (freshness fault 19 with the failover reaction) | 17 cycles from the edge sampling the toggle, alarm included | `make test-top_fresh_failover` |
 | Lockstep mismatch within 3 cycles of a flipped state bit (failover controller, main and copy) | 3 and 1 clk_sys cycles | `make test-force_lockstep_fo_main`, `make test-force_lockstep_fo_copy` |
