@@ -53,7 +53,7 @@ ci:
 	exit $$status
 
 tools-check:
-	@for tool in $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(SBY) $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH" >&2; exit 1; }; \
 	  printf '%-10s ' $$tool; $$tool --version | head -n 1; \
 	done

@@ -625,34 +625,58 @@ Other runs
      - The holdover rate against the crystal after 64 slots disciplined at clk_sys offsets of 0 and +50 ppm, outside make test
    * - top-seeds
      - Any top-level scenario (SEED_TEST, top_random_mix by default) over the seeds of SEEDS, outside make test
+   * - coverage
+     - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points, outside CI
+   * - formal
+     - Bounded proofs of formal/\*.sby with SymbiYosys, each stating its depth, in CI
+   * - mutants
+     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it, in CI
+   * - synth
+     - Synthesis and timing of both builds at full size, with the netlist check of the redundant registers, outside CI
+   * - pnr
+     - Place and route, equivalence of the routed netlist and the gate-level test, not set up
 
 The runs outside make test have a wall-clock limit of three hours (LONG_TIMEOUT),
 because a shared machine can slow them down several times.
-   * - coverage
-     - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points
-   * - formal
-     - SymbiYosys proofs of the invariants at reduced widths, each bounded proof with its depth
-   * - mutants
-     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it
-   * - synth
-     - Synthesis and timing of the full-size design
-   * - pnr
-     - Synthesis, place and route at the slow and fast corners, equivalence of the routed netlist and the gate-level test
 
-The formal proofs cover the output never decreasing, the one-hot select, the
-active set changing only whole at a load, and every confirmed fault being logged
-once and reacted to within its bound. The same properties run as concurrent
-assertions in simulation. The synthesized netlist runs one top-level test in
-Icarus Verilog 13.
+Formal proofs
+=============
 
+``make formal`` runs every formal/\*.sby file and passes only when each ends in
+PASS. Each harness instantiates the unit with free inputs, starts it in reset and
+states its properties as immediate assertions, one expression each. The same
+rules run in simulation as concurrent assertions of the bound checkers.
+
+============  =====  ===========================================================
+Proof         Depth  Properties
+============  =====  ===========================================================
+fault_core    24     A confirmation is the rising edge of the enabled input.
+                     Status rises only with a confirmation and falls only by a
+                     W1C of a low input. Every cycle with a confirmation writes
+                     one log entry with that vector and the next sequence
+                     number, or counts one overflow. The log count, sequence
+                     number and overflow count follow the writes and retires.
+                     safe_state holds until reset. The inverted-state copy
+                     gives the same outputs and, decoded, the same state.
+out_stage     16     While tb_valid stays high, tb_time never decreases, for any
+                     source values, select, switch and offset inputs. A held
+                     output raises the monotonic fault.
+event_bridge  40     On two free-running clocks (40 steps of the global clock),
+                     clk_ref sees no more events than clk_sys sent, clk_sys
+                     sends no more than it saw and at most one is in flight,
+                     until the first reset after power-up.
+============  =====  ===========================================================
+
+The proofs are bounded, so they hold only up to the stated depth from reset.
+The widths are those of the design (64-bit fault vectors, 96-bit times), not
+reduced. The active set changing only whole, the one-hot select of the failover
+controller and the reaction bound at the top level are checked by assertions in
+simulation only.
 
 Not yet built
 =============
 
-The freshness monitors are not built. The self-test and the lockstep copies are
-built and have their unit tests, and their top-level tests are listed above. The
-formal and pnr targets do not exist yet, and the coverage and synth targets are
-not part of CI.
-The top-level tests listed as planned do not exist, among them those of the
-servo. The results of the written tests are not recorded in this plan, and open
-failures stay in the known issues list.
+Every unit is built and has its unit and top-level tests. The pnr target, the
+equivalence check of a netlist and the gate-level test do not exist yet, and the
+coverage and synth targets are not part of CI. The top-level tests listed as
+planned do not exist. Open failures stay in the known issues list.

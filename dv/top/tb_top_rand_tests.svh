@@ -15,11 +15,6 @@ task automatic apply_clocks(wtb_osc_scenario clocks);
   $display("clocks: %s", clocks.describe());
 endtask
 
-// Tests that move the output away from crystal time on purpose
-task automatic crystal_bound_off();
-  dut.u_chk.bound_enable = 1'b0;
-endtask
-
 task automatic write_set(wtb_cfg_set set);
   set_word_t words[$];
   set.pack(words);
@@ -355,7 +350,6 @@ task automatic test_commit_rules();
   longint done_tick;
   reseed_from_plusarg();
   if (!$value$plusargs("sets=%d", sets)) sets = 40;
-  crystal_bound_off();
   agent.unlock();
   wait_slots(2);
   wait_tick_phase(100);
@@ -597,7 +591,6 @@ task automatic test_random_mix();
   clocks = new();
   check(clocks.randomize() with { kind inside {OSC_WITHIN, OSC_RAMP}; }, "clock scenario randomized");
   apply_clocks(clocks);
-  crystal_bound_off();
   agent.unlock();
   wait_slots(1);
 
