@@ -14,51 +14,57 @@ module wtb_fresh_chk
     input fresh_state_t state_q
 );
 
+  // Attempts start one cycle after the reset ends, so a multi-cycle property never starts on
+  // the edge at which the reset is released.
+  logic settled_q;
+
+  always_ff @(posedge clk) settled_q <= rst_n;
+
   // Held event
   property event_held;
-    @(posedge clk) disable iff (!rst_n) accept |=> slot_q.evt.valid && !slot_q.evt.overrun;
+    @(posedge clk) disable iff (!rst_n || !settled_q) accept |=> slot_q.evt.valid && !slot_q.evt.overrun;
   endproperty
 
   property event_kept_until_taken;
-    @(posedge clk) disable iff (!rst_n) slot_q.evt.valid && !take && !restart && !seen |=> $stable(
+    @(posedge clk) disable iff (!rst_n || !settled_q) slot_q.evt.valid && !take && !restart && !seen |=> $stable(
         slot_q
     );
   endproperty
 
   property taken_event_leaves;
-    @(posedge clk) disable iff (!rst_n) take && slot_q.evt.valid && !accept |=> !slot_q.evt.valid;
+    @(posedge clk) disable iff (!rst_n || !settled_q) take && slot_q.evt.valid && !accept |=> !slot_q.evt.valid;
   endproperty
 
   property overrun_only_when_full;
-    @(posedge clk) disable iff (!rst_n) seen && !accept && !restart |-> slot_q.evt.valid && !take;
+    @(posedge clk) disable iff (!rst_n || !settled_q) seen && !accept && !restart |-> slot_q.evt.valid && !take;
   endproperty
 
   // Visits and write-backs
   property visit_every_four;
-    @(posedge clk) disable iff (!rst_n) take |=> !take [* 3] ##1 take;
+    @(posedge clk) disable iff (!rst_n || !settled_q) take |=> !take [* 3] ##1 take;
   endproperty
 
   property writeback_of_visit;
-    @(posedge clk) disable iff (!rst_n) take |-> ##3 wb_valid;
+    @(posedge clk) disable iff (!rst_n || !settled_q) take |-> ##3 wb_valid;
   endproperty
 
   property writeback_only_after_visit;
-    @(posedge clk) disable iff (!rst_n) wb_valid |-> $past(
+    @(posedge clk) disable iff (!rst_n || !settled_q) wb_valid |-> $past(
         take, 3
     );
   endproperty
 
   property restart_clears;
-    @(posedge clk) disable iff (!rst_n) restart |=> state_q == '0 && !slot_q.evt.valid && stale_q;
+    @(posedge clk) disable iff (!rst_n || !settled_q) restart |=> state_q == '0 && !slot_q.evt.valid && stale_q;
   endproperty
 
   // Judged state
   property alarm_with_cause;
-    @(posedge clk) disable iff (!rst_n) state_q.alarm == (state_q.cause != '0);
+    @(posedge clk) disable iff (!rst_n || !settled_q) state_q.alarm == (state_q.cause != '0);
   endproperty
 
   property open_needs_armed;
-    @(posedge clk) disable iff (!rst_n) state_q.open |-> state_q.armed;
+    @(posedge clk) disable iff (!rst_n || !settled_q) state_q.open |-> state_q.armed;
   endproperty
 
   a_event_held :

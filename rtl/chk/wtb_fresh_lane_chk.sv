@@ -13,26 +13,32 @@ module wtb_fresh_lane_chk
     input logic                           s3_suspended_q
 );
 
+  // Attempts start one cycle after the reset ends, so a multi-cycle property never starts on
+  // the edge at which the reset is released.
+  logic settled_q;
+
+  always_ff @(posedge clk) settled_q <= rst_n;
+
   property rotation_steps_by_one;
-    @(posedge clk) disable iff (!rst_n) ##1 rotation_q == $past(
+    @(posedge clk) disable iff (!rst_n || !settled_q) ##1 rotation_q == $past(
         rotation_q
     ) + 1'b1;
   endproperty
 
   property one_visit;
-    @(posedge clk) disable iff (!rst_n) $onehot(
+    @(posedge clk) disable iff (!rst_n || !settled_q) $onehot(
         take
     );
   endproperty
 
   property one_writeback;
-    @(posedge clk) disable iff (!rst_n) $onehot0(
+    @(posedge clk) disable iff (!rst_n || !settled_q) $onehot0(
         wb_valid
     );
   endproperty
 
   property writeback_three_behind;
-    @(posedge clk) disable iff (!rst_n) s3_valid_q |-> s3_index_q == rotation_q - 2'd3;
+    @(posedge clk) disable iff (!rst_n || !settled_q) s3_valid_q |-> s3_index_q == rotation_q - 2'd3;
   endproperty
 
   // The write-back stage takes its reset values
