@@ -889,8 +889,14 @@ task automatic lockstep_flip(input bit fault_core, input bit in_copy);
   clear_fault_status();
   wait_ticks(8);
   rd(A_FAULT_LIVE_LO, data);
-  check(data[fault], $sformatf("fault %0d level sticky, FAULT_LIVE_LO %h", fault, data));
-  check(data[25:24] == 2'(1 << (fault - 24)), $sformatf("only fault %0d, FAULT_LIVE_LO %h", fault, data));
+  if (fault == 25) begin
+    check(data[fault], $sformatf("fault %0d level sticky, FAULT_LIVE_LO %h", fault, data));
+    check(data[25:24] == 2'(1 << (fault - 24)), $sformatf("only fault %0d, FAULT_LIVE_LO %h", fault, data));
+  end else begin
+    // A sys-side fault reaches clk_ref as one pulse per event, so its stickiness shows in clk_sys
+    check(`LOCKSTEP_FO_LEVEL === 1'b1, "fault 24 level sticky in clk_sys");
+    check(!data[25], $sformatf("no fault 25 with fault 24, FAULT_LIVE_LO %h", data));
+  end
 endtask
 `endif
 
