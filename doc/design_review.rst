@@ -194,8 +194,10 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        running sum of the trims in force. Holdover restores the integrator, and
        the base correction counts the trims in force against it.
      - servo_hold_noise, servo_hold_slow, servo_hold_fast_only, servo_case3,
-       servo_case6 (unit, the model restores the integrator). The top-level
-       holdover rate is not measured yet
+       servo_case6 (unit, the model restores the integrator). ``make
+       top-holdover-rate`` measured the rate against the crystal at the top
+       level: 0.91 ppm at nominal clocks and 46.49 ppm at a +50 ppm clk_sys
+       offset, 3.51 ppm from the disciplined rate
    * - RR-3
      - clk_sys is stopped over the slot tick whose bundle carries cfg_load.
        clk_ref loads the new set, but clk_sys never sees the load and keeps the

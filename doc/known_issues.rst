@@ -22,19 +22,19 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
 
    * - Test
      - Reason
-   * - selftest_pair
-     - A bound checker of the fault core's lockstep copy fires at the first clk_ref edge of the
-       power-on reset in the second design copy, which depends on the random start state, and
-       stops the run. The comparison of the two copies passed before the lockstep copies were
-       merged (359,606 clk_sys cycles, no difference).
-   * - top_holdover, top_nominal_change
-     - Both check that the trim restored on entering holdover equals the trim in force in one of
-       the slots before the drift (for top_nominal_change, plus the load shift). The
-       specification now restores the frequency estimate, the integrator rounded to the trim LSB,
-       and not the trim, so the restored value differs from every stored trim by the proportional
-       term of its slot. The holdover rate and the base correction still pass in both tests. The
-       expectation needs the integrator of every slot, which only the servo model of
-       top_servo_model follows, from power-on. Both tests are listed in dv/known_fail.mk.
+   * - servo_hold_fast
+     - Holdover restores the integrator from 65 slots back, which is slot 35 of a loop that
+       started at -30 ppm and is still settling there. The holdover rate is 1.075 ppm from the
+       primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
+       whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
+       is outside the servo phase target, which starts after 64 windows.
+   * - top_servo_model
+     - Passes its first 24 slots, then from slot 25 on reads an XC_OFFSET whose error the
+       servo model saturates to -2^31 (slots 25, 31 and 36), after which the model's trim
+       leaves the design's. It passed on its own branch before the self-test, the ref-window
+       crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
+       _HI taken across a pair update, or an offset the register should not show, are the
+       suspects. The cause is open. top_servo_phase measures the same targets and passes.
 
 Checks not run
 ==============
@@ -46,24 +46,22 @@ Checks not run
    * - Check
      - State
    * - Line and branch coverage
-     - ``make coverage`` (not in CI) measured 95.4% of the RTL's lines and 92.4% of its
-       branches over the 22 top-level tests, with the bound checkers of rtl/chk/ excluded
-       because they are testbench code (82.8% and 90.9% with them). The unit tests are not part
-       of that run. Only 216 of 377 cover bins were hit (57.3%). Many of the missed bins are cross
-       cells that cannot occur, and the rest are listed by the target.
-   * - Formal proofs
-     - Not written. The invariants are checked by bound assertions in simulation only.
+     - ``make coverage`` (outside CI) was not run on this release. The last run, on the first
+       release's 22 top-level tests, measured 95.4% of the RTL's lines and 92.4% of its branches
+       with the bound checkers of rtl/chk/ excluded, and hit 216 of 377 cover bins (57.3%). The
+       freshness monitors, the self-test, the lockstep copies and the event crossing have no
+       coverage figure, and the new covergroup points of the time model were never collected.
    * - Layout and equivalence
-     - ``make synth`` runs both builds outside CI and checks the register pairs in the netlist
-       (figures in the README). No layout and no equivalence check of the netlist against the
-       RTL has been run, so the timing figures rest on the synthesis estimate alone.
+     - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
+       the RTL has been run, so the timing figures rest on the synthesis estimate alone.
    * - Gate-level simulation
      - The synthesized netlist has not been simulated.
+   * - Formal proofs at reduced widths
+     - The three proofs of ``make formal`` are bounded (depths 16 to 40) and run at the
+       design's own widths. The one-hot select, the active set changing only whole and the
+       reaction bound at the top level are checked in simulation only.
    * - Second simulator
-     - Every top-level test runs in the second simulator in CI (``make sim-alt``). Of the tests
-       added with the constrained-random classes only top_commit_rules and top_rollback were run
-       there by hand (both pass), and the minimal-build copies of the core tests were not. The
-       unit tests run in Verilator only.
+     - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
 
 Targets not yet measured
 ========================
@@ -74,65 +72,23 @@ Targets not yet measured
 
    * - Target
      - State
-   * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random runs 40 random commits under traffic in CI. It counts every logged
-       fault that the detector model does not predict as false, whatever its source, because
-       the commits inject nothing else. The 1,000-commit run (``make
-       top_commit_random_long``) was started once in this release and was stopped by its
-       former wall-clock limit of one hour on a loaded machine, after about a quarter of its
-       commits, so no figure was recorded. Its log held only failures of the bound against
-       crystal time, which the specification has since replaced by a bound against the
-       trusted source. The limit is now three hours.
-   * - Servo holdover at the top level
-     - The loop arithmetic and the phase target are checked at the top level by top_servo_model,
-       but the holdover restore and the base correction only at unit level. top_holdover checks the holdover
-       rate against the crystal within 100 ppm, and sees the trim wander by about 20 ppm at
-       nominal clocks, which the specification gives no figure for.
-   * - Freshness alarm bound at the top level
-     - The bound of 5 to 8 clk_sys cycles from an event (4 to 7 from a late deadline) is
-       checked on every alarm rise in the unit tests (dv/unit/fresh). No top-level test of the
-       freshness monitors is part of this release yet, and the unit was not synthesized on its
-       own, so its timing at 360 MHz rests on its structure. Every stage holds at most one 32-bit
-       subtract or compare, and the longest path is the loosened FRESH_MAX of a channel (a
-       32-bit compare and a 2:1 multiplexer) through the 4:1 visit multiplexer of its lane.
+@@LONGRUN@@
    * - Failover at random onsets over many seeds
      - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
        308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
+   * - Timing at 360 MHz after layout
+     - See Weaknesses. The synthesis estimate meets the 10% margin that the review asked for,
+       but only by the margin held back in the constraints.
    * - 90% line and branch coverage
-     - Measured once by hand with ``make coverage`` (see Checks not run), not in CI.
-
-Failing tests
-=============
-
-These tests fail and are listed in dv/known_fail.mk, so they run and are reported without
-failing CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Cause
-   * - servo_hold_fast
-     - Holdover restores the integrator from 65 slots back, which is slot 35 of a loop that
-       started at -30 ppm and is still settling there. The holdover rate is 1.075 ppm from the
-       primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
-       whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
-       is outside the servo phase target, which starts after 64 windows.
-   * - top_holdover, top_nominal_change
-     - Both check that the trim restored in holdover equals a trim that was in force in a slot
-       before the drift. The specification now restores the integrator, which the ports do not
-       show, so the check fails although the holdover runs as specified. top_holdover restored
-       -0.457 and +1.080 ppm where the trims before the drift spread from -16.6 to +23.4 ppm,
-       and every other check of both tests passed. The checks must be rewritten from the
-       current rule.
+     - Not measured on this release (see Checks not run).
 
 Mutants
 =======
 
 Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
 (``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
-on it. Every other row must be killed by its test in ``make mutants``.
+on it. Row m016 left the table because its line is gone. Every other row must be killed by its
+test in ``make mutants``.
 
 Weaknesses found by reasoning or by probes
 ==========================================
@@ -146,29 +102,25 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met by the synthesis estimate only. ``make synth`` leaves 289 ps (default build) and 284 ps
-       (minimal build) of the 2,778 ps period, with 10% of the period held back as uncertainty.
-       The latest path of both builds by the estimate is the slew-step product of the shadow set,
-       from the registered APB write through the word merge into the multiplier. Timed with ideal
-       clocks and before buffering, the default build leaves only 15 ps (at the offset step of
-       the output stage) and the minimal build 70 ps (at the slew-step product), so a layout may
-       need these paths split over two cycles. For the product that would delay the validation
-       that a commit right after a slew-rate write relies on. The monotonic guard, the
-       interpolator's load equality and the offset decay meet the estimate with the uncertainty
-       and were not pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
+     - Met by the synthesis estimate only. ``make synth`` leaves 280 ps (10.1%, default build)
+       and 305 ps (11.0%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
+       of the period held back as uncertainty. Timed with ideal clocks before buffering, the
+       default build misses the period by 73 ps and the minimal build leaves 134 ps (4.8%). The
+       failing path runs from the registered APB write (strobe and word index) through the word
+       merge into the slew-step products of the shadow set. Splitting that product over two
+       cycles would delay the zero-step validation that a commit right after a SLEW_RATE or
+       PRI_INC write relies on, so the commit would need one more wait. The monotonic guard, the
+       interpolator's load equality and the offset decay were not pipelined. The freshness
+       lanes and the lockstep comparators were not timed on their own. The secondary's final
+       stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
-     - Of the register bits of the source, 645 have no flip-flop in the minimal build (432 plainly
-       constant, 27 proved constant, 120 unread and 66 equal to another bit) and 2,003 in the
-       default build, listed by ``make synth`` in removed_by_register.txt. A review by register
-       name and width, without a proof, found these expected: the fault log bits, fault core
-       state and synchronizers of faults that are tied low while the freshness monitors and the
-       self-test are missing, the same state bits in the lockstep copy of the fault core, the
-       zero upper bits of widened fields in the primary's load lead, the slew steps and a few
-       products (66 bits), unread upper bits of counts and products, and bits of the lockstep
-       delay lines that equal another bit or carry a constant. Three registers were not
-       explained by the review and are left to their owners: bank_bundle_q of the tick bridge
-       (4 bits proved constant in bank 1), bank_num_q (1 bit in bank 0) and one bit of the failover
-       controller's state_q. No bit of a register pair, compare or integrity level is among them.
+     - ``make synth`` lists every register bit of the source that has no flip-flop in
+       removed_by_register.txt (1,647 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
+       and width, without a proof, found them expected (tied-low faults, zero upper bits of
+       widened fields, unread bits, bits equal to another bit), except three registers left
+       unexplained: bank_bundle_q of the tick bridge (4 bits), bank_num_q (1 bit) and one bit of
+       the failover controller's state. No bit of a register pair, compare or integrity level
+       is among them.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
@@ -254,10 +206,6 @@ These behaviours are known and are not covered by a failing test.
        entry, because the specification does not say whether the late check runs while the
        event waits for its judgement.
    * - Step suspension of the freshness monitors
-     - The channels suspend the time for 64 clk_sys cycles from the apply tick of a step. This
-       assumes the step reaches tb_time within that time on either source, which holds by
-       inspection of the primary and the interpolator paths but is checked at unit level only,
-       where the testbench applies the jump inside the window.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
@@ -278,10 +226,6 @@ These behaviours are known and are not covered by a failing test.
        and phase checks, the missing-pair check and servo saturation are not drawn as causes.
        The model does not predict rollbacks, so the test itself puts the LKG set into the
        model's active set when it reads CS_ROLLED_BACK.
-   * - Bound against crystal time
-     - top_commit_rules and top_random_mix switch the bound of the output against crystal time
-       off, because edge sets, steps and slews move the output on purpose. Monotonicity, the
-       switch discontinuity, the reactions and the scoreboard stay on.
    * - Servo at the top level
      - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
        that a second read agrees, so an update taken on a later pair would show as a trim

@@ -62,10 +62,15 @@ controller and the fault core (EN_LOCKSTEP). The minimal build leaves all three 
 make test        # unit and top-level tests; last line "N passed, M failed"
 make lint        # Verilator -Wall and slang on the default and the minimal build
 make elab        # the synthesis tool reads the whole design: no latch, loop, undriven net
+make formal     # bounded proofs of formal/*.sby
 make mutants     # planted one-line faults of the landed units, each against its test
-make ci          # all of the above, as CI runs it
+make ci          # all of the above and the top-level tests in the second simulator, as CI runs it
+make synth       # synthesis of both builds with the netlist check of the redundant registers
 make detector-targets   # detection targets measured at unit level
 ```
+
+Longer runs outside CI: `make detector-stats`, `make top_commit_random_long`,
+`make top-failover-seeds`, `make top-holdover-rate` and `make top-seeds`.
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. The tools that run
 each step, with their versions, are listed in tools/README.rst.
@@ -77,7 +82,7 @@ each step, with their versions, are listed in tools/README.rst.
 | 0.5% deviation flagged within 164 us | 79.34 us worst over 16 onsets | `make detector-targets` |
 | 300 ppm flagged within 2.62 ms | 1.004 ms worst over 8 onsets | `make detector-targets` |
 | 99% of injected faults flagged within bound | 200 of 200 | `make detector-targets` |
-| 99% of injected faults flagged within bound, longer run | 2,000 of 2,000 | `make detector-stats` |
+| Detection, longer run: flagged in bound, worst 0.5% and 300 ppm latency, false alarms | 2,000 of 2,000, 83.12 us over 100 onsets, 1,017.40 us over 50 onsets, 0 in 100,018 windows per check | `make detector-stats` |
 | At most 1 false alarm per 10,000 windows | 0 in 10,037 windows per check | `make detector-targets` |
 | Lost clk_ref within 32 sys cycles | 27 cycles worst at limit 24 | `make test-lost_ref` |
 | Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
@@ -98,7 +103,8 @@ each step, with their versions, are listed in tools/README.rst.
 | Lockstep mismatch within 3 cycles of a flipped state bit (fault core, main and copy) | 3 and 1 clk_ref cycles | `make test-force_lockstep_fault_main`, `make test-force_lockstep_fault_copy` |
 | Stuck detector compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_det` |
 | Stuck cross-check compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_xc` |
-
+| Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
+@@LONGRUN_ROW@@
 The detector figures are unit-level, the servo figures come from both levels and the failover
 figures from the top-level testbench. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
@@ -114,16 +120,17 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 37,388 | 35,247 |
-| Cells and area (library units) | 166,023 and 23,572 | 161,959 and 22,735 |
-| Register bits turned into constants | 474 | 141 |
-| Register bits of the source without a flip-flop | 2,003 | 645 |
-| clk_sys spare time by the layout estimate (target 10%) | 289 ps (10.4%) | 284 ps (10.2%) |
-| clk_sys spare time, ideal clocks before buffering | 15 ps (0.5%) | 70 ps (2.5%) |
-| clk_ref spare time, ideal clocks before buffering | 8,659 ps (43.3%) | 8,540 ps (42.7%) |
+| Flip-flops | 43,516 | 34,096 |
+| Cells and area (library units) | 186,004 and 26,729 | 150,899 and 21,384 |
+| Register bits turned into constants | 186 | 153 |
+| Register bits of the source without a flip-flop | 1,647 | 784 |
+| clk_sys spare time by the layout estimate (target 10%) | 280 ps (10.1%) | 305 ps (11.0%) |
+| clk_sys spare time, ideal clocks before buffering | -73 ps (-2.6%) | 134 ps (4.8%) |
+| clk_ref spare time, ideal clocks before buffering | 8,540 ps (42.7%) | 8,766 ps (43.8%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-The latest clk_sys path of both builds by the estimate runs from the registered APB write into
-the slew-step products of the shadow set. The layout estimate counts wires, the clock tree and buffers at the
+The latest clk_sys path of both builds runs from the registered APB write into the slew-step
+products of the shadow set. With ideal clocks it misses the default build's period by 73 ps
+(see doc/known_issues.rst). The layout estimate counts wires, the clock tree and buffers at the
 ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
