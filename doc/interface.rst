@@ -1835,16 +1835,14 @@ These behaviours are known and are kept in this release:
 Optional units
 ==============
 
-The freshness monitors and the self-test are not built yet. This section gives
-the rules they will follow as far as the ports and registers show them, and the
-register fields below are this specification's until the units exist. The
-lockstep copies are built.
+The three optional units are built into the default build and left out of the
+minimal build (see `Builds and parameters`_). Their registers read as zero and
+their faults stay low when they are left out.
 
 Freshness monitors
 ------------------
 
-The freshness monitors are built, and the rules of this section are final. With
-EN_FRESH set, eight channels on clk_sys watch event sources. A channel takes its
+With EN_FRESH set, eight channels on clk_sys watch event sources. A channel takes its
 events from its fresh_evt_tgl bit, or, when its heartbeat bit is set, from
 writes of 1 to its HEARTBEAT bit, and the toggle is then ignored. A toggle event
 is seen in the clk_sys cycle in which the synchronized toggle differs from its
