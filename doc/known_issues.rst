@@ -78,14 +78,6 @@ Targets not yet measured
 
    * - Target
      - State
-   * - At most one false fault per 1,000 random commits under traffic
-     - top_commit_random runs 40 random commits under traffic in CI and counts as false every
-       logged fault that its model does not predict, whatever the source. The 1,000-commit run
-       (``make top_commit_random_long``, outside CI) passed once in this release with 0 false
-       faults in 1,000 commits and the output exact on the primary over 7.4 million clk_sys
-       cycles, but on an earlier form of the test that counted detector and fault_in
-       confirmations only. The form that counts every source has not completed a 1,000-commit
-       run.
    * - Failover at random onsets over many seeds
      - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
        308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
