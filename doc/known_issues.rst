@@ -211,6 +211,10 @@ These behaviours are known and are not covered by a failing test.
        entry, because the specification does not say whether the late check runs while the
        event waits for its judgement.
    * - Step suspension of the freshness monitors
+     - The channels suspend the time for 64 clk_sys cycles from the apply tick of a step. This
+       assumes the step reaches tb_time within that time on either source, which holds by
+       inspection of the primary and the interpolator paths but is checked at unit level only,
+       where the testbench applies the jump inside the window.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
