@@ -1014,7 +1014,9 @@ ends with PSLVERR like an unmapped one.
 Wait states
 -----------
 
-Registers in clk_sys complete with no wait state. Registers in the ref window
+Registers in clk_sys complete with no wait state. The one exception is a write
+of CTRL.commit right after a write of PRI_INC_LO, PRI_INC_HI or SLEW_RATE, which
+takes one wait state (see `Configuration commit`_). Registers in the ref window
 (0xA00 to 0xAFC) are served by clk_ref through a request and acknowledge
 crossing. PREADY stays low until the answer returns, which normally takes about
 20 to 30 clk_sys cycles at nominal clocks. The access ends with PSLVERR and a
@@ -1544,6 +1546,13 @@ CS_ROLLED_BACK  11     The active set was rolled back to the LKG set
 Fields without a rule are taken as written. Within the PRI_INC and SEC_INC
 ranges no slew step can be zero. A refused commit also sets SYS_FAULT
 bit 4.
+
+The slew step rule needs the product of PRI_INC and SLEW_RATE, which takes one
+clk_sys cycle more than the other rules. A CTRL write with the commit bit set
+that directly follows a write to PRI_INC_LO, PRI_INC_HI or SLEW_RATE, with no
+idle cycle between the two transfers, therefore completes with one wait state.
+The commit is judged after the wait and sees the set as written. With an idle
+cycle between the transfers there is no wait state.
 
 A commit written while another is pending (including one applied by the timeout)
 is refused with CS_BUSY before any validation, and the pending commit is not

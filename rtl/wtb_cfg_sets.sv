@@ -29,6 +29,7 @@ module wtb_cfg_sets
     output cfg_t                         active,
     output cfg_t                         lkg,
     output commit_status_e               check_code,
+    output logic                         check_ready,
     output logic                         integrity_error
 );
 
@@ -201,13 +202,13 @@ module wtb_cfg_sets
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The zero-step rule needs PRI_INC * SLEW_RATE, which we do not want as one multiplier in a
-  // single clk_sys cycle. We take it in two cycles instead. Two partial products, one per half of
-  // the rate, are registered from the next shadow values in the write cycle itself, and their sum
-  // is compared in the following cycle together with the other rules. So the result is as fresh
-  // as the rest of the validation, and a commit right after the last shadow write sees it. With a
-  // nonzero rate only increments below 2^20 give a zero step, so the partial products use the low
-  // 20 bits. With the PRI_INC range rule ahead of it the rule never decides on its own, but it
-  // keeps the step nonzero should that range ever be widened.
+  // single clk_sys cycle. Two partial products, one per half of the rate, are registered from the
+  // stored shadow words, and their sum is compared in the following cycle with the other rules.
+  // The flag therefore trails a write of its words by one cycle more than the rest of the
+  // validation, and check_ready is low until it has caught up, so that a commit right behind such
+  // a write waits one cycle. With a nonzero rate only increments below 2^20 give a zero step, so
+  // the partial products use the low 20 bits. With the PRI_INC range rule ahead of it the rule
+  // never decides on its own, but it keeps the step nonzero should that range ever be widened.
   localparam int unsigned STEP_P_W = SLEW_RATE_SHIFT;
   localparam int unsigned RATE_LO_W = SLEW_RATE_W / 2;
   localparam int unsigned RATE_HI_W = SLEW_RATE_W - RATE_LO_W;
@@ -352,49 +353,30 @@ module wtb_cfg_sets
   assign read_active = active_words[read_index];
   assign read_lkg = lkg_words[read_index];
 
-  // Next values of the words behind the slew step
+  // Slew step products, one cycle behind the shadow
   localparam int unsigned PRI_LO_WORD = 32'(R_PRI_INC_LO - R_PRI_INC_LO) / 4;
   localparam int unsigned PRI_HI_WORD = 32'(R_PRI_INC_HI - R_PRI_INC_LO) / 4;
   localparam int unsigned SLEW_WORD = 32'(R_SLEW_RATE - R_PRI_INC_LO) / 4;
 
-  function automatic logic [31:0] word_next(int unsigned i, words_t words, logic we,
-                                            logic [INDEX_W-1:0] index, logic [31:0] data,
-                                            logic [31:0] mask);
-    if (we && index == INDEX_W'(i)) begin
-      return ((words[i] & ~mask) | (data & mask)) & WORD_MASK[i];
-    end
-    return words[i];
-  endfunction
+  logic              parts_we;
+  logic        [1:0] parts_stale_q;
+  step_parts_t       parts_q;
 
-  // The parts change only with a write to one of their three words, so the products are
-  // formed from the written value as if the write happened, and the write enable only decides
-  // at the register whether they load. That keeps the write checks off the product path.
-  logic        [           31:0] pri_lo_next;
-  logic        [INC_W-SEG_W-1:0] pri_hi_next;
-  logic        [SLEW_RATE_W-1:0] slew_next;
-  logic                          parts_we;
-  step_parts_t                   parts_q;
-
-  assign pri_lo_next = word_next(
-      PRI_LO_WORD, shadow_words, 1'b1, write_index, write_data, strb_mask
-  );
-  assign pri_hi_next = (INC_W - SEG_W)'(word_next(
-      PRI_HI_WORD, shadow_words, 1'b1, write_index, write_data, strb_mask
-  ));
-  assign slew_next = SLEW_RATE_W'(word_next(
-      SLEW_WORD, shadow_words, 1'b1, write_index, write_data, strb_mask
-  ));
   assign parts_we = write_en && (write_index == INDEX_W'(PRI_LO_WORD) ||
                                  write_index == INDEX_W'(PRI_HI_WORD) ||
                                  write_index == INDEX_W'(SLEW_WORD));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      parts_q <= RESET_PARTS;
-    end else if (parts_we) begin
-      parts_q <= step_parts({pri_hi_next, pri_lo_next}, slew_next);
+      parts_q       <= RESET_PARTS;
+      parts_stale_q <= '0;
+    end else begin
+      parts_q       <= step_parts(shadow.pri_inc, shadow.slew_rate);
+      parts_stale_q <= {parts_stale_q[0], parts_we};
     end
   end
+
+  assign check_ready = parts_stale_q == '0;
 
   logic zero_step;
 

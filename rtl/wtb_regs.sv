@@ -189,6 +189,7 @@ module wtb_regs
   logic                           commit_by_timeout;
   commit_status_e                 commit_code;
   commit_status_e                 check_code;
+  logic                           check_ready;
   logic                           sets_integrity;
   logic                           ctl_mismatch_irq;
   logic                           ctl_mismatch_commit;
@@ -330,6 +331,7 @@ module wtb_regs
   logic [31:0] ref_rdata;
   logic ref_timeout_event;
   logic ref_down;
+  logic commit_hold;
   logic wr;
   logic full_strb;
   logic unlocked;
@@ -348,11 +350,15 @@ module wtb_regs
   // asserts before the first clock edge of the reset, and the decode register is only
   // cleared at that edge, so the reset itself gates the access phase.
   assign access = rst_n && dec_valid_q;
-  assign first = access && !ref_busy;
+  assign first = access && !ref_busy && !commit_hold;
   assign ref_down = lost_ref || ticks.ref_in_reset;
   assign wr = write_q;
   assign full_strb = strb_q == 4'hF;
   assign unlocked = lock_q == LS_UNLOCKED;
+
+  // A commit right behind a write of PRI_INC or SLEW_RATE waits until the slew step rule has
+  // caught up with the shadow
+  assign commit_hold = wr && addr_q == R_CTRL && wdata_q[CTRL_COMMIT] && !check_ready;
 
   assign err_unmapped = dec_kind_q == RK_NONE;
   assign err_priv = wr && !privileged_q && dec_kind_q != RK_LOCK;
@@ -582,6 +588,7 @@ module wtb_regs
       .active         (cfg.active),
       .lkg            (xfer.lkg),
       .check_code     (check_code),
+      .check_ready    (check_ready),
       .integrity_error(sets_integrity)
   );
 

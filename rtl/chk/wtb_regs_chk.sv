@@ -30,7 +30,9 @@ module wtb_regs_chk
     input logic                         commit_tgl,
     // validation
     input commit_status_e               check_code,
+    input logic                         check_ready,
     input logic                         zero_step,
+    input logic                         commit_decision,
     // sets
     input cfg_t                         shadow,
     input cfg_t                         active,
@@ -168,25 +170,45 @@ module wtb_regs_chk
     return CS_OK;
   endfunction
 
+  function automatic logic zero_product(cfg_t c);
+    return (INC_W + SLEW_RATE_W)'(c.pri_inc) * (INC_W + SLEW_RATE_W)'(c.slew_rate) <
+        (1 << SLEW_RATE_SHIFT);
+  endfunction
+
   property validation_follows_shadow;
     @(posedge clk) disable iff (!rst_n) $past(
         rst_n
-    ) |-> check_code == ref_check(
+    ) && check_ready |-> check_code == ref_check(
         $past(shadow)
     );
   endproperty
 
-  // The two-cycle slew step product tracks the shadow set in every cycle
+  // The slew step products are formed from the stored shadow, one cycle behind it
   property zero_step_follows_shadow;
-    @(posedge clk) disable iff (!rst_n) zero_step == ((INC_W + SLEW_RATE_W)'(shadow.pri_inc) *
-        (INC_W + SLEW_RATE_W)'(shadow.slew_rate) < (1 << SLEW_RATE_SHIFT));
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> zero_step == zero_product(
+        $past(shadow)
+    );
+  endproperty
+
+  // A commit is judged only with a zero-step flag of the set it commits
+  property decision_sees_fresh_step;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && commit_decision |-> $past(
+        zero_step
+    ) == zero_product(
+        $past(shadow)
+    );
   endproperty
 
   assert property (zero_step_follows_shadow)
   else $error("ASSERTION FAILED: zero slew step flag differs from the shadow product");
-
   assert property (validation_follows_shadow)
   else $error("ASSERTION FAILED: commit validation differs from the reference rules");
+  assert property (decision_sees_fresh_step)
+  else $error("ASSERTION FAILED: commit judged before the slew step rule caught up");
   assert property (error_only_with_ready)
   else $error("ASSERTION FAILED: PSLVERR outside a completing access phase");
 
@@ -313,7 +335,9 @@ bind wtb_regs wtb_regs_chk #(
     .cfg_load            (cfg.load),
     .commit_tgl          (xfer.commit_tgl),
     .check_code          (check_code),
+    .check_ready         (check_ready),
     .zero_step           (u_sets.zero_step),
+    .commit_decision     (commit_start || commit_refuse),
     .shadow              (xfer.shadow),
     .active              (cfg.active),
     .lkg                 (xfer.lkg),

@@ -553,6 +553,7 @@ module tb_regs #(
       "map": test_map();
       "lock": test_lock();
       "commit": test_commit();
+      "commit_wait": test_commit_wait();
       "rollback": test_rollback();
       "timeout": test_timeout();
       "refwin": test_refwin();

@@ -295,6 +295,98 @@ task automatic test_lock();
   check(!sys_irq, "sys_irq falls when the bit is cleared");
 endtask
 
+// Back-to-back commits behind writes of the slew step words. The expected waits are those of
+// the commit section of the specification.
+task automatic commit_right_after(input int unsigned word, input logic [31:0] value,
+                                  input bit exp_err, input int unsigned exp_waits,
+                                  input string what);
+  apb_result_t r;
+  agent.keep_selected = 1'b1;
+  agent.transfer(1'b1, word_addr(word), value, 4'hF, PRIV, r);
+  check(!r.err && r.waits == 0, $sformatf("%s: shadow write err=%0d waits=%0d", what, r.err,
+                                          r.waits));
+  model_shadow[word] = value & stored_mask(word);
+  agent.transfer(1'b1, R_CTRL, 32'h1, 4'hF, PRIV, r);
+  check(r.err == exp_err && r.waits == exp_waits, $sformatf(
+        "%s: commit err=%0d waits=%0d, expected err=%0d waits=%0d",
+        what,
+        r.err,
+        r.waits,
+        exp_err,
+        exp_waits
+        ));
+  agent.keep_selected = 1'b0;
+  agent.idle(1);
+endtask
+
+task automatic test_commit_wait();
+  words_t w;
+  apb_result_t r;
+  logic [31:0] data;
+  bit err;
+  int unsigned polls;
+
+  w = cfg_words(cfg_reset());
+
+  // Each of the three words, with the zero-step flag changing under the commit. The increment
+  // range rule refuses these sets first.
+  unlock();
+  wr_expect(word_addr(1), 32'h0, 1'b0, "pri_inc ns zero");
+  commit_right_after(0, 32'h0010_0000, 1'b1, 1, "pri_inc 2^20, step nonzero");
+  expect_commit_code(CS_BAD_INC, 1'b0, "pri_inc 2^20");
+  commit_right_after(0, 32'h000F_FFFF, 1'b1, 1, "pri_inc below 2^20, zero step");
+  expect_commit_code(CS_BAD_INC, 1'b0, "pri_inc below 2^20");
+  commit_right_after(4, 32'd2, 1'b1, 1, "rate 2, step nonzero again");
+  commit_right_after(4, 32'd1, 1'b1, 1, "rate 1, zero step again");
+  commit_right_after(1, 32'h1, 1'b1, 1, "pri_inc above 2^32");
+  check(!dut.u_sets.zero_step, "no zero step above 2^32");
+
+  // A zero rate is refused by the slew rule
+  wr_expect(word_addr(1), w[1], 1'b0, "restore pri_inc ns");
+  wr_expect(word_addr(0), w[0], 1'b0, "restore pri_inc fraction");
+  model_shadow[0] = w[0];
+  model_shadow[1] = w[1];
+  commit_right_after(4, 32'd0, 1'b1, 1, "rate zero");
+  expect_commit_code(CS_BAD_SLEW, 1'b0, "rate zero");
+  rd_expect(R_LOCK, 32'h1, "refused commits leave the unit unlocked");
+
+  // The valid set commits after its wait state
+  commit_right_after(4, 32'd700, 1'b0, 1, "valid rate");
+  expect_commit_code(CS_PENDING, 1'b1, "commit behind the rate write");
+  rd_expect(R_LOCK, 32'h0, "accepted commit relocks");
+  polls = 0;
+  do begin
+    wait_sys(200);
+    rd(R_STATUS, data, err);
+    polls++;
+  end while (data[4] && polls < 200);
+  check(!err && !data[4] && data[3:0] == CS_OK, $sformatf("commit applied, STATUS 0x%03h", data));
+  model_active = model_shadow;
+  check_set_reads(model_active, ACTIVE_OFS, "active holds the committed rate");
+
+  // No wait behind other words, or with an idle cycle in between
+  unlock();
+  commit_right_after(5, w[5] + 32'd1, 1'b0, 0, "commit behind a DET_EXPECT write");
+  polls = 0;
+  do begin
+    wait_sys(200);
+    rd(R_STATUS, data, err);
+    polls++;
+  end while (data[4] && polls < 200);
+  check(!err && !data[4] && data[3:0] == CS_OK, $sformatf("second commit applied, STATUS 0x%03h",
+                                                          data));
+  unlock();
+  wr_expect(word_addr(4), 32'd800, 1'b0, "rate write");
+  model_shadow[4] = 32'd800;
+  agent.transfer(1'b1, R_CTRL, 32'h1, 4'hF, PRIV, r);
+  check(!r.err && r.waits == 0, $sformatf("commit after an idle cycle: err=%0d waits=%0d", r.err,
+                                          r.waits));
+  wait_slots(2);
+  expect_commit_code(CS_OK, 1'b0, "third commit applied");
+  model_active = model_shadow;
+  check_set_reads(model_active, ACTIVE_OFS, "active after the third commit");
+endtask
+
 // Commit of a set, then wait until clk_sys has taken it
 task automatic commit_and_wait(input cfg_t c, input string what);
   int unsigned loads_before;
@@ -456,6 +548,7 @@ task automatic test_commit();
       wr_expect(word_addr(0), pri[i][31:0], 1'b0, "pri_inc fraction");
       wr_expect(word_addr(4), 32'(rate[i]), 1'b0, "slew rate");
       product = 51'(pri[i]) * 51'(rate[i]);
+      agent.idle(1);
       check(dut.u_sets.zero_step == (product < 51'h10_0000), $sformatf(
             "zero slew step flag %0d for pri_inc 0x%010h and rate %0d",
             dut.u_sets.zero_step,
