@@ -122,10 +122,14 @@ These behaviours are known and are not covered by a failing test.
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt (1,647 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
        and width, without a proof, found them expected (tied-low faults, zero upper bits of
-       widened fields, unread bits, bits equal to another bit), except three registers left
-       unexplained: bank_bundle_q of the tick bridge (4 bits), bank_num_q (1 bit) and one bit of
-       the failover controller's state. No bit of a register pair, compare or integrity level
-       is among them.
+       widened fields, unread bits, bits equal to another bit), except one bit of the failover
+       controller's state, which is still unexplained. The bits of the tick bridge are explained.
+       Bit 0 of a bank's tick number always equals the bank, so the banks now keep only the
+       upper bits. Slot ticks are multiples of 1024 and never land in bank 1, so its slot flag
+       is constant, which the bridge checker asserts. The per-tick load flags of the bundle
+       (cfg_load, lkg_load and lkg_update) are read by no clk_sys logic, which uses the load
+       generation and kind instead, and are kept for the testbenches. No bit of a register
+       pair, compare or integrity level is among them.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not

@@ -33,25 +33,32 @@ module wtb_tick_bridge
     return value;
   endfunction
 
-  // Ref side banks and Gray count
-  tick_bundle_t bank_bundle_q    [BANKS];
-  tick_num_t    bank_num_q       [BANKS];
-  tick_num_t    gray_q;
-  logic         bank_select_next;
+  // Ref side banks and Gray count. The parity of a tick number is its bank, so a bank keeps
+  // only the upper bits. Bank 1 also keeps whether it was written since the reset, so that its
+  // reset content never passes for an odd tick.
+  localparam int unsigned BANK_NUM_W = TICK_CNT_W - 1;
+
+  tick_bundle_t                  bank_bundle_q    [BANKS];
+  logic         [BANK_NUM_W-1:0] bank_num_q       [BANKS];
+  logic                          odd_filled_q;
+  tick_num_t                     gray_q;
+  logic                          bank_select_next;
 
   assign bank_select_next = tick_num_next[0];
 
   always_ff @(posedge clk_ref) begin
     if (!rst_ref_n) begin
-      gray_q <= '0;
+      gray_q       <= '0;
+      odd_filled_q <= 1'b0;
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         bank_bundle_q[bank] <= '0;
         bank_num_q[bank]    <= '0;
       end
     end else begin
       gray_q                          <= to_gray(tick_num_next);
+      odd_filled_q                    <= odd_filled_q || bank_select_next;
       bank_bundle_q[bank_select_next] <= bundle_next;
-      bank_num_q[bank_select_next]    <= tick_num_next;
+      bank_num_q[bank_select_next]    <= tick_num_next[TICK_CNT_W-1:1];
     end
   end
 
@@ -79,10 +86,10 @@ module wtb_tick_bridge
 
   assign sync_num      = from_gray(gray_sync);
   assign bank_select   = sync_num[0];
-  assign bank_num      = bank_num_q[bank_select];
+  assign bank_num      = {bank_num_q[bank_select], bank_select};
   assign bank_bundle   = bank_bundle_q[bank_select];
   assign count_changed = sync_num != tick_out.tick_num;
-  assign bank_match    = bank_num == sync_num;
+  assign bank_match    = bank_num == sync_num && (!bank_select || odd_filled_q);
   assign sample        = count_changed && bank_match;
 
   // Observed tick

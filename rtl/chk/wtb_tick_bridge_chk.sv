@@ -63,6 +63,15 @@ module wtb_tick_bridge_chk
   assert property (other_bank_kept_1)
   else $error("ASSERTION FAILED: tick bank 1 written out of turn");
 
+  // Slot ticks are multiples of 1024, so bank 1 never holds one and its slot bit stays low.
+  // Synthesis removes that bit as constant.
+  property odd_bank_no_slot;
+    @(posedge clk_ref) disable iff (!rst_ref_n) !bank_bundle_1.slot;
+  endproperty
+
+  assert property (odd_bank_no_slot)
+  else $error("ASSERTION FAILED: slot tick stored in the odd tick bank");
+
   // The sampled bank has not moved since the count was first registered in clk_sys
   property bank_0_stable;
     @(posedge clk_sys) disable iff (!rst_sys_n) sample && !bank_select |-> $stable(
@@ -142,8 +151,8 @@ bind wtb_tick_bridge wtb_tick_bridge_chk u_tick_bridge_chk (
     .bank_select_next(bank_select_next),
     .bank_bundle_0   (bank_bundle_q[0]),
     .bank_bundle_1   (bank_bundle_q[1]),
-    .bank_num_0      (bank_num_q[0]),
-    .bank_num_1      (bank_num_q[1]),
+    .bank_num_0      ({bank_num_q[0], 1'b0}),
+    .bank_num_1      ({bank_num_q[1], odd_filled_q}),
     .bank_select     (bank_select),
     .count_changed   (count_changed),
     .bank_match      (bank_match),

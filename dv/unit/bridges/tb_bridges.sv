@@ -131,10 +131,14 @@ module tb_bridges;
     return rng_state;
   endfunction
 
-  function automatic tick_bundle_t random_bundle();
+  // Slot ticks are multiples of 1024 in the design, so an odd tick never carries the slot flag
+  function automatic tick_bundle_t random_bundle(tick_num_t k);
     logic [255:0] bits;
+    tick_bundle_t bundle;
     bits = {rand64(), rand64(), rand64(), rand64()};
-    return tick_bundle_t'(bits[BUNDLE_W-1:0]);
+    bundle = tick_bundle_t'(bits[BUNDLE_W-1:0]);
+    if (k[0]) bundle.slot = 1'b0;
+    return bundle;
   endfunction
 
   // Disturbances: gaps are allowed and latency is not measured inside these windows
@@ -182,7 +186,7 @@ module tb_bridges;
       ref_k = 0;
     end
     tick_num_next <= tick_num_t'(ref_k + 1);
-    bundle_next   <= random_bundle();
+    bundle_next   <= random_bundle(tick_num_t'(ref_k + 1));
     if (rand64() % 16 == 0) begin
       sys_lost        <= !sys_lost;
       sys_lost_change = $realtime;
