@@ -865,7 +865,9 @@ Events of one fault that come faster than that are not all kept. The rule is:
 
 * An event that comes while the previous event of the same fault is in flight
   waits and is sent when the acknowledge returns.
-* Further events of that fault merge with the waiting one until it is sent.
+* Further events of that fault merge with the waiting one until it is sent. An
+  event in the clk_sys cycle in which the waiting one is sent does not merge. It
+  waits in turn for the next acknowledge.
 
 So two events of one fault are always confirmed twice, however close, and
 events at least 4 clk_ref cycles plus 3 clk_sys cycles apart are each confirmed

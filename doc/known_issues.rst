@@ -166,8 +166,7 @@ These behaviours are known and are not covered by a failing test.
        because the two share one input. An event in flight when clk_ref resets is sent again
        unless its acknowledge got back first, so it can be confirmed once before and once after
        the reset. Events of one fault closer than the round trip merge as the specification
-       states. No test places an event in the very cycle in which a waiting event is sent, and
-       a planted fault that drops such an event was not caught by bridges_events.
+       states.
    * - Loads deferred in a clk_sys stall
      - While clk_sys has not taken an announced load, clk_ref defers the next LKG update,
        rollback or commit load, and the grace period stays open. No test covers a rollback

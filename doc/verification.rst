@@ -235,8 +235,9 @@ bridges_jitter           The same with edge jitter
 bridges_stall            A stall of each clock, multi-step Gray jumps, activity code
 bridges_reset            A reset of each domain alone in mid-traffic
 bridges_events           Sys-side fault events: one-cycle, back-to-back and spaced events
-                         of every sys-side fault, a burst, events across a clk_ref reset
-                         and stall, a clk_sys reset without events (RR-5)
+                         of every sys-side fault, a burst, an event in the cycle in which
+                         a waiting event is sent and one cycle later, events across a
+                         clk_ref reset and stall, a clk_sys reset without events (RR-5)
 timers_pri_carry         Primary segment carries against a 96-bit model
 timers_pri_inc           Primary increment changes
 timers_pri_slew          Primary slew steps and exact remainder
@@ -282,6 +283,8 @@ regs_map                 Every register's reset value and access type, default b
 regs_map_minimal         The same on the minimal build
 regs_lock                Unlock sequence and relock cases
 regs_commit              Validation codes, shadow freeze, load at the slot tick
+regs_commit_wait         The wait state of a commit right behind a PRI_INC or SLEW_RATE
+                         write, and none behind other words or after an idle cycle
 regs_rollback            Grace period, rollback and LKG update
 regs_timeout             Commit timeout with clk_ref stopped or in reset
 regs_refwin              Ref-window wait, timeout, late answer and immediate errors

@@ -577,6 +577,27 @@ module tb_bridges;
     check(pulses_seen[F_ACCESS] - first_count == 2, $sformatf(
           "burst of five events confirmed %0d times, expected 2", pulses_seen[F_ACCESS] - first_count));
 
+    // An event in the very cycle in which the waiting event is sent, or one cycle later, waits
+    // for the next acknowledge. The send cycle is found from the crossing's own request state.
+    for (int unsigned later = 0; later < 2; later++) begin
+      first_count = pulses_seen[F_ACCESS];
+      fault_event(F_ACCESS);
+      fault_event(F_ACCESS);
+      @(negedge clk_sys);
+      while (!(u_snap_bridge.g_fault[F_ACCESS].g_event.u_event.acknowledged &&
+               u_snap_bridge.g_fault[F_ACCESS].g_event.u_event.waiting_q)) begin
+        @(negedge clk_sys);
+      end
+      repeat (later) @(negedge clk_sys);
+      sys_faults[F_ACCESS] = 1'b1;
+      @(negedge clk_sys);
+      sys_faults[F_ACCESS] = 1'b0;
+      run_ns(400.0);
+      check(pulses_seen[F_ACCESS] - first_count == 3, $sformatf(
+            "event %0d cycles after the waiting one was sent confirmed %0d of 3 times", later,
+            pulses_seen[F_ACCESS] - first_count));
+    end
+
     // events further apart than the round trip
     first_count = pulses_seen[F_MONOTONIC];
     repeat (3) begin
