@@ -229,14 +229,8 @@ module wtb_cfg_sets
     p = pri_inc[STEP_P_W-1:0];
     s.no_rate = rate == '0;
     s.big = pri_inc[INC_W-1:STEP_P_W] != '0;
-    s.low = '0;
-    s.high = '0;
-    for (int unsigned j = 0; j < RATE_LO_W; j++) begin
-      if (rate[j]) s.low = s.low + (PART_LO_W'(p) << j);
-    end
-    for (int unsigned j = 0; j < RATE_HI_W; j++) begin
-      if (rate[RATE_LO_W+j]) s.high = s.high + (PART_HI_W'(p) << j);
-    end
+    s.low = PART_LO_W'(p) * PART_LO_W'(rate[RATE_LO_W-1:0]);
+    s.high = PART_HI_W'(p) * PART_HI_W'(rate[SLEW_RATE_W-1:RATE_LO_W]);
     return s;
   endfunction
 
