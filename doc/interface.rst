@@ -1585,19 +1585,30 @@ G``, the same way as a commit (the bundle of tick R carries lkg_load). Every
 invalid commit is therefore rolled back within one grace period. If the grace
 period ends with no request, the bundle of tick ``S + 1024 * G`` carries
 lkg_update instead, and clk_sys copies the active set to the LKG set when it
-observes that tick. A rollback at that tick takes priority over the LKG update,
-and a confirmation in the clk_ref cycle that would present lkg_update cancels
-the update and rolls back at the next slot boundary instead. A new commit load
-during a grace period ends it without an LKG update and starts a new one. A
-reload of the active set after a reset or stall leaves a running grace period
-alone, and a clk_sys reset seen in clk_ref cancels it. A GRACE of zero acts like
-one slot.
+observes that tick. A rollback at that tick takes priority over the LKG update.
+
+A new commit load during a grace period ends it without an LKG update and
+starts a new one. A reload of the active set after a reset or stall leaves a
+running grace period alone, and a clk_sys reset seen in clk_ref cancels it. A
+GRACE of zero acts like one slot.
+
+The clk_ref cycles of slot ``S + 1024 * j`` are those in which the tick count
+is ``S + 1024 * j`` to ``S + 1024 * (j + 1) - 1``. The load cycle is therefore
+the first cycle after the edge of tick S, and the last cycle of a slot is the
+one whose edge writes the bundle of the next boundary. A confirmation in that
+last cycle rolls back at that very boundary. For j = G - 1 the bundle of tick
+``S + 1024 * G`` then carries lkg_load in place of lkg_update. A confirmation
+in the cycle of tick ``S + 1024 * G`` or later falls after the grace period and
+requests no rollback, unless the end of the grace period waits (see `Loads
+missed by clk_sys`_).
 
 The input of fault 9 rises in the clk_ref cycle after the confirmation that
 requests the rollback and falls at the rollback load, so fault 9 is confirmed
-right after the request. clk_sys sets SYS_FAULT bit 7 when it observes R, and
-sets STATUS.commit_status to CS_ROLLED_BACK unless a commit is pending, in which
-case the code stays and the pending commit loads one slot later. A rollback load
+right after the request. After a confirmation in the last cycle of a slot the
+rollback load is at the next edge, and the input is high for the one cycle after
+it. clk_sys sets SYS_FAULT bit 7 when it observes R, and sets
+STATUS.commit_status to CS_ROLLED_BACK unless a commit is pending, in which case
+the code stays and the pending commit loads one slot later. A rollback load
 starts no grace period. A fault confirmed in the first clk_ref cycle after a
 load is judged by the old set and requests no rollback.
 

@@ -96,7 +96,7 @@ module wtb_cfg_ref
   logic load_we;
   cfg_t load_set;
 
-  assign do_rollback = slot_next && rollback_req_q && load_free;
+  assign do_rollback = slot_next && (rollback_req_q || counted_confirm) && load_free;
   assign do_commit = slot_next && commit_due && !rollback_req_q && !counted_confirm && load_free;
   assign do_reload = slot_next && reload_due_q && !do_commit && !do_rollback;
   assign grace_end = slot_next && grace_active_q && grace_left_q <= GRACE_W'(1) && !counted_confirm &&
@@ -196,11 +196,17 @@ module wtb_cfg_ref
         grace_left_q <= grace_left_q - 1'b1;
       end
 
+      // A confirmation in the last cycle of a slot rolls back at once, and the level then
+      // stays up for the one cycle after the load so that fault 9 still sees it
+      if (do_rollback) begin
+        rollback_req_q <= 1'b0;
+      end else if (counted_confirm) begin
+        rollback_req_q <= 1'b1;
+      end
+
       if (counted_confirm) begin
-        rollback_req_q   <= 1'b1;
         rollback_level_q <= 1'b1;
-      end else if (do_rollback) begin
-        rollback_req_q   <= 1'b0;
+      end else if (do_rollback || !rollback_req_q) begin
         rollback_level_q <= 1'b0;
       end
     end

@@ -309,13 +309,18 @@ module tb_regs #(
     end
   end
 
-  // Ticks that carried the last commit load and LKG update
+  // Ticks that carried the last commit load, rollback and LKG update, and the cycles in which
+  // the rollback fault level was high
   longint unsigned cfg_load_tick;
+  longint unsigned lkg_load_tick;
   longint unsigned lkg_update_tick;
+  int unsigned     rollback_level_cycles;
 
   always @(posedge clk_ref) begin
     if (rst_ref_n && cfg_load_next) cfg_load_tick <= k_q + 1;
+    if (rst_ref_n && lkg_load_next) lkg_load_tick <= k_q + 1;
     if (rst_ref_n && lkg_update_next) lkg_update_tick <= k_q + 1;
+    if (rst_ref_n && fault_rollback) rollback_level_cycles <= rollback_level_cycles + 1;
     if (rst_ref_n && cfg_ref_if.load) ref_load_pulses <= ref_load_pulses + 1;
     if (rst_ref_n && stat.fault_clear != '0) begin
       fault_clear_pulses <= fault_clear_pulses + 1;
@@ -520,6 +525,7 @@ module tb_regs #(
     sys_lkg_updates = 0;
     sys_load_pulses = 0;
     ref_load_pulses = 0;
+    rollback_level_cycles = 0;
     bad_load_ticks = 0;
     fault_clear_pulses = 0;
     log_retires = 0;
@@ -563,6 +569,7 @@ module tb_regs #(
       "ref_reset": test_ref_reset();
       "traffic": test_traffic();
       "grace": test_grace();
+      "grace_edges": test_grace_edges();
       "missed_load": test_missed_load();
       "refwin_reset": test_refwin_reset();
       default: begin

@@ -1456,6 +1456,98 @@ task automatic test_grace();
   check_set_reads(model_lkg, LKG_OFS, "LKG holds the one-slot set");
 endtask
 
+// A sensitive confirmation high for exactly the clk_ref cycle in which the tick count is `tick`
+task automatic confirm_at_tick(input int unsigned id, input longint unsigned tick);
+  do begin
+    @(posedge clk_ref);
+    #1ns;
+  end while (k_q != tick);
+  fault_confirm[id] = 1'b1;
+  @(posedge clk_ref);
+  #1ns;
+  fault_confirm[id] = 1'b0;
+endtask
+
+// Confirmations at the edges of the slots of a grace period of two slots. `offset` places the
+// confirmation relative to the boundary `slot` slots after the load. A confirmation before a
+// boundary rolls back at it, one at or after it at the next, as the grace period section of the
+// specification gives.
+task automatic grace_edge_case(input int unsigned salt, input int unsigned slot, input int offset,
+                               input bit exp_rollback, input int unsigned exp_level_cycles,
+                               input string what);
+  cfg_t set;
+  longint unsigned load_tick;
+  longint unsigned boundary;
+  longint unsigned rollback_tick;
+  int unsigned rollbacks;
+  int unsigned updates;
+  int unsigned level_before;
+
+  set = test_set(salt);
+  set.grace_slots = 16'd2;
+  commit_and_wait(set, what);
+  load_tick = cfg_load_tick;
+  boundary = load_tick + slot * SLOT_TICKS;
+  rollback_tick = offset < 0 ? boundary : boundary + SLOT_TICKS;
+  rollbacks = sys_lkg_loads;
+  updates = sys_lkg_updates;
+  level_before = rollback_level_cycles;
+  confirm_at_tick(F_FAST, longint'(boundary) + offset);
+  wait_slots(1);
+  if (slot < 2) wait_slots(1);
+  if (exp_rollback) begin
+    check(sys_lkg_loads == rollbacks + 1 && lkg_load_tick == rollback_tick, $sformatf(
+          "%s: %0d rollbacks, last at tick %0d, expected one at %0d (load at %0d)",
+          what,
+          sys_lkg_loads - rollbacks,
+          lkg_load_tick,
+          rollback_tick,
+          load_tick
+          ));
+    check(sys_lkg_updates == updates, $sformatf("%s: no LKG update", what));
+    expect_commit_code(CS_ROLLED_BACK, 1'b0, what);
+    model_active = model_lkg;
+    check_set_reads(model_active, ACTIVE_OFS, {what, ": active rolled back"});
+  end else begin
+    check(sys_lkg_loads == rollbacks, $sformatf("%s: %0d rollbacks, expected none", what,
+                                                sys_lkg_loads - rollbacks));
+    check(sys_lkg_updates == updates + 1 && lkg_update_tick == load_tick + 2 * SLOT_TICKS,
+          $sformatf("%s: LKG update at tick %0d, expected at %0d", what, lkg_update_tick,
+                    load_tick + 2 * SLOT_TICKS));
+    model_lkg = model_active;
+    check_set_reads(model_lkg, LKG_OFS, {what, ": LKG holds the committed set"});
+  end
+  check(rollback_level_cycles - level_before == exp_level_cycles, $sformatf(
+        "%s: rollback level high for %0d cycles, expected %0d",
+        what,
+        rollback_level_cycles - level_before,
+        exp_level_cycles
+        ));
+  check(same_words(cfg_ref_if.active, model_active), {what, ": ref copy matches"});
+endtask
+
+task automatic test_grace_edges();
+  cfg_t set_a;
+
+  set_a = test_set(20);
+  set_a.grace_slots = 16'd1;
+  commit_and_wait(set_a, "commit of the first LKG set");
+  wait_slots(2);
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds the first set");
+
+  // In the last cycle of the first slot, and two cycles before its end
+  grace_edge_case(21, 1, -1, 1'b1, 1, "last cycle of the first slot");
+  grace_edge_case(22, 1, -2, 1'b1, 1, "second to last cycle of the first slot");
+
+  // In the last cycle of the grace period, and in the first cycle after it
+  grace_edge_case(23, 2, -1, 1'b1, 1, "last cycle of the grace period");
+  grace_edge_case(24, 2, 0, 1'b0, 0, "first cycle after the grace period");
+
+  // In the first cycle of the second slot
+  grace_edge_case(25, 1, 0, 1'b1, SLOT_TICKS - 1, "first cycle of the second slot");
+endtask
+
 // Stops clk_sys from a few ticks before slot boundary `boundary` until `after` ticks past it
 task automatic stall_sys_over(input longint unsigned boundary, input int unsigned after);
   wait (rst_ref_n && k_q + 8 >= boundary);

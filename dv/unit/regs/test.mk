@@ -9,7 +9,8 @@ REGS_SRCS := dv/common/wtb_osc.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_
 
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
-	regs_missed_load regs_refwin_reset regs_commit_wait
+	regs_missed_load regs_refwin_reset regs_commit_wait \
+	regs_grace_edges
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -35,3 +36,4 @@ regs_grace_ARGS       := +seed=23 +test=grace
 regs_missed_load_ARGS := +seed=24 +test=missed_load
 regs_refwin_reset_ARGS := +seed=25 +test=refwin_reset
 regs_commit_wait_ARGS  := +seed=26 +test=commit_wait
+regs_grace_edges_ARGS  := +seed=27 +test=grace_edges
