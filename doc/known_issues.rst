@@ -167,10 +167,6 @@ These behaviours are known and are not covered by a failing test.
        unless its acknowledge got back first, so it can be confirmed once before and once after
        the reset. Events of one fault closer than the round trip merge as the specification
        states.
-   * - Loads deferred in a clk_sys stall
-     - While clk_sys has not taken an announced load, clk_ref defers the next LKG update,
-       rollback or commit load, and the grace period stays open. No test covers a rollback
-       requested in those extra slots.
    * - Output time model at the top level
      - The model follows the output exactly only on the primary. It takes the output value after
        every primary load, so a wrong load value is not caught there (the timer and failover unit

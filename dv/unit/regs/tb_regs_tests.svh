@@ -1648,6 +1648,63 @@ task automatic test_missed_load();
   check(sys_cfg_loads == loads, "the long stall hid the cfg_load tick from clk_sys");
 endtask
 
+// clk_sys stopped over a commit load and the end of its one-slot grace period, with a sensitive
+// confirmation in the slot that the grace period stays open for. The specification counts it as
+// within the grace period, so it rolls back at the first boundary after clk_sys has taken the
+// commit, and the LKG update never comes.
+task automatic test_deferred_rollback();
+  cfg_t set_a;
+  cfg_t set_b;
+  int unsigned updates;
+  int unsigned rollbacks;
+  longint unsigned boundary;
+  longint unsigned restart_tick;
+
+  set_a = test_set(34);
+  set_a.grace_slots = 16'd1;
+  commit_and_wait(set_a, "commit of the LKG set");
+  wait_slots(2);
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds the first set");
+
+  set_b = test_set(35);
+  set_b.grace_slots = 16'd1;
+  updates = sys_lkg_updates;
+  rollbacks = sys_lkg_loads;
+  unlock();
+  write_set(set_b);
+  wait_slots(1);
+  clear_sys_faults();
+  unlock();
+  commit_expect(1'b0, "commit before the long stall");
+  boundary = next_boundary();
+  fork
+    stall_sys_over(boundary, 3 * SLOT_TICKS + 10);
+    confirm_at_tick(F_SLOW, boundary + SLOT_TICKS + 200);
+  join
+  restart_tick = k_q;
+  check(cfg_load_tick == boundary, $sformatf("clk_ref loaded at tick %0d, boundary %0d",
+                                             cfg_load_tick, boundary));
+  check(sys_lkg_loads == rollbacks, "no rollback while clk_sys had not taken the commit");
+  check(fault_rollback, "rollback requested in the extra slot of the grace period");
+  wait_slots(2);
+  check(sys_lkg_loads == rollbacks + 1 && lkg_load_tick == boundary + 4 * SLOT_TICKS, $sformatf(
+        "%0d rollbacks, last at tick %0d, expected one at %0d (restart at %0d)",
+        sys_lkg_loads - rollbacks,
+        lkg_load_tick,
+        boundary + 4 * SLOT_TICKS,
+        restart_tick
+        ));
+  check(sys_lkg_updates == updates, "no LKG update for the rolled back commit");
+  check(!fault_rollback, "rollback level falls at the rollback");
+  model_active = model_lkg;
+  check_set_reads(model_active, ACTIVE_OFS, "active rolled back");
+  check_set_reads(model_lkg, LKG_OFS, "LKG still the first set");
+  check(same_words(cfg_ref_if.active, model_active), "clk_ref copy rolled back");
+  expect_commit_code(CS_ROLLED_BACK, 1'b0, "deferred rollback reported");
+  rd_expect(R_SYS_FAULT, 32'h80, "deferred rollback in SYS_FAULT", 32'h80);
+endtask
+
 // A ref-window read cut by a clk_ref reset at every cycle of its access. An OKAY answer must
 // carry the value clk_ref held before the reset. A second pass keeps clk_sys blind to the reset,
 // as a late synchronizer would, so only the answer code can tell: a reset acknowledge must never
