@@ -107,14 +107,15 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met by the synthesis estimate only. ``make synth`` leaves 280 ps (10.1%, default build)
-       and 305 ps (11.0%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
+     - Met by the synthesis estimate only. ``make synth`` leaves 286 ps (10.3%, default build)
+       and 298 ps (10.7%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
        of the period held back as uncertainty. Timed with ideal clocks before buffering, the
-       default build misses the period by 73 ps and the minimal build leaves 134 ps (4.8%). The
-       failing path runs from the registered APB write (strobe and word index) through the word
-       merge into the slew-step products of the shadow set. Splitting that product over two
-       cycles would delay the zero-step validation that a commit right after a SLEW_RATE or
-       PRI_INC write relies on, so the commit would need one more wait. The monotonic guard, the
+       default build leaves 57 ps (2.1%) and the minimal build 151 ps (5.4%). The latest paths
+       of both builds run through the output stage of the failover unit, from the interpolated
+       value into the low and high halves of the output sum. The earlier latest path, from the
+       registered APB write through the word merge into the slew-step products of the shadow
+       set, is gone, because the products are now formed from the stored shadow. No path of the
+       register unit is among the 40 latest endpoints of either build. The monotonic guard, the
        interpolator's load equality and the offset decay were not pipelined. The freshness
        lanes and the lockstep comparators were not timed on their own. The secondary's final
        stage leaves more than 8 ns of its 20 ns.
