@@ -78,8 +78,22 @@ module wtb_regs_chk
     );
   endproperty
 
+  // An access phase follows its setup phase or a waited cycle of itself. One left over after
+  // PREADY would be decoded as a new transfer, the way one held over a reset is.
+  property access_after_setup;
+    @(posedge clk) disable iff (!rst_n) psel && penable |-> $past(
+        !rst_n
+    ) || $past(
+        psel && !penable
+    ) || $past(
+        psel && penable && !pready
+    );
+  endproperty
+
   assert property (setup_then_access)
   else $error("ASSERTION FAILED: APB setup phase not followed by an access phase");
+  assert property (access_after_setup)
+  else $error("ASSERTION FAILED: APB access phase without a setup phase");
   assert property (held_while_waiting)
   else $error("ASSERTION FAILED: APB signals changed while PREADY was low");
 
