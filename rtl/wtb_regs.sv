@@ -1,9 +1,10 @@
 // APB4 register unit of clk_sys
 //
 // The address is decoded and the read data registered in the setup phase, so every sys register
-// answers in the access phase with no wait state. Configuration lives in wtb_cfg_sets (shadow,
-// active, LKG) and moves under wtb_commit_ctrl, timebase operations are held on the xfer bus
-// with a toggle, and addresses of the ref window wait in wtb_ref_access for the clk_ref answer.
+// answers in the access phase with no wait state, except a commit right behind a write of PRI_INC
+// or SLEW_RATE. Configuration lives in wtb_cfg_sets (shadow, active, LKG) and moves under
+// wtb_commit_ctrl, timebase operations are held on the xfer bus with a toggle, and addresses of
+// the ref window wait in wtb_ref_access for the clk_ref answer.
 module wtb_regs
   import wtb_pkg::*;
 #(
