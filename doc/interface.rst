@@ -1808,6 +1808,11 @@ Where two requests meet on one register or resource, the outcome is fixed.
      - PSLVERR, CS_BUSY, the pending commit stays
    * - A rollback request and a pending commit at the same slot boundary
      - The rollback loads first, and the commit loads at the next slot boundary
+   * - A counted confirmation in the last clk_ref cycle of a slot
+     - The rollback loads at the boundary that ends the slot, ahead of a pending commit
+       or an LKG update due there
+   * - A commit written in the transfer right after a write of PRI_INC or SLEW_RATE
+     - One wait state, and the commit is judged with the new values
    * - The end of a grace period and a new commit load at one tick
      - The LKG set takes the old active set, then the active set takes the new one
    * - A step or slew while OP_STATUS.busy is set
