@@ -1835,6 +1835,8 @@ Where two requests meet on one register or resource, the outcome is fixed.
      - The unit stays locked
    * - A commit timeout and a rollback load in one clk_sys cycle
      - The rollback wins, and the timeout fires one cycle later
+   * - A commit timeout and the commit's own load in one clk_sys cycle
+     - The load applies the commit, and no timeout fires
    * - A ref-window access and a clk_ref reset or loss during the wait
      - The access ends with PSLVERR at once
    * - clk_sys stopped over the tick that announces a set load

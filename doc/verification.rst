@@ -283,6 +283,8 @@ regs_map                 Every register's reset value and access type, default b
 regs_map_minimal         The same on the minimal build
 regs_lock                Unlock sequence and relock cases
 regs_commit              Validation codes, shadow freeze, load at the slot tick
+regs_commit_ctrl         Commit sequencing alone: a timeout due in the cycle of the commit's
+                         own load, then a second commit that times out in a clk_ref reset
 regs_commit_wait         The wait state of a commit right behind a PRI_INC or SLEW_RATE
                          write, and none behind other words or after an idle cycle
 regs_rollback            Grace period, rollback and LKG update

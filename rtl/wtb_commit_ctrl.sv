@@ -68,8 +68,9 @@ module wtb_commit_ctrl
   assign lkg_update_seen = load_seen && tick_lkg_update;
   assign ref_down = ref_stalled || ref_in_reset;
 
-  // A rollback in the same cycle wins, and the timeout fires one cycle later
-  assign timeout_hit = pending_q && !applied_q && ref_down && !lkg_load_seen &&
+  // A rollback in the same cycle wins, and the timeout fires one cycle later. The commit's own
+  // load in the same cycle completes it, so no timeout fires then.
+  assign timeout_hit = pending_q && !applied_q && ref_down && !lkg_load_seen && !cfg_load_seen &&
       (timeout_count_q >= timeout_limit);
 
   always_comb begin
@@ -146,7 +147,7 @@ module wtb_commit_ctrl
 
       if (timeout_hit) begin
         applied_q <= 1'b1;
-      end else if (cfg_load_seen) begin
+      end else if (cfg_load_seen || commit_start) begin
         applied_q <= 1'b0;
       end
 

@@ -38,3 +38,11 @@ regs_refwin_reset_ARGS := +seed=25 +test=refwin_reset
 regs_commit_wait_ARGS  := +seed=26 +test=commit_wait
 regs_grace_edges_ARGS  := +seed=27 +test=grace_edges
 regs_deferred_rollback_ARGS := +seed=28 +test=deferred_rollback
+
+# Commit sequencing alone, driven cycle by cycle
+TESTS += regs_commit_ctrl
+regs_commit_ctrl_TOP    := tb_commit_ctrl
+regs_commit_ctrl_SRCS   := dv/unit/regs/tb_commit_ctrl.sv
+regs_commit_ctrl_RTL    := rtl/wtb_pkg.sv rtl/wtb_commit_ctrl.sv
+regs_commit_ctrl_VFLAGS := --timescale 1ns/1ps
+regs_commit_ctrl_ARGS   := +seed=29
