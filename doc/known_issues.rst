@@ -37,10 +37,14 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
-       In the second simulator the comparison also finds no mismatch, but from about 754 us on
-       the test's own APB driver sees protected writes to the configuration set and CTRL
-       refused, as if the unlock had been lost. The other top-level tests, whose APB agent
-       samples the response differently, pass in both simulators. The cause is open.
+       In the second simulator the comparison also finds no mismatch, but at about 754 us the
+       test's own APB driver sees its shadow writes and CTRL refused. The cause is in the test.
+       A rollback lands at the slot boundary at which the test's previous commit was due, so
+       that commit loads one slot later, as the specification requires, and the next shadow
+       writes meet the pending commit and are refused. Both copies then read STATUS 0x111
+       (pending, unlocked) and SYS_FAULT 0x80. The second simulator draws other random values,
+       so only it meets this case. The test must wait for STATUS bit 4 to fall before it writes
+       the shadow again.
 
 Checks not run
 ==============
