@@ -95,8 +95,8 @@ module tb_commit_ctrl;
   endtask
 
   // A pending commit whose timeout falls due in the cycle of its own cfg_load tick, then a
-  // second commit while clk_ref is in reset. The commit timeout section of the specification
-  // applies the second commit after COMMIT_TIMEOUT cycles of that reset.
+  // second commit while clk_ref is in reset, which must be applied after COMMIT_TIMEOUT cycles
+  // of that reset
   task automatic timeout_meets_load(input int unsigned limit);
     int unsigned waited;
     int unsigned timeouts;

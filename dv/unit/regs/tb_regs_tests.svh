@@ -295,8 +295,7 @@ task automatic test_lock();
   check(!sys_irq, "sys_irq falls when the bit is cleared");
 endtask
 
-// Back-to-back commits behind writes of the slew step words. The expected waits are those of
-// the commit section of the specification.
+// A commit in the transfer right after a shadow write
 task automatic commit_right_after(input int unsigned word, input logic [31:0] value,
                                   input bit exp_err, input int unsigned exp_waits,
                                   input string what);
@@ -1470,8 +1469,7 @@ endtask
 
 // Confirmations at the edges of the slots of a grace period of two slots. `offset` places the
 // confirmation relative to the boundary `slot` slots after the load. A confirmation before a
-// boundary rolls back at it, one at or after it at the next, as the grace period section of the
-// specification gives.
+// boundary rolls back at it, one at or after it at the next.
 task automatic grace_edge_case(input int unsigned salt, input int unsigned slot, input int offset,
                                input bit exp_rollback, input int unsigned exp_level_cycles,
                                input string what);
@@ -1649,9 +1647,9 @@ task automatic test_missed_load();
 endtask
 
 // clk_sys stopped over a commit load and the end of its one-slot grace period, with a sensitive
-// confirmation in the slot that the grace period stays open for. The specification counts it as
-// within the grace period, so it rolls back at the first boundary after clk_sys has taken the
-// commit, and the LKG update never comes.
+// confirmation in the slot that the grace period stays open for. That slot counts as within the
+// grace period, so it rolls back at the first boundary after clk_sys has taken the commit, and
+// the LKG update never comes.
 task automatic test_deferred_rollback();
   cfg_t set_a;
   cfg_t set_b;
