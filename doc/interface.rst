@@ -498,6 +498,13 @@ then truncates and saturates it::
 two's complement value, and sat48 clamps to the signed 48-bit range
 (0x7FFF_FFFF_FFFF to -0x8000_0000_0000). The offset is shown in XC_OFFSET.
 
+XC_OFFSET holds the offset of the latest pair, usable or not, and changes with
+every pair. Its two words are read in separate ref-window accesses, and nothing
+ties the HI read to the LO read. Software that needs one 48-bit value therefore
+reads XC_OFFSET_LO, then XC_OFFSET_HI, then XC_OFFSET_LO again, and starts over
+when the two LO values differ. The three reads take about 200 ns at nominal
+clocks, well within the 320 ns between pairs.
+
 A pair is outside the band when ``|offset| > band``, with XC_BAND converted to
 Q32.16, so an offset exactly at the band is inside. The band fault (fault 6)
 sets when at least N of the last M usable pairs were outside the band (XC_NOFM)
