@@ -498,6 +498,13 @@ then truncates and saturates it::
 two's complement value, and sat48 clamps to the signed 48-bit range
 (0x7FFF_FFFF_FFFF to -0x8000_0000_0000). The offset is shown in XC_OFFSET.
 
+XC_OFFSET holds the offset of the latest pair, usable or not, and changes with
+every pair. Its two words are read in separate ref-window accesses, and nothing
+ties the HI read to the LO read. Software that needs one 48-bit value therefore
+reads XC_OFFSET_LO, then XC_OFFSET_HI, then XC_OFFSET_LO again, and starts over
+when the two LO values differ. The three reads take about 200 ns at nominal
+clocks, well within the 320 ns between pairs.
+
 A pair is outside the band when ``|offset| > band``, with XC_BAND converted to
 Q32.16, so an offset exactly at the band is inside. The band fault (fault 6)
 sets when at least N of the last M usable pairs were outside the band (XC_NOFM)
@@ -865,7 +872,9 @@ Events of one fault that come faster than that are not all kept. The rule is:
 
 * An event that comes while the previous event of the same fault is in flight
   waits and is sent when the acknowledge returns.
-* Further events of that fault merge with the waiting one until it is sent.
+* Further events of that fault merge with the waiting one until it is sent. An
+  event in the clk_sys cycle in which the waiting one is sent does not merge. It
+  waits in turn for the next acknowledge.
 
 So two events of one fault are always confirmed twice, however close, and
 events at least 4 clk_ref cycles plus 3 clk_sys cycles apart are each confirmed
@@ -1014,7 +1023,9 @@ ends with PSLVERR like an unmapped one.
 Wait states
 -----------
 
-Registers in clk_sys complete with no wait state. Registers in the ref window
+Registers in clk_sys complete with no wait state. The one exception is a write
+of CTRL.commit right after a write of PRI_INC_LO, PRI_INC_HI or SLEW_RATE, which
+takes one wait state (see `Configuration commit`_). Registers in the ref window
 (0xA00 to 0xAFC) are served by clk_ref through a request and acknowledge
 crossing. PREADY stays low until the answer returns, which normally takes about
 20 to 30 clk_sys cycles at nominal clocks. The access ends with PSLVERR and a
@@ -1545,6 +1556,13 @@ Fields without a rule are taken as written. Within the PRI_INC and SEC_INC
 ranges no slew step can be zero. A refused commit also sets SYS_FAULT
 bit 4.
 
+The slew step rule needs the product of PRI_INC and SLEW_RATE, which takes one
+clk_sys cycle more than the other rules. A CTRL write with the commit bit set
+that directly follows a write to PRI_INC_LO, PRI_INC_HI or SLEW_RATE, with no
+idle cycle between the two transfers, therefore completes with one wait state.
+The commit is judged after the wait and sees the set as written. With an idle
+cycle between the transfers there is no wait state.
+
 A commit written while another is pending (including one applied by the timeout)
 is refused with CS_BUSY before any validation, and the pending commit is not
 affected. commit_status then reads CS_BUSY until the pending commit is applied.
@@ -1574,19 +1592,30 @@ G``, the same way as a commit (the bundle of tick R carries lkg_load). Every
 invalid commit is therefore rolled back within one grace period. If the grace
 period ends with no request, the bundle of tick ``S + 1024 * G`` carries
 lkg_update instead, and clk_sys copies the active set to the LKG set when it
-observes that tick. A rollback at that tick takes priority over the LKG update,
-and a confirmation in the clk_ref cycle that would present lkg_update cancels
-the update and rolls back at the next slot boundary instead. A new commit load
-during a grace period ends it without an LKG update and starts a new one. A
-reload of the active set after a reset or stall leaves a running grace period
-alone, and a clk_sys reset seen in clk_ref cancels it. A GRACE of zero acts like
-one slot.
+observes that tick. A rollback at that tick takes priority over the LKG update.
+
+A new commit load during a grace period ends it without an LKG update and
+starts a new one. A reload of the active set after a reset or stall leaves a
+running grace period alone, and a clk_sys reset seen in clk_ref cancels it. A
+GRACE of zero acts like one slot.
+
+The clk_ref cycles of slot ``S + 1024 * j`` are those in which the tick count
+is ``S + 1024 * j`` to ``S + 1024 * (j + 1) - 1``. The load cycle is therefore
+the first cycle after the edge of tick S, and the last cycle of a slot is the
+one whose edge writes the bundle of the next boundary. A confirmation in that
+last cycle rolls back at that very boundary. For j = G - 1 the bundle of tick
+``S + 1024 * G`` then carries lkg_load in place of lkg_update. A confirmation
+in the cycle of tick ``S + 1024 * G`` or later falls after the grace period and
+requests no rollback, unless the end of the grace period waits (see `Loads
+missed by clk_sys`_).
 
 The input of fault 9 rises in the clk_ref cycle after the confirmation that
 requests the rollback and falls at the rollback load, so fault 9 is confirmed
-right after the request. clk_sys sets SYS_FAULT bit 7 when it observes R, and
-sets STATUS.commit_status to CS_ROLLED_BACK unless a commit is pending, in which
-case the code stays and the pending commit loads one slot later. A rollback load
+right after the request. After a confirmation in the last cycle of a slot the
+rollback load is at the next edge, and the input is high for the one cycle after
+it. clk_sys sets SYS_FAULT bit 7 when it observes R, and sets
+STATUS.commit_status to CS_ROLLED_BACK unless a commit is pending, in which case
+the code stays and the pending commit loads one slot later. A rollback load
 starts no grace period. A fault confirmed in the first clk_ref cycle after a
 load is judged by the old set and requests no rollback.
 
@@ -1786,6 +1815,11 @@ Where two requests meet on one register or resource, the outcome is fixed.
      - PSLVERR, CS_BUSY, the pending commit stays
    * - A rollback request and a pending commit at the same slot boundary
      - The rollback loads first, and the commit loads at the next slot boundary
+   * - A counted confirmation in the last clk_ref cycle of a slot
+     - The rollback loads at the boundary that ends the slot, ahead of a pending commit
+       or an LKG update due there
+   * - A commit written in the transfer right after a write of PRI_INC or SLEW_RATE
+     - One wait state, and the commit is judged with the new values
    * - The end of a grace period and a new commit load at one tick
      - The LKG set takes the old active set, then the active set takes the new one
    * - A step or slew while OP_STATUS.busy is set
@@ -1808,6 +1842,8 @@ Where two requests meet on one register or resource, the outcome is fixed.
      - The unit stays locked
    * - A commit timeout and a rollback load in one clk_sys cycle
      - The rollback wins, and the timeout fires one cycle later
+   * - A commit timeout and the commit's own load in one clk_sys cycle
+     - The load applies the commit, and no timeout fires
    * - A ref-window access and a clk_ref reset or loss during the wait
      - The access ends with PSLVERR at once
    * - clk_sys stopped over the tick that announces a set load

@@ -37,10 +37,14 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
-       In the second simulator the comparison also finds no mismatch, but from about 754 us on
-       the test's own APB driver sees protected writes to the configuration set and CTRL
-       refused, as if the unlock had been lost. The other top-level tests, whose APB agent
-       samples the response differently, pass in both simulators. The cause is open.
+       In the second simulator the comparison also finds no mismatch, but at about 754 us the
+       test's own APB driver sees its shadow writes and CTRL refused. The cause is in the test.
+       A rollback lands at the slot boundary at which the test's previous commit was due, so
+       that commit loads one slot later, as the specification requires, and the next shadow
+       writes meet the pending commit and are refused. Both copies then read STATUS 0x111
+       (pending, unlocked) and SYS_FAULT 0x80. The second simulator draws other random values,
+       so only it meets this case. The test must wait for STATUS bit 4 to fall before it writes
+       the shadow again.
 
 Checks not run
 ==============
@@ -107,25 +111,30 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met by the synthesis estimate only. ``make synth`` leaves 280 ps (10.1%, default build)
-       and 305 ps (11.0%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
+     - Met by the synthesis estimate only. ``make synth`` leaves 286 ps (10.3%, default build)
+       and 298 ps (10.7%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
        of the period held back as uncertainty. Timed with ideal clocks before buffering, the
-       default build misses the period by 73 ps and the minimal build leaves 134 ps (4.8%). The
-       failing path runs from the registered APB write (strobe and word index) through the word
-       merge into the slew-step products of the shadow set. Splitting that product over two
-       cycles would delay the zero-step validation that a commit right after a SLEW_RATE or
-       PRI_INC write relies on, so the commit would need one more wait. The monotonic guard, the
+       default build leaves 57 ps (2.1%) and the minimal build 151 ps (5.4%). The latest paths
+       of both builds run through the output stage of the failover unit, from the interpolated
+       value into the low and high halves of the output sum. The earlier latest path, from the
+       registered APB write through the word merge into the slew-step products of the shadow
+       set, is gone, because the products are now formed from the stored shadow. No path of the
+       register unit is among the 40 latest endpoints of either build. The monotonic guard, the
        interpolator's load equality and the offset decay were not pipelined. The freshness
        lanes and the lockstep comparators were not timed on their own. The secondary's final
        stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
-       removed_by_register.txt (1,647 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
+       removed_by_register.txt (1,642 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
        and width, without a proof, found them expected (tied-low faults, zero upper bits of
-       widened fields, unread bits, bits equal to another bit), except three registers left
-       unexplained: bank_bundle_q of the tick bridge (4 bits), bank_num_q (1 bit) and one bit of
-       the failover controller's state. No bit of a register pair, compare or integrity level
-       is among them.
+       widened fields, unread bits, bits equal to another bit), except one bit of the failover
+       controller's state, which is still unexplained. The bits of the tick bridge are explained.
+       Bit 0 of a bank's tick number always equals the bank, so the banks now keep only the
+       upper bits. Slot ticks are multiples of 1024 and never land in bank 1, so its slot flag
+       is constant, which the bridge checker asserts. The per-tick load flags of the bundle
+       (cfg_load, lkg_load and lkg_update) are read by no clk_sys logic, which uses the load
+       generation and kind instead, and are kept for the testbenches. No bit of a register
+       pair, compare or integrity level is among them.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
@@ -162,12 +171,7 @@ These behaviours are known and are not covered by a failing test.
        because the two share one input. An event in flight when clk_ref resets is sent again
        unless its acknowledge got back first, so it can be confirmed once before and once after
        the reset. Events of one fault closer than the round trip merge as the specification
-       states. No test places an event in the very cycle in which a waiting event is sent, and
-       a planted fault that drops such an event was not caught by bridges_events.
-   * - Loads deferred in a clk_sys stall
-     - While clk_sys has not taken an announced load, clk_ref defers the next LKG update,
-       rollback or commit load, and the grace period stays open. No test covers a rollback
-       requested in those extra slots.
+       states.
    * - Output time model at the top level
      - The model follows the output exactly only on the primary. It takes the output value after
        every primary load, so a wrong load value is not caught there (the timer and failover unit

@@ -30,7 +30,9 @@ module wtb_regs_chk
     input logic                         commit_tgl,
     // validation
     input commit_status_e               check_code,
+    input logic                         check_ready,
     input logic                         zero_step,
+    input logic                         commit_decision,
     // sets
     input cfg_t                         shadow,
     input cfg_t                         active,
@@ -76,8 +78,22 @@ module wtb_regs_chk
     );
   endproperty
 
+  // An access phase follows its setup phase or a waited cycle of itself. One left over after
+  // PREADY would be decoded as a new transfer, the way one held over a reset is.
+  property access_after_setup;
+    @(posedge clk) disable iff (!rst_n) psel && penable |-> $past(
+        !rst_n
+    ) || $past(
+        psel && !penable
+    ) || $past(
+        psel && penable && !pready
+    );
+  endproperty
+
   assert property (setup_then_access)
   else $error("ASSERTION FAILED: APB setup phase not followed by an access phase");
+  assert property (access_after_setup)
+  else $error("ASSERTION FAILED: APB access phase without a setup phase");
   assert property (held_while_waiting)
   else $error("ASSERTION FAILED: APB signals changed while PREADY was low");
 
@@ -102,7 +118,8 @@ module wtb_regs_chk
   else $error("ASSERTION FAILED: PREADY high outside an access phase");
 
   // From the first edge of a reset on, every output holds its reset value. The minimal build
-  // stores no freshness or self-test words.
+  // stores no freshness or self-test words. The antecedent spans two real edges, because
+  // $past before the first edge gives the start value, which need not be a reset.
   function automatic cfg_t reset_set();
     cfg_t c;
     c = cfg_reset();
@@ -112,10 +129,8 @@ module wtb_regs_chk
   endfunction
 
   property outputs_reset;
-    @(posedge clk) !rst_n && $past(
-        !rst_n
-    ) |-> prdata == '0 && !sys_irq && !lost_ref_clear && !manual_to_secondary &&
-        !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
+    @(posedge clk) !rst_n ##1 !rst_n |-> prdata == '0 && !sys_irq && !lost_ref_clear &&
+        !manual_to_secondary && !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
         !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == reset_set() &&
         lkg == reset_set() && shadow == reset_set();
   endproperty
@@ -168,25 +183,45 @@ module wtb_regs_chk
     return CS_OK;
   endfunction
 
+  function automatic logic zero_product(cfg_t c);
+    return (INC_W + SLEW_RATE_W)'(c.pri_inc) * (INC_W + SLEW_RATE_W)'(c.slew_rate) <
+        (1 << SLEW_RATE_SHIFT);
+  endfunction
+
   property validation_follows_shadow;
     @(posedge clk) disable iff (!rst_n) $past(
         rst_n
-    ) |-> check_code == ref_check(
+    ) && check_ready |-> check_code == ref_check(
         $past(shadow)
     );
   endproperty
 
-  // The two-cycle slew step product tracks the shadow set in every cycle
+  // The slew step products are formed from the stored shadow, one cycle behind it
   property zero_step_follows_shadow;
-    @(posedge clk) disable iff (!rst_n) zero_step == ((INC_W + SLEW_RATE_W)'(shadow.pri_inc) *
-        (INC_W + SLEW_RATE_W)'(shadow.slew_rate) < (1 << SLEW_RATE_SHIFT));
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> zero_step == zero_product(
+        $past(shadow)
+    );
+  endproperty
+
+  // A commit is judged only with a zero-step flag of the set it commits
+  property decision_sees_fresh_step;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && commit_decision |-> $past(
+        zero_step
+    ) == zero_product(
+        $past(shadow)
+    );
   endproperty
 
   assert property (zero_step_follows_shadow)
   else $error("ASSERTION FAILED: zero slew step flag differs from the shadow product");
-
   assert property (validation_follows_shadow)
   else $error("ASSERTION FAILED: commit validation differs from the reference rules");
+  assert property (decision_sees_fresh_step)
+  else $error("ASSERTION FAILED: commit judged before the slew step rule caught up");
   assert property (error_only_with_ready)
   else $error("ASSERTION FAILED: PSLVERR outside a completing access phase");
 
@@ -313,7 +348,9 @@ bind wtb_regs wtb_regs_chk #(
     .cfg_load            (cfg.load),
     .commit_tgl          (xfer.commit_tgl),
     .check_code          (check_code),
+    .check_ready         (check_ready),
     .zero_step           (u_sets.zero_step),
+    .commit_decision     (commit_start || commit_refuse),
     .shadow              (xfer.shadow),
     .active              (cfg.active),
     .lkg                 (xfer.lkg),
