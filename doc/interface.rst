@@ -748,7 +748,11 @@ phase check's age plus ``2^(W_slow - 10)``. The age is the number of slots since
 the first evaluation of that check that went over its on-threshold, and an age
 of 128 or more counts as 255. With no check set (band fault, external fault,
 manual switch) n is 1, which undoes only the last update. n is limited to the
-stored entries, and SERVO_STATUS bit 3 tells when that happened.
+stored entries, and SERVO_STATUS bit 3 tells when that happened. The restored
+integrator is only as good as the loop was n slots back. The loop is settled 64
+slots after its first update, so a restore from a settled loop needs the
+decision to come at least n + 64 slots after that update (129 slots for a
+slow-check restore with the reset window).
 
 Let Z be the sum of all load shifts since the reset, h the trim in force minus
 Z, S the running sum of h, and g the frequency estimate minus Z (all modulo

@@ -23,11 +23,17 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
    * - Test
      - Reason
    * - servo_hold_fast
-     - Holdover restores the integrator from 65 slots back, which is slot 35 of a loop that
-       started at -30 ppm and is still settling there. The holdover rate is 1.075 ppm from the
-       primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
-       whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
-       is outside the servo phase target, which starts after 64 windows.
+     - The test asks for more than the specification promises. The 0.5% fault comes at slot
+       100, and the slow check makes holdover restore the integrator from 65 slots back, which
+       is slot 35 of a loop that started at -30 ppm and is still settling there. The holdover
+       rate is 1.075 ppm from the primary's rate before the fault, against the test's own limit
+       of 1 ppm. The servo target applies only after 64 windows, so a slow-check restore lands
+       on a settled loop only for a fault about 130 slots or more after the loop starts.
+       servo_hold_fast_settled runs the same fault at slot 130 and measures 0.033 ppm. We kept
+       the restore rule. A trial on a copy of the design that gave the slow check only the
+       fast window's reach when it went over no earlier than the fast check measured 0.001 ppm
+       here, but 49.7 ppm in servo_hold_ramp, where the fault ramps to 0.5% over 10 slots and
+       has bent the trim before either check goes over.
    * - top_servo_model
      - Passes its first 24 slots, then from slot 25 on reads an XC_OFFSET whose error the
        servo model saturates to -2^31 (slots 25, 31 and 36), after which the model's trim

@@ -303,7 +303,10 @@ servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore of the
                          integrator and correction (DR-2, RR-2)
 servo_hold_noise         Holdover at +50 ppm with 1.389 ns of pair jitter, rate of the
                          restored integrator (RR-2)
-servo_hold_fast          Holdover on a 0.5% fault with both checks set
+servo_hold_fast          Holdover on a 0.5% fault with both checks set, 100 slots
+                         after the loop starts (known failure)
+servo_hold_fast_settled  The same fault 130 slots after the loop starts
+servo_hold_ramp          Holdover on a fault that ramps to 0.5% over 10 slots
 servo_hold_fast_only     Holdover on a fast-check fault alone
 servo_case3              Output continuity across the base correction (SR-3)
 servo_case6              Restore after a nominal increment change (SR-6)

@@ -502,13 +502,24 @@ module tb_servo;
         failback_slot = 200;
         total_slots   = 220;
       end
-      "hold_fast": begin
+      // The settled case leaves the loop 64 slots to settle before the restore point
+      "hold_fast", "hold_fast_settled": begin
         rate_base     = -30.0;
         rate_fault    = 5000.0;
-        onset_slot    = 100;
+        onset_slot    = (scenario == "hold_fast") ? 100 : 130;
         detector_on   = 1'b1;
-        failback_slot = 115;
-        total_slots   = 130;
+        failback_slot = onset_slot + 15;
+        total_slots   = onset_slot + 30;
+      end
+      "hold_ramp": begin
+        rate_base     = -30.0;
+        onset_slot    = 130;
+        ramp_start    = 130;
+        ramp_end      = 140;
+        ramp_to       = 5000.0;
+        detector_on   = 1'b1;
+        failback_slot = 150;
+        total_slots   = 165;
       end
       "case3": begin
         rate_base   = 0.0;
@@ -960,7 +971,8 @@ module tb_servo;
         check(saw_sat, "saturation fault never raised");
         check(saw_sat_release, "saturation fault never released");
       end
-      "hold_slow", "hold_noise", "hold_fast", "hold_fast_only", "case3": begin
+      "hold_slow", "hold_noise", "hold_fast", "hold_fast_settled", "hold_ramp", "hold_fast_only",
+          "case3": begin
         $display("holdover restore: reach %0d slots, cause %0d, hold_corr %.3f ns", m_reach,
                  m_cause, hold_corr_ns);
         $display("secondary vs crystal time: %.3f ns before the correction, max %.3f ns after",

@@ -2,8 +2,8 @@
 SERVO_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_regfile.sv \
 	rtl/wtb_trim_hist.sv rtl/wtb_servo.sv rtl/chk/wtb_servo_chk.sv
 SERVO_TESTS := servo_lock servo_lock_neg servo_track servo_gains servo_clamp servo_hold_slow \
-	servo_hold_noise servo_hold_fast servo_hold_fast_only servo_case3 servo_case6 servo_feedforward \
-	servo_feedforward_neg servo_clip servo_manual
+	servo_hold_noise servo_hold_fast servo_hold_fast_settled servo_hold_ramp servo_hold_fast_only \
+	servo_case3 servo_case6 servo_feedforward servo_feedforward_neg servo_clip servo_manual
 
 TESTS += $(SERVO_TESTS)
 
@@ -21,6 +21,8 @@ servo_hold_slow_ARGS   := +seed=45 +scenario=hold_slow
 servo_hold_noise_ARGS  := +seed=55 +scenario=hold_noise
 servo_hold_fast_ARGS   := +seed=46 +scenario=hold_fast
 servo_hold_fast_only_ARGS := +seed=53 +scenario=hold_fast_only
+servo_hold_fast_settled_ARGS := +seed=56 +scenario=hold_fast_settled
+servo_hold_ramp_ARGS   := +seed=57 +scenario=hold_ramp
 servo_case3_ARGS       := +seed=47 +scenario=case3
 servo_case6_ARGS       := +seed=48 +scenario=case6
 servo_feedforward_ARGS := +seed=49 +scenario=feedforward
