@@ -126,12 +126,16 @@ These behaviours are known and are not covered by a failing test.
        stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
-       removed_by_register.txt (1,647 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
+       removed_by_register.txt (1,643 bits in the default build after the change below, and 784 in
+       the minimal build before it). A review of the first synthesis run by register name
        and width, without a proof, found them expected (tied-low faults, zero upper bits of
-       widened fields, unread bits, bits equal to another bit), except three registers left
-       unexplained: bank_bundle_q of the tick bridge (4 bits), bank_num_q (1 bit) and one bit of
-       the failover controller's state. No bit of a register pair, compare or integrity level
-       is among them.
+       widened fields, unread bits, bits equal to another bit), except two registers left
+       unexplained: bank_bundle_q of the tick bridge (4 bits) and bank_num_q (1 bit). No bit of
+       a register pair, compare or integrity level is among them. The failover controller's
+       constant bit was the top bit of its request hold count, which was one bit wider than
+       its largest value (66 slots). The count is now 7 bits wide, and ``make synth`` of the
+       default build keeps every bit of the controller's state but the second select bit, which
+       mirrors the first.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
@@ -188,10 +192,10 @@ These behaviours are known and are not covered by a failing test.
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
    * - Lockstep copies in synthesis
-     - ``make synth`` keeps 51 of the 53 state bits of the failover controller's copy and 241 of
+     - ``make synth`` keeps 51 of the 52 state bits of the failover controller's copy and 281 of
        the 305 of the fault core's copy in the default build, and checks that each comparator
-       reads them. Of the rest, 64 bits of the fault core copy are constant (tied-low faults, as
-       in the main core) and 2 bits of the controller copy equal another bit. The synthesis keeps
+       reads them. Of the rest, 24 bits of the fault core copy are constant, the same bits as
+       in the main core, and 1 bit of the controller copy equals another bit. The synthesis keeps
        the polarity of every register, so the copies store their state inverted as written. No
        equivalence check of the netlist has been run.
    * - Lockstep coverage of the log storage

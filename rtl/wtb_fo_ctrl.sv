@@ -17,7 +17,9 @@ module wtb_fo_ctrl
     localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1),
     localparam int unsigned QUIET_SLOTS = 2,
     localparam int unsigned QUIET_W = $clog2(QUIET_SLOTS + 1),
-    localparam int unsigned HOLD_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2,
+    localparam int unsigned IGNORED_SLOTS = 2,
+    localparam int unsigned HOLD_SLOTS_MAX = (1 << (WIN_LOG2_MAX - WIN_LOG2_MIN)) + IGNORED_SLOTS,
+    localparam int unsigned HOLD_W = $clog2(HOLD_SLOTS_MAX + 1),
     localparam int unsigned STALE_TICKS = 8,
     localparam int unsigned STALE_W = $clog2(STALE_TICKS),
     localparam int unsigned SKIP_W = 2,
@@ -62,7 +64,6 @@ module wtb_fo_ctrl
 
   localparam int unsigned SEL_PRIMARY = 0;
   localparam int unsigned SEL_SECONDARY = 1;
-  localparam int unsigned IGNORED_SLOTS = 2;
 
   typedef enum logic [SKIP_W-1:0] {
     SKIP_IDLE   = 2'd0,
