@@ -296,11 +296,18 @@ offset decays in about 144,000 clk_sys cycles (400 us).
 Monotonic guard
 ---------------
 
-While tb_valid is high in two consecutive cycles, a new output value below the
-previous one is not taken. tb_time holds its previous value,
+tb_time takes a new value only from a valid source. While the source is not
+valid, tb_time keeps its last value, so it holds through every invalid
+interval. A valid value below tb_time is not taken either. tb_time then holds,
 tb_status.guard_hold is set, and the level of fault 12 (monotonic guard) is high
 for that cycle and 32 more. Its rising edge is one event of fault 12, so a hold
 that comes within that time is not confirmed again.
+
+The guard compares the first valid value after an invalid interval with the
+value held from before it. For example, a primary that ran 200 ns ahead of the
+secondary and is then reloaded from it after a clk_sys stall shorter than
+200 ns comes back below tb_time. The output holds until the reloaded primary
+has caught up, with guard_hold set, instead of stepping back.
 
 Output status
 -------------
@@ -1744,8 +1751,10 @@ clk_sys edge after the restart at the latest, so tb_time may show its stale
 value with tb_valid high only in the first three cycles. The level
 stays high until clk_ref sees the activity code move, about 2 to 3 clk_ref
 cycles after the restart. By then clk_sys has seen a skipped tick, which keeps
-tb_valid low. At the first tick with sys_reload it loads the primary once and
-clears the output offset, and tb_valid returns 4 cycles after the load.
+tb_valid low. At the first tick with sys_reload it loads the primary once and,
+if the output is on the primary, clears the output offset. tb_valid returns 4
+cycles after the load. On the secondary the offset is kept, because the
+interpolator runs on across the stall.
 
 A stall shorter than the declaration (4 clk_ref cycles) is seen only through the
 skipped tick, up to 16 clk_sys cycles after the restart, and the output is then

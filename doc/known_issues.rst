@@ -143,17 +143,23 @@ These behaviours are known and are not covered by a failing test.
    * - clk_sys restart
      - tb_valid falls within three clk_sys cycles of a restart only after a stall that clk_ref
        has declared (4 clk_ref cycles or longer). After a shorter stall tb_time can hold its
-       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles,
-       and the output is then behind by less than the stall. No test covers a stall shorter
-       than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also drops for about
-       8 clk_sys cycles.
+       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles.
+       No reload follows such a stall, so the primary, and with it the output, stays behind
+       by the stall (less than 80 ns), and a stall that spans at most one clk_ref edge skips no
+       tick and is not seen at all. We keep this for the release because clk_sys cannot see its own stall
+       and clk_ref needs those 4 cycles to declare it. The output never decreases. The unit
+       test failover_skipped covers stalls of 45 to 100 ns, and no top-level test covers a
+       stall shorter than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also
+       drops for about 8 clk_sys cycles.
    * - clk_ref-only reset
-     - The output holds while clk_ref is away, and the secondary is reseeded from that held
-       value, so the timebase loses the time clk_ref was in reset (about 500 ns in
-       ``make test-failover_refreset``).
-   * - Monotonic guard
-     - The guard is inactive while tb_valid is low. tb_time never decreases in any test, but the
-       guard does not enforce it across an invalid interval.
+     - On the secondary the output holds while clk_ref is away, and the secondary is reseeded
+       from that held value, so the timebase loses the time clk_ref was in reset (about 500 ns
+       in ``make test-failover_refreset``). We keep this for the release. With the select on
+       the secondary, clk_sys is the distrusted clock and the only measure of the outage in
+       the block, and running the output on it would let a bad clk_sys move the time while
+       nothing can check it. The loss equals the length of the reset, tb_valid is low
+       throughout, and the output neither steps back nor jumps. On the primary the output
+       runs on and nothing is lost.
    * - Short resets
      - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
        keeps the old committed set while clk_sys returns to the reset set. The specification

@@ -264,7 +264,9 @@ selftest                 Round schedule at the reset period, every slot and rand
                          after it
 failover_interp_fast     Interpolator clamp with clk_sys fast
 failover_interp_slow     Interpolator forward jump with clk_sys slow
-failover_switch          Switch in both directions, offset load, discontinuity, latency
+failover_switch          Switch in both directions, offset load, discontinuity, latency,
+                         a reload on the secondary that keeps the offset, and a reload
+                         200 ns below the output that the guard holds
 failover_decay_clamp     Offset decay while the interpolator is clamped (SR-4)
 failover_rephase         Re-phase, lockout, excursion, failback, manual switch back
 failover_refreset        clk_ref reset during a decay (SR-5, DR-7)

@@ -344,7 +344,9 @@ module wtb_fo_ctrl
   assign switch_to_secondary = state.switch_to_secondary;
   assign switch_to_primary = state.switch_to_primary;
   assign restart_tgl = state.restart;
-  assign clear_offset = reload_tick;
+  // On the secondary the offset is kept through a reload, because the interpolator runs on
+  // across the stall and a cleared positive offset would pull the output back.
+  assign clear_offset = reload_tick && state.select[SEL_PRIMARY];
   assign reload_req = reload_tick || rephase_now;
   assign holdover = (state.mode == ST_HOLDOVER) || (state.mode == ST_REPHASE) ||
       (state.mode == ST_SETTLE);

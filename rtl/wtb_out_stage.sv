@@ -471,16 +471,19 @@ module wtb_out_stage
     end
   end
 
-  // Monotonic guard. While the output is invalid it follows the candidate, so a reload
-  // or reseed is not taken for a fault; consumers see the gap through out_valid.
+  // Monotonic guard. An invalid candidate is never taken, so the output keeps its last
+  // valid value across a gap, and the first valid value after the gap is guarded against
+  // it like any other. A reload that lands below the old output is therefore held.
   time_t                 candidate;
   tag_t                  candidate_tag;
   logic                  hold;
+  logic                  take;
   logic  [STRETCH_W-1:0] stretch_q;
 
   assign candidate     = {out2_q, out1_q[1], out0_q[2]};
   assign candidate_tag = tag_q[OUT_DELAY-1];
-  assign hold          = out_valid && candidate_tag.valid && (candidate < out_time);
+  assign hold          = candidate_tag.valid && (candidate < out_time);
+  assign take          = candidate_tag.valid && !hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,7 +492,7 @@ module wtb_out_stage
       out_status <= '0;
       stretch_q  <= '0;
     end else begin
-      if (!hold) begin
+      if (take) begin
         out_time <= candidate;
       end
       out_valid               <= candidate_tag.valid;

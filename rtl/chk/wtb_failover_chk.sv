@@ -7,7 +7,7 @@ module wtb_failover_chk
     input logic                      clk,
     input logic                      rst_n,
     input time_t                     tb_time,
-    input logic                      tb_valid,
+    input logic                      out_valid,
     input tb_status_t                tb_status,
     input logic         [       1:0] select,
     input logic                      fail_now,
@@ -32,14 +32,19 @@ module wtb_failover_chk
     return value < 0 ? -value : value;
   endfunction
 
-  // Output never decreases while valid
+  // Output never decreases, valid or not
   a_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid && $past(
-      tb_valid
-  ) |-> tb_time >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> tb_time >= $past(tb_time))
+  else $error("ASSERTION FAILED: tb_time decreased");
+
+  // No new value from an invalid source
+  a_hold_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !out_valid |-> tb_time == $past(
       tb_time
   ))
-  else $error("ASSERTION FAILED: tb_time decreased");
+  else $error("ASSERTION FAILED: tb_time moved while the source was invalid");
 
   // Exactly one source selected
   a_one_hot :
@@ -110,7 +115,7 @@ bind wtb_failover wtb_failover_chk u_failover_chk (
     .clk        (clk_sys),
     .rst_n      (rst_n),
     .tb_time    (tb_time),
-    .tb_valid   (tb_valid),
+    .out_valid  (u_out.out_valid),
     .tb_status  (tb_status),
     .select     (u_ctrl.state.select),
     .fail_now   (u_ctrl.fail_now),

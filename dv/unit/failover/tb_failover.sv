@@ -445,7 +445,8 @@ module tb_failover;
   bit    decay_check_en = 1'b1;
   int    event_quiet = 0;
   time_t prev_out = '0;
-  logic  prev_valid = 1'b0;
+  logic  prev_run = 1'b0;
+  int    guard_holds = 0;
   time_t offset_now;
   bit    offset_known = 1'b0;
   time_t offset_prev;
@@ -485,21 +486,24 @@ module tb_failover;
       prev_int = dut.int_time;
       prev_int_ok = known && dut.int_loaded;
 
-      // output never decreases while valid
-      if (prev_valid && tb_valid) begin
+      // output never decreases, valid or not
+      if (prev_run) begin
         check(tb_time >= prev_out, $sformatf("output decreased %h -> %h", prev_out, tb_time));
       end
       prev_out   <= tb_time;
-      prev_valid <= tb_valid;
+      prev_run   <= 1'b1;
       if (monotonic_fault) mono_faults++;
+      if (tb_status.guard_hold) guard_holds++;
 
       // offset = output minus the modelled source of the same time
       back = (cycle - OUT_LATENCY) % HIST;
       source = tb_status.on_secondary ? int_hist[back] : pri_hist[back];
       source_prev = tb_status.on_secondary ? int_hist[(back+HIST-1)%HIST] : pri_hist[(back+HIST-1)%HIST];
-      offset_known = tb_valid && (!tb_status.on_secondary || int_known[back]) && cycle > 2 * HIST;
+      offset_known = tb_valid && !tb_status.guard_hold &&
+          (!tb_status.on_secondary || int_known[back]) && cycle > 2 * HIST;
       offset_now = tb_time - source;
-      if (tb_status.on_secondary != prev_on_secondary || !tb_valid) event_quiet = 6;
+      if (tb_status.on_secondary != prev_on_secondary || !tb_valid || tb_status.guard_hold)
+        event_quiet = 6;
 
       // on_secondary and decaying describe the output of this same cycle
       if (offset_known && !tb_status.guard_hold) begin
@@ -541,6 +545,8 @@ module tb_failover;
       offset_prev <= offset_now;
       offset_prev_known <= offset_known;
       prev_on_secondary <= tb_status.on_secondary;
+    end else begin
+      prev_run <= 1'b0;
     end
   end
 
@@ -575,7 +581,9 @@ module tb_failover;
     failover_req_other = 1'b0;
     sys_faults = '0;
     pri_drift = 0;
+    // past two clk_ref edges, so no bundle from before the reset carries an old request
     wait_sys(4);
+    repeat (2) @(posedge clk_ref);
     @(negedge clk_sys);
     rst_n = 1'b1;
     wait_ticks(4);
@@ -672,6 +680,26 @@ module tb_failover;
     check(tb_status.decaying, "offset nonzero after the switch");
     check(status_switch_checks > 0, "status bits compared in the cycle of the switch");
 
+    // reload on the secondary during the decay: the offset is kept, so nothing holds
+    begin
+      time_t offset_before;
+      int holds_before;
+      int faults_before;
+      wait_ticks(20);
+      offset_before = offset_now;
+      holds_before  = guard_holds;
+      faults_before = mono_faults;
+      reload_episode(4);
+      wait_ticks(2);
+      wait_sys(OUT_LATENCY + 2);
+      $display("reload on the secondary: offset %0.3f -> %0.3f ns", ns_of(offset_before),
+               ns_of(offset_now));
+      check(tb_status.on_secondary && tb_status.decaying, "offset kept through the reload");
+      check(abs_t(offset_now - offset_before) <= 400 * slew_step, "offset unchanged by the reload");
+      check(guard_holds == holds_before && mono_faults == faults_before,
+            "no guard hold at a reload on the secondary");
+    end
+
     // sys-side fault with the primary 300 ns behind
     reset_dut();
     drift_primary(-300);
@@ -686,14 +714,21 @@ module tb_failover;
     wait_decay_done(200_000);
     check(decay_cycles > 1000, "decay observed");
 
-    // reload from the bundle: primary reloads, offset clears, output invalid until done
+    // reload from the bundle with the primary 200 ns ahead: the primary reloads, the offset
+    // clears, and the output holds across the invalid cycles until the primary catches up
     reset_dut();
     drift_primary(200);
     begin
       int reloads;
       bit went_invalid;
+      int holds_before;
+      int faults_before;
+      time_t out_before;
       reloads = 0;
       went_invalid = 1'b0;
+      holds_before = guard_holds;
+      faults_before = mono_faults;
+      out_before = tb_time;
       @(posedge clk_sys);
       while (!tick_if.tick) @(posedge clk_sys);
       #1ps;
@@ -717,6 +752,10 @@ module tb_failover;
       check(tb_valid, "output valid after the reload");
       check(tb_time == pri_hist[(cycle-OUT_LATENCY)%HIST], "output equals the reloaded primary");
       check(!tb_status.decaying, "offset cleared by the reload");
+      $display("reload 200 ns below the output: %0d guard hold cycles", guard_holds - holds_before);
+      check(guard_holds - holds_before > 40, "guard held the output after the reload");
+      check(mono_faults > faults_before, "monotonic guard fault raised");
+      check(tb_time > out_before, "output moved on after the hold");
     end
 
     // holdover correction on the secondary, positive and negative
@@ -741,7 +780,7 @@ module tb_failover;
         @(posedge clk_sys);
         #1ps;
         if (dut.int_corr_apply) apply_count++;
-        if (prev_valid && (tb_time - prev_out) > worst) worst = tb_time - prev_out;
+        if (prev_run && (tb_time - prev_out) > worst) worst = tb_time - prev_out;
       end
       offset_new = offset_now;
       $display(
