@@ -257,7 +257,9 @@ tick its value is::
     I(n) = min(sec_time(k) + lat + n * PRI_INC,  sec_next(k) + lat - hc)
 
 where hc is the holdover correction when the bundle carries one and zero
-otherwise. The increment is the PRI_INC seen at the previous observed tick, so a
+otherwise. The cycle that observes tick k is n = 0, and in it the interpolator
+still shows the value of the previous load for that cycle, which is at most the
+previous clamp. The new load shows from n = 1. The increment is the PRI_INC seen at the previous observed tick, so a
 new PRI_INC reaches the interpolator at the second tick after its load. A tick
 that fails the load conditions is not loaded, and the value stays at its clamp
 until the next tick. With clk_sys fast the interpolator reaches the clamp and
