@@ -29,11 +29,12 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        rate is 1.075 ppm from the primary's rate before the fault, against the test's own limit
        of 1 ppm. The servo target applies only after 64 windows, so a slow-check restore lands
        on a settled loop only for a fault about 130 slots or more after the loop starts.
-       servo_hold_fast_settled runs the same fault at slot 130 and measures 0.033 ppm. We kept
-       the restore rule. A trial on a copy of the design that gave the slow check only the
-       fast window's reach when it went over no earlier than the fast check measured 0.001 ppm
-       here, but 49.7 ppm in servo_hold_ramp, where the fault ramps to 0.5% over 10 slots and
-       has bent the trim before either check goes over.
+       ``make test-servo_hold_fast_settled`` runs the same fault at slot 130 and measures
+       0.033 ppm. We kept the restore rule. On a copy of the design whose slow check took only
+       the fast window's reach when it went over no earlier than the fast check,
+       ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
+       measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
+       trim before either check goes over.
    * - top_servo_model
      - Passes its first 24 slots, then from slot 25 on reads an XC_OFFSET whose error the
        servo model saturates to -2^31 (slots 25, 31 and 36), after which the model's trim
