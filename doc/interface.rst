@@ -747,15 +747,21 @@ before the first usable pair.
    * - In holdover, trusted
      - Leave holdover, and update if the boundary pair was on the primary
 
-Every slot, updated or not, writes the frequency estimate and the running sum of
-the trims in force into an 84-entry history. The frequency estimate is the
-integrator in force during the slot, rounded half up to the trim LSB. On
-entering holdover the servo goes back n slots, where n is the largest of these
+Every slot, updated or not, writes an entry into an 84-entry history at
+position 41, just before that slot's update. The entry describes the 1,024
+ticks that end there. It holds the frequency estimate, which is the integrator
+in force during those ticks rounded half up to the trim LSB, and the running sum
+of the trims in force up to and including its own. Entries are counted from the
+newest, so at a decision entry 1 is the one the previous slot wrote, and the
+estimate of entry n is the integrator from before the last n updates. On
+entering holdover the servo goes back n entries, where n is the largest of these
 terms for the checks whose fault level is set: the fast check's age plus
 ``2^(W_fast - 10)``, the slow check's age plus ``2^(W_slow - 10)``, and the
 phase check's age plus ``2^(W_slow - 10)``. The age is the number of slots since
-the first evaluation of that check that went over its on-threshold, and an age
-of 128 or more counts as 255. With no check set (band fault, external fault,
+the start of the check's episode, which is the latest evaluation over its
+on-threshold with none of the M evaluations before it over. The start does not
+move while the check is confirmed, and an age of 128 or more counts as 255.
+With no check set (band fault, external fault,
 manual switch) n is 1, which undoes only the last update. n is limited to the
 stored entries, and SERVO_STATUS bit 3 tells when that happened. The restored
 integrator is only as good as the loop was n slots back. The loop is settled 64
@@ -765,12 +771,16 @@ slow-check restore with the reset window).
 
 Let Z be the sum of all load shifts since the reset, h the trim in force minus
 Z, S the running sum of h, and g the frequency estimate minus Z (all modulo
-2^40). With g_r and S_r taken from the entry n slots back, the restored trim is
-``clamp(g_r + Z)``, the integrator is set to it, and::
+2^40). With g_r and S_r taken from entry n, S_now from entry 1 and h_current the
+trim in force since entry 1 was written, the restored trim is ``clamp(g_r +
+Z)``, the integrator is set to it, and::
 
     excess    = 1024 * (S_now + h_current - S_r - n * g_r)     (2^-32 ns)
-    hold_corr = saturate32(round(-excess / 64))                (Q16.16 ns, half up)
+    hold_corr = saturate32(round(-excess / 2^16))              (Q16.16 ns, half up)
     base_corr = hold_corr * 2^16                               (2^-32 ns)
+
+The excess therefore counts the n trims in force after entry n: those of
+entries n - 1 to 1 and the current one.
 
 We restore the integrator and not the trim, because the trim also carries the
 proportional response Kp * e to the last pair's error. With the reset gains that
