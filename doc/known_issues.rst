@@ -127,15 +127,14 @@ These behaviours are known and are not covered by a failing test.
        stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
-       removed_by_register.txt (1,643 bits in the default build after the change below, and 784 in
-       the minimal build before it). A review of the first synthesis run by register name
-       and width, without a proof, found them expected (tied-low faults, zero upper bits of
+       removed_by_register.txt (1,643 bits in the default build and 786 in the minimal
+       build). A review of the first synthesis run by register name and width, without a proof, found them expected (tied-low faults, zero upper bits of
        widened fields, unread bits, bits equal to another bit), except two registers left
        unexplained: bank_bundle_q of the tick bridge (4 bits) and bank_num_q (1 bit). No bit of
        a register pair, compare or integrity level is among them. The failover controller's
        constant bit was the top bit of its request hold count, which was one bit wider than
-       its largest value (66 slots). The count is now 7 bits wide, and ``make synth`` of the
-       default build keeps every bit of the controller's state but the second select bit, which
+       its largest value (66 slots). The count is now 7 bits wide, and ``make synth`` keeps
+       every bit of the controller's state in both builds but the second select bit, which
        mirrors the first.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
