@@ -257,7 +257,9 @@ tick its value is::
     I(n) = min(sec_time(k) + lat + n * PRI_INC,  sec_next(k) + lat - hc)
 
 where hc is the holdover correction when the bundle carries one and zero
-otherwise. The increment is the PRI_INC seen at the previous observed tick, so a
+otherwise. The cycle that observes tick k is n = 0, and in it the interpolator
+still shows the value of the previous load for that cycle, which is at most the
+previous clamp. The new load shows from n = 1. The increment is the PRI_INC seen at the previous observed tick, so a
 new PRI_INC reaches the interpolator at the second tick after its load. A tick
 that fails the load conditions is not loaded, and the value stays at its clamp
 until the next tick. With clk_sys fast the interpolator reaches the clamp and
@@ -296,11 +298,18 @@ offset decays in about 144,000 clk_sys cycles (400 us).
 Monotonic guard
 ---------------
 
-While tb_valid is high in two consecutive cycles, a new output value below the
-previous one is not taken. tb_time holds its previous value,
+tb_time takes a new value only from a valid source. While the source is not
+valid, tb_time keeps its last value, so it holds through every invalid
+interval. A valid value below tb_time is not taken either. tb_time then holds,
 tb_status.guard_hold is set, and the level of fault 12 (monotonic guard) is high
 for that cycle and 32 more. Its rising edge is one event of fault 12, so a hold
 that comes within that time is not confirmed again.
+
+The guard compares the first valid value after an invalid interval with the
+value held from before it. For example, a primary that ran 200 ns ahead of the
+secondary and is then reloaded from it after a clk_sys stall shorter than
+200 ns comes back below tb_time. The output holds until the reloaded primary
+has caught up, with guard_hold set, instead of stepping back.
 
 Output status
 -------------
@@ -745,26 +754,40 @@ before the first usable pair.
    * - In holdover, trusted
      - Leave holdover, and update if the boundary pair was on the primary
 
-Every slot, updated or not, writes the frequency estimate and the running sum of
-the trims in force into an 84-entry history. The frequency estimate is the
-integrator in force during the slot, rounded half up to the trim LSB. On
-entering holdover the servo goes back n slots, where n is the largest of these
+Every slot, updated or not, writes an entry into an 84-entry history at
+position 41, just before that slot's update. The entry describes the 1,024
+ticks that end there. It holds the frequency estimate, which is the integrator
+in force during those ticks rounded half up to the trim LSB, and the running sum
+of the trims in force up to and including its own. Entries are counted from the
+newest, so at a decision entry 1 is the one the previous slot wrote, and the
+estimate of entry n is the integrator from before the last n updates. On
+entering holdover the servo goes back n entries, where n is the largest of these
 terms for the checks whose fault level is set: the fast check's age plus
 ``2^(W_fast - 10)``, the slow check's age plus ``2^(W_slow - 10)``, and the
 phase check's age plus ``2^(W_slow - 10)``. The age is the number of slots since
-the first evaluation of that check that went over its on-threshold, and an age
-of 128 or more counts as 255. With no check set (band fault, external fault,
+the start of the check's episode, which is the latest evaluation over its
+on-threshold with none of the M evaluations before it over. The start does not
+move while the check is confirmed, and an age of 128 or more counts as 255.
+With no check set (band fault, external fault,
 manual switch) n is 1, which undoes only the last update. n is limited to the
-stored entries, and SERVO_STATUS bit 3 tells when that happened.
+stored entries, and SERVO_STATUS bit 3 tells when that happened. The restored
+integrator is only as good as the loop was n slots back. The loop is settled 64
+slots after its first update, so a restore from a settled loop needs the
+decision to come at least n + 64 slots after that update (129 slots for a
+slow-check restore with the reset window).
 
 Let Z be the sum of all load shifts since the reset, h the trim in force minus
 Z, S the running sum of h, and g the frequency estimate minus Z (all modulo
-2^40). With g_r and S_r taken from the entry n slots back, the restored trim is
-``clamp(g_r + Z)``, the integrator is set to it, and::
+2^40). With g_r and S_r taken from entry n, S_now from entry 1 and h_current the
+trim in force since entry 1 was written, the restored trim is ``clamp(g_r +
+Z)``, the integrator is set to it, and::
 
     excess    = 1024 * (S_now + h_current - S_r - n * g_r)     (2^-32 ns)
-    hold_corr = saturate32(round(-excess / 64))                (Q16.16 ns, half up)
+    hold_corr = saturate32(round(-excess / 2^16))              (Q16.16 ns, half up)
     base_corr = hold_corr * 2^16                               (2^-32 ns)
+
+The excess therefore counts the n trims in force after entry n: those of
+entries n - 1 to 1 and the current one.
 
 We restore the integrator and not the trim, because the trim also carries the
 proportional response Kp * e to the last pair's error. With the reset gains that
@@ -1769,8 +1792,10 @@ clk_sys edge after the restart at the latest, so tb_time may show its stale
 value with tb_valid high only in the first three cycles. The level
 stays high until clk_ref sees the activity code move, about 2 to 3 clk_ref
 cycles after the restart. By then clk_sys has seen a skipped tick, which keeps
-tb_valid low. At the first tick with sys_reload it loads the primary once and
-clears the output offset, and tb_valid returns 4 cycles after the load.
+tb_valid low. At the first tick with sys_reload it loads the primary once and,
+if the output is on the primary, clears the output offset. tb_valid returns 4
+cycles after the load. On the secondary the offset is kept, because the
+interpolator runs on across the stall.
 
 A stall shorter than the declaration (4 clk_ref cycles) is seen only through the
 skipped tick, up to 16 clk_sys cycles after the restart, and the output is then

@@ -23,11 +23,18 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
    * - Test
      - Reason
    * - servo_hold_fast
-     - Holdover restores the integrator from 65 slots back, which is slot 35 of a loop that
-       started at -30 ppm and is still settling there. The holdover rate is 1.075 ppm from the
-       primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
-       whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
-       is outside the servo phase target, which starts after 64 windows.
+     - The test asks for more than the specification promises. The 0.5% fault comes at slot
+       100, and the slow check makes holdover restore the integrator from 65 slots back, which
+       is slot 35 of a loop that started at -30 ppm and is still settling there. The holdover
+       rate is 1.075 ppm from the primary's rate before the fault, against the test's own limit
+       of 1 ppm. The servo target applies only after 64 windows, so a slow-check restore lands
+       on a settled loop only for a fault about 130 slots or more after the loop starts.
+       ``make test-servo_hold_fast_settled`` runs the same fault at slot 130 and measures
+       0.033 ppm. We kept the restore rule. On a copy of the design whose slow check took only
+       the fast window's reach when it went over no earlier than the fast check,
+       ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
+       measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
+       trim before either check goes over.
    * - top_servo_model
      - Passes its first 24 slots, then from slot 25 on reads an XC_OFFSET whose error the
        servo model saturates to -2^31 (slots 25, 31 and 36), after which the model's trim
@@ -125,16 +132,19 @@ These behaviours are known and are not covered by a failing test.
        stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
-       removed_by_register.txt (1,642 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
-       and width, without a proof, found them expected (tied-low faults, zero upper bits of
-       widened fields, unread bits, bits equal to another bit), except one bit of the failover
-       controller's state, which is still unexplained. The bits of the tick bridge are explained.
-       Bit 0 of a bank's tick number always equals the bank, so the banks now keep only the
-       upper bits. Slot ticks are multiples of 1024 and never land in bank 1, so its slot flag
-       is constant, which the bridge checker asserts. The per-tick load flags of the bundle
-       (cfg_load, lkg_load and lkg_update) are read by no clk_sys logic, which uses the load
-       generation and kind instead, and are kept for the testbenches. No bit of a register
-       pair, compare or integrity level is among them.
+       removed_by_register.txt. A review of the first synthesis run by register name and
+       width, without a proof, found them expected (tied-low faults, zero upper bits of widened
+       fields, unread bits, bits equal to another bit). The three registers left unexplained
+       then are explained now. Bit 0 of a bank's tick number in the tick bridge always equals
+       the bank, so the banks now keep only the upper bits. Slot ticks are multiples of 1024
+       and never land in bank 1, so its slot flag is constant, which the bridge checker
+       asserts. The per-tick load flags of the bundle (cfg_load, lkg_load and lkg_update) are
+       read by no clk_sys logic, which uses the load generation and kind instead, and are kept
+       for the testbenches. The failover controller's constant bit was the top bit of its
+       request hold count, which was one bit wider than its largest value (66 slots). The
+       count is now 7 bits wide, and every bit of the controller's state is kept but the
+       second select bit, which mirrors the first. No bit of a register pair, compare or
+       integrity level is among them.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
@@ -142,17 +152,23 @@ These behaviours are known and are not covered by a failing test.
    * - clk_sys restart
      - tb_valid falls within three clk_sys cycles of a restart only after a stall that clk_ref
        has declared (4 clk_ref cycles or longer). After a shorter stall tb_time can hold its
-       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles,
-       and the output is then behind by less than the stall. No test covers a stall shorter
-       than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also drops for about
-       8 clk_sys cycles.
+       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles.
+       No reload follows such a stall, so the primary, and with it the output, stays behind
+       by the stall (less than 80 ns), and a stall that spans at most one clk_ref edge skips no
+       tick and is not seen at all. We keep this for the release because clk_sys cannot see its own stall
+       and clk_ref needs those 4 cycles to declare it. The output never decreases. The unit
+       test failover_skipped covers stalls of 45 to 100 ns, and no top-level test covers a
+       stall shorter than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also
+       drops for about 8 clk_sys cycles.
    * - clk_ref-only reset
-     - The output holds while clk_ref is away, and the secondary is reseeded from that held
-       value, so the timebase loses the time clk_ref was in reset (about 500 ns in
-       ``make test-failover_refreset``).
-   * - Monotonic guard
-     - The guard is inactive while tb_valid is low. tb_time never decreases in any test, but the
-       guard does not enforce it across an invalid interval.
+     - On the secondary the output holds while clk_ref is away, and the secondary is reseeded
+       from that held value, so the timebase loses the time clk_ref was in reset (about 500 ns
+       in ``make test-failover_refreset``). We keep this for the release. With the select on
+       the secondary, clk_sys is the distrusted clock and the only measure of the outage in
+       the block, and running the output on it would let a bad clk_sys move the time while
+       nothing can check it. The loss equals the length of the reset, tb_valid is low
+       throughout, and the output neither steps back nor jumps. On the primary the output
+       runs on and nothing is lost.
    * - Short resets
      - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
        keeps the old committed set while clk_sys returns to the reset set. The specification
@@ -186,10 +202,10 @@ These behaviours are known and are not covered by a failing test.
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
    * - Lockstep copies in synthesis
-     - ``make synth`` keeps 51 of the 53 state bits of the failover controller's copy and 241 of
+     - ``make synth`` keeps 51 of the 52 state bits of the failover controller's copy and 281 of
        the 305 of the fault core's copy in the default build, and checks that each comparator
-       reads them. Of the rest, 64 bits of the fault core copy are constant (tied-low faults, as
-       in the main core) and 2 bits of the controller copy equal another bit. The synthesis keeps
+       reads them. Of the rest, 24 bits of the fault core copy are constant, the same bits as
+       in the main core, and 1 bit of the controller copy equals another bit. The synthesis keeps
        the polarity of every register, so the copies store their state inverted as written. No
        equivalence check of the netlist has been run.
    * - Lockstep coverage of the log storage

@@ -17,7 +17,9 @@ module wtb_fo_ctrl
     localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1),
     localparam int unsigned QUIET_SLOTS = 2,
     localparam int unsigned QUIET_W = $clog2(QUIET_SLOTS + 1),
-    localparam int unsigned HOLD_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2,
+    localparam int unsigned IGNORED_SLOTS = 2,
+    localparam int unsigned HOLD_SLOTS_MAX = (1 << (WIN_LOG2_MAX - WIN_LOG2_MIN)) + IGNORED_SLOTS,
+    localparam int unsigned HOLD_W = $clog2(HOLD_SLOTS_MAX + 1),
     localparam int unsigned STALE_TICKS = 8,
     localparam int unsigned STALE_W = $clog2(STALE_TICKS),
     localparam int unsigned SKIP_W = 2,
@@ -62,7 +64,6 @@ module wtb_fo_ctrl
 
   localparam int unsigned SEL_PRIMARY = 0;
   localparam int unsigned SEL_SECONDARY = 1;
-  localparam int unsigned IGNORED_SLOTS = 2;
 
   typedef enum logic [SKIP_W-1:0] {
     SKIP_IDLE   = 2'd0,
@@ -343,7 +344,9 @@ module wtb_fo_ctrl
   assign switch_to_secondary = state.switch_to_secondary;
   assign switch_to_primary = state.switch_to_primary;
   assign restart_tgl = state.restart;
-  assign clear_offset = reload_tick;
+  // On the secondary the offset is kept through a reload, because the interpolator runs on
+  // across the stall and a cleared positive offset would pull the output back.
+  assign clear_offset = reload_tick && state.select[SEL_PRIMARY];
   assign reload_req = reload_tick || rephase_now;
   assign holdover = (state.mode == ST_HOLDOVER) || (state.mode == ST_REPHASE) ||
       (state.mode == ST_SETTLE);
