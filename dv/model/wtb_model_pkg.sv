@@ -204,6 +204,24 @@ package wtb_model_pkg;
     return real'(value[95:32]) + real'(value[31:0]) / 4294967296.0;
   endfunction
 
+  // Faults whose confirmations the model predicts itself: the detector checks, the rollback and
+  // fault_in. The spare inputs never confirm. Every other fault is known only from the pins.
+  localparam logic [63:0] UNMODELLED_FAULTS = 64'h0000_0000_03FF_FDC7;
+  localparam int FAULT_ROLLBACK = 9;
+  localparam int CFG_SENSITIVE = 8;
+
+  // How the grace rule judged a confirmation, for coverage
+  typedef enum int {
+    JUDGE_LOAD_EDGE,
+    JUDGE_ROLLBACK,
+    JUDGE_ROLLBACK_AT_END,
+    JUDGE_AFTER_GRACE,
+    JUDGE_NOT_SENSITIVE
+  } judgement_e;
+
+  // Reaction bits of a FAULT_CFG word, in the order of the pins irq, nmi, reset_req, safe_state
+  localparam int REACTION_BIT[4] = '{3, 4, 6, 7};
+
   // Configuration set: 128 words from 0x100 to 0x2FC, indexed by (offset - 0x100) / 4
   localparam int CFG_WORDS = 128;
 
@@ -580,15 +598,41 @@ package wtb_model_pkg;
     realtime     op_done_time;
     realtime     op_margin;
 
-    // grace tracking, in ticks
+    // grace period and rollback, in clk_ref ticks
     bit          grace_running;
+    longint      grace_start_tick;
     longint      grace_end_tick;
-    bit          rollback_possible;
+    bit          rollback_pending;
+    longint      rollback_tick;
+    longint      rollback_request_tick;
+    longint      last_rollback_tick;
+    bit          rollback_unknown;
+    int          rollback_requests;
+    int          rollbacks;
+    int          lkg_updates;
+    judgement_e  last_judgement;
+    int          judgements;
+    bit          last_rollback_met_commit;
+
+    // Confirmations the model predicts, by the clk_ref tick of their status edge
+    logic [63:0] confirm_due[longint];
+    logic [63:0] confirmed_now;
+    longint      confirmed_tick;
+    // Faults the model does not predict, to which a rising reaction pin is attributed
+    logic [63:0] told_causes;
+    logic [3:0]  pins_before;
+    int          unexplained_rises;
+    int          ambiguous_rises;
 
     // clk_ref state as clk_sys sees it
     longint      tick;
     bit          ref_in_reset;
     bit          ref_stopped;
+    // commit timeout: clk_sys counts the cycles in which clk_ref is declared lost or in reset
+    bit          ref_declared;
+    bit          timeout_counting;
+    realtime     timeout_due;
+    realtime     timeout_margin;
     bit          ref_lost;
     bit          sys_in_reset;
     logic [31:0] ref_scratch;
@@ -627,9 +671,20 @@ package wtb_model_pkg;
       op_serial = 0;
       ref_in_reset = 1'b0;
       ref_stopped = 1'b0;
+      ref_declared = 1'b0;
       ref_lost = 1'b0;
       ref_unknown_until = 0;
-      rollback_possible = 1'b0;
+      rollback_requests = 0;
+      rollbacks = 0;
+      lkg_updates = 0;
+      judgements = 0;
+      unexplained_rises = 0;
+      ambiguous_rises = 0;
+      pins_before = 4'h0;
+      told_causes = UNMODELLED_FAULTS;
+      last_rollback_tick = -100;
+      confirmed_tick = -1;
+      confirmed_now = '0;
       reset_sys();
       reset_ref();
       sys_in_reset = 1'b0;
@@ -662,6 +717,7 @@ package wtb_model_pkg;
       sys_fault_known = 32'hFFFF_FFFF;
       sys_irq_enable = SYS_IRQ_EN_RESET;
       commit_timeout = 32'h400;
+      timeout_counting = 1'b0;
       op_amount = 64'h0;
       ref_timeout = 32'h40;
       op_busy = 1'b0;
@@ -674,7 +730,10 @@ package wtb_model_pkg;
       op_done_time = 0;
       op_margin = 0;
       requested_secondary = 1'b0;
+      // clk_ref sees the reset and drops a running grace period with its request
       grace_running = 1'b0;
+      rollback_pending = 1'b0;
+      rollback_unknown = 1'b0;
       // the clk_ref lost flag lives in clk_sys
       ref_lost = 1'b0;
       value_unknown.delete();
@@ -695,6 +754,7 @@ package wtb_model_pkg;
       log_overflow = 0;
       log_sequence = 8'h0;
       log_exact = 1'b0;
+      confirm_due.delete();
       det.reset();
       det.load_config(active);
     endfunction
@@ -913,7 +973,9 @@ package wtb_model_pkg;
       reset_ref();
       ref_in_reset = 1'b1;
       grace_running = 1'b0;
+      rollback_pending = 1'b0;
       ref_unknown_until = $realtime + 200.0;
+      timeout_condition();
       // an operation waiting for its apply tick is dropped, a running slew ends
       if (op_busy) op_known = 4'h0;
     endfunction
@@ -921,6 +983,7 @@ package wtb_model_pkg;
     function void ref_release_event();
       ref_in_reset = 1'b0;
       ref_unknown_until = $realtime + 200.0;
+      timeout_condition();
     endfunction
 
     function void ref_state_unknown(realtime until_time);
@@ -934,6 +997,8 @@ package wtb_model_pkg;
     endfunction
 
     function void ref_declared_event();
+      ref_declared = 1'b1;
+      timeout_condition();
       ref_lost = 1'b1;
       sys_fault[SF_REF_LOST] = 1'b1;
       sys_fault_known[SF_REF_LOST] = 1'b1;
@@ -941,6 +1006,32 @@ package wtb_model_pkg;
 
     function void ref_start_event();
       ref_stopped = 1'b0;
+      ref_declared = 1'b0;
+      timeout_condition();
+    endfunction
+
+    // The count of the commit timeout starts when its condition begins and is dropped when it
+    // ends. The margin covers the crossing of the condition and a clk_sys offset of 0.2%.
+    function void timeout_condition();
+      bit condition;
+      condition = commit_pending && (ref_declared || ref_in_reset);
+      if (condition && !timeout_counting) begin
+        timeout_counting = 1'b1;
+        timeout_due = $realtime + real'(commit_timeout) * SYS_PERIOD_NS;
+        timeout_margin = 10.0 * SYS_PERIOD_NS + 0.002 * real'(commit_timeout) * SYS_PERIOD_NS;
+      end
+      if (!condition) timeout_counting = 1'b0;
+    endfunction
+
+    function void update_commit_timeout();
+      if (timeout_counting && $realtime >= timeout_due + timeout_margin) begin
+        timeout_counting = 1'b0;
+        commit_timeout_event();
+      end
+    endfunction
+
+    function bit timeout_near();
+      return timeout_counting && $realtime >= timeout_due - timeout_margin;
     endfunction
 
     // The commit timeout copied the shadow set; the commit stays pending
@@ -957,6 +1048,20 @@ package wtb_model_pkg;
       logic [63:0] rise;
       logic [63:0] enable;
       tick++;
+
+      // Loads announced at the previous tick, which clk_sys has taken by now. A rollback that
+      // meets the end of the grace period wins over the LKG update, and a grace period that ends
+      // at the tick of a new commit load still updates the LKG set first, with the old set.
+      if (grace_running && tick == grace_end_tick + 1) begin
+        grace_running = 1'b0;
+        if (!rollback_pending) begin
+          lkg = active;
+          lkg_updates++;
+        end
+      end
+      if (rollback_pending && tick == rollback_tick + 1) apply_rollback();
+      if (commit_pending && tick == commit_boundary + 1) apply_commit();
+
       live_before = {fault_in_sync[1], 32'h0};
       // two-stage synchronizer, the fault unit registers the edge one cycle later
       fault_in_sync[1] = fault_in_sync[0];
@@ -975,35 +1080,143 @@ package wtb_model_pkg;
           log_sequence++;
           log_entries.push_back(entry);
         end else if (log_overflow < 255) log_overflow++;
+        // the status bit is set at the second edge after the first sample
+        schedule_confirmation(rise, tick + 1);
       end
 
-      // A grace period that ends at the tick of a new commit load still updates the LKG set
-      // first, with the old active set.
-      if (grace_running && tick == grace_end_tick + 1) begin
-        grace_running = 1'b0;
-        lkg = active;
+      // Confirmations at this edge, judged by the set clk_ref used before it
+      confirmed_now = '0;
+      if (confirm_due.exists(tick)) begin
+        for (int f = 0; f < 32; f++) if (!fault_cfg(f)[0]) confirm_due[tick][f] = 1'b0;
+        confirmed_now = confirm_due[tick];
+        confirmed_tick = tick;
+        confirm_due.delete(tick);
+        judge_confirmation(confirmed_now, tick);
       end
+    endfunction
 
-      // commit load at the boundary
-      if (commit_pending && tick == commit_boundary + 1) apply_commit();
+    function void note_judgement(judgement_e kind);
+      last_judgement = kind;
+      judgements++;
+    endfunction
+
+    function void schedule_confirmation(logic [63:0] vector, longint at_tick);
+      if (!confirm_due.exists(at_tick)) confirm_due[at_tick] = '0;
+      confirm_due[at_tick] |= vector;
+    endfunction
+
+    // The detector model judged one slot at this tick; its new faults confirm at tick + 17
+    function void evaluate_slot(int measured, bit excluded, int slot_number);
+      int previous[3];
+      logic [63:0] vector;
+      for (int i = 0; i < 3; i++) previous[i] = det.confirmations[i];
+      det.evaluate(measured, excluded, slot_number);
+      vector = '0;
+      for (int i = 0; i < 3; i++) if (det.confirmations[i] != previous[i]) vector[3+i] = 1'b1;
+      if (vector != '0) schedule_confirmation(vector, tick + 17);
+    endfunction
+
+    // Rule of the grace period: a sensitive confirmation after the load edge S and up to the edge
+    // of S + 1024 * G requests a rollback at the next slot boundary. The confirmation at S + 1024 * G
+    // is the one in the cycle that would present the LKG update.
+    function void judge_confirmation(logic [63:0] vector, longint at_tick);
+      logic [63:0] sensitive_faults;
+      longint slot_index;
+      for (int f = 0; f < 64; f++) sensitive_faults[f] = vector[f] && fault_cfg(f)[CFG_SENSITIVE];
+      if (vector == '0 || rollback_pending) return;
+      if (grace_running && at_tick == grace_start_tick && sensitive_faults != '0) note_judgement(JUDGE_LOAD_EDGE);
+      if (!grace_running && sensitive_faults != '0 && lkg_updates > 0 &&
+          at_tick > grace_end_tick && at_tick <= grace_end_tick + 4 * SLOT_TICKS)
+        note_judgement(JUDGE_AFTER_GRACE);
+      if (!grace_running || at_tick <= grace_start_tick || at_tick > grace_end_tick) return;
+      if (sensitive_faults == '0) begin
+        note_judgement(JUDGE_NOT_SENSITIVE);
+        return;
+      end
+      note_judgement((at_tick == grace_end_tick) ? JUDGE_ROLLBACK_AT_END : JUDGE_ROLLBACK);
+      slot_index = (at_tick - grace_start_tick) / SLOT_TICKS;
+      rollback_pending = 1'b1;
+      rollback_request_tick = at_tick;
+      rollback_tick = grace_start_tick + longint'(SLOT_TICKS) * (slot_index + 1);
+      rollback_requests++;
+      // its input rises in the next cycle, so fault 9 confirms one edge later
+      schedule_confirmation(64'h1 << FAULT_ROLLBACK, at_tick + 2);
+      // a pending commit due at the same boundary loads one slot later
+      if (commit_pending && commit_boundary <= rollback_tick) commit_boundary = rollback_tick + SLOT_TICKS;
+    endfunction
+
+    // Reaction pins after the previous clk_ref edge, sampled before this edge changes them. A rise
+    // that no predicted confirmation explains is attributed to the faults of told_causes with that
+    // reaction. Where these differ in sensitivity, the model cannot place a rollback.
+    function void sample_pins(logic [3:0] pins);
+      logic [3:0] rose;
+      logic [63:0] candidates;
+      logic [63:0] sensitive_faults;
+      rose = pins & ~pins_before;
+      pins_before = pins;
+      if (rose == 4'h0 || tick == 0) return;
+      if (confirmed_tick == tick && confirmed_now != '0) return;
+      if (rollback_requests > 0 && tick >= rollback_request_tick + 1 && tick <= rollback_request_tick + 3)
+        return;
+      candidates = '0;
+      for (int f = 0; f < 64; f++)
+        for (int p = 0; p < 4; p++) if (rose[p] && told_causes[f] && fault_cfg(f)[REACTION_BIT[p]]) candidates[f] = 1'b1;
+      if (candidates == '0) begin
+        unexplained_rises++;
+        return;
+      end
+      for (int f = 0; f < 64; f++) sensitive_faults[f] = candidates[f] && fault_cfg(f)[CFG_SENSITIVE];
+      if (sensitive_faults != '0 && sensitive_faults != candidates && grace_running && !rollback_pending &&
+          tick > grace_start_tick && tick <= grace_end_tick) begin
+        ambiguous_rises++;
+        rollback_unknown = 1'b1;
+        return;
+      end
+      judge_confirmation(sensitive_faults, tick);
+    endfunction
+
+    // Both domains take a whole set at a load. A load that moves FO_CTRL.sel_secondary
+    // requests that source.
+    function void load_active(logic [31:0] words[CFG_WORDS]);
+      bit select_before;
+      select_before = active[cfg_index(A_FO_CTRL)][16];
+      active = words;
+      det.load_config(active);
+      for (int c = 0; c < 8; c++) if (active[cfg_index(A_FRESH) + 3 * c + 2][0]) fresh_touched = 1'b1;
+      if (active[cfg_index(A_FO_CTRL)][16] != select_before) requested_secondary = active[cfg_index(A_FO_CTRL)][16];
+    endfunction
+
+    function void apply_rollback();
+      load_active(lkg);
+      rollback_pending = 1'b0;
+      grace_running = 1'b0;
+      last_rollback_tick = rollback_tick;
+      rollbacks++;
+      sys_fault[SF_ROLLBACK] = 1'b1;
+      sys_fault_known[SF_ROLLBACK] = 1'b1;
+      last_rollback_met_commit = commit_pending;
+      if (!commit_pending) commit_status = CS_ROLLED_BACK;
     endfunction
 
     function void apply_commit();
-      bit select_before;
       longint grace_slots;
-      select_before = active[cfg_index(A_FO_CTRL)][16];
-      active = shadow;
+      load_active(shadow);
       commit_pending = 1'b0;
+      timeout_counting = 1'b0;
       commit_status = CS_OK;
       grace_running = 1'b1;
+      rollback_unknown = 1'b0;
       grace_slots = longint'(active[cfg_index(A_GRACE)][15:0]);
       if (grace_slots == 0) grace_slots = 1;
+      grace_start_tick = commit_boundary;
       grace_end_tick = commit_boundary + longint'(SLOT_TICKS) * grace_slots;
-      det.load_config(active);
-      for (int c = 0; c < 8; c++) if (active[cfg_index(A_FRESH) + 3 * c + 2][0]) fresh_touched = 1'b1;
-      if (active[cfg_index(A_FO_CTRL)][16] != select_before) begin
-        requested_secondary = active[cfg_index(A_FO_CTRL)][16];
-      end
+    endfunction
+
+    // Is a rollback load too close to be placed against a read
+    function bit rollback_near();
+      if (rollback_unknown) return 1'b1;
+      if (rollback_pending && tick >= rollback_tick - 2) return 1'b1;
+      return tick >= last_rollback_tick - 2 && tick <= last_rollback_tick + 2;
     endfunction
 
     // Is the commit boundary too close to the tick of the write to be predicted
@@ -1025,6 +1238,7 @@ package wtb_model_pkg;
       expect_out.data = 32'h0;
       expect_out.care = 32'hFFFF_FFFF;
       ref_unknown = ($realtime < ref_unknown_until);
+      update_commit_timeout();
 
       if (write) begin
         bit lock_write;
@@ -1120,11 +1334,11 @@ package wtb_model_pkg;
         REG_SHADOW: expect_out.data = shadow[info.set_index];
         REG_ACTIVE: begin
           expect_out.data = active[info.set_index];
-          if (commit_uncertain() || near_grace_edge()) expect_out.care = 32'h0;
+          if (commit_uncertain() || near_grace_edge() || rollback_near() || timeout_near()) expect_out.care = 32'h0;
         end
         REG_LKG: begin
           expect_out.data = lkg[info.set_index];
-          if (near_grace_edge() || rollback_possible) expect_out.care = 32'h0;
+          if (near_grace_edge() || rollback_unknown) expect_out.care = 32'h0;
         end
         REG_REF: read_ref(offset, expect_out, ref_unknown);
         REG_FRESH: begin
@@ -1200,7 +1414,7 @@ package wtb_model_pkg;
             sys_fault[b] = 1'b0;
             sys_fault_known[b] = 1'b1;
           end
-          if (rollback_possible) sys_fault_known[SF_ROLLBACK] = 1'b0;
+          if (rollback_near()) sys_fault_known[SF_ROLLBACK] = 1'b0;
         end
         A_SYS_IRQ_EN: sys_irq_enable = merge_bytes(sys_irq_enable, wdata, strobe) & SYS_FAULT_MASK;
         A_COMMIT_TIMEOUT: commit_timeout = merge_bytes(commit_timeout, wdata, strobe) & 32'hFFFF;
@@ -1238,6 +1452,8 @@ package wtb_model_pkg;
       commit_tick = tick;
       // clk_ref sees the toggle two or three ticks later
       commit_boundary = ((tick + 3) / SLOT_TICKS + 1) * SLOT_TICKS;
+      if (rollback_pending && commit_boundary <= rollback_tick) commit_boundary = rollback_tick + SLOT_TICKS;
+      timeout_condition();
       unlocked = 1'b0;
       key1_seen = 1'b0;
     endfunction
@@ -1323,15 +1539,16 @@ package wtb_model_pkg;
           // clk_ref state is known only away from its transitions
           if ($realtime >= ref_unknown_until && !(ref_stopped && !ref_lost))
             expect_out.care |= 32'h0C0;
-          if (timeout_applied_known) expect_out.care |= 32'h020;
+          if (timeout_applied_known && !timeout_near()) expect_out.care |= 32'h020;
           if (commit_uncertain()) expect_out.care &= ~32'h1F;
-          if (rollback_possible) expect_out.care &= ~32'h0F;
+          if (rollback_near()) expect_out.care &= ~32'h0F;
           if (lock_known) expect_out.care |= 32'h100;
         end
         A_SYS_FAULT: begin
           expect_out.data = sys_fault & SYS_FAULT_MASK;
           expect_out.care = ~SYS_FAULT_MASK | sys_fault_known;
-          if (rollback_possible) expect_out.care[SF_ROLLBACK] = 1'b0;
+          if (rollback_near()) expect_out.care[SF_ROLLBACK] = 1'b0;
+          if (timeout_near()) expect_out.care[SF_TIMEOUT_APPLIED] = 1'b0;
           if ($realtime < ref_unknown_until) expect_out.care[SF_REF_LOST] = 1'b0;
         end
         A_SYS_IRQ_EN: expect_out.data = sys_irq_enable;
@@ -1399,7 +1616,7 @@ package wtb_model_pkg;
           // bit 2: a gain is non-zero, in the set clk_ref uses
           expect_out.data = {29'h0, servo_gain_set(), 2'b00};
           expect_out.care = 32'hFFFF_FF80;
-          if (!commit_uncertain() && !rollback_possible) expect_out.care[2] = 1'b1;
+          if (!commit_uncertain() && !rollback_near()) expect_out.care[2] = 1'b1;
         end
         A_SELFTEST_STATUS: begin
           expect_out.data = 32'h0;

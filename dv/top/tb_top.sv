@@ -166,6 +166,8 @@ module tb_top;
       if (ref_edges_since_release >= 3 && model != null) begin
         ref_logic_running = 1'b1;
         if (cov != null) cov.model_edge_before();
+        // the pins still hold what the previous edge set
+        model.sample_pins({safe_state, reset_req, nmi, irq});
         model.ref_edge(fault_in);
         if (cov != null) cov.model_edge_after();
         if (model.tick == confirm_tick_due) confirm_sys_cycle = dut.u_chk.sys_cycle;
@@ -181,7 +183,7 @@ module tb_top;
               int confirmed_before;
               confirmed_before = model.det.confirmations[0] + model.det.confirmations[1] +
                   model.det.confirmations[2];
-              model.det.evaluate(measured, excluded, int'(model.tick / SLOT_TICKS));
+              model.evaluate_slot(measured, excluded, int'(model.tick / SLOT_TICKS));
               if (cov != null) cov.detector_slot(excluded, slots_since_reset <= 2);
               // the fault unit confirms a check fault at the edge of S + 17
               if (model.det.confirmations[0] + model.det.confirmations[1] + model.det.confirmations[2] !=
@@ -463,6 +465,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_rand_tests.svh"
   `include "tb_top_optv_tests.svh"
+  `include "tb_top_commit_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -512,6 +515,9 @@ module tb_top;
       "commit_rules": test_commit_rules();
       "random_mix": test_random_mix();
       "holdover_rate": test_holdover_rate();
+      "commit_whole": test_commit_whole();
+      "rollback_edges": test_rollback_edges();
+      "grace_end": test_grace_end();
       default: begin
         bit known;
         run_optv_test(test_name, known);

@@ -35,26 +35,82 @@ function automatic int log_count_of(int fault);
   return count;
 endfunction
 
-// Sets too tight for the clocks in force, mixed with good sets, under traffic
+// Sets too tight for the clocks in force, mixed with good sets, under traffic. The model
+// predicts every rollback from the confirmations it computes and from the reaction pins.
+typedef enum {
+  ROLL_BAND,
+  ROLL_SLOW,
+  ROLL_FAST,
+  ROLL_PHASE,
+  ROLL_SERVO
+} roll_cause_e;
+
+// Turn a nominal set into one that a sensitive fault rolls back. The detector causes move
+// DET_EXPECT by a few counts a slot, little enough that the slot windows of the good set
+// never reach their thresholds once it is back.
+function automatic void make_too_tight(wtb_cfg_set set, roll_cause_e cause);
+  case (cause)
+    ROLL_FAST: begin
+      set.det_expect = set.det_expect + (32'd8 << 16);
+      set.fast_window = 5'd10;
+      set.fast_on = 16'd4;
+      set.fast_off = 16'd2;
+      set.fast_n = 4'd1;
+      set.fast_m = 4'd1;
+      set.grace = 16'(2 + $urandom_range(0, 2));
+    end
+    ROLL_PHASE: begin
+      set.det_expect = set.det_expect + (32'd8 << 16);
+      set.phase_leak = 16'h0;
+      set.phase_on = 16'd12;
+      set.phase_off = 16'd4;
+      set.fast_on = 16'd400;
+      set.phase_n = 4'd1;
+      set.phase_m = 4'd1;
+      set.grace = 16'(3 + $urandom_range(0, 1));
+    end
+    ROLL_SERVO: begin
+      set.clamp = 32'(1000 + $urandom_range(0, 9000));
+      set.grace = 16'(1 + $urandom_range(0, 3));
+    end
+    default: ;
+  endcase
+endfunction
+
+// Every word of the active and LKG sets through the scoreboard, and the words of a set the
+// test recorded itself against the active set
+task automatic read_sets(set_word_t expected_active[$], string what);
+  logic [31:0] data;
+  read_set_words(ACTIVE_OFFSET);
+  read_set_words(LKG_OFFSET);
+  foreach (expected_active[i]) begin
+    rd(expected_active[i].address + ACTIVE_OFFSET, data);
+    check(data == expected_active[i].value, $sformatf("%s: active 0x%03h = %h, expected %h", what,
+                                                      expected_active[i].address, data,
+                                                      expected_active[i].value));
+  end
+endtask
+
 task automatic test_rollback();
   wtb_cfg_set set;
   wtb_osc_scenario clocks;
   logic [31:0] data;
-  logic [31:0] good_band;
-  logic [31:0] good_slow;
   logic [11:0] reads[$];
+  set_word_t good_words[$];
   int commits;
   int sensitive_count;
   int good_count;
   int rolled_back;
   int least_margin_ticks;
   int predicted_before[3];
+  int cause_counts[roll_cause_e];
+  int first_cause;
   bit error;
   longint done_tick;
   reseed_from_plusarg();
-  if (!$value$plusargs("commits=%d", commits)) commits = 12;
+  if (!$value$plusargs("commits=%d", commits)) commits = 16;
   reads = '{A_ID, A_TIME_LO, A_OUT_STATUS, A_OP_STATUS, A_FAULT_STATUS_LO, A_SERVO_STATUS, A_XC_OFFSET_LO,
-            A_DET_SLOW_VAL, A_XC_STATUS, A_REF_SCRATCH};
+            A_DET_SLOW_VAL, A_XC_STATUS, A_REF_SCRATCH, A_GRACE + ACTIVE_OFFSET, A_XC_BAND + LKG_OFFSET};
 
   clocks = new();
   check(clocks.randomize() with {
@@ -80,11 +136,10 @@ task automatic test_rollback();
   drain_log();
   log_read.delete();
   for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
-  good_band = 32'h01F4_0000;
-  good_slow = 32'h003C_005E;
+  // of the faults the model does not compute, only the band and servo saturation may confirm
+  model.told_causes = (64'h1 << 6) | (64'h1 << 8);
   dut.u_chk.pri_inc = model.pri_inc();
   dut.u_chk.exact_rate = 1'b1;
-  model.rollback_possible = 1'b1;
   agent.driver.max_gap = 6;
 
   set = new();
@@ -93,86 +148,92 @@ task automatic test_rollback();
   rolled_back = 0;
   least_margin_ticks = 1 << 30;
   for (int n = 0; n < commits; n++) begin
+    set_word_t words[$];
     longint boundary;
     longint grace_end;
     longint seen_tick;
     int slow_level;
+    int requests_before;
+    int rollbacks_before;
     bit sensitive;
-    cfg_kind_e set_kind;
-    cfg_cause_e set_cause;
+    roll_cause_e cause;
     slow_level = model.det.window_value(16);
     if (slow_level < 0) slow_level = -slow_level;
     set.slow_level = slow_level;
     // the kind and cause are drawn here, because the solver does not spread a dist evenly
-    set_kind = ($urandom_range(0, 1) == 0) ? SET_NOMINAL : SET_SENSITIVE;
+    sensitive = ($urandom_range(0, 1) == 1);
+    // the causes in turn, from a random first one
+    if (n == 0) first_cause = $urandom_range(0, 4);
+    cause = roll_cause_e'((first_cause + sensitive_count) % 5);
     // a slow fault still set from an earlier set would hide the confirmation
-    set_cause = (slow_level >= 12 && !model.det.slow_fault && $urandom_range(0, 1) == 0) ? CAUSE_SLOW :
-        CAUSE_BAND;
-    check(set.randomize() with { kind == set_kind; cause == set_cause; }, "set randomized");
-    sensitive = (set.kind == SET_SENSITIVE);
-    $display("rollback: commit %0d, slow window %0d counts: %s", n, slow_level, set.describe());
+    if (cause == ROLL_SLOW && (slow_level < 12 || model.det.slow_fault)) cause = ROLL_BAND;
+    if (!sensitive) begin
+      check(set.randomize() with { kind == SET_NOMINAL; }, "set randomized");
+    end else if (cause inside {ROLL_BAND, ROLL_SLOW}) begin
+      cfg_cause_e set_cause;
+      set_cause = (cause == ROLL_SLOW) ? CAUSE_SLOW : CAUSE_BAND;
+      check(set.randomize() with { kind == SET_SENSITIVE; cause == set_cause; }, "set randomized");
+    end else begin
+      check(set.randomize() with { kind == SET_NOMINAL; }, "set randomized");
+      make_too_tight(set, cause);
+    end
+    if (sensitive) cause_counts[cause]++;
+    $display("rollback: commit %0d, slow window %0d counts, %s: %s", n, slow_level,
+             sensitive ? cause.name() : "good", set.describe());
+    // no reaction pin may be high, or the model cannot see the next rise
+    check(irq === 1'b0, "irq low before the commit");
     write_set(set);
+    set.pack(words);
     repeat ($urandom_range(0, 4)) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+    requests_before = model.rollback_requests;
+    rollbacks_before = model.rollbacks;
     commit_mid_slot(error);
     check(!error, $sformatf("commit %0d accepted", n));
     boundary = model.commit_boundary;
     grace_end = boundary + longint'(SLOT_TICKS) * longint'(set.grace);
     wait_commit_done(3, done_tick);
-    // the model knows no rollback, so it must not take this set as last known good
-    while (model.tick <= boundary + 1) wait_ticks(1);
-    if (sensitive) model.grace_running = 1'b0;
 
     // traffic and STATUS polls until the rollback or past the end of the grace period
     seen_tick = -1;
     while (model.tick <= grace_end + 12) begin
       rd(A_STATUS, data);
-      if (data[3:0] == 4'(CS_ROLLED_BACK)) begin
-        seen_tick = model.tick;
-        break;
-      end
+      if (data[3:0] == 4'(CS_ROLLED_BACK) && seen_tick < 0) seen_tick = model.tick;
+      if (seen_tick >= 0 && model.tick > seen_tick + 12) break;
       if ($urandom_range(0, 3) == 0) rd(reads[$urandom_range(0, reads.size() - 1)], data);
       wait_ticks(2);
     end
+    check(model.rollbacks - rollbacks_before == ((seen_tick >= 0) ? 1 : 0),
+          $sformatf("commit %0d: model rollbacks %0d, design %0d", n, model.rollbacks - rollbacks_before,
+                    (seen_tick >= 0) ? 1 : 0));
 
     if (sensitive) begin
       longint position;
       sensitive_count++;
       check(seen_tick >= 0, $sformatf("commit %0d (%s) rolled back within its grace period of %0d slots", n,
-                                      set.cause.name(), set.grace));
+                                      cause.name(), set.grace));
       if (seen_tick >= 0) begin
         rolled_back++;
         position = (seen_tick - boundary) % SLOT_TICKS;
-        $display("rollback: commit %0d rolled back %0d ticks after its load, grace period ends %0d ticks after it",
-                 n, seen_tick - boundary, grace_end - boundary);
+        $display("rollback: commit %0d rolled back %0d ticks after its load, requested at %0d, grace period ends %0d ticks after it",
+                 n, seen_tick - boundary, model.rollback_request_tick - boundary, grace_end - boundary);
         check(position <= 8, $sformatf("rollback seen %0d ticks after a slot boundary", position));
         check(seen_tick <= grace_end + 8, "rollback load at or before the end of the grace period");
         if (grace_end + 8 - seen_tick < least_margin_ticks) least_margin_ticks = int'(grace_end + 8 - seen_tick);
-        model.active = model.lkg;
-        model.det.load_config(model.active);
-        model.commit_status = CS_ROLLED_BACK;
       end
       rd(A_SYS_FAULT, data);
-      check(data[SF_ROLLBACK], "SYS_FAULT rollback bit set");
       wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
+      // the servo needs a few slots to take the phase back after its clamp
+      if (cause == ROLL_SERVO) wait_slots(6);
     end else begin
       good_count++;
       check(seen_tick < 0, $sformatf("good commit %0d not rolled back", n));
-      rd(A_STATUS, data);
-      check(data[3:0] == 4'(CS_OK), $sformatf("commit_status %0d after a clean grace period", data[3:0]));
-      good_band = set.xc_band;
-      good_slow = {set.slow_off, set.slow_on};
+      good_words = words;
+      // past the LKG update
+      while (model.tick <= grace_end + 16) wait_ticks(1);
     end
 
-    // the active set is the good one, and the LKG set holds it after the clean grace period
-    rd(A_XC_BAND + ACTIVE_OFFSET, data);
-    check(data == good_band, $sformatf("active XC_BAND %h, expected %h", data, good_band));
-    rd(A_DET_SLOW_THR + ACTIVE_OFFSET, data);
-    check(data == good_slow, $sformatf("active DET_SLOW_THR %h, expected %h", data, good_slow));
-    if (!sensitive) wait_ticks(16);
-    rd(A_XC_BAND + LKG_OFFSET, data);
-    check(data == good_band, $sformatf("LKG XC_BAND %h, expected %h", data, good_band));
-    rd(A_DET_SLOW_THR + LKG_OFFSET, data);
-    check(data == good_slow, $sformatf("LKG DET_SLOW_THR %h, expected %h", data, good_slow));
+    // the active set is the last good one, and the LKG set holds it after the clean grace period
+    read_sets(good_words, $sformatf("commit %0d", n));
 
     // a slot for the fault levels to settle, then every logged fault against the expectation
     wait_slots(2);
@@ -184,25 +245,35 @@ task automatic test_rollback();
       logged = log_count_of(f);
       expected = 0;
       if (f >= 3 && f <= 5) expected = model.det.confirmations[f - 3] - predicted_before[f - 3];
-      if (f == 9) expected = sensitive ? 1 : 0;
-      if (f == 6 && sensitive && set.cause == CAUSE_BAND) begin
-        check(logged >= 1, $sformatf("commit %0d: band fault logged", n));
+      if (f == FAULT_ROLLBACK) expected = model.rollback_requests - requests_before;
+      if ((f == 6 && sensitive && cause == ROLL_BAND) || (f == 8 && sensitive && cause == ROLL_SERVO)) begin
+        check(logged >= 1, $sformatf("commit %0d: fault %0d logged", n, f));
       end else begin
         check(logged == expected, $sformatf("commit %0d: fault %0d logged %0d times, expected %0d", n, f, logged,
                                             expected));
       end
     end
-    if (sensitive && set.cause == CAUSE_SLOW)
+    if (sensitive && cause == ROLL_SLOW)
       check(model.det.confirmations[1] - predicted_before[1] == 1,
             $sformatf("commit %0d: model confirms the slow check once", n));
     for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
     log_read.delete();
     agent.unlock();
     clear_fault_status();
+    // a fault level still high keeps its status bit and irq
+    while (irq !== 1'b0) begin
+      wait_slots(1);
+      agent.unlock();
+      clear_fault_status();
+    end
   end
+  foreach (cause_counts[cause]) $display("rollback: %0d sets too tight by %s", cause_counts[cause], cause.name());
   $display("rollback: %0d commits, %0d too tight and %0d rolled back, %0d good and none rolled back",
            commits, sensitive_count, rolled_back, good_count);
   $display("rollback: least margin %0d ticks before the end of a grace period", least_margin_ticks);
+  $display("rollback: %0d pin rises without a cause, %0d with causes of both kinds", model.unexplained_rises,
+           model.ambiguous_rises);
+  check(model.ambiguous_rises == 0, "every rise of a reaction pin attributed");
   check(sensitive_count > 0 && good_count > 0, "both kinds of set committed");
   check(dut.u_chk.switch_count == 0 && tb_status[0] === 1'b0, "output stays on the primary");
 endtask
@@ -402,7 +473,8 @@ task automatic test_commit_rules();
       wait_commit_done(3, done_tick);
       // every word of the active set against the model, a few against the set itself
       set.pack(words);
-      foreach (words[i]) rd(words[i].address + ACTIVE_OFFSET, data);
+      read_set_words(ACTIVE_OFFSET);
+      read_set_words(LKG_OFFSET);
       rd(A_PRI_INC_LO + ACTIVE_OFFSET, data);
       check(data == set.pri_inc[31:0], $sformatf("active PRI_INC_LO %h", data));
       rd(A_XC_BAND + ACTIVE_OFFSET, data);

@@ -1019,13 +1019,14 @@ task automatic test_commit_fault_same_cycle();
   wait_commit_done(2, done_tick);
   // wait for its grace period of one slot
   wait_slots(2);
-  model.rollback_possible = 1'b1;
   for (int d = -3; d <= 3; d++) begin
     longint boundary;
     longint target;
+    int rollbacks_before;
     writes.delete();
     wait_tick_phase(300);
     writes.push_back(cw(A_SERVO_KP, 32'(d + 100)));
+    rollbacks_before = model.rollbacks;
     commit(writes, error);
     check(!error, "commit accepted");
     boundary = model.commit_boundary;
@@ -1041,12 +1042,11 @@ task automatic test_commit_fault_same_cycle();
     rolled_back[d+3] = (data[3:0] == 4'(CS_ROLLED_BACK));
     $display("same cycle: confirmation at boundary %0d ticks -> commit_status %0d", d, data[3:0]);
     check(data[3:0] == 4'(CS_ROLLED_BACK) || data[3:0] == 4'(CS_OK), "commit_status OK or rolled back");
-    // keep the model in step with what the design did
-    if (rolled_back[d+3]) begin
-      model.active = model.lkg;
-      model.commit_status = CS_ROLLED_BACK;
-    end
-    model.grace_running = 1'b0;
+    check(rolled_back[d+3] == (model.rollbacks != rollbacks_before),
+          $sformatf("confirmation at boundary %0d ticks: design rolled back %0d, model %0d", d, rolled_back[d+3],
+                    model.rollbacks != rollbacks_before));
+    read_set_words(ACTIVE_OFFSET);
+    read_set_words(LKG_OFFSET);
     wait_slots(2);
   end
   // outcome must be one step from kept to rolled back, with the step at the load tick
@@ -1056,9 +1056,9 @@ task automatic test_commit_fault_same_cycle();
     for (int i = 6; i >= 0; i--) if (rolled_back[i]) first_rollback = i - 3;
     for (int i = 0; i < 7; i++)
       check(rolled_back[i] == (i - 3 >= first_rollback), "rollback only for confirmations after the load");
-    $display("same cycle: first rolled-back offset %0d (expected 1, TB tick alignment allows 0 to 2)",
+    $display("same cycle: first rolled-back offset %0d (expected 1)",
              first_rollback);
-    check(first_rollback >= 0 && first_rollback <= 2, "a confirmation in the load cycle requests no rollback");
+    check(first_rollback == 1, "a confirmation in the load cycle requests no rollback, one a cycle later does");
   end
   drain_log();
   begin
@@ -2112,6 +2112,8 @@ task automatic test_commit_random();
     repeat ($urandom_range(1, 6)) rd(reads[$urandom_range(0, reads.size() - 1)], data);
     wait_commit_done(3, done_tick);
     repeat ($urandom_range(2, 10)) rd(reads[$urandom_range(0, reads.size() - 1)], data);
+    read_set_words(ACTIVE_OFFSET);
+    read_set_words(LKG_OFFSET);
     agent.unlock();
     if (n % 8 == 7 || n == commits - 1) begin
       count_confirmations(predicted_before, total, unpredicted, detector_logged);

@@ -116,6 +116,9 @@ package wtb_top_cov_pkg;
     // model history between clk_ref edges
     bit          commit_pending_before_edge;
     bit          grace_before_edge;
+    int          judgements_before_edge;
+    int          rollbacks_before_edge;
+    int          lkg_updates_before_edge;
     int          log_size_before_edge;
     int          fast_window_last = -1;
     int          slow_window_last = -1;
@@ -215,6 +218,25 @@ package wtb_top_cov_pkg;
       cp_confirmation : coverpoint confirmation {bins none = {0}; bins same_edge = {1};}
       x_load_confirmation : cross cp_load, cp_confirmation;
       cp_grace_end_with_load : coverpoint grace_end_with_load {bins same_tick = {1};}
+    endgroup
+
+    // Sensitive confirmations against the grace period: a rollback within it (in its last cycle
+    // too), one in the load edge, one just after it, and a fault that is not sensitive within it
+    covergroup cg_rollback with function sample (judgement_e kind, int slot, bit met_commit);
+      cp_kind : coverpoint kind {
+        bins load_edge = {JUDGE_LOAD_EDGE};
+        bins rollback = {JUDGE_ROLLBACK};
+        bins rollback_at_end = {JUDGE_ROLLBACK_AT_END};
+        bins after_grace = {JUDGE_AFTER_GRACE};
+        bins not_sensitive = {JUDGE_NOT_SENSITIVE};
+      }
+      cp_slot : coverpoint slot iff (kind == JUDGE_ROLLBACK) {
+        bins first = {0};
+        bins later = {[1 : $]};
+      }
+      cp_met_commit : coverpoint met_commit iff (kind == JUDGE_ROLLBACK || kind == JUDGE_ROLLBACK_AT_END) {
+        bins pending_commit = {1};
+      }
     endgroup
 
     // Timebase operations, at every OP_CTRL write
@@ -377,6 +399,7 @@ package wtb_top_cov_pkg;
       cg_commit_write = new();
       cg_commit_status = new();
       cg_commit_load = new();
+      cg_rollback = new();
       cg_op = new();
       cg_op_busy = new();
       cg_source = new();
@@ -597,6 +620,9 @@ package wtb_top_cov_pkg;
     function void model_edge_before();
       commit_pending_before_edge = model.commit_pending;
       grace_before_edge = model.grace_running;
+      judgements_before_edge = model.judgements;
+      rollbacks_before_edge = model.rollbacks;
+      lkg_updates_before_edge = model.lkg_updates;
       log_size_before_edge = model.log_entries.size();
     endfunction
 
@@ -605,11 +631,16 @@ package wtb_top_cov_pkg;
       bit update;
       bit confirmation;
       load = commit_pending_before_edge && !model.commit_pending;
-      update = grace_before_edge && !model.grace_running && !load;
+      update = model.lkg_updates != lkg_updates_before_edge;
       confirmation = model.log_entries.size() > log_size_before_edge;
       if (load || update) cg_commit_load.sample(load, update, confirmation, load && grace_before_edge &&
                                                 model.tick == model.commit_boundary + 1 &&
                                                 model.tick == model.grace_end_tick + 1);
+      if (model.judgements != judgements_before_edge)
+        cg_rollback.sample(model.last_judgement, int'((model.tick - model.grace_start_tick) / SLOT_TICKS), 1'b0);
+      // the load itself, with no slot
+      if (model.rollbacks != rollbacks_before_edge)
+        cg_rollback.sample(JUDGE_ROLLBACK, -1, model.last_rollback_met_commit);
       if (model.log_entries.size() > log_size_before_edge &&
           $countones(model.log_entries[$].vector) > 1)
         cg_fault_log.sample(1'b0, 1'b0, 1'b1, 1'b0);

@@ -1,0 +1,439 @@
+// Commit and rollback tests of the active set, included in tb_top
+
+// Every word of the active or LKG set through the scoreboard
+task automatic read_set_words(logic [11:0] set_offset);
+  logic [31:0] data;
+  for (int i = 0; i < CFG_WORDS; i++) rd(A_PRI_INC_LO + set_offset + 12'(4 * i), data);
+endtask
+
+// Two sets that differ in every word that can change without moving the timebase: set A is the
+// reset set, set B moves each such word by a little. Fault 32 rolls back in both.
+typedef logic [31:0] cfg_words_t[CFG_WORDS];
+
+function automatic void whole_sets(output cfg_words_t set_a, output cfg_words_t set_b);
+  for (int i = 0; i < CFG_WORDS; i++) begin
+    bit mapped;
+    logic [31:0] mask;
+    logic [31:0] value;
+    logic [11:0] offset;
+    cfg_word_info(i, mapped, mask, value, EN_FRESH);
+    if (!EN_SELFTEST && i == cfg_index(A_SELFTEST_CTRL)) begin
+      mask  = 32'h0;
+      value = 32'h0;
+    end
+    offset = A_PRI_INC_LO + 12'(4 * i);
+    set_a[i] = value;
+    set_b[i] = value;
+    case (offset)
+      A_PRI_INC_LO, A_SEC_INC_LO, A_DET_EXPECT, A_XC_LATENCY: set_b[i] = value + 32'd1;
+      A_SLEW_RATE: set_b[i] = value - 32'd1;
+      A_DET_WIN: set_b[i] = 32'h0000_100B;
+      A_DET_FAST_THR: set_b[i] = 32'h0026_004C;
+      A_DET_SLOW_THR: set_b[i] = 32'h003D_0060;
+      A_DET_PHASE_THR: set_b[i] = 32'h0081_0102;
+      A_DET_PHASE_LEAK: set_b[i] = 32'h0000_0190;
+      A_DET_NOFM: set_b[i] = 32'h0022_4343;
+      A_LOST_REF: set_b[i] = 32'd17;
+      A_XC_BAND: set_b[i] = 32'h0190_0000;
+      A_XC_NOFM: set_b[i] = 32'h0000_0043;
+      A_SERVO_KP: set_b[i] = 32'h000A_4001;
+      A_SERVO_KI: set_b[i] = 32'h000E_4001;
+      A_SERVO_CLAMP: set_b[i] = value - 32'd1;
+      A_FO_CTRL: set_b[i] = 32'd15;
+      A_ERR_OUT: set_b[i] = 32'h0002_61A7;
+      A_SELFTEST_CTRL: if (EN_SELFTEST) set_b[i] = 32'h0001_0005;
+      default: begin
+        if (offset >= A_FRESH && offset < A_FAULT_CFG) begin
+          // disabled channels, so the limits have no effect
+          if (mask != 32'h0) set_b[i] = (value ^ 32'h0000_0100) & mask;
+        end else if (offset >= A_FAULT_CFG + 12'(4 * 26)) begin
+          // disabled inputs, only the severity moves
+          set_b[i] = value ^ 32'h0000_0002;
+        end
+      end
+    endcase
+    set_a[i] &= mask;
+    set_b[i] &= mask;
+    if (offset == A_FAULT_CFG + 12'(4 * 32)) begin
+      set_a[i] = 32'h10B;
+      set_b[i] = 32'h10B;
+    end
+    if (offset == A_GRACE) begin
+      set_a[i] = 32'd2;
+      set_b[i] = 32'd2;
+    end
+  end
+endfunction
+
+task automatic write_words(cfg_words_t words);
+  agent.unlock();
+  for (int i = 0; i < CFG_WORDS; i++) begin
+    bit mapped;
+    logic [31:0] mask;
+    logic [31:0] value;
+    cfg_word_info(i, mapped, mask, value, EN_FRESH);
+    if (mapped && mask != 32'h0) wr(A_PRI_INC_LO + 12'(4 * i), words[i]);
+  end
+endtask
+
+// Sweeps over every stored active word until the given tick. Each read that tells the two sets
+// apart is classed as old or new, and the class may move from old to new once, at the load.
+task automatic sweep_active(input cfg_words_t old_set, input cfg_words_t new_set, input longint until_tick,
+                            input longint load_tick, input string what, output int sweeps);
+  logic [31:0] data;
+  longint last_old_tick;
+  longint first_new_tick;
+  int moves_back;
+  int foreign;
+  bit seen_new;
+  last_old_tick = -1;
+  first_new_tick = -1;
+  moves_back = 0;
+  foreign = 0;
+  seen_new = 1'b0;
+  sweeps = 0;
+  while (model.tick < until_tick) begin
+    for (int i = 0; i < CFG_WORDS; i++) begin
+      if (old_set[i] == new_set[i]) continue;
+      rd(A_PRI_INC_LO + ACTIVE_OFFSET + 12'(4 * i), data);
+      if (data == old_set[i]) begin
+        last_old_tick = model.tick;
+        if (seen_new) moves_back++;
+      end else if (data == new_set[i]) begin
+        if (!seen_new) first_new_tick = model.tick;
+        seen_new = 1'b1;
+      end else begin
+        foreign++;
+        $display("ASSERTION FAILED: %s: active word 0x%03h = %h belongs to neither set (%h, %h)", what,
+                 A_PRI_INC_LO + 12'(4 * i), data, old_set[i], new_set[i]);
+      end
+    end
+    sweeps++;
+  end
+  if (load_tick >= 0)
+    $display("whole: %s: %0d sweeps, the last old read %0d and the first new read %0d ticks from the load at %0d",
+             what, sweeps, last_old_tick - load_tick, first_new_tick - load_tick, load_tick);
+  else
+    $display("whole: %s: %0d sweeps without a change", what, sweeps);
+  check(foreign == 0, $sformatf("%s: every active word from one of the two sets", what));
+  check(moves_back == 0, $sformatf("%s: %0d reads of the old set after the new one was seen", what, moves_back));
+  if (load_tick >= 0) begin
+    check(seen_new && last_old_tick <= load_tick + 1 && first_new_tick >= load_tick,
+          $sformatf("%s: the set changed between ticks %0d and %0d, load at %0d", what, last_old_tick,
+                    first_new_tick, load_tick));
+  end else begin
+    check(!seen_new, $sformatf("%s: the active set did not change", what));
+  end
+endtask
+
+// The active set read word by word without pause across commits, LKG updates and a rollback.
+// Every sweep must hold one set, and the set may change only at the load tick.
+task automatic test_commit_whole();
+  cfg_words_t set_a;
+  cfg_words_t set_b;
+  logic [31:0] data;
+  bit error;
+  int sweeps;
+  int total_sweeps;
+  int differing;
+  longint boundary;
+  longint done_tick;
+  bit on_b;
+  whole_sets(set_a, set_b);
+  on_b = 1'b0;
+  differing = 0;
+  for (int i = 0; i < CFG_WORDS; i++) if (set_a[i] != set_b[i]) differing++;
+  $display("whole: the two sets differ in %0d words", differing);
+  total_sweeps = 0;
+  agent.driver.max_gap = 2;
+  wait_slots(2);
+  clear_fault_status();
+
+  // set A, with fault 32 sensitive, as the starting point
+  write_words(set_a);
+  wait_tick_phase(100);
+  agent.write_err(A_CTRL, 32'h1, error);
+  check(!error, "set A accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(3);
+
+  // commits from A to B and back, and a rollback of the third, which stays on the old set
+  for (int round = 0; round < 4; round++) begin
+    cfg_words_t old_set;
+    cfg_words_t new_set;
+    bit roll;
+    old_set = on_b ? set_b : set_a;
+    new_set = on_b ? set_a : set_b;
+    roll = (round == 2);
+    write_words(new_set);
+    wait_tick_phase(700);
+    agent.write_err(A_CTRL, 32'h1, error);
+    check(!error, $sformatf("round %0d: commit accepted", round));
+    boundary = model.commit_boundary;
+    // the load, with sweeps from 300 ticks before it
+    sweep_active(old_set, new_set, boundary + 300, boundary, $sformatf("round %0d commit", round), sweeps);
+    total_sweeps += sweeps;
+    if (roll) begin
+      longint rollback;
+      // a fault_in pulse in the first slot of the grace period rolls back to the old set
+      @(negedge clk_ref);
+      fault_in[0] = 1'b1;
+      wait_ticks(4);
+      @(negedge clk_ref);
+      fault_in[0] = 1'b0;
+      wait_ticks(4);
+      check(model.rollback_pending, "model expects a rollback");
+      rollback = model.rollback_tick;
+      sweep_active(new_set, old_set, rollback + 300, rollback, "rollback", sweeps);
+      total_sweeps += sweeps;
+      rd(A_STATUS, data);
+      check(data[3:0] == 4'(CS_ROLLED_BACK), $sformatf("commit_status %0d after the rollback", data[3:0]));
+      // no LKG update follows a rollback, and the active set holds
+      sweep_active(old_set, new_set, model.tick + 2 * SLOT_TICKS + 300, -1, "after the rollback", sweeps);
+      total_sweeps += sweeps;
+      wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
+    end else begin
+      // through the grace period and its LKG update, with no change of the active set
+      sweep_active(new_set, old_set, model.grace_end_tick + 300, -1, $sformatf("round %0d grace", round),
+                   sweeps);
+      total_sweeps += sweeps;
+      read_set_words(LKG_OFFSET);
+      on_b = !on_b;
+    end
+    wait_slots(1);
+    agent.unlock();
+    clear_fault_status();
+  end
+  $display("whole: %0d sweeps of the active set, %0d LKG updates and %0d rollbacks in the model", total_sweeps,
+           model.lkg_updates, model.rollbacks);
+  check(model.rollbacks == 1, "one rollback");
+endtask
+
+// Neighbours of a rollback within the grace period, with fault_in pulses the model places
+// exactly. Fault 32 is sensitive and fault 33 is not.
+task automatic pulse_fault_in(int index, longint confirm_tick);
+  // the status edge comes two edges after the first edge that samples the pin
+  do @(negedge clk_ref); while (model.tick + 3 < confirm_tick);
+  fault_in[index] = 1'b1;
+  wait_ticks(4);
+  @(negedge clk_ref);
+  fault_in[index] = 1'b0;
+endtask
+
+task automatic commit_grace(int serial, int grace, output longint boundary);
+  cfg_write_t writes[$];
+  bit error;
+  wait_tick_phase(300);
+  writes.push_back(cw(A_SERVO_KP, 32'h000A_4000 + 32'(serial)));
+  writes.push_back(cw(A_GRACE, 32'(grace)));
+  commit(writes, error);
+  check(!error, $sformatf("commit %0d accepted", serial));
+  boundary = model.commit_boundary;
+endtask
+
+task automatic setup_edge_faults();
+  cfg_write_t writes[$];
+  bit error;
+  longint done_tick;
+  agent.unlock();
+  wait_slots(2);
+  wait_tick_phase(100);
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 32), 32'h10B));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 33), 32'h00B));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "setup commit accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+  clear_fault_status();
+endtask
+
+// The log is drained as the test goes, so that it never fills, and fault 9 is counted
+int edge_rollbacks_logged = 0;
+
+task automatic drain_edge_log();
+  agent.unlock();
+  drain_log();
+  edge_rollbacks_logged += count_log(FAULT_ROLLBACK);
+  log_read.delete();
+endtask
+
+// A sensitive confirmation from two edges before to two edges after the end of a grace period of
+// G slots. Up to the edge of S + 1024 * G it rolls back: before that edge at S + 1024 * G itself,
+// and at that edge, where the LKG update would be presented, at the next slot boundary.
+task automatic test_grace_end();
+  logic [31:0] data;
+  int serial;
+  longint boundary;
+  setup_edge_faults();
+  serial = 1;
+  for (int grace = 1; grace <= 2; grace++) begin
+    for (int d = -2; d <= 2; d++) begin
+      longint end_tick;
+      longint expected_load;
+      longint seen_tick;
+      int rollbacks_before;
+      rollbacks_before = model.rollbacks;
+      commit_grace(serial++, grace, boundary);
+      end_tick = boundary + longint'(SLOT_TICKS) * grace;
+      expected_load = (d < 0) ? end_tick : (d == 0) ? end_tick + SLOT_TICKS : -1;
+      pulse_fault_in(0, end_tick + d);
+      wait_ticks(2);
+      check((model.rollback_requests > 0 && model.rollback_request_tick == end_tick + d) == (d <= 0),
+            $sformatf("grace %0d, confirmation at %0d: model request", grace, d));
+      if (d <= 0)
+        check(model.rollback_tick == expected_load, $sformatf("grace %0d, confirmation at %0d: model loads at %0d",
+                                                              grace, d, model.rollback_tick - end_tick));
+      // STATUS polled through the next slot boundary
+      seen_tick = -1;
+      while (model.tick < end_tick + SLOT_TICKS + 40) begin
+        rd(A_STATUS, data);
+        if (data[3:0] == 4'(CS_ROLLED_BACK) && seen_tick < 0) seen_tick = model.tick;
+        wait_ticks(2);
+      end
+      $display("edges: grace %0d, confirmation %0d ticks from its end: rollback seen %0d ticks after the end",
+               grace, d, (seen_tick < 0) ? -1 : seen_tick - end_tick);
+      if (expected_load < 0) begin
+        check(seen_tick < 0, $sformatf("grace %0d, confirmation %0d ticks after the end: no rollback", grace, d));
+      end else begin
+        check(seen_tick >= expected_load && seen_tick <= expected_load + 8,
+              $sformatf("grace %0d, confirmation %0d ticks from the end: rollback seen at %0d, expected at %0d",
+                        grace, d, seen_tick - end_tick, expected_load - end_tick));
+      end
+      check((model.rollbacks != rollbacks_before) == (expected_load >= 0), "model rollback as the rule says");
+      read_set_words(LKG_OFFSET);
+      rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+      drain_edge_log();
+      clear_fault_status();
+      wait_slots(1);
+    end
+  end
+  check(edge_rollbacks_logged == model.rollback_requests,
+        $sformatf("fault 9 logged %0d times for %0d rollbacks", edge_rollbacks_logged, model.rollback_requests));
+endtask
+
+// Neighbours of a rollback within the grace period, with fault_in pulses the model places
+// exactly (fault 32 is sensitive and fault 33 is not), and the missing pair of a clk_sys stall
+task automatic test_rollback_edges();
+  logic [31:0] data;
+  bit error;
+  int serial;
+  int rollbacks_before;
+  longint boundary;
+  longint done_tick;
+  setup_edge_faults();
+  serial = 1;
+
+  // a sensitive fault just after the grace period: the LKG update, no rollback
+  rollbacks_before = model.rollbacks;
+  commit_grace(serial++, 1, boundary);
+  pulse_fault_in(0, boundary + SLOT_TICKS + 3);
+  wait_slots(2);
+  wait_ticks(20);
+  rd(A_STATUS, data);
+  check(data[3:0] == 4'(CS_OK), $sformatf("commit_status %0d after a fault past the grace period", data[3:0]));
+  check(model.rollbacks == rollbacks_before, "no rollback for a fault past the grace period");
+  rd(A_SERVO_KP + LKG_OFFSET, data);
+  check(data == 32'h000A_4000 + 32'(serial - 1), $sformatf("LKG SERVO_KP %h after the grace period", data));
+  drain_edge_log();
+  clear_fault_status();
+
+  // a fault that is not sensitive, within the grace period: no rollback, the LKG update follows
+  rollbacks_before = model.rollbacks;
+  commit_grace(serial++, 2, boundary);
+  pulse_fault_in(1, boundary + SLOT_TICKS / 2);
+  wait_slots(3);
+  wait_ticks(20);
+  rd(A_STATUS, data);
+  check(data[3:0] == 4'(CS_OK), $sformatf("commit_status %0d after a fault that is not sensitive", data[3:0]));
+  check(model.rollbacks == rollbacks_before, "no rollback for a fault that is not sensitive");
+  read_set_words(LKG_OFFSET);
+  rd(A_SERVO_KP + LKG_OFFSET, data);
+  check(data == 32'h000A_4000 + 32'(serial - 1), $sformatf("LKG SERVO_KP %h after the clean grace period", data));
+  agent.unlock();
+  clear_fault_status();
+
+  // a rollback and a pending commit at one slot boundary: the rollback loads first, and the
+  // commit one slot later, which starts its own grace period
+  begin
+    cfg_write_t writes[$];
+    longint rollback;
+    logic [31:0] good_kp;
+    rd(A_SERVO_KP + LKG_OFFSET, good_kp);
+    commit_grace(serial++, 2, boundary);
+    wait_commit_done(2, done_tick);
+    pulse_fault_in(0, boundary + 200);
+    wait_ticks(8);
+    check(model.rollback_pending, "model expects a rollback");
+    rollback = model.rollback_tick;
+    writes.push_back(cw(A_SERVO_KP, 32'h000A_4000 + 32'(serial++)));
+    writes.push_back(cw(A_GRACE, 32'd1));
+    commit(writes, error);
+    check(!error, "commit before the rollback accepted");
+    $display("edges: rollback at %0d, commit written at %0d loads at %0d", rollback - boundary,
+             model.tick - boundary, model.commit_boundary - boundary);
+    check(model.commit_boundary == rollback + SLOT_TICKS, "the commit loads one slot after the rollback");
+    while (model.tick < rollback + 40) begin
+      rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+      rd(A_STATUS, data);
+      wait_ticks(4);
+    end
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == good_kp, $sformatf("active SERVO_KP %h after the rollback, expected %h", data, good_kp));
+    rd(A_STATUS, data);
+    check(data[STATUS_PENDING] && data[3:0] == 4'(CS_PENDING), $sformatf("STATUS %h: the commit still pending", data));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_ROLLBACK], "SYS_FAULT rollback bit set");
+    wait_commit_done(2, done_tick);
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == 32'h000A_4000 + 32'(serial - 1), $sformatf("active SERVO_KP %h after the delayed commit", data));
+    wait_slots(2);
+    wait_ticks(20);
+    read_set_words(LKG_OFFSET);
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == 32'h000A_4000 + 32'(serial - 1), "the delayed commit becomes the LKG set");
+  end
+
+  // The missing-pair fault made sensitive, with reset_req as its only reaction, so that the
+  // model tells it from fault 0 of the same clk_sys stall, which raises irq
+  begin
+    cfg_write_t writes[$];
+    int requests_before;
+    wait_slots(1);
+    agent.unlock();
+    clear_fault_status();
+    wait_tick_phase(300);
+    writes.push_back(cw(A_FAULT_CFG + 12'(4 * 7), 32'h145));
+    writes.push_back(cw(A_GRACE, 32'd3));
+    commit(writes, error);
+    check(!error, "commit of the sensitive missing pair accepted");
+    boundary = model.commit_boundary;
+    wait_commit_done(2, done_tick);
+    model.told_causes = 64'h81;
+    requests_before = model.rollback_requests;
+    wait_tick_phase(400);
+    slot_disturbed = 1'b1;
+    u_osc_sys.stop();
+    #600;
+    u_osc_sys.start();
+    wait_ticks(40);
+    $display("edges: clk_sys stall in the grace period, rollback requested %0d ticks after the load",
+             model.rollback_request_tick - boundary);
+    check(model.rollback_requests == requests_before + 1, "model expects a rollback for the missing pair");
+    check(reset_req === 1'b1, "reset_req raised by the missing pair");
+    wait_slots(2);
+    slot_disturbed = 1'b1;
+    wait_ticks(20);
+    rd(A_STATUS, data);
+    check(data[3:0] == 4'(CS_ROLLED_BACK), $sformatf("commit_status %0d after the missing pair", data[3:0]));
+    rd(A_FAULT_CFG + ACTIVE_OFFSET + 12'(4 * 7), data);
+    check(data == 32'h00D, $sformatf("active FAULT_CFG[7] %h after the rollback", data));
+    read_set_words(LKG_OFFSET);
+    model.told_causes = UNMODELLED_FAULTS;
+  end
+
+  drain_edge_log();
+  check(edge_rollbacks_logged == model.rollback_requests,
+        $sformatf("fault 9 logged %0d times for %0d rollbacks", edge_rollbacks_logged, model.rollback_requests));
+  $display("edges: %0d rollbacks, %0d LKG updates", model.rollbacks, model.lkg_updates);
+endtask
