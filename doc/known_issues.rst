@@ -35,6 +35,14 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
+   * - top_grace_end
+     - A sensitive confirmation at the edge one tick before the end of a grace period of G
+       slots (slot G - 1) rolls back at ``S + 1024 * (G + 1)``, one slot after the grace
+       period, and skips the LKG update. One at the edge of ``S + 1024 * G``, which would present
+       the LKG update, neither rolls back nor cancels it. The specification puts the first
+       rollback at ``S + 1024 * G`` and the second at the next slot boundary. Two edges before
+       the end and every edge after it behave as specified. The question has gone to the owner
+       of the register unit, and the model follows the specification meanwhile.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but from about 754 us on
@@ -175,8 +183,7 @@ These behaviours are known and are not covered by a failing test.
        restore and the base correction are not modelled at the top level, and only the rate bound,
        the legal controller moves, the lockout length and the never-decreasing output are checked.
        A slew that is running when the output returns to the primary is followed only until it
-       ends, without its remaining amount. Rollbacks are not modelled, so tests that may roll back
-       mask the active and LKG reads as before. The covergroup of the time model (cg_time_model)
+       ends, without its remaining amount. The covergroup of the time model (cg_time_model)
        has not been through ``make coverage``.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
@@ -226,11 +233,18 @@ These behaviours are known and are not covered by a failing test.
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with
        plain random numbers, and leave the fields to the solver. Within an edge set the ends of
        each range are drawn through ``dist`` and come up less often than its weights say.
-   * - Rollback causes
-     - top_rollback makes sets too tight through the band and the slow check only. The fast
-       and phase checks, the missing-pair check and servo saturation are not drawn as causes.
-       The model does not predict rollbacks, so the test itself puts the LKG set into the
-       model's active set when it reads CS_ROLLED_BACK.
+   * - Rollback prediction
+     - The model computes only the confirmations of fault_in and the detector checks. It learns
+       of the others (band, missing pair, servo saturation and the clk_sys faults) from a rise of
+       a reaction pin, so a confirmation while every pin of its reactions is already high, or of
+       a fault without a reaction, is not seen. The tests keep irq low at every commit and name
+       the faults that may confirm. The detector model places its confirmations from the slot
+       counts of the testbench, which can differ from the design's by one count at each end of
+       a window, so a set whose window value lies within two counts of a threshold could be
+       mispredicted. The too-tight sets of top_rollback keep at least one count of margin on
+       their first evaluation. The deferral of a load while clk_sys has not taken the previous
+       one, a commit pending across a clk_ref reset and the one-cycle order of a commit timeout
+       and a rollback load are not modelled.
    * - Servo at the top level
      - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
        that a second read agrees, so an update taken on a later pair would show as a trim

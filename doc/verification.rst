@@ -100,7 +100,25 @@ The reference model (package wtb_model_pkg) is fed by the same events that the
 testbench creates, that is, the clock edges it generates, the APB transactions,
 the resets and the fault inputs. It keeps the exact secondary time of every tick, the configuration sets and
 their commit, grace and rollback state, the lock, the timebase operations, the
-failover state and the fault unit with its log. It computes the detector's
+failover state and the fault unit with its log.
+
+The model places every set load on a clk_ref tick. A commit loads at the slot
+boundary after clk_ref sees it, and the commit timeout copies the shadow set
+once clk_ref has been declared lost or in reset for COMMIT_TIMEOUT clk_sys
+cycles. The model judges every confirmation it knows of by the set clk_ref used
+before that edge. A sensitive one after the load edge S and up to the edge of
+``S + 1024 * G`` requests a rollback at the next slot boundary, which also moves
+a commit due there by one slot. A grace period that ends without a request
+copies the active set to the LKG set. The model computes the confirmations of
+fault_in and of the three detector checks itself. The other faults are known
+only from the reaction pins. A rise of irq, nmi, reset_req or safe_state that
+no predicted confirmation explains is taken as a confirmation of the faults
+with that reaction, among those the test names as possible causes. If these
+differ in cfg_sensitive, the model cannot place the rollback, and it masks the
+active and LKG reads until the next commit load (tests count such rises and
+require none). Reads are masked only within two ticks of a load, because
+clk_sys takes a load 2 to 3 clk_sys cycles after the clk_ref edge of its tick,
+and within 10 clk_sys cycles and 0.2% of a commit timeout. It computes the detector's
 expected counts and window sums with the integer arithmetic of the
 specification. Because a synchronizer takes 2 or 3 cycles, a clk_sys cycle count
 sampled at a slot boundary is known only to within one count. A window value is
@@ -374,7 +392,13 @@ build except top_minimal.
    * - top_clamp_decay
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_commit_fault_same_cycle
-     - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: rollback only for confirmations after the load, fault 9 logged once per rollback, the fault_in fault once per pulse
+     - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
+   * - top_commit_whole
+     - Two sets that differ in 81 words (80 on the minimal build), committed in turn with the active set read word by word without pause from 300 ticks before each load to 300 ticks after the end of its grace period, and a rollback read the same way: every read from one of the two sets, the old set never read again once the new one was seen, the change between the tick before the load and the tick after it, no change at an LKG update or after a rollback
+   * - top_rollback_edges
+     - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, and fault 9 logged once per rollback
+   * - top_grace_end
+     - A sensitive fault_in confirmation 2 to 0 edges before and 1 to 2 edges after the end of grace periods of 1 and 2 slots, STATUS polled every 2 ticks: a rollback at the end of the grace period, at the next slot boundary for the edge that would present the LKG update, and none after it
    * - top_flapping_primary
      - DR-3: clk_sys 0.8% fast for 3 slots and then nominal, four times, faults 3 to 5 logged exactly as often as the detector model confirms them
    * - top_manual_switch
@@ -398,7 +422,7 @@ build except top_minimal.
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
    * - top_rollback
-     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter: every sensitive set rolled back at a slot boundary no later than the end of its grace period, CS_ROLLED_BACK, SYS_FAULT bit 7, fault 9 logged once and the cause logged, active and LKG sets back on the last good set, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
+     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter. A sensitive set is too tight through one of five causes: the band, the slow check, the fast check (DET_EXPECT 8 counts high with a one-slot window), the phase check (DET_EXPECT 8 counts high without leak) or servo saturation (a clamp of 1,000 to 10,000 LSB). Every rollback predicted by the model and seen by the design, at a slot boundary no later than the end of its grace period, STATUS and SYS_FAULT bit 7 against the model, fault 9 logged once and the cause logged, every active and LKG word against the model and the active set against the last good set the test recorded, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
    * - top_servo_phase
      - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
    * - top_failover_onset
@@ -505,12 +529,13 @@ design) and stays empty until then.
      - top_commit_random_long
      - 0 in 1,000 commits
    * - Every invalid commit rolled back within one grace period
-     - regs_rollback, top_rollback
+     - regs_rollback, top_rollback, top_rollback_edges
      - test-top_rollback
-     - 7 of 7 sets too tight for the clocks rolled back, the latest 7 ticks
-       before the end of its grace period, and none of 5 good sets
-       (top_rollback); the same counts on the minimal build
-       (test-top_minimal_rollback)
+     - 6 of 6 sets too tight for the clocks rolled back, through each of the
+       five causes, the latest 5 ticks before the end of its grace period,
+       and none of 10 good sets (top_rollback). On the minimal build 9 of 9
+       and none of 7 (test-top_minimal_rollback). The missing pair of a
+       clk_sys stall rolls back too (top_rollback_edges)
    * - 90% of lines and branches covered
      - all tests
      - coverage
@@ -570,7 +595,7 @@ The covergroups sample these points. Crosses are plain, and coverage is read
 from the coverage database by ``make coverage``, not from the testbench. Points
 that are seen neither at the pins nor in the model (the re-phase as a state of
 its own, the interpolator clamp during a decay, cross-check saturation and each
-kind of ignored pair, a rollback meeting a pending commit, a log write meeting a
+kind of ignored pair, a log write meeting a
 retire, a clear meeting a new confirmation) are left to the unit testbenches.
 
 * Failover state: on primary, failed over, manual secondary, re-phase, lockout,
@@ -586,6 +611,10 @@ retire, a clear meeting a new confirmation) are left to the unit testbenches.
 * Commit: every status code, commit timeout, rollback, LKG update, a load in the
   cycle of a confirmation, a rollback and a pending commit at one slot boundary,
   the end of a grace period and a new load at one tick.
+* Grace period (cg_rollback): a sensitive confirmation at the load edge, in the
+  first slot and in a later slot of the grace period, at the edge that would
+  present the LKG update, just after the grace period, a confirmation that is
+  not sensitive within it, and a rollback load that meets a pending commit.
 * APB: every PSLVERR case, ref-window timeout, partial PSTRB on a merging
   register, unprivileged access, an interrupted unlock sequence, an access in the
   first cycle after each reset.
