@@ -131,10 +131,14 @@ module tb_bridges;
     return rng_state;
   endfunction
 
-  function automatic tick_bundle_t random_bundle();
+  // Slot ticks are multiples of 1024 in the design, so an odd tick never carries the slot flag
+  function automatic tick_bundle_t random_bundle(tick_num_t k);
     logic [255:0] bits;
+    tick_bundle_t bundle;
     bits = {rand64(), rand64(), rand64(), rand64()};
-    return tick_bundle_t'(bits[BUNDLE_W-1:0]);
+    bundle = tick_bundle_t'(bits[BUNDLE_W-1:0]);
+    if (k[0]) bundle.slot = 1'b0;
+    return bundle;
   endfunction
 
   // Disturbances: gaps are allowed and latency is not measured inside these windows
@@ -182,7 +186,7 @@ module tb_bridges;
       ref_k = 0;
     end
     tick_num_next <= tick_num_t'(ref_k + 1);
-    bundle_next   <= random_bundle();
+    bundle_next   <= random_bundle(tick_num_t'(ref_k + 1));
     if (rand64() % 16 == 0) begin
       sys_lost        <= !sys_lost;
       sys_lost_change = $realtime;
@@ -572,6 +576,27 @@ module tb_bridges;
     run_ns(400.0);
     check(pulses_seen[F_ACCESS] - first_count == 2, $sformatf(
           "burst of five events confirmed %0d times, expected 2", pulses_seen[F_ACCESS] - first_count));
+
+    // An event in the very cycle in which the waiting event is sent, or one cycle later, waits
+    // for the next acknowledge. The send cycle is found from the crossing's own request state.
+    for (int unsigned later = 0; later < 2; later++) begin
+      first_count = pulses_seen[F_ACCESS];
+      fault_event(F_ACCESS);
+      fault_event(F_ACCESS);
+      @(negedge clk_sys);
+      while (!(u_snap_bridge.g_fault[F_ACCESS].g_event.u_event.acknowledged &&
+               u_snap_bridge.g_fault[F_ACCESS].g_event.u_event.waiting_q)) begin
+        @(negedge clk_sys);
+      end
+      repeat (later) @(negedge clk_sys);
+      sys_faults[F_ACCESS] = 1'b1;
+      @(negedge clk_sys);
+      sys_faults[F_ACCESS] = 1'b0;
+      run_ns(400.0);
+      check(pulses_seen[F_ACCESS] - first_count == 3, $sformatf(
+            "event %0d cycles after the waiting one was sent confirmed %0d of 3 times", later,
+            pulses_seen[F_ACCESS] - first_count));
+    end
 
     // events further apart than the round trip
     first_count = pulses_seen[F_MONOTONIC];

@@ -295,6 +295,98 @@ task automatic test_lock();
   check(!sys_irq, "sys_irq falls when the bit is cleared");
 endtask
 
+// Back-to-back commits behind writes of the slew step words. The expected waits are those of
+// the commit section of the specification.
+task automatic commit_right_after(input int unsigned word, input logic [31:0] value,
+                                  input bit exp_err, input int unsigned exp_waits,
+                                  input string what);
+  apb_result_t r;
+  agent.keep_selected = 1'b1;
+  agent.transfer(1'b1, word_addr(word), value, 4'hF, PRIV, r);
+  check(!r.err && r.waits == 0, $sformatf("%s: shadow write err=%0d waits=%0d", what, r.err,
+                                          r.waits));
+  model_shadow[word] = value & stored_mask(word);
+  agent.transfer(1'b1, R_CTRL, 32'h1, 4'hF, PRIV, r);
+  check(r.err == exp_err && r.waits == exp_waits, $sformatf(
+        "%s: commit err=%0d waits=%0d, expected err=%0d waits=%0d",
+        what,
+        r.err,
+        r.waits,
+        exp_err,
+        exp_waits
+        ));
+  agent.keep_selected = 1'b0;
+  agent.idle(1);
+endtask
+
+task automatic test_commit_wait();
+  words_t w;
+  apb_result_t r;
+  logic [31:0] data;
+  bit err;
+  int unsigned polls;
+
+  w = cfg_words(cfg_reset());
+
+  // Each of the three words, with the zero-step flag changing under the commit. The increment
+  // range rule refuses these sets first.
+  unlock();
+  wr_expect(word_addr(1), 32'h0, 1'b0, "pri_inc ns zero");
+  commit_right_after(0, 32'h0010_0000, 1'b1, 1, "pri_inc 2^20, step nonzero");
+  expect_commit_code(CS_BAD_INC, 1'b0, "pri_inc 2^20");
+  commit_right_after(0, 32'h000F_FFFF, 1'b1, 1, "pri_inc below 2^20, zero step");
+  expect_commit_code(CS_BAD_INC, 1'b0, "pri_inc below 2^20");
+  commit_right_after(4, 32'd2, 1'b1, 1, "rate 2, step nonzero again");
+  commit_right_after(4, 32'd1, 1'b1, 1, "rate 1, zero step again");
+  commit_right_after(1, 32'h1, 1'b1, 1, "pri_inc above 2^32");
+  check(!dut.u_sets.zero_step, "no zero step above 2^32");
+
+  // A zero rate is refused by the slew rule
+  wr_expect(word_addr(1), w[1], 1'b0, "restore pri_inc ns");
+  wr_expect(word_addr(0), w[0], 1'b0, "restore pri_inc fraction");
+  model_shadow[0] = w[0];
+  model_shadow[1] = w[1];
+  commit_right_after(4, 32'd0, 1'b1, 1, "rate zero");
+  expect_commit_code(CS_BAD_SLEW, 1'b0, "rate zero");
+  rd_expect(R_LOCK, 32'h1, "refused commits leave the unit unlocked");
+
+  // The valid set commits after its wait state
+  commit_right_after(4, 32'd700, 1'b0, 1, "valid rate");
+  expect_commit_code(CS_PENDING, 1'b1, "commit behind the rate write");
+  rd_expect(R_LOCK, 32'h0, "accepted commit relocks");
+  polls = 0;
+  do begin
+    wait_sys(200);
+    rd(R_STATUS, data, err);
+    polls++;
+  end while (data[4] && polls < 200);
+  check(!err && !data[4] && data[3:0] == CS_OK, $sformatf("commit applied, STATUS 0x%03h", data));
+  model_active = model_shadow;
+  check_set_reads(model_active, ACTIVE_OFS, "active holds the committed rate");
+
+  // No wait behind other words, or with an idle cycle in between
+  unlock();
+  commit_right_after(5, w[5] + 32'd1, 1'b0, 0, "commit behind a DET_EXPECT write");
+  polls = 0;
+  do begin
+    wait_sys(200);
+    rd(R_STATUS, data, err);
+    polls++;
+  end while (data[4] && polls < 200);
+  check(!err && !data[4] && data[3:0] == CS_OK, $sformatf("second commit applied, STATUS 0x%03h",
+                                                          data));
+  unlock();
+  wr_expect(word_addr(4), 32'd800, 1'b0, "rate write");
+  model_shadow[4] = 32'd800;
+  agent.transfer(1'b1, R_CTRL, 32'h1, 4'hF, PRIV, r);
+  check(!r.err && r.waits == 0, $sformatf("commit after an idle cycle: err=%0d waits=%0d", r.err,
+                                          r.waits));
+  wait_slots(2);
+  expect_commit_code(CS_OK, 1'b0, "third commit applied");
+  model_active = model_shadow;
+  check_set_reads(model_active, ACTIVE_OFS, "active after the third commit");
+endtask
+
 // Commit of a set, then wait until clk_sys has taken it
 task automatic commit_and_wait(input cfg_t c, input string what);
   int unsigned loads_before;
@@ -456,6 +548,7 @@ task automatic test_commit();
       wr_expect(word_addr(0), pri[i][31:0], 1'b0, "pri_inc fraction");
       wr_expect(word_addr(4), 32'(rate[i]), 1'b0, "slew rate");
       product = 51'(pri[i]) * 51'(rate[i]);
+      agent.idle(1);
       check(dut.u_sets.zero_step == (product < 51'h10_0000), $sformatf(
             "zero slew step flag %0d for pri_inc 0x%010h and rate %0d",
             dut.u_sets.zero_step,
@@ -1363,6 +1456,98 @@ task automatic test_grace();
   check_set_reads(model_lkg, LKG_OFS, "LKG holds the one-slot set");
 endtask
 
+// A sensitive confirmation high for exactly the clk_ref cycle in which the tick count is `tick`
+task automatic confirm_at_tick(input int unsigned id, input longint unsigned tick);
+  do begin
+    @(posedge clk_ref);
+    #1ns;
+  end while (k_q != tick);
+  fault_confirm[id] = 1'b1;
+  @(posedge clk_ref);
+  #1ns;
+  fault_confirm[id] = 1'b0;
+endtask
+
+// Confirmations at the edges of the slots of a grace period of two slots. `offset` places the
+// confirmation relative to the boundary `slot` slots after the load. A confirmation before a
+// boundary rolls back at it, one at or after it at the next, as the grace period section of the
+// specification gives.
+task automatic grace_edge_case(input int unsigned salt, input int unsigned slot, input int offset,
+                               input bit exp_rollback, input int unsigned exp_level_cycles,
+                               input string what);
+  cfg_t set;
+  longint unsigned load_tick;
+  longint unsigned boundary;
+  longint unsigned rollback_tick;
+  int unsigned rollbacks;
+  int unsigned updates;
+  int unsigned level_before;
+
+  set = test_set(salt);
+  set.grace_slots = 16'd2;
+  commit_and_wait(set, what);
+  load_tick = cfg_load_tick;
+  boundary = load_tick + slot * SLOT_TICKS;
+  rollback_tick = offset < 0 ? boundary : boundary + SLOT_TICKS;
+  rollbacks = sys_lkg_loads;
+  updates = sys_lkg_updates;
+  level_before = rollback_level_cycles;
+  confirm_at_tick(F_FAST, longint'(boundary) + offset);
+  wait_slots(1);
+  if (slot < 2) wait_slots(1);
+  if (exp_rollback) begin
+    check(sys_lkg_loads == rollbacks + 1 && lkg_load_tick == rollback_tick, $sformatf(
+          "%s: %0d rollbacks, last at tick %0d, expected one at %0d (load at %0d)",
+          what,
+          sys_lkg_loads - rollbacks,
+          lkg_load_tick,
+          rollback_tick,
+          load_tick
+          ));
+    check(sys_lkg_updates == updates, $sformatf("%s: no LKG update", what));
+    expect_commit_code(CS_ROLLED_BACK, 1'b0, what);
+    model_active = model_lkg;
+    check_set_reads(model_active, ACTIVE_OFS, {what, ": active rolled back"});
+  end else begin
+    check(sys_lkg_loads == rollbacks, $sformatf("%s: %0d rollbacks, expected none", what,
+                                                sys_lkg_loads - rollbacks));
+    check(sys_lkg_updates == updates + 1 && lkg_update_tick == load_tick + 2 * SLOT_TICKS,
+          $sformatf("%s: LKG update at tick %0d, expected at %0d", what, lkg_update_tick,
+                    load_tick + 2 * SLOT_TICKS));
+    model_lkg = model_active;
+    check_set_reads(model_lkg, LKG_OFS, {what, ": LKG holds the committed set"});
+  end
+  check(rollback_level_cycles - level_before == exp_level_cycles, $sformatf(
+        "%s: rollback level high for %0d cycles, expected %0d",
+        what,
+        rollback_level_cycles - level_before,
+        exp_level_cycles
+        ));
+  check(same_words(cfg_ref_if.active, model_active), {what, ": ref copy matches"});
+endtask
+
+task automatic test_grace_edges();
+  cfg_t set_a;
+
+  set_a = test_set(20);
+  set_a.grace_slots = 16'd1;
+  commit_and_wait(set_a, "commit of the first LKG set");
+  wait_slots(2);
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds the first set");
+
+  // In the last cycle of the first slot, and two cycles before its end
+  grace_edge_case(21, 1, -1, 1'b1, 1, "last cycle of the first slot");
+  grace_edge_case(22, 1, -2, 1'b1, 1, "second to last cycle of the first slot");
+
+  // In the last cycle of the grace period, and in the first cycle after it
+  grace_edge_case(23, 2, -1, 1'b1, 1, "last cycle of the grace period");
+  grace_edge_case(24, 2, 0, 1'b0, 0, "first cycle after the grace period");
+
+  // In the first cycle of the second slot
+  grace_edge_case(25, 1, 0, 1'b1, SLOT_TICKS - 1, "first cycle of the second slot");
+endtask
+
 // Stops clk_sys from a few ticks before slot boundary `boundary` until `after` ticks past it
 task automatic stall_sys_over(input longint unsigned boundary, input int unsigned after);
   wait (rst_ref_n && k_q + 8 >= boundary);
@@ -1461,6 +1646,63 @@ task automatic test_missed_load();
   check_set_reads(model_active, ACTIVE_OFS, "active set after the deferred update");
   check(same_words(cfg_ref_if.active, model_active), "clk_ref copy after the deferred update");
   check(sys_cfg_loads == loads, "the long stall hid the cfg_load tick from clk_sys");
+endtask
+
+// clk_sys stopped over a commit load and the end of its one-slot grace period, with a sensitive
+// confirmation in the slot that the grace period stays open for. The specification counts it as
+// within the grace period, so it rolls back at the first boundary after clk_sys has taken the
+// commit, and the LKG update never comes.
+task automatic test_deferred_rollback();
+  cfg_t set_a;
+  cfg_t set_b;
+  int unsigned updates;
+  int unsigned rollbacks;
+  longint unsigned boundary;
+  longint unsigned restart_tick;
+
+  set_a = test_set(34);
+  set_a.grace_slots = 16'd1;
+  commit_and_wait(set_a, "commit of the LKG set");
+  wait_slots(2);
+  model_lkg = model_active;
+  check_set_reads(model_lkg, LKG_OFS, "LKG holds the first set");
+
+  set_b = test_set(35);
+  set_b.grace_slots = 16'd1;
+  updates = sys_lkg_updates;
+  rollbacks = sys_lkg_loads;
+  unlock();
+  write_set(set_b);
+  wait_slots(1);
+  clear_sys_faults();
+  unlock();
+  commit_expect(1'b0, "commit before the long stall");
+  boundary = next_boundary();
+  fork
+    stall_sys_over(boundary, 3 * SLOT_TICKS + 10);
+    confirm_at_tick(F_SLOW, boundary + SLOT_TICKS + 200);
+  join
+  restart_tick = k_q;
+  check(cfg_load_tick == boundary, $sformatf("clk_ref loaded at tick %0d, boundary %0d",
+                                             cfg_load_tick, boundary));
+  check(sys_lkg_loads == rollbacks, "no rollback while clk_sys had not taken the commit");
+  check(fault_rollback, "rollback requested in the extra slot of the grace period");
+  wait_slots(2);
+  check(sys_lkg_loads == rollbacks + 1 && lkg_load_tick == boundary + 4 * SLOT_TICKS, $sformatf(
+        "%0d rollbacks, last at tick %0d, expected one at %0d (restart at %0d)",
+        sys_lkg_loads - rollbacks,
+        lkg_load_tick,
+        boundary + 4 * SLOT_TICKS,
+        restart_tick
+        ));
+  check(sys_lkg_updates == updates, "no LKG update for the rolled back commit");
+  check(!fault_rollback, "rollback level falls at the rollback");
+  model_active = model_lkg;
+  check_set_reads(model_active, ACTIVE_OFS, "active rolled back");
+  check_set_reads(model_lkg, LKG_OFS, "LKG still the first set");
+  check(same_words(cfg_ref_if.active, model_active), "clk_ref copy rolled back");
+  expect_commit_code(CS_ROLLED_BACK, 1'b0, "deferred rollback reported");
+  rd_expect(R_SYS_FAULT, 32'h80, "deferred rollback in SYS_FAULT", 32'h80);
 endtask
 
 // A ref-window read cut by a clk_ref reset at every cycle of its access. An OKAY answer must
