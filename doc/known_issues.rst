@@ -35,14 +35,6 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
-   * - top_grace_end
-     - A sensitive confirmation at the edge one tick before the end of a grace period of G
-       slots (slot G - 1) rolls back at ``S + 1024 * (G + 1)``, one slot after the grace
-       period, and skips the LKG update. One at the edge of ``S + 1024 * G``, which would present
-       the LKG update, neither rolls back nor cancels it. The specification puts the first
-       rollback at ``S + 1024 * G`` and the second at the next slot boundary. Two edges before
-       the end and every edge after it behave as specified. The question has gone to the owner
-       of the register unit, and the model follows the specification meanwhile.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but from about 754 us on

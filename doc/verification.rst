@@ -106,7 +106,7 @@ The model places every set load on a clk_ref tick. A commit loads at the slot
 boundary after clk_ref sees it, and the commit timeout copies the shadow set
 once clk_ref has been declared lost or in reset for COMMIT_TIMEOUT clk_sys
 cycles. The model judges every confirmation it knows of by the set clk_ref used
-before that edge. A sensitive one after the load edge S and up to the edge of
+before that edge. A sensitive one after the load edge S and before the edge of
 ``S + 1024 * G`` requests a rollback at the next slot boundary, which also moves
 a commit due there by one slot. A grace period that ends without a request
 copies the active set to the LKG set. The model computes the confirmations of
@@ -377,7 +377,7 @@ build except top_minimal.
    * - top_unlock
      - Locked write and fault 11, the key sequence, relock by a LOCK write and by an interposed write (also an erroring one), key 2 alone, a wrong key 2, key 1 restart, reads in between, relock by a commit, unprivileged unlock
    * - top_commit
-     - Every validation code and the order of the rules, shadow freeze and CS_BUSY, old active set before and new after the slot boundary, grace and LKG update, commit timeout with clk_ref stopped
+     - Every validation code and the order of the rules, shadow freeze and CS_BUSY, old active set before and new after the slot boundary, grace and LKG update, commit timeout with clk_ref stopped, placed by the model
    * - top_ref_window
      - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset
    * - top_step_slew
@@ -403,9 +403,9 @@ build except top_minimal.
    * - top_commit_whole
      - Two sets that differ in 81 words (80 on the minimal build), committed in turn with the active set read word by word without pause from 300 ticks before each load to 300 ticks after the end of its grace period, and a rollback read the same way: every read from one of the two sets, the old set never read again once the new one was seen, the change between the tick before the load and the tick after it, no change at an LKG update or after a rollback
    * - top_rollback_edges
-     - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, and fault 9 logged once per rollback
+     - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, fault 9 logged once per rollback, then a commit written in a clk_ref reset: applied by the commit timeout, pending until clk_ref loads it after the reset, and the LKG set after its grace period
    * - top_grace_end
-     - A sensitive fault_in confirmation 2 to 0 edges before and 1 to 2 edges after the end of grace periods of 1 and 2 slots, STATUS polled every 2 ticks: a rollback at the end of the grace period, at the next slot boundary for the edge that would present the LKG update, and none after it
+     - A sensitive fault_in confirmation 2 and 1 edges before the end of grace periods of 1 and 2 slots, at the end and 1 and 2 edges after it, STATUS polled every 2 ticks: a rollback at the end of the grace period from its last cycle too, none from the edge of the end on, each against the model with every LKG word read
    * - top_flapping_primary
      - DR-3: clk_sys 0.8% fast for 3 slots and then nominal, four times, faults 3 to 5 logged exactly as often as the detector model confirms them
    * - top_manual_switch
@@ -619,9 +619,9 @@ retire, a clear meeting a new confirmation) are left to the unit testbenches.
   cycle of a confirmation, a rollback and a pending commit at one slot boundary,
   the end of a grace period and a new load at one tick.
 * Grace period (cg_rollback): a sensitive confirmation at the load edge, in the
-  first slot and in a later slot of the grace period, at the edge that would
-  present the LKG update, just after the grace period, a confirmation that is
-  not sensitive within it, and a rollback load that meets a pending commit.
+  first slot and in a later slot of the grace period, in its last cycle, just
+  after it, a confirmation that is not sensitive within it, and a rollback load
+  that meets a pending commit.
 * APB: every PSLVERR case, ref-window timeout, partial PSTRB on a merging
   register, unprivileged access, an interrupted unlock sequence, an access in the
   first cycle after each reset.

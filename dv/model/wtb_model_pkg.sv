@@ -1116,24 +1116,28 @@ package wtb_model_pkg;
       if (vector != '0) schedule_confirmation(vector, tick + 17);
     endfunction
 
-    // Rule of the grace period: a sensitive confirmation after the load edge S and up to the edge
-    // of S + 1024 * G requests a rollback at the next slot boundary. The confirmation at S + 1024 * G
-    // is the one in the cycle that would present the LKG update.
+    // Rule of the grace period: a sensitive confirmation after the load edge S and before the edge
+    // of S + 1024 * G requests a rollback at the next slot boundary. A confirmation at the edge
+    // of a boundary is in the first cycle of the new slot.
     function void judge_confirmation(logic [63:0] vector, longint at_tick);
       logic [63:0] sensitive_faults;
       longint slot_index;
+      bit in_window;
       for (int f = 0; f < 64; f++) sensitive_faults[f] = vector[f] && fault_cfg(f)[CFG_SENSITIVE];
       if (vector == '0 || rollback_pending) return;
+      in_window = grace_running && at_tick > grace_start_tick && at_tick < grace_end_tick;
       if (grace_running && at_tick == grace_start_tick && sensitive_faults != '0) note_judgement(JUDGE_LOAD_EDGE);
-      if (!grace_running && sensitive_faults != '0 && lkg_updates > 0 &&
-          at_tick > grace_end_tick && at_tick <= grace_end_tick + 4 * SLOT_TICKS)
-        note_judgement(JUDGE_AFTER_GRACE);
-      if (!grace_running || at_tick <= grace_start_tick || at_tick > grace_end_tick) return;
+      if (!in_window) begin
+        if (sensitive_faults != '0 && grace_end_tick > 0 && last_rollback_tick < grace_start_tick &&
+            at_tick >= grace_end_tick && at_tick <= grace_end_tick + 4 * SLOT_TICKS)
+          note_judgement(JUDGE_AFTER_GRACE);
+        return;
+      end
       if (sensitive_faults == '0) begin
         note_judgement(JUDGE_NOT_SENSITIVE);
         return;
       end
-      note_judgement((at_tick == grace_end_tick) ? JUDGE_ROLLBACK_AT_END : JUDGE_ROLLBACK);
+      note_judgement((at_tick == grace_end_tick - 1) ? JUDGE_ROLLBACK_AT_END : JUDGE_ROLLBACK);
       slot_index = (at_tick - grace_start_tick) / SLOT_TICKS;
       rollback_pending = 1'b1;
       rollback_request_tick = at_tick;
@@ -1167,7 +1171,7 @@ package wtb_model_pkg;
       end
       for (int f = 0; f < 64; f++) sensitive_faults[f] = candidates[f] && fault_cfg(f)[CFG_SENSITIVE];
       if (sensitive_faults != '0 && sensitive_faults != candidates && grace_running && !rollback_pending &&
-          tick > grace_start_tick && tick <= grace_end_tick) begin
+          tick > grace_start_tick && tick < grace_end_tick) begin
         ambiguous_rises++;
         rollback_unknown = 1'b1;
         return;

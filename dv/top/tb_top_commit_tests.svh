@@ -259,8 +259,8 @@ task automatic drain_edge_log();
 endtask
 
 // A sensitive confirmation from two edges before to two edges after the end of a grace period of
-// G slots. Up to the edge of S + 1024 * G it rolls back: before that edge at S + 1024 * G itself,
-// and at that edge, where the LKG update would be presented, at the next slot boundary.
+// G slots. Before the edge of S + 1024 * G it rolls back at S + 1024 * G, the last cycle of the
+// grace period included. From that edge on it is after the grace period.
 task automatic test_grace_end();
   logic [31:0] data;
   int serial;
@@ -276,12 +276,12 @@ task automatic test_grace_end();
       rollbacks_before = model.rollbacks;
       commit_grace(serial++, grace, boundary);
       end_tick = boundary + longint'(SLOT_TICKS) * grace;
-      expected_load = (d < 0) ? end_tick : (d == 0) ? end_tick + SLOT_TICKS : -1;
+      expected_load = (d < 0) ? end_tick : -1;
       pulse_fault_in(0, end_tick + d);
       wait_ticks(2);
-      check((model.rollback_requests > 0 && model.rollback_request_tick == end_tick + d) == (d <= 0),
+      check((model.rollback_requests > 0 && model.rollback_request_tick == end_tick + d) == (d < 0),
             $sformatf("grace %0d, confirmation at %0d: model request", grace, d));
-      if (d <= 0)
+      if (d < 0)
         check(model.rollback_tick == expected_load, $sformatf("grace %0d, confirmation at %0d: model loads at %0d",
                                                               grace, d, model.rollback_tick - end_tick));
       // STATUS polled through the next slot boundary
@@ -435,5 +435,44 @@ task automatic test_rollback_edges();
   drain_edge_log();
   check(edge_rollbacks_logged == model.rollback_requests,
         $sformatf("fault 9 logged %0d times for %0d rollbacks", edge_rollbacks_logged, model.rollback_requests));
+
+  // A commit while clk_ref is in reset: the timeout copies the set, which stays pending until
+  // clk_ref loads it at its first slot boundary and starts the grace period
+  begin
+    cfg_write_t writes[$];
+    wait_slots(1);
+    agent.unlock();
+    wr(A_COMMIT_TIMEOUT, 32'd200);
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    #100;
+    writes.push_back(cw(A_SERVO_KP, 32'h000A_4000 + 32'(serial++)));
+    writes.push_back(cw(A_GRACE, 32'd1));
+    commit(writes, error);
+    check(!error, "commit in the clk_ref reset accepted");
+    repeat (40) begin
+      rd(A_STATUS, data);
+      rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+      wait_sys(10);
+    end
+    check(model.timeout_applied, "model applied the commit timeout");
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == 32'h000A_4000 + 32'(serial - 1), $sformatf("active SERVO_KP %h after the commit timeout", data));
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+    wait_ticks(20);
+    rd(A_STATUS, data);
+    check(data[STATUS_PENDING], "the timed-out commit pending after the clk_ref reset");
+    wait_commit_done(3, done_tick);
+    $display("edges: commit timed out in the clk_ref reset loaded at tick %0d", done_tick);
+    wait_slots(1);
+    wait_ticks(20);
+    read_set_words(LKG_OFFSET);
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == 32'h000A_4000 + 32'(serial - 1), "the timed-out commit becomes the LKG set after its grace period");
+  end
   $display("edges: %0d rollbacks, %0d LKG updates", model.rollbacks, model.lkg_updates);
 endtask

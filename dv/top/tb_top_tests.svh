@@ -286,8 +286,8 @@ task automatic test_commit();
     check(data[STATUS_PENDING] && data[STATUS_REF_LOST], "pending with clk_ref lost");
     wait_sys(260);
     // the timeout copies the set, and the commit stays pending until clk_ref loads it
-    model.commit_timeout_event();
     rd(A_STATUS, data);
+    check(model.timeout_applied, "model applied the commit timeout");
     check(data[STATUS_PENDING] && data[STATUS_TIMEOUT_APPLIED] && data[3:0] == 4'(CS_PENDING),
           $sformatf("STATUS %h after the commit timeout", data));
     rd(A_SYS_FAULT, data);
