@@ -401,7 +401,7 @@ build except top_minimal.
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole
-     - Two sets that differ in 81 words (80 on the minimal build), committed in turn with the active set read word by word without pause from 300 ticks before each load to 300 ticks after the end of its grace period, and a rollback read the same way: every read from one of the two sets, the old set never read again once the new one was seen, the change between the tick before the load and the tick after it, no change at an LKG update or after a rollback
+     - Two sets that differ in 81 words, committed in turn with the active set read word by word without pause from the commit write, about 320 ticks before the load, to 300 ticks after the end of the grace period, and a rollback read the same way: every read from one of the two sets, the old set never read again once the new one was seen, no new read before the tick of the load and no old read after the tick that follows it, no change at an LKG update or in two slots after the rollback
    * - top_rollback_edges
      - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, fault 9 logged once per rollback, then a commit written in a clk_ref reset: applied by the commit timeout, pending until clk_ref loads it after the reset, and the LKG set after its grace period
    * - top_grace_end

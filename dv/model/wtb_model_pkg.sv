@@ -1126,7 +1126,8 @@ package wtb_model_pkg;
       for (int f = 0; f < 64; f++) sensitive_faults[f] = vector[f] && fault_cfg(f)[CFG_SENSITIVE];
       if (vector == '0 || rollback_pending) return;
       in_window = grace_running && at_tick > grace_start_tick && at_tick < grace_end_tick;
-      if (grace_running && at_tick == grace_start_tick && sensitive_faults != '0) note_judgement(JUDGE_LOAD_EDGE);
+      if (grace_running && at_tick == grace_start_tick && sensitive_faults != '0)
+        note_judgement(JUDGE_LOAD_EDGE);
       if (!in_window) begin
         if (sensitive_faults != '0 && grace_end_tick > 0 && last_rollback_tick < grace_start_tick &&
             at_tick >= grace_end_tick && at_tick <= grace_end_tick + 4 * SLOT_TICKS)
@@ -1146,7 +1147,8 @@ package wtb_model_pkg;
       // its input rises in the next cycle, so fault 9 confirms one edge later
       schedule_confirmation(64'h1 << FAULT_ROLLBACK, at_tick + 2);
       // a pending commit due at the same boundary loads one slot later
-      if (commit_pending && commit_boundary <= rollback_tick) commit_boundary = rollback_tick + SLOT_TICKS;
+      if (commit_pending && commit_boundary <= rollback_tick)
+        commit_boundary = rollback_tick + SLOT_TICKS;
     endfunction
 
     // Reaction pins after the previous clk_ref edge, sampled before this edge changes them. A rise
@@ -1160,18 +1162,22 @@ package wtb_model_pkg;
       pins_before = pins;
       if (rose == 4'h0 || tick == 0) return;
       if (confirmed_tick == tick && confirmed_now != '0) return;
-      if (rollback_requests > 0 && tick >= rollback_request_tick + 1 && tick <= rollback_request_tick + 3)
+      if (rollback_requests > 0 && tick >= rollback_request_tick + 1 &&
+          tick <= rollback_request_tick + 3)
         return;
       candidates = '0;
-      for (int f = 0; f < 64; f++)
-        for (int p = 0; p < 4; p++) if (rose[p] && told_causes[f] && fault_cfg(f)[REACTION_BIT[p]]) candidates[f] = 1'b1;
+      for (int f = 0; f < 64; f++) begin
+        for (int p = 0; p < 4; p++)
+          if (rose[p] && told_causes[f] && fault_cfg(f)[REACTION_BIT[p]]) candidates[f] = 1'b1;
+      end
       if (candidates == '0) begin
         unexplained_rises++;
         return;
       end
-      for (int f = 0; f < 64; f++) sensitive_faults[f] = candidates[f] && fault_cfg(f)[CFG_SENSITIVE];
-      if (sensitive_faults != '0 && sensitive_faults != candidates && grace_running && !rollback_pending &&
-          tick > grace_start_tick && tick < grace_end_tick) begin
+      for (int f = 0; f < 64; f++)
+        sensitive_faults[f] = candidates[f] && fault_cfg(f)[CFG_SENSITIVE];
+      if (sensitive_faults != '0 && sensitive_faults != candidates && grace_running &&
+          !rollback_pending && tick > grace_start_tick && tick < grace_end_tick) begin
         ambiguous_rises++;
         rollback_unknown = 1'b1;
         return;
@@ -1186,8 +1192,10 @@ package wtb_model_pkg;
       select_before = active[cfg_index(A_FO_CTRL)][16];
       active = words;
       det.load_config(active);
-      for (int c = 0; c < 8; c++) if (active[cfg_index(A_FRESH) + 3 * c + 2][0]) fresh_touched = 1'b1;
-      if (active[cfg_index(A_FO_CTRL)][16] != select_before) requested_secondary = active[cfg_index(A_FO_CTRL)][16];
+      for (int c = 0; c < 8; c++)
+        if (active[cfg_index(A_FRESH) + 3 * c + 2][0]) fresh_touched = 1'b1;
+      if (active[cfg_index(A_FO_CTRL)][16] != select_before)
+        requested_secondary = active[cfg_index(A_FO_CTRL)][16];
     endfunction
 
     function void apply_rollback();
@@ -1338,7 +1346,8 @@ package wtb_model_pkg;
         REG_SHADOW: expect_out.data = shadow[info.set_index];
         REG_ACTIVE: begin
           expect_out.data = active[info.set_index];
-          if (commit_uncertain() || near_grace_edge() || rollback_near() || timeout_near()) expect_out.care = 32'h0;
+          if (commit_uncertain() || near_grace_edge() || rollback_near() || timeout_near())
+            expect_out.care = 32'h0;
         end
         REG_LKG: begin
           expect_out.data = lkg[info.set_index];
@@ -1456,7 +1465,8 @@ package wtb_model_pkg;
       commit_tick = tick;
       // clk_ref sees the toggle two or three ticks later
       commit_boundary = ((tick + 3) / SLOT_TICKS + 1) * SLOT_TICKS;
-      if (rollback_pending && commit_boundary <= rollback_tick) commit_boundary = rollback_tick + SLOT_TICKS;
+      if (rollback_pending && commit_boundary <= rollback_tick)
+        commit_boundary = rollback_tick + SLOT_TICKS;
       timeout_condition();
       unlocked = 1'b0;
       key1_seen = 1'b0;

@@ -258,6 +258,12 @@ task automatic drain_edge_log();
   log_read.delete();
 endtask
 
+task automatic check_rollbacks_logged();
+  check(edge_rollbacks_logged == model.rollback_requests,
+        $sformatf("fault 9 logged %0d times for %0d rollbacks", edge_rollbacks_logged,
+                  model.rollback_requests));
+endtask
+
 // A sensitive confirmation from two edges before to two edges after the end of a grace period of
 // G slots. Before the edge of S + 1024 * G it rolls back at S + 1024 * G, the last cycle of the
 // grace period included. From that edge on it is after the grace period.
@@ -308,8 +314,7 @@ task automatic test_grace_end();
       wait_slots(1);
     end
   end
-  check(edge_rollbacks_logged == model.rollback_requests,
-        $sformatf("fault 9 logged %0d times for %0d rollbacks", edge_rollbacks_logged, model.rollback_requests));
+  check_rollbacks_logged();
 endtask
 
 // Neighbours of a rollback within the grace period, with fault_in pulses the model places
@@ -433,8 +438,7 @@ task automatic test_rollback_edges();
   end
 
   drain_edge_log();
-  check(edge_rollbacks_logged == model.rollback_requests,
-        $sformatf("fault 9 logged %0d times for %0d rollbacks", edge_rollbacks_logged, model.rollback_requests));
+  check_rollbacks_logged();
 
   // A commit while clk_ref is in reset: the timeout copies the set, which stays pending until
   // clk_ref loads it at its first slot boundary and starts the grace period
