@@ -6,10 +6,11 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -D FORMAL wtb_pkg.sv wtb_fault_core.sv wtb_fault_core_prop.sv --top wtb_fault_core_prop
+read_slang -D FORMAL wtb_pkg.sv wtb_fault_core.sv wtb_prop_start.sv wtb_fault_core_prop.sv --top wtb_fault_core_prop
 prep -top wtb_fault_core_prop
 
 [files]
 ../rtl/wtb_pkg.sv
 ../rtl/wtb_fault_core.sv
+wtb_prop_start.sv
 wtb_fault_core_prop.sv

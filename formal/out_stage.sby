@@ -6,10 +6,11 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang -D FORMAL wtb_pkg.sv wtb_out_stage.sv wtb_out_stage_prop.sv --top wtb_out_stage_prop
+read_slang -D FORMAL wtb_pkg.sv wtb_out_stage.sv wtb_prop_start.sv wtb_out_stage_prop.sv --top wtb_out_stage_prop
 prep -top wtb_out_stage_prop
 
 [files]
 ../rtl/wtb_pkg.sv
 ../rtl/wtb_out_stage.sv
+wtb_prop_start.sv
 wtb_out_stage_prop.sv

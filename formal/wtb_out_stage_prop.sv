@@ -49,15 +49,13 @@ module wtb_out_stage_prop
   );
 
   // The proof starts in reset
-  logic started_q = 1'b0;
+  logic started_q;
 
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
+  wtb_prop_start u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started_q)
+  );
 
   // Previous output
   time_t out_time_q;

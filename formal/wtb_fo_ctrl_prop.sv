@@ -1,0 +1,124 @@
+// Proof harness of the failover controller: one source selected, and the switch bound
+module wtb_fo_ctrl_prop
+  import wtb_pkg::*;
+#(
+    localparam int unsigned SLOW_WIN_W = $bits(cfg_reset().det_slow_win),
+    localparam int unsigned SWITCH_LIMIT = 11,
+    localparam int unsigned TICK_SWITCH_LIMIT = 10
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    tick,
+    input logic                    tick_skipped,
+    input logic                    snap_tick,
+    input logic                    tick_valid,
+    input logic                    tick_slot,
+    input logic                    tick_sys_reload,
+    input logic                    failover_req,
+    input logic                    failover_req_other,
+    input logic                    excursion_tgl,
+    input logic                    sys_failover,
+    input logic                    ref_down,
+    input logic                    manual_to_secondary,
+    input logic                    manual_to_primary,
+    input logic                    cfg_sel_secondary,
+    input logic [FO_LOCKOUT_W-1:0] lockout_slots,
+    input logic [  SLOW_WIN_W-1:0] slow_win,
+    input logic                    pri_valid,
+    input logic                    secondary_valid,
+    input logic                    corr_next
+);
+
+  localparam logic [1:0] SELECT_PRIMARY = 2'b01;
+  localparam logic [1:0] SELECT_SECONDARY = 2'b10;
+
+  logic [1:0] select;
+  logic       holdover;
+  logic       lockout;
+
+  wtb_fo_ctrl u_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tick               (tick),
+      .tick_skipped       (tick_skipped),
+      .snap_tick          (snap_tick),
+      .tick_valid         (tick_valid),
+      .tick_slot          (tick_slot),
+      .tick_sys_reload    (tick_sys_reload),
+      .failover_req       (failover_req),
+      .failover_req_other (failover_req_other),
+      .excursion_tgl      (excursion_tgl),
+      .sys_failover       (sys_failover),
+      .ref_down           (ref_down),
+      .manual_to_secondary(manual_to_secondary),
+      .manual_to_primary  (manual_to_primary),
+      .cfg_sel_secondary  (cfg_sel_secondary),
+      .lockout_slots      (lockout_slots),
+      .slow_win           (slow_win),
+      .pri_valid          (pri_valid),
+      .secondary_valid    (secondary_valid),
+      .corr_next          (corr_next),
+      .select             (select),
+      .switch_to_secondary(),
+      .switch_to_primary  (),
+      .clear_offset       (),
+      .reloading          (),
+      .stale              (),
+      .reload_req         (),
+      .restart_tgl        (),
+      .span               (),
+      .holdover           (holdover),
+      .lockout            (lockout),
+      .both_bad           (),
+      .state_out          ()
+  );
+
+  // The proof starts in reset
+  logic started_q;
+
+  wtb_prop_start u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started_q)
+  );
+
+  // Cycles a held clk_sys fault with failover has waited on the primary
+  logic [3:0] waited_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !sys_failover || select != SELECT_PRIMARY) begin
+      waited_q <= '0;
+    end else if (waited_q != '1) begin
+      waited_q <= waited_q + 1'b1;
+    end
+  end
+
+  // Cycles since an observed tick whose bundle carries the failover request, on the primary,
+  // counted from ticks seen while clk_ref is up
+  logic [3:0] since_tick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || select != SELECT_PRIMARY) begin
+      since_tick_q <= '0;
+    end else if (since_tick_q != '0 && since_tick_q != '1) begin
+      since_tick_q <= since_tick_q + 1'b1;
+    end else if (tick && tick_valid && failover_req && !ref_down) begin
+      since_tick_q <= 4'd1;
+    end
+  end
+
+  // Properties, each one expression per clock
+  always_ff @(posedge clk) begin
+    if (started_q) begin
+      // exactly one source drives the output, in reset too
+      assert (select == SELECT_PRIMARY || select == SELECT_SECONDARY);
+      // holdover and lockout run on the secondary
+      if (rst_n) assert (!(holdover || lockout) || select == SELECT_SECONDARY);
+      // a held clk_sys fault with failover moves the select within the bound
+      if (rst_n) assert (waited_q <= SWITCH_LIMIT);
+      // and so does the request of the fault unit
+      if (rst_n) assert (since_tick_q <= TICK_SWITCH_LIMIT);
+    end
+  end
+
+endmodule
