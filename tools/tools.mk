@@ -15,6 +15,11 @@ elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches \
 ALT_SIM_SEED ?= 1
 alt_sim = $(POPPY) sim --messages verilator --timescale 1ns/1ps --cache $(4) --top $(1) --seed $(ALT_SIM_SEED) $(3) $(2)
 
+# A netlist in the second simulator, from unknown values, with the cells' timing paths off
+# $(1) top, $(2) sources, $(3) plusargs, $(4) work folder
+alt_sim_netlist = $(POPPY) sim --messages verilator --timescale 1ns/1ps -nospecify --cache $(4) \
+	--top $(1) --seed $(ALT_SIM_SEED) $(3) $(2)
+
 # Synthesis to ASAP7, slow corner, with the design's constraints
 #
 # Each build goes to $(SYNTH_OUT)/<build>: netlist.v, log.txt, estimate.txt, slack_<clock>.txt,
