@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 24
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL wtb_pkg.sv wtb_fault_core.sv wtb_prop_start.sv wtb_fault_core_prop.sv --top wtb_fault_core_prop

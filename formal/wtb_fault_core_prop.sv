@@ -1,7 +1,9 @@
-// Proof harness of the fault core: confirmations, the log and the lockstep encoding
+// Proof harness of the fault core: confirmations, the log and the lockstep encoding, or with
+// REACTIONS set the reactions alone, which proves faster on its own
 module wtb_fault_core_prop
   import wtb_pkg::*;
 #(
+    parameter bit REACTIONS = 1'b0,
     localparam int unsigned ERR_PERIOD_W = $bits(cfg_reset().err_period)
 ) (
     input logic                          clk,
@@ -157,9 +159,46 @@ module wtb_fault_core_prop
     end
   end
 
+  // Reactions expected from the status bits and the live inputs, for a configuration that
+  // held over the last edge
+  fault_cfg_t [FAULT_N-1:0] fault_cfg_q;
+  logic             cfg_stable;
+  react_t           react_want;
+  logic             failover_want_q;
+
+  assign cfg_stable = fault_cfg == fault_cfg_q;
+
+  always_comb begin
+    react_want = '0;
+    for (int unsigned i = 0; i < FAULT_N; i++) begin
+      react_want.irq   |= status[i] & fault_cfg[i].react.irq;
+      react_want.nmi   |= status[i] & fault_cfg[i].react.nmi;
+      react_want.reset |= status[i] & fault_cfg[i].react.reset;
+      react_want.safe  |= status[i] & fault_cfg[i].react.safe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fault_cfg_q     <= fault_cfg;
+    failover_want_q <= 1'b0;
+    for (int unsigned i = 0; i < FAULT_N; i++) begin
+      if (armed[i] && fault_cfg[i].react.failover) failover_want_q <= 1'b1;
+    end
+  end
+
   // Properties, each one expression per clock
   always_ff @(posedge clk) begin
-    if (started_q && rst_n) begin
+    if (started_q && rst_n && REACTIONS) begin
+      // a confirmed fault has its status bit and its reactions in the same cycle
+      if (checking_q) assert ((rise_q & ~status) == '0);
+      if (checking_q && cfg_stable) assert (react_level.irq == react_want.irq);
+      if (checking_q && cfg_stable) assert (react_level.nmi == react_want.nmi);
+      if (checking_q && cfg_stable) assert (react_level.reset == react_want.reset);
+      if (checking_q && cfg_stable) assert (!react_want.safe || react_level.safe);
+      // the failover request follows the enabled live inputs one edge later
+      if (checking_q && cfg_stable) assert (react_level.failover == failover_want_q);
+    end
+    if (started_q && rst_n && !REACTIONS) begin
       // a confirmation is the rising edge of the enabled input
       assert (confirm == rise_q);
       // status rises only with a confirmation and falls only by a W1C of a low input
