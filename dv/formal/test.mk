@@ -1,0 +1,15 @@
+# The concurrent assertions of the proofs, bound into the units, in two top-level scenarios:
+# a clk_sys fault with failover, and a detector failover that reaches the controller in the
+# tick bundle. Both share one build.
+# name, scenario of tb_top, seed, cycle watchdog
+define formal_sva_test
+TESTS += top_formal_sva_$(1)
+top_formal_sva_$(1)_TOP    := tb_top
+top_formal_sva_$(1)_SRCS    = $$(TOP_SRCS) dv/formal/wtb_formal_sva.sv
+top_formal_sva_$(1)_RTL     = $$(RTL_ALL) $$(RTL_CHK)
+top_formal_sva_$(1)_ARGS   := +test=$(2) +seed=$(3) +watchdog=$(4)
+top_formal_sva_$(1)_VFLAGS  = $$(TOP_VFLAGS)
+endef
+
+$(eval $(call formal_sva_test,sys_fault,sys_fault_failover,117,1000000))
+$(eval $(call formal_sva_test,detector,discontinuity,121,2000000))

@@ -1,0 +1,208 @@
+// The rules of the proofs of formal/ as concurrent assertions, bound into the units
+
+// Failover controller
+module wtb_fo_ctrl_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tick,
+    input logic       tick_valid,
+    input logic       failover_req,
+    input logic       sys_failover,
+    input logic       ref_down,
+    input logic [1:0] select,
+    input logic       holdover,
+    input logic       lockout
+);
+
+  localparam logic [1:0] SELECT_PRIMARY = 2'b01;
+  localparam logic [1:0] SELECT_SECONDARY = 2'b10;
+  localparam int unsigned SWITCH_LIMIT = 11;
+  localparam int unsigned TICK_SWITCH_LIMIT = 10;
+
+  a_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(select))
+  else $error("ASSERTION FAILED: failover select is not one-hot");
+
+  a_states_on_secondary :
+  assert property (@(posedge clk) disable iff (!rst_n) holdover || lockout |-> select == SELECT_SECONDARY)
+  else $error("ASSERTION FAILED: holdover or lockout on the primary");
+
+  a_fault_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sys_failover && select == SELECT_PRIMARY
+      |-> ##[0:SWITCH_LIMIT] select == SELECT_SECONDARY || !sys_failover)
+  else $error("ASSERTION FAILED: clk_sys fault with failover not switched in time");
+
+  a_tick_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick && tick_valid && failover_req && !ref_down && select == SELECT_PRIMARY
+      |-> ##[1:TICK_SWITCH_LIMIT] select == SELECT_SECONDARY)
+  else $error("ASSERTION FAILED: failover request of the bundle not switched in time");
+
+endmodule
+
+// Commit controller
+module wtb_commit_ctrl_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic commit_start,
+    input logic tick,
+    input logic tick_cfg_load,
+    input logic tick_lkg_load,
+    input logic tick_lkg_update,
+    input logic active_we,
+    input logic active_from_lkg,
+    input logic lkg_we,
+    input logic pending,
+    input logic timeout_event
+);
+
+  a_commit_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_we && !active_from_lkg |-> pending && (tick && tick_cfg_load || timeout_event))
+  else $error("ASSERTION FAILED: shadow set loaded without a pending commit");
+
+  a_rollback_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_we && active_from_lkg |-> tick && tick_lkg_load)
+  else $error("ASSERTION FAILED: LKG set loaded without a rollback");
+
+  a_lkg_update :
+  assert property (@(posedge clk) disable iff (!rst_n) lkg_we |-> tick && tick_lkg_update)
+  else $error("ASSERTION FAILED: LKG set written without an update");
+
+  a_pending_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(pending) |-> $past(commit_start))
+  else $error("ASSERTION FAILED: commit pending without a request");
+
+endmodule
+
+// Configuration sets
+module wtb_cfg_sets_sva
+  import wtb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic active_we,
+    input logic active_from_lkg,
+    input logic lkg_we,
+    input cfg_t shadow,
+    input cfg_t active,
+    input cfg_t lkg,
+    input logic integrity_error
+);
+
+  a_active_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 active == ($past(active_we) ? ($past(active_from_lkg) ? $past(lkg) : $past(shadow))
+                                      : $past(active)))
+  else $error("ASSERTION FAILED: active set changed other than whole");
+
+  a_lkg_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 lkg == ($past(lkg_we) ? $past(active) : $past(lkg)))
+  else $error("ASSERTION FAILED: LKG set changed other than whole");
+
+  a_integrity :
+  assert property (@(posedge clk) disable iff (!rst_n) !integrity_error)
+  else $error("ASSERTION FAILED: integrity fault without a flipped bit");
+
+endmodule
+
+// Fault core reactions, for a configuration that held over the last edge
+module wtb_fault_core_sva
+  import wtb_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input fault_vec_t               fault_levels,
+    input fault_cfg_t [FAULT_N-1:0] fault_cfg,
+    input fault_vec_t               status,
+    input fault_vec_t               confirm,
+    input react_t                   react_level
+);
+
+  fault_vec_t armed;
+  react_t     react_want;
+  logic       failover_want;
+
+  always_comb begin
+    react_want = '0;
+    failover_want = 1'b0;
+    for (int unsigned i = 0; i < FAULT_N; i++) begin
+      armed[i] = fault_levels[i] & fault_cfg[i].enable;
+      react_want.irq |= status[i] & fault_cfg[i].react.irq;
+      react_want.nmi |= status[i] & fault_cfg[i].react.nmi;
+      react_want.reset |= status[i] & fault_cfg[i].react.reset;
+      react_want.safe |= status[i] & fault_cfg[i].react.safe;
+      failover_want |= armed[i] & fault_cfg[i].react.failover;
+    end
+  end
+
+  a_confirm_status :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (confirm & ~status) == '0)
+  else $error("ASSERTION FAILED: confirmation without its status bit");
+
+  a_react_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 $stable(fault_cfg) |-> react_level.irq == react_want.irq &&
+      react_level.nmi == react_want.nmi && react_level.reset == react_want.reset &&
+      (!react_want.safe || react_level.safe))
+  else $error("ASSERTION FAILED: reaction does not follow the status bits");
+
+  a_react_failover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 $stable(fault_cfg) |-> react_level.failover == $past(failover_want))
+  else $error("ASSERTION FAILED: failover request does not follow the live inputs");
+
+endmodule
+
+bind wtb_fo_ctrl wtb_fo_ctrl_sva u_fo_ctrl_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tick        (tick),
+    .tick_valid  (tick_valid),
+    .failover_req(failover_req),
+    .sys_failover(sys_failover),
+    .ref_down    (ref_down),
+    .select      (select),
+    .holdover    (holdover),
+    .lockout     (lockout)
+);
+
+bind wtb_commit_ctrl wtb_commit_ctrl_sva u_commit_ctrl_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .commit_start   (commit_start),
+    .tick           (tick),
+    .tick_cfg_load  (tick_cfg_load),
+    .tick_lkg_load  (tick_lkg_load),
+    .tick_lkg_update(tick_lkg_update),
+    .active_we      (active_we),
+    .active_from_lkg(active_from_lkg),
+    .lkg_we         (lkg_we),
+    .pending        (pending),
+    .timeout_event  (timeout_event)
+);
+
+bind wtb_cfg_sets wtb_cfg_sets_sva u_cfg_sets_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .active_we      (active_we),
+    .active_from_lkg(active_from_lkg),
+    .lkg_we         (lkg_we),
+    .shadow         (shadow),
+    .active         (active),
+    .lkg            (lkg),
+    .integrity_error(integrity_error)
+);
+
+bind wtb_fault_core wtb_fault_core_sva u_fault_core_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fault_levels(fault_levels),
+    .fault_cfg   (fault_cfg),
+    .status      (status),
+    .confirm     (confirm),
+    .react_level (react_level)
+);
