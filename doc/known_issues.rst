@@ -61,11 +61,17 @@ Checks not run
      - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
        the RTL has been run, so the timing figures rest on the synthesis estimate alone.
    * - Gate-level simulation
-     - The synthesized netlist has not been simulated.
+     - ``make gate-x`` passes on the synthesized default build. ``make gate-sim`` (Icarus
+       Verilog) had not finished its first run on it when this list was written. The
+       minimal build's netlist and a routed netlist have not been simulated.
    * - Formal proofs at reduced widths
-     - The three proofs of ``make formal`` are bounded (depths 16 to 40) and run at the
-       design's own widths. The one-hot select, the active set changing only whole and the
-       reaction bound at the top level are checked in simulation only.
+     - The units have no width parameters except the commit timeout, so every proof runs
+       at the design's widths. Two proofs of ``make formal`` stay bounded: cfg_sets at
+       depth 6 and event_bridge at depth 40. cfg_sets covers the default build only,
+       because the minimal build does not store the freshness words and SELFTEST_CTRL, so
+       its active set differs from the reset set there. The reaction bound from a fault_in
+       pin to the reaction pins is checked by the gate-level test and in simulation, and
+       proved only at the fault core's ports.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
 
@@ -231,6 +237,18 @@ These behaviours are known and are not covered by a failing test.
        and phase checks, the missing-pair check and servo saturation are not drawn as causes.
        The model does not predict rollbacks, so the test itself puts the LKG set into the
        model's active set when it reads CS_ROLLED_BACK.
+   * - Proof assumptions
+     - The switch bound of fo_ctrl is proved for the select, not for
+       tb_status.on_secondary, so the output stage's delay is not part of it. It counts
+       from a clk_sys fault level that stays high, and from ticks observed while clk_ref is
+       up. A failover request seen at a tick while clk_ref is declared lost is held by the
+       controller, and no proof covers when that request acts. The reactions of the fault
+       core are checked only across an edge at which its configuration held.
+   * - Assertions of the proofs in simulation
+     - The concurrent assertions of dv/formal run in two scenarios. Planted false
+       assertions showed that these reach a commit load, irq, the failover request of the
+       fault unit and both switch paths. Whether they reach a rollback, an LKG update or a
+       commit timeout was not checked.
    * - Servo at the top level
      - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
        that a second read agrees, so an update taken on a later pair would show as a trim

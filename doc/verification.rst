@@ -628,7 +628,9 @@ Other runs
    * - coverage
      - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points, outside CI
    * - formal
-     - Bounded proofs of formal/\*.sby with SymbiYosys, each stating its depth, in CI
+     - Proofs of formal/\*.sby with SymbiYosys, full or to a stated depth, in CI
+   * - gate-sim, gate-x
+     - The gate-level test of a netlist in both simulators, outside CI (see `Gate-level runs`_)
    * - mutants
      - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it, in CI
    * - synth
@@ -643,40 +645,142 @@ Formal proofs
 =============
 
 ``make formal`` runs every formal/\*.sby file and passes only when each ends in
-PASS. Each harness instantiates the unit with free inputs, starts it in reset and
-states its properties as immediate assertions, one expression each. The same
-rules run in simulation as concurrent assertions of the bound checkers.
+PASS. Each harness instantiates the unit with free inputs, holds it in reset
+until the first clock edge and states its properties as immediate assertions,
+one expression each. A full proof holds in every reachable state, either by
+ABC's pdr or by k-induction in smtbmc (a base case and an induction step of k
+cycles, both with Yices). A bounded proof holds for the stated number of cycles
+from reset.
 
-============  =====  ===========================================================
-Proof         Depth  Properties
-============  =====  ===========================================================
-fault_core    24     A confirmation is the rising edge of the enabled input.
-                     Status rises only with a confirmation and falls only by a
-                     W1C of a low input. Every cycle with a confirmation writes
-                     one log entry with that vector and the next sequence
-                     number, or counts one overflow. The log count, sequence
-                     number and overflow count follow the writes and retires.
-                     safe_state holds until reset. The inverted-state copy
-                     gives the same outputs and, decoded, the same state.
-out_stage     16     While tb_valid stays high, tb_time never decreases, for any
-                     source values, select, switch and offset inputs. A held
-                     output raises the monotonic fault.
-event_bridge  40     On two free-running clocks (40 steps of the global clock),
-                     clk_ref sees no more events than clk_sys sent, clk_sys
-                     sends no more than it saw and at most one is in flight,
-                     until the first reset after power-up.
-============  =====  ===========================================================
+The units have no width parameters of their own except the commit timeout,
+because their widths come from the package. The proofs therefore run at the
+design's widths. We chose the engine per unit: a full proof where one finishes
+within a few minutes, bounded model checking where none does.
 
-The proofs are bounded, so they hold only up to the stated depth from reset.
-The widths are those of the design (64-bit fault vectors, 96-bit times), not
-reduced. The active set changing only whole, the one-hot select of the failover
-controller and the reaction bound at the top level are checked by assertions in
-simulation only.
+.. list-table::
+   :header-rows: 1
+   :widths: 13 15 17 55
+
+   * - Proof
+     - Unit
+     - Engine, result
+     - Properties
+   * - fo_ctrl
+     - Failover controller
+     - pdr, full
+     - The select is one-hot in every cycle from the first edge of reset on.
+       Holdover and lockout run on the secondary. A clk_sys fault with
+       failover held on the primary moves the select within 11 cycles, and an
+       observed tick whose bundle carries the failover request (with clk_ref
+       up) moves it within 10 cycles. These are the specification's figures
+       for tb_status.on_secondary, so they bound the controller's share.
+   * - commit_ctrl
+     - Commit controller (16-bit timeout)
+     - pdr, full
+     - A load of the shadow set into the active set needs a pending commit and
+       comes at a tick announcing cfg_load or at the commit timeout. A load of
+       the LKG set into the active set comes at a tick announcing lkg_load. The
+       LKG set is written only at a tick announcing lkg_update. A commit
+       becomes pending only in the cycle after a request.
+   * - cfg_sets
+     - Configuration sets, default build
+     - smtbmc, depth 6
+     - From the reset set on, the active set holds or takes the whole shadow or
+       LKG set, and the LKG set holds or takes the whole active set. No
+       integrity fault is raised without a flipped bit.
+   * - fault_core
+     - Fault core and its inverted-state copy
+     - pdr, full
+     - A confirmation is the rising edge of the enabled input. Status rises
+       only with a confirmation and falls only by a W1C of a low input. Every
+       cycle with a confirmation writes one log entry with that vector and the
+       next sequence number, or counts one overflow. The log counters follow
+       the writes and retires, safe_state holds until reset, and the copy
+       gives the same outputs and decoded state.
+   * - fault_react
+     - Fault core
+     - k-induction (k = 4), full
+     - A confirmed fault has its status bit set in the same cycle. irq, nmi
+       and reset_req equal the OR of the status bits with that reaction, and
+       such a status bit sets safe_state, with no delay. The failover request
+       follows the enabled live inputs one edge later.
+   * - out_stage
+     - Output stage
+     - k-induction (k = 8), full
+     - While tb_valid stays high, tb_time never decreases, for any source
+       values, select, switch and offset inputs. A held output raises the
+       monotonic fault.
+   * - event_bridge
+     - Sys-side event crossing
+     - smtbmc, depth 40
+     - On two free-running clocks (depth in steps of the global clock), clk_ref
+       sees no more events than clk_sys sent, clk_sys sends no more than it saw
+       and at most one is in flight, until the first reset after power-up.
+
+The whole run took 2.5 minutes of processor time, most of it in cfg_sets (88 s)
+and fault_core (41 s). In a bounded proof the first cycles are spent leaving
+reset. For example, the output stage first shows two valid cycles in a row at
+step 12, so its former depth of 16 checked only four of them. The cfg_sets
+proof is bounded because its three sets and their complements hold about 10,000
+register bits, and depth 7 already took minutes. The event crossing failed
+k-induction at k = 12 on unreachable counter states, and pdr did not finish in
+five minutes.
+
+Properties whose configuration input may change are checked only across an
+edge at which it held, because the specification leaves open whether a
+reaction uses the set before or after a load in the same cycle.
+
+Each property of fo_ctrl, commit_ctrl, cfg_sets and the new fault_core
+reactions is also written as a concurrent assertion in
+dv/formal/wtb_formal_sva.sv, which binds into every instance of the four units
+(the lockstep copies included). The tests top_formal_sva_sys_fault (the
+sys_fault_failover scenario) and top_formal_sva_detector (the discontinuity
+scenario) run them in both simulators. Planted false assertions showed that
+these runs reach a commit load, irq, the failover request of the fault unit and
+both switch paths. The rules of out_stage and event_bridge run in the
+designers' bound checkers.
+
+Gate-level runs
+===============
+
+dv/gate/tb_gate.v is a plain Verilog test of the netlist. Both clocks run at
+their nominal periods and both resets are held for five clk_ref cycles. During
+reset every output must be known and at its reset value. The test then reads
+ID, waits for tb_valid, unlocks, enables fault 32 (fault_in[0]) with the
+reset_req reaction and commits. It polls STATUS until the commit is applied and
+reads the active FAULT_CFG word back. While tb_valid is high tb_time must never
+decrease, and on the primary with no status bit set it must advance by exactly
+PRI_INC per clk_sys cycle, over at least 2,000 cycles. fault_in[0] is then
+raised, and reset_req must be low after the second clk_ref edge and high after
+the third, where the first edge is the one that samples the pin. The status bit
+is read back through the ref window, and reset_req must stay high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Make target
+     - What it runs
+   * - gate-sim
+     - tb_gate on the netlist in Icarus Verilog 13 with the ASAP7 cell models.
+       Not yet finished on this release (see the known issues).
+   * - gate-x
+     - tb_gate in the second simulator from unknown values, with the cells'
+       timing paths off. On the synthesized default build it passed with
+       tb_valid high 169 clk_sys cycles after reset, the commit applied at the
+       107th poll and the rate checked over 9,184 cycles, the same figures as
+       the same test on the RTL.
+
+Both take $(BUILD_DIR)/synth/<build>/netlist.v (GATE_BUILD, default
+``default``) and synthesize it first when it is missing. GATE_NETLIST names
+another netlist, such as a routed one. Neither target is in CI. A run from
+X of the netlist with rst_sys_n never asserted showed the test reporting the
+unknown outputs.
 
 Not yet built
 =============
 
-Every unit is built and has its unit and top-level tests. The pnr target, the
-equivalence check of a netlist and the gate-level test do not exist yet, and the
+Every unit is built and has its unit and top-level tests. The pnr target and the
+equivalence check of a netlist do not exist yet, and the
 coverage and synth targets are not part of CI. The top-level tests listed as
 planned do not exist. Open failures stay in the known issues list.
