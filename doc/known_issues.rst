@@ -61,9 +61,9 @@ Checks not run
      - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
        the RTL has been run, so the timing figures rest on the synthesis estimate alone.
    * - Gate-level simulation
-     - ``make gate-x`` passes on the synthesized default build. ``make gate-sim`` (Icarus
-       Verilog) had not finished its first run on it when this list was written. The
-       minimal build's netlist and a routed netlist have not been simulated.
+     - ``make gate-sim`` and ``make gate-x`` pass on the synthesized default build. The
+       minimal build's netlist and a routed netlist have not been simulated, and the
+       gate-level test covers one scenario with no reset of one domain alone.
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout, so every proof runs
        at the design's widths. Two proofs of ``make formal`` stay bounded: cfg_sets at

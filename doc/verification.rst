@@ -730,15 +730,15 @@ Properties whose configuration input may change are checked only across an
 edge at which it held, because the specification leaves open whether a
 reaction uses the set before or after a load in the same cycle.
 
-Each property of fo_ctrl, commit_ctrl, cfg_sets and the new fault_core
-reactions is also written as a concurrent assertion in
+Each property of fo_ctrl, commit_ctrl, cfg_sets and fault_react is also
+written as a concurrent assertion in
 dv/formal/wtb_formal_sva.sv, which binds into every instance of the four units
 (the lockstep copies included). The tests top_formal_sva_sys_fault (the
 sys_fault_failover scenario) and top_formal_sva_detector (the discontinuity
 scenario) run them in both simulators. Planted false assertions showed that
 these runs reach a commit load, irq, the failover request of the fault unit and
-both switch paths. The rules of out_stage and event_bridge run in the
-designers' bound checkers.
+both switch paths. The rules of out_stage, event_bridge and the log of
+fault_core run in the designers' bound checkers.
 
 Gate-level runs
 ===============
@@ -763,13 +763,17 @@ is read back through the ref window, and reset_req must stay high.
      - What it runs
    * - gate-sim
      - tb_gate on the netlist in Icarus Verilog 13 with the ASAP7 cell models.
-       Not yet finished on this release (see the known issues).
+       On the synthesized default build it passed in 10.5 minutes. Icarus notes that it does not support the ifnone paths in
+       the timing blocks of three sequential cells, which a run without
+       specify delays does not use.
    * - gate-x
      - tb_gate in the second simulator from unknown values, with the cells'
-       timing paths off. On the synthesized default build it passed with
-       tb_valid high 169 clk_sys cycles after reset, the commit applied at the
-       107th poll and the rate checked over 9,184 cycles, the same figures as
-       the same test on the RTL.
+       timing paths off. On the synthesized default build it passed in about
+       ten seconds once compiled.
+
+In both simulators the netlist gave tb_valid high 169 clk_sys cycles after
+reset, the commit applied at the 107th poll of STATUS and the rate checked over
+9,184 cycles, the same figures as the test on the RTL.
 
 Both take $(BUILD_DIR)/synth/<build>/netlist.v (GATE_BUILD, default
 ``default``) and synthesize it first when it is missing. GATE_NETLIST names
