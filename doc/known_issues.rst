@@ -14,7 +14,8 @@ Every unit of the specification is built, the three optional units included.
 Known failing tests
 ===================
 
-These tests are listed in dv/known_fail.mk. They run and report, but do not fail CI.
+These tests and proofs are listed in dv/known_fail.mk. They run and report, but do not fail
+CI.
 
 .. list-table::
    :header-rows: 1
@@ -35,6 +36,16 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
+   * - commit_timeout (proof)
+     - A pending commit must be copied to the active set after COMMIT_TIMEOUT cycles of
+       clk_ref in reset or declared lost. When the timeout of one commit fires in the same
+       clk_sys cycle as the tick that loads that commit (the first tick after a stall, with
+       cfg_load), the commit controller gives the next commit no timeout copy. In the
+       counterexample the next commit sees clk_ref in reset at a COMMIT_TIMEOUT of 0 and
+       gets no copy. An earlier run with a looser environment kept clk_ref in reset for 13
+       cycles, and the commit was loaded only by the next tick. With that coincidence
+       excluded the proof passes at depth 40 with the exact bound. The case is with the
+       commit controller's owner.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but from about 754 us on
@@ -65,9 +76,10 @@ Checks not run
        minimal build's netlist and a routed netlist have not been simulated, and the
        gate-level test covers one scenario with no reset of one domain alone.
    * - Formal proofs at reduced widths
-     - The units have no width parameters except the commit timeout, so every proof runs
-       at the design's widths. Two proofs of ``make formal`` stay bounded: cfg_sets at
-       depth 6 and event_bridge at depth 40. cfg_sets covers the default build only,
+     - The units have no width parameters except the commit timeout, so every proof but
+       commit_timeout (a 4-bit timeout) runs at the design's widths. Three proofs of
+       ``make formal`` stay bounded: cfg_sets at depth 6, event_bridge at depth 40 and
+       commit_timeout at depth 40, which fails (see Known failing tests). cfg_sets covers the default build only,
        because the minimal build does not store the freshness words and SELFTEST_CTRL, so
        its active set differs from the reset set there. The reaction bound from a fault_in
        pin to the reaction pins is checked by the gate-level test and in simulation, and

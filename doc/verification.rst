@@ -682,6 +682,17 @@ within a few minutes, bounded model checking where none does.
        the LKG set into the active set comes at a tick announcing lkg_load. The
        LKG set is written only at a tick announcing lkg_update. A commit
        becomes pending only in the cycle after a request.
+   * - commit_timeout
+     - Commit controller (4-bit timeout)
+     - smtbmc, depth 40, fails
+     - A pending commit is loaded from the shadow set within COMMIT_TIMEOUT
+       cycles of clk_ref being in reset or declared lost, counted from the
+       last observed tick, with one cycle added for each rollback load (the
+       rollback wins). The environment keeps ticks at least 6 cycles apart and
+       away from a clk_ref reset, declares clk_ref lost only after 10 cycles
+       without a tick and ends the declaration after the next tick, never
+       announces cfg_load and lkg_load at one tick, and holds COMMIT_TIMEOUT.
+       The proof fails (see the known issues).
    * - cfg_sets
      - Configuration sets, default build
      - smtbmc, depth 6
@@ -721,17 +732,17 @@ The whole run took 2.5 minutes of processor time, most of it in cfg_sets (88 s)
 and fault_core (41 s). In a bounded proof the first cycles are spent leaving
 reset. For example, the output stage first shows two valid cycles in a row at
 step 12, so its former depth of 16 checked only four of them. The cfg_sets
-proof is bounded because its three sets and their complements hold about 10,000
-register bits, and depth 7 already took minutes. The event crossing failed
-k-induction at k = 12 on unreachable counter states, and pdr did not finish in
+proof is bounded because it holds three whole sets and their complements, and
+depth 8 took seven minutes, while pdr and k-induction did not finish in 400 s.
+The event crossing's induction step failed at k = 12, and pdr did not finish in
 five minutes.
 
 Properties whose configuration input may change are checked only across an
 edge at which it held, because the specification leaves open whether a
 reaction uses the set before or after a load in the same cycle.
 
-Each property of fo_ctrl, commit_ctrl, cfg_sets and fault_react is also
-written as a concurrent assertion in
+Each property of fo_ctrl, commit_ctrl, commit_timeout, cfg_sets and
+fault_react is also written as a concurrent assertion in
 dv/formal/wtb_formal_sva.sv, which binds into every instance of the four units
 (the lockstep copies included). The tests top_formal_sva_sys_fault (the
 sys_fault_failover scenario) and top_formal_sva_detector (the discontinuity

@@ -4,3 +4,4 @@
 KNOWN_FAIL += servo_hold_fast  # restores the integrator from inside the loop's settling, 1.075 ppm against 1 ppm
 KNOWN_FAIL += top_servo_model  # reads an XC_OFFSET that disagrees with the model from slot 25 on, cause open
 KNOWN_FAIL += selftest_pair  # second simulator only: its own APB driver sees protected writes refused near 754 us, cause open
+KNOWN_FAIL += commit_timeout  # proof: a commit timeout that meets a tick load leaves the next commit without its timeout copy

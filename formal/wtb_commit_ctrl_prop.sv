@@ -1,9 +1,10 @@
 // Proof harness of the commit controller: the sets are loaded only at a commit, a rollback
-// or an LKG update
+// or an LKG update, or with TIMEOUT_BOUND set, the commit timeout loads the shadow set in time
 module wtb_commit_ctrl_prop
   import wtb_pkg::*;
 #(
-    parameter int unsigned TIMEOUT_W = 16
+    parameter int unsigned TIMEOUT_W = 16,
+    parameter bit TIMEOUT_BOUND = 1'b0
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -78,9 +79,69 @@ module wtb_commit_ctrl_prop
     end
   end
 
+  // COMMIT_TIMEOUT is a register, so it holds while the proof counts against it
+  logic [TIMEOUT_W-1:0] timeout_limit_q;
+
+  always_ff @(posedge clk) begin
+    timeout_limit_q <= timeout_limit;
+  end
+
+  always_comb begin
+    if (started_q && TIMEOUT_BOUND) assume (timeout_limit == timeout_limit_q);
+  end
+
+  // A bundle announces a commit load or a rollback, never both
+  always_comb begin
+    if (TIMEOUT_BOUND) assume (!(tick_cfg_load && tick_lkg_load));
+  end
+
+  // Ticks come at most every TICK_GAP cycles and never while clk_ref is in reset. clk_ref is
+  // declared lost only after LOST_QUIET cycles without a tick out of a clk_sys reset, and the
+  // declaration ends after the next tick.
+  localparam int unsigned TICK_GAP = 6;
+  localparam int unsigned LOST_QUIET = 10;
+
+  logic [3:0] quiet_q;
+  logic       tick_q;
+  logic       ref_stalled_q;
+
+  always_ff @(posedge clk) begin
+    tick_q        <= tick;
+    ref_stalled_q <= rst_n && ref_stalled;
+    if (!rst_n || tick) quiet_q <= '0;
+    else if (quiet_q != '1) quiet_q <= quiet_q + 1'b1;
+  end
+
+  always_comb begin
+    if (started_q && TIMEOUT_BOUND) begin
+      assume (!tick || quiet_q >= TICK_GAP - 1);
+      assume (!ref_stalled || ref_stalled_q || quiet_q >= LOST_QUIET);
+      assume (!ref_stalled || rst_n);
+      assume (!(ref_stalled && tick_q));
+      assume (!(ref_in_reset && tick));
+    end
+  end
+
+  // Consecutive cycles of a pending commit with clk_ref away, until the shadow set is loaded.
+  // An observed tick shows clk_ref running again and restarts the count. A rollback load wins
+  // over the timeout and delays it by one cycle, so its cycle is not counted.
+  logic [TIMEOUT_W:0] away_q;
+  logic               loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending) begin
+      away_q   <= '0;
+      loaded_q <= 1'b0;
+    end else begin
+      if (active_we && !active_from_lkg) loaded_q <= 1'b1;
+      if (!(ref_in_reset || ref_stalled) || tick) away_q <= '0;
+      else if (away_q != '1 && !(active_we && active_from_lkg)) away_q <= away_q + 1'b1;
+    end
+  end
+
   // Properties, each one expression per clock
   always_ff @(posedge clk) begin
-    if (started_q && rst_n) begin
+    if (started_q && rst_n && !TIMEOUT_BOUND) begin
       // a load of the shadow set needs a pending commit, at its tick or at the timeout
       assert (!(active_we && !active_from_lkg) || pending);
       assert (!(active_we && !active_from_lkg) || (tick && tick_cfg_load) || timeout_event);
@@ -90,6 +151,10 @@ module wtb_commit_ctrl_prop
       assert (!lkg_we || (tick && tick_lkg_update));
       // a commit becomes pending only when software asked for one
       assert (!(pending && !pending_q) || requested_q);
+    end
+    if (started_q && rst_n && TIMEOUT_BOUND) begin
+      // the commit timeout loads the shadow set within COMMIT_TIMEOUT cycles
+      assert (loaded_q || away_q <= (TIMEOUT_W + 1)'(timeout_limit));
     end
   end
 

@@ -42,19 +42,24 @@ module wtb_fo_ctrl_sva (
 endmodule
 
 // Commit controller
-module wtb_commit_ctrl_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic commit_start,
-    input logic tick,
-    input logic tick_cfg_load,
-    input logic tick_lkg_load,
-    input logic tick_lkg_update,
-    input logic active_we,
-    input logic active_from_lkg,
-    input logic lkg_we,
-    input logic pending,
-    input logic timeout_event
+module wtb_commit_ctrl_sva #(
+    parameter int unsigned TIMEOUT_W = 16
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [TIMEOUT_W-1:0] timeout_limit,
+    input logic                 ref_in_reset,
+    input logic                 ref_stalled,
+    input logic                 commit_start,
+    input logic                 tick,
+    input logic                 tick_cfg_load,
+    input logic                 tick_lkg_load,
+    input logic                 tick_lkg_update,
+    input logic                 active_we,
+    input logic                 active_from_lkg,
+    input logic                 lkg_we,
+    input logic                 pending,
+    input logic                 timeout_event
 );
 
   a_commit_load :
@@ -74,6 +79,26 @@ module wtb_commit_ctrl_sva (
   a_pending_rise :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(pending) |-> $past(commit_start))
   else $error("ASSERTION FAILED: commit pending without a request");
+
+  // Cycles of a pending commit with clk_ref away, restarted by an observed tick
+  logic [TIMEOUT_W:0] away_q;
+  logic               loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending) begin
+      away_q   <= '0;
+      loaded_q <= 1'b0;
+    end else begin
+      if (active_we && !active_from_lkg) loaded_q <= 1'b1;
+      if (!(ref_in_reset || ref_stalled) || tick) away_q <= '0;
+      else if (away_q != '1 && !(active_we && active_from_lkg)) away_q <= away_q + 1'b1;
+    end
+  end
+
+  a_timeout_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !loaded_q |-> away_q <= (TIMEOUT_W + 1)'(timeout_limit))
+  else $error("ASSERTION FAILED: commit timeout did not load the shadow set in time");
 
 endmodule
 
@@ -170,9 +195,14 @@ bind wtb_fo_ctrl wtb_fo_ctrl_sva u_fo_ctrl_sva (
     .lockout     (lockout)
 );
 
-bind wtb_commit_ctrl wtb_commit_ctrl_sva u_commit_ctrl_sva (
+bind wtb_commit_ctrl wtb_commit_ctrl_sva #(
+    .TIMEOUT_W(TIMEOUT_W)
+) u_commit_ctrl_sva (
     .clk            (clk),
     .rst_n          (rst_n),
+    .timeout_limit  (timeout_limit),
+    .ref_in_reset   (ref_in_reset),
+    .ref_stalled    (ref_stalled),
     .commit_start   (commit_start),
     .tick           (tick),
     .tick_cfg_load  (tick_cfg_load),
