@@ -5,11 +5,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL wtb_pkg.sv wtb_commit_ctrl.sv wtb_prop_start.sv wtb_commit_ctrl_prop.sv --top wtb_commit_ctrl_prop
+read_slang -D FORMAL wtb_pkg.sv wtb_commit_ctrl.sv wtb_prop_start.sv wtb_commit_away.sv wtb_commit_ctrl_prop.sv --top wtb_commit_ctrl_prop
 prep -top wtb_commit_ctrl_prop
 
 [files]
 ../rtl/wtb_pkg.sv
 ../rtl/wtb_commit_ctrl.sv
 wtb_prop_start.sv
+wtb_commit_away.sv
 wtb_commit_ctrl_prop.sv

@@ -122,22 +122,24 @@ module wtb_commit_ctrl_prop
     end
   end
 
-  // Consecutive cycles of a pending commit with clk_ref away, until the shadow set is loaded.
-  // An observed tick shows clk_ref running again and restarts the count. A rollback load wins
-  // over the timeout and delays it by one cycle, so its cycle is not counted.
+  // Cycles of a pending commit with clk_ref away, until the shadow set is loaded
   logic [TIMEOUT_W:0] away_q;
   logic               loaded_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !pending) begin
-      away_q   <= '0;
-      loaded_q <= 1'b0;
-    end else begin
-      if (active_we && !active_from_lkg) loaded_q <= 1'b1;
-      if (!(ref_in_reset || ref_stalled) || tick) away_q <= '0;
-      else if (away_q != '1 && !(active_we && active_from_lkg)) away_q <= away_q + 1'b1;
-    end
-  end
+  wtb_commit_away #(
+      .TIMEOUT_W(TIMEOUT_W)
+  ) u_away (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pending        (pending),
+      .tick           (tick),
+      .ref_in_reset   (ref_in_reset),
+      .ref_stalled    (ref_stalled),
+      .active_we      (active_we),
+      .active_from_lkg(active_from_lkg),
+      .away           (away_q),
+      .loaded         (loaded_q)
+  );
 
   // Properties, each one expression per clock
   always_ff @(posedge clk) begin

@@ -84,16 +84,20 @@ module wtb_commit_ctrl_sva #(
   logic [TIMEOUT_W:0] away_q;
   logic               loaded_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !pending) begin
-      away_q   <= '0;
-      loaded_q <= 1'b0;
-    end else begin
-      if (active_we && !active_from_lkg) loaded_q <= 1'b1;
-      if (!(ref_in_reset || ref_stalled) || tick) away_q <= '0;
-      else if (away_q != '1 && !(active_we && active_from_lkg)) away_q <= away_q + 1'b1;
-    end
-  end
+  wtb_commit_away #(
+      .TIMEOUT_W(TIMEOUT_W)
+  ) u_away (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pending        (pending),
+      .tick           (tick),
+      .ref_in_reset   (ref_in_reset),
+      .ref_stalled    (ref_stalled),
+      .active_we      (active_we),
+      .active_from_lkg(active_from_lkg),
+      .away           (away_q),
+      .loaded         (loaded_q)
+  );
 
   a_timeout_load :
   assert property (@(posedge clk) disable iff (!rst_n)
