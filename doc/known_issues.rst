@@ -14,7 +14,8 @@ Every unit of the specification is built, the three optional units included.
 Known failing tests
 ===================
 
-These tests are listed in dv/known_fail.mk. They run and report, but do not fail CI.
+These tests and proofs are listed in dv/known_fail.mk. They run and report, but do not fail
+CI.
 
 .. list-table::
    :header-rows: 1
@@ -42,6 +43,16 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
+   * - commit_timeout (proof)
+     - A pending commit must be copied to the active set after COMMIT_TIMEOUT cycles of
+       clk_ref in reset or declared lost. When the timeout of one commit fires in the same
+       clk_sys cycle as the tick that loads that commit (the first tick after a stall, with
+       cfg_load), the commit controller gives the next commit no timeout copy. In the
+       counterexample the next commit sees clk_ref in reset at a COMMIT_TIMEOUT of 0 and
+       gets no copy. An earlier run with a looser environment kept clk_ref in reset for 13
+       cycles, and the commit was loaded only by the next tick. With that coincidence
+       excluded the proof passes at depth 40 with the exact bound. The case is with the
+       commit controller's owner.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but at about 754 us the
@@ -72,11 +83,18 @@ Checks not run
      - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
        the RTL has been run, so the timing figures rest on the synthesis estimate alone.
    * - Gate-level simulation
-     - The synthesized netlist has not been simulated.
+     - ``make gate-sim`` and ``make gate-x`` pass on the synthesized default build. The
+       minimal build's netlist and a routed netlist have not been simulated, and the
+       gate-level test covers one scenario with no reset of one domain alone.
    * - Formal proofs at reduced widths
-     - The three proofs of ``make formal`` are bounded (depths 16 to 40) and run at the
-       design's own widths. The one-hot select, the active set changing only whole and the
-       reaction bound at the top level are checked in simulation only.
+     - The units have no width parameters except the commit timeout, so every proof but
+       commit_timeout (a 4-bit timeout) runs at the design's widths. Three proofs of
+       ``make formal`` stay bounded: cfg_sets at depth 6, event_bridge at depth 40 and
+       commit_timeout at depth 40, which fails (see Known failing tests). cfg_sets covers the default build only,
+       because the minimal build does not store the freshness words and SELFTEST_CTRL, so
+       its active set differs from the reset set there. The reaction bound from a fault_in
+       pin to the reaction pins is checked by the gate-level test and in simulation, and
+       proved only at the fault core's ports.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
 
@@ -261,6 +279,18 @@ These behaviours are known and are not covered by a failing test.
        their first evaluation. The deferral of a load while clk_sys has not taken the previous
        one, a commit pending across a clk_ref reset and the one-cycle order of a commit timeout
        and a rollback load are not modelled.
+   * - Proof assumptions
+     - The switch bound of fo_ctrl is proved for the select, not for
+       tb_status.on_secondary, so the output stage's delay is not part of it. It counts
+       from a clk_sys fault level that stays high, and from ticks observed while clk_ref is
+       up. A failover request seen at a tick while clk_ref is declared lost is held by the
+       controller, and no proof covers when that request acts. The reactions of the fault
+       core are checked only across an edge at which its configuration held.
+   * - Assertions of the proofs in simulation
+     - The concurrent assertions of dv/formal run in two scenarios. Planted false
+       assertions showed that these reach a commit load, irq, the failover request of the
+       fault unit and both switch paths. Whether they reach a rollback, an LKG update or a
+       commit timeout was not checked.
    * - Servo at the top level
      - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
        that a second read agrees, so an update taken on a later pair would show as a trim

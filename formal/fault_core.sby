@@ -1,15 +1,15 @@
 [options]
-mode bmc
-depth 24
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
-read_slang -D FORMAL wtb_pkg.sv wtb_fault_core.sv wtb_fault_core_prop.sv --top wtb_fault_core_prop
+read_slang -D FORMAL wtb_pkg.sv wtb_fault_core.sv wtb_prop_start.sv wtb_fault_core_prop.sv --top wtb_fault_core_prop
 prep -top wtb_fault_core_prop
 
 [files]
 ../rtl/wtb_pkg.sv
 ../rtl/wtb_fault_core.sv
+wtb_prop_start.sv
 wtb_fault_core_prop.sv
