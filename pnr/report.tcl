@@ -1,0 +1,108 @@
+# Figures of a finished layout, read back from its DEF and SPEF by OpenROAD
+#
+# Environment: PNR_RESULTS and PNR_REPORTS (the flow's results and reports folders),
+# PNR_SDC (the design's constraints) and PLATFORM_DIR (the ASAP7 platform folder).
+
+proc fail {message} {
+  puts "ERROR: $message"
+  exit 1
+}
+
+foreach name {PNR_RESULTS PNR_REPORTS PNR_SDC PLATFORM_DIR} {
+  if {![info exists ::env($name)]} {
+    fail "$name is not set"
+  }
+}
+set results $::env(PNR_RESULTS)
+set platform $::env(PLATFORM_DIR)
+foreach file [list $results/6_final.def $results/6_final.spef $::env(PNR_REPORTS)/5_route_drc.rpt] {
+  if {![file exists $file]} {
+    fail "$file is missing"
+  }
+}
+
+# Libraries of both corners, the same files as the flow's corners
+set lib_dir $platform/lib/NLDM
+define_corners WC BC
+foreach {corner tag} {WC SS BC FF} {
+  foreach {group issue} {AO 211120 INVBUF 220122 OA 211120 SIMPLE 211120} {
+    read_liberty -corner $corner $lib_dir/asap7sc7p5t_${group}_RVT_${tag}_nldm_${issue}.lib.gz
+  }
+  read_liberty -corner $corner $lib_dir/asap7sc7p5t_SEQ_RVT_${tag}_nldm_220123.lib
+}
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+read_def $results/6_final.def
+read_sdc $::env(PNR_SDC)
+set_propagated_clock [all_clocks]
+read_spef -corner WC $results/6_final.spef
+read_spef -corner BC $results/6_final.spef
+
+# Cells
+set block [ord::get_db_block]
+set logic 0
+set physical 0
+set flops 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {[string match CORE_* $type] && $type ne "CORE"} {
+    incr physical
+    continue
+  }
+  if {[$master isFiller]} {
+    incr physical
+    continue
+  }
+  incr logic
+  if {[$master isSequential]} {
+    incr flops
+  }
+}
+puts "cells: $logic"
+puts "flip-flops: $flops"
+puts "physical cells: $physical"
+
+# Routing: every signal net with more than one pin has wires
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 20} {
+      puts "unrouted net: [$net getName]"
+    }
+  }
+}
+puts "signal nets: $nets"
+puts "unrouted nets: $unrouted"
+
+# Router DRC report: one entry per violation
+set drc [open $::env(PNR_REPORTS)/5_route_drc.rpt]
+set violations [regexp -all -line {^\s*violation type:} [read $drc]]
+close $drc
+puts "router drc violations: $violations"
+
+# Timing per corner
+foreach corner {WC BC} {
+  puts "setup slack $corner: [format %.1f [sta::worst_slack -scene $corner -max]]"
+  puts "hold slack $corner: [format %.1f [sta::worst_slack -scene $corner -min]]"
+}
+foreach corner {WC BC} {
+  foreach kind {max min} {
+    puts "== worst $kind path, corner $corner"
+    report_checks -path_delay $kind -scenes $corner -format full_clock_expanded -digits 1
+  }
+}
+foreach corner {WC BC} {
+  puts "== unconstrained and limit checks, corner $corner"
+  report_check_types -scenes $corner -max_slew -max_capacitance -max_fanout -violators
+}
