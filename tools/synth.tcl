@@ -1,6 +1,6 @@
 # Synthesis of one build of the design with gatesyn
 #
-# gatesyn tools/synth.tcl top=T files=LIST sdc=SDC out=DIR threads=N libs='..' dont_use='..' params='N=V ..'
+# gatesyn tools/synth.tcl top=T files=LIST sdc=SDC out=DIR threads=N libs='..' dont_use='..' params='N=V ..' [stages=DIR]
 # writes DIR/netlist.v, DIR/removed.txt, DIR/estimate.txt, DIR/slack_<clock>.txt, DIR/endpoints.txt and DIR/cells.txt
 
 foreach word $argv {
@@ -43,7 +43,11 @@ set_design_rules -same_polarity
 set_reset_inputs {rst_sys_n rst_ref_n}
 
 read_sdc $arg(sdc)
-synthesize -removed $arg(out)/removed.txt
+set synth_options [list -removed $arg(out)/removed.txt]
+if {[info exists arg(stages)]} {
+  lappend synth_options -stages $arg(stages)
+}
+synthesize {*}$synth_options
 
 write_netlist $arg(out)/netlist.v
 report_estimate -path_count 4 > $arg(out)/estimate.txt

@@ -18,6 +18,7 @@ alt_sim = $(POPPY) sim --messages verilator --timescale 1ns/1ps --cache $(4) --t
 # Synthesis to ASAP7, slow corner, with the design's constraints
 #
 # Each build goes to $(SYNTH_OUT)/<build>: netlist.v, log.txt, estimate.txt, slack_<clock>.txt,
+# stages/ (the inner stages that guide the equivalence check),
 # removed.txt (register bits without a flip-flop, and why), removed_by_register.txt and summary.txt.
 # The run fails if a register pair of syn/redundant.txt, its compare, or a register named there
 # is missing from the netlist, or if the clk_sys slack is below SYNTH_MIN_SLACK of its period.
@@ -39,7 +40,7 @@ synth-%: rtl-check
 	@echo "synthesis of the $* build (log in $(SYNTH_OUT)/$*/log.txt)"
 	@$(GATESYN) tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(SYNTH_SDC) out=$(SYNTH_OUT)/$* \
 	  threads=$(SYNTH_THREADS) 'libs=$(SYNTH_LIBS)' 'dont_use=$(SYNTH_DONT_USE)' \
-	  'params=$(patsubst -G%,%,$(PARAMS_$*))' 'clocks=$(SYNTH_CLOCKS)' \
+	  'params=$(patsubst -G%,%,$(PARAMS_$*))' 'clocks=$(SYNTH_CLOCKS)' stages=$(SYNTH_OUT)/$*/stages \
 	  > $(SYNTH_OUT)/$*/log.txt 2>&1 || { tail -n 40 $(SYNTH_OUT)/$*/log.txt; exit 1; }
 	@python3 tools/synth_report.py --dir $(SYNTH_OUT)/$* --build $* --sdc $(SYNTH_SDC) \
 	  --clocks $(SYNTH_CLOCKS) --redundant $(SYNTH_REDUNDANT) --min-slack $(SYNTH_MIN_SLACK)
@@ -56,3 +57,94 @@ synth:
 	  $(MAKE) --no-print-directory synth-$$build || status=1; \
 	done; \
 	exit $$status
+
+# Place and route: the stock flow scripts with laypnr as their OpenROAD
+#
+# make pnr-<build> lays out the netlist of a finished synth-<build> into $(PNR_OUT)/<build>;
+# make pnr synthesizes and lays out every build of PNR_BUILDS. The flow's own log goes to
+# $(PNR_OUT)/<build>/flow.txt and the figures of pnr/report.tcl to report.txt beside it.
+LAYPNR     ?= laypnr
+OPENROAD   ?= openroad
+PNR_CONFIG ?= pnr/config.mk
+PNR_OUT    ?= $(BUILD_DIR)/pnr
+PNR_CORES  ?= 3
+PNR_BUILDS ?= minimal
+PNR_TARGET ?= finish
+
+pnr-%: rtl-check
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set, the flow scripts cannot be found" >&2; exit 1; }
+	@test -s $(SYNTH_OUT)/$*/netlist.v || { echo "ERROR: $(SYNTH_OUT)/$*/netlist.v is missing, run make synth-$* first" >&2; exit 1; }
+	@command -v $(LAYPNR) > /dev/null || { echo "ERROR: $(LAYPNR) is not on PATH" >&2; exit 1; }
+	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*
+	@echo "layout of the $* build (log in $(PNR_OUT)/$*/flow.txt)"
+	@TMPDIR=/tmp $(MAKE) --no-print-directory -C $(PNR_OUT)/$* -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) PNR_BUILD=$* \
+	  PNR_NETLIST=$(abspath $(SYNTH_OUT)/$*/netlist.v) PNR_SDC=$(abspath $(SYNTH_SDC)) \
+	  $(PNR_TARGET) > $(PNR_OUT)/$*/flow.txt 2>&1 || { tail -n 40 $(PNR_OUT)/$*/flow.txt; exit 1; }
+	@PNR_RESULTS=$(abspath $(PNR_OUT)/$*)/results/asap7/wtb_top_$*/base \
+	  PNR_REPORTS=$(abspath $(PNR_OUT)/$*)/reports/asap7/wtb_top_$*/base \
+	  PNR_SDC=$(abspath $(SYNTH_SDC)) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  $(OPENROAD) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
+	  || { tail -n 40 $(PNR_OUT)/$*/report.txt; exit 1; }
+	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $*
+
+.PHONY: pnr
+pnr:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build pnr-$$build || status=1; \
+	done; \
+	exit $$status
+
+# Equivalence of a netlist with the RTL of its build
+#
+# make eq-synth-<build> checks $(SYNTH_OUT)/<build>/netlist.v and make eq-pnr-<build> the routed
+# netlist of pnr-<build>, both guided by the stages of the synthesis. Each check runs in
+# $(EQ_OUT)/<kind>-<build> with its inputs in the folder in/ below, and passes on exit 0 alone.
+# Both clocks are listed and the pulse rule is off, because the two clock domains meet in the
+# synchronizers and the check cannot time a crossing.
+EQCHECK    ?= eqcheck
+EQ_OUT     ?= $(BUILD_DIR)/eq
+EQ_THREADS ?= 3
+EQ_WALL    ?= 3600
+EQ_NETLIST_synth = $(SYNTH_OUT)/$(1)/netlist.v
+EQ_NETLIST_pnr   = $(PNR_OUT)/$(1)/results/asap7/wtb_top_$(1)/base/6_final.v
+
+# $(1) kind (synth or pnr), $(2) build
+define eq_rule
+.PHONY: eq-$(1)-%
+eq-$(1)-%: rtl-check
+	@test -s $$(call EQ_NETLIST_$(1),$$*) || { echo "ERROR: $$(call EQ_NETLIST_$(1),$$*) is missing" >&2; exit 1; }
+	@test -d $$(SYNTH_OUT)/$$*/stages || { echo "ERROR: $$(SYNTH_OUT)/$$*/stages is missing, run make synth-$$* first" >&2; exit 1; }
+	@rm -rf $$(EQ_OUT)/$(1)-$$* && mkdir -p $$(EQ_OUT)/$(1)-$$*/in
+	@echo "equivalence of the $(1) netlist of the $$* build (log in $$(EQ_OUT)/$(1)-$$*/log.txt)"
+	@$$(GATESYN) ref --top $$(TOP) $$(PARAMS_$$*) $$(addprefix --lib ,$$(SYNTH_LIBS)) \
+	  --findings $$(EQ_OUT)/$(1)-$$*/in/findings.txt -o $$(EQ_OUT)/$(1)-$$*/in/ref.v -f $$(RTL_F) \
+	  > $$(EQ_OUT)/$(1)-$$*/ref_log.txt 2>&1 || { tail -n 20 $$(EQ_OUT)/$(1)-$$*/ref_log.txt; exit 1; }
+	@cp $$(call EQ_NETLIST_$(1),$$*) $$(EQ_OUT)/$(1)-$$*/in/net.v
+	@cp -r $$(SYNTH_OUT)/$$*/stages $$(EQ_OUT)/$(1)-$$*/in/stages
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$$(TOP)'"; \
+	   echo "verilog_design2_top: '$$(TOP)'"; \
+	   echo "liberty_files: [$$(subst $$(space),$$(comma) ,$$(strip $$(SYNTH_LIBS)))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: [$$(subst $$(space),$$(comma) ,$$(strip $$(SYNTH_CLOCKS)))]"; \
+	   echo "control_rule: off"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: $$(EQ_THREADS)"; \
+	   echo "budget_wall_s: $$(EQ_WALL)"; \
+	   echo "report_json: report.json"; \
+	 } > $$(EQ_OUT)/$(1)-$$*/job.yaml
+	@rc=0; cd $$(EQ_OUT)/$(1)-$$* && $$(EQCHECK) --config job.yaml > log.txt 2>&1 || rc=$$$$?; \
+	if [ $$$$rc -eq 0 ]; then echo "PASS $(1) netlist of the $$* build is equivalent to its RTL"; \
+	else tail -n 20 log.txt; echo "FAIL $(1) netlist of the $$* build: eqcheck exit $$$$rc"; exit 1; fi
+endef
+space := $(subst ,, )
+comma := ,
+$(eval $(call eq_rule,synth))
+$(eval $(call eq_rule,pnr))
