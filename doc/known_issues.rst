@@ -28,13 +28,6 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        primary's rate before the fault, against the test's own limit of 1 ppm. Restoring the
        whole trim gave -0.819 ppm in the same test. A restore point that late in the settling
        is outside the servo phase target, which starts after 64 windows.
-   * - top_servo_model
-     - Passes its first 24 slots, then from slot 25 on reads an XC_OFFSET whose error the
-       servo model saturates to -2^31 (slots 25, 31 and 36), after which the model's trim
-       leaves the design's. It passed on its own branch before the self-test, the ref-window
-       crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
-       _HI taken across a pair update, or an offset the register should not show, are the
-       suspects. The cause is open. top_servo_phase measures the same targets and passes.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but from about 754 us on

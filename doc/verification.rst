@@ -394,7 +394,7 @@ build except top_minimal.
    * - top_minimal
      - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
    * - top_servo_model
-     - clk_sys +50 ppm from power-on: the boundary pair's offset and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18)
+     - clk_sys +50 ppm from power-on: the boundary pair's offset read as it replaces the pair before it, with LO read again after HI to show that no later pair came in between, and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18)
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
    * - top_rollback
@@ -493,12 +493,12 @@ design) and stays empty until then.
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model, top_servo_phase
      - test
-     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track), 1.484 ns
+     - 0.015 ns (servo_lock), 1.296 ns with ramp and jitter (servo_track), 0.731 ns
        (top_servo_model), 1.046 ns with jitter on both clocks (top_servo_phase)
    * - Trimmed increment within 2 LSB of a real-valued model
      - servo_gains (unit), top_servo_model, top_servo_phase
      - test
-     - 0.487 LSB worst (servo_gains), 0.424 LSB worst over 84 updates (top_servo_model),
+     - 0.487 LSB worst (servo_gains), 0.489 LSB worst over 84 updates (top_servo_model),
        0.000 LSB over 72 updates (top_servo_phase)
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random (40 commits in CI, 1,000 in the long run)

@@ -2253,39 +2253,65 @@ task automatic test_sys_fault_events();
   check(!data[10] && !data[11], "fault status clears after the events");
 endtask
 
-// Servo loop per slot against the exact and the real-valued model, clk_sys +50 ppm from power-on.
-// The boundary pair's offset is read between positions 6 and 22, before the pair of tick 16
-// arrives, and the trim after the decision at position 32 has become visible at 41. The reset
-// gains are powers of two, so after the phase target a commit sets gains whose products need
-// the guard bits and the rounding, with a shift above 16 for Ki.
-task automatic test_servo_model();
-  wtb_servo_model servo;
-  logic [31:0] first_low;
+// Read of a ref-window register without the agent's random gap, to keep a pair read short
+task automatic read_quick(input logic [11:0] address, output logic [31:0] data);
+  bit error;
+  agent.access(address, 1'b0, 32'h0, data, error, 4'h0, 3'b001, 1'b1);
+  check(!error, $sformatf("read of 0x%03h answered with PSLVERR", address));
+endtask
+
+// XC_OFFSET of the boundary pair of the current slot
+//
+// The register shows each pair for 16 ticks, and its two words are not read as one. We therefore
+// take LO of the pair of tick 1008 late in the slot before, poll LO from position 1 until the
+// boundary pair replaces it, then read HI and LO again. An unchanged LO shows that no later pair
+// came in between, so HI belongs to the same pair.
+task automatic read_boundary_offset(input int slot, output longint offset, output int position);
+  logic [31:0] previous;
   logic [31:0] low;
   logic [31:0] high;
+  logic [31:0] low_again;
+  wait_tick_phase(SLOT_TICKS - 4);
+  read_quick(A_XC_OFFSET_LO, previous);
+  while (int'(model.tick % SLOT_TICKS) == 0 || int'(model.tick % SLOT_TICKS) >= SLOT_TICKS / 2)
+    @(posedge clk_ref);
+  do begin
+    read_quick(A_XC_OFFSET_LO, low);
+    position = int'(model.tick % SLOT_TICKS);
+  end while (low == previous && position <= 24);
+  check(low != previous, $sformatf("slot %0d: no new pair in XC_OFFSET by position %0d", slot, position));
+  read_quick(A_XC_OFFSET_HI, high);
+  read_quick(A_XC_OFFSET_LO, low_again);
+  check(low_again == low, $sformatf("slot %0d: XC_OFFSET_LO moved from %h to %h around the HI read, ended at position %0d",
+                                    slot, low, low_again, int'(model.tick % SLOT_TICKS)));
+  offset = longint'({{16{high[15]}}, high[15:0], low});
+endtask
+
+// Servo loop per slot against the exact and the real-valued model, clk_sys +50 ppm from power-on.
+// The boundary pair's offset is read as it arrives, and the trim after the decision at position 32
+// has become visible at 41. The reset gains are powers of two, so after the phase target a commit
+// sets gains whose products need the guard bits and the rounding, with a shift above 16 for Ki.
+task automatic test_servo_model();
+  wtb_servo_model servo;
   logic [31:0] status;
   logic [31:0] trim_word;
+  longint offset;
   longint error;
-  int read_position;
+  int arrival;
   int kept;
+  int latest_arrival;
   real phase_ns;
   servo = new();
   u_osc_sys.set_ppm(50.0);
-  check(model.tick < SLOT_TICKS, $sformatf("servo model started at tick %0d, after the first update", model.tick));
+  check(model.tick < SLOT_TICKS - 4, $sformatf("servo model started at tick %0d, after the first update", model.tick));
   kept = 0;
+  latest_arrival = 0;
   phase_ns = 0.0;
   for (int slot = 1; slot <= 84; slot++) begin
-    wait_tick_phase(6);
-    rd(A_XC_OFFSET_LO, first_low);
-    if (int'(model.tick % SLOT_TICKS) < 12) wait_tick_phase(12);
-    rd(A_XC_OFFSET_LO, low);
-    rd(A_XC_OFFSET_HI, high);
-    read_position = int'(model.tick % SLOT_TICKS);
-    check(read_position <= 22, $sformatf("slot %0d: offset read ended at position %0d", slot, read_position));
-    if (low != first_low)
-      $display("servo model: slot %0d, the boundary pair arrived between positions 6 and 12", slot);
-    error = wtb_servo_model::error_of({high[15:0], low});
-    phase_ns = real'(error) / 65536.0;
+    read_boundary_offset(slot, offset, arrival);
+    if (arrival > latest_arrival) latest_arrival = arrival;
+    error = wtb_servo_model::error_of(48'(offset));
+    phase_ns = real'(offset) / 65536.0;
 
     wait_tick_phase(44);
     rd(A_SERVO_STATUS, status);
@@ -2317,6 +2343,7 @@ task automatic test_servo_model();
   end
   $display("servo model: %0d updates, %0d slots kept, trim %0d LSB, worst %.3f LSB from the real-valued loop",
            servo.updates, kept, servo.trim, servo.max_real_error);
+  $display("servo model: the boundary pair showed in XC_OFFSET by position %0d at the latest", latest_arrival);
   check(servo.updates >= 78, $sformatf("only %0d loop updates in 84 slots", servo.updates));
   check(model.active[cfg_index(A_SERVO_KI)] == 32'h0012_C350, "the new gains were in force at the end");
 endtask
