@@ -164,9 +164,11 @@ These behaviours are known and are not covered by a failing test.
    * - Output time model at the top level
      - The model follows the output exactly only on the primary. It takes the output value after
        every primary load, so a wrong load value is not caught there (the timer and failover unit
-       tests check it). On the secondary the interpolator, the servo's trim per slot, the holdover
-       restore and the base correction are not modelled at the top level, and only the rate bound,
-       the legal controller moves, the lockout length and the never-decreasing output are checked.
+       tests check it). On the secondary the interpolator is not modelled at the top level. The
+       servo's trim per slot, the holdover restore and the base correction are modelled only in the
+       servo and holdover model tests (see Servo at the top level). Elsewhere on the secondary only
+       the rate bound, the legal controller moves, the lockout length and the never-decreasing
+       output are checked.
        A slew that is running when the output returns to the primary is followed only until it
        ends, without its remaining amount. Rollbacks are not modelled, so tests that may roll back
        mask the active and LKG reads as before. The covergroup of the time model (cg_time_model)
@@ -225,8 +227,21 @@ These behaviours are known and are not covered by a failing test.
        The model does not predict rollbacks, so the test itself puts the LKG set into the
        model's active set when it reads CS_ROLLED_BACK.
    * - Servo at the top level
-     - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
-       that a second read agrees, so an update taken on a later pair would show as a trim
-       mismatch. With jitter on both clocks the trim wanders by about 20 ppm around the
-       offset (from 40 to 72 ppm at a 50 ppm offset), for which the specification gives no
-       figure.
+     - top_servo_model, top_servo_phase and the two top_holdover_model runs check the trim of
+       every slot against the exact loop model. The other top-level tests do not, because following
+       the loop takes about ten ref-window reads per slot at fixed positions, which would change
+       their traffic. The holdover tests take the restore depth from the design's own DET_STATUS
+       and detector values, because the detector model can differ by one count near a threshold, so
+       a wrong detector value is not caught there. The secondary's phase is checked within one
+       PRI_INC (2.8 ns), so a sum one trim period too long or short is found only where that
+       period's trim is more than about 136 ppm from the restored one. The slow run has 200 ppm
+       there, the fast run less. The specification does not give the
+       history entry of a restore, the range of the correction's sum or the run of over-threshold
+       evaluations that an age counts from, and its formula for hold_corr divides the excess by 64
+       where its own example divides it by 2^16. The model restores the integrator from before the
+       last n updates, as the sentence on n = 1 implies, lets the sum run over the n newest trims,
+       counts the age from the start of the newest run, and divides by 2^16. These points are open
+       questions for the specification. The history limit (SERVO_STATUS bit 3), a
+       restore across a load shift and a clk_ref reset in holdover are not run at the top level. With
+       jitter on both clocks the trim wanders by about 20 ppm around the offset (from 40 to 72 ppm at
+       a 50 ppm offset), for which the specification gives no figure.

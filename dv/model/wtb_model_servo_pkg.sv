@@ -17,6 +17,7 @@ package wtb_model_servo_pkg;
       trim_real = 0.0;
       updates = 0;
       max_real_error = 0.0;
+      running_sum = 0;
     endfunction
 
     // Error of a pair: the Q32.16 offset saturated to signed 32 bits
@@ -71,6 +72,73 @@ package wtb_model_servo_pkg;
       if (integrator_real > bound_real) integrator_real = bound_real;
       if (integrator_real < -bound_real) integrator_real = -bound_real;
       updates++;
+    endfunction
+
+    // One history entry per trim period, the trim visible from position 41 of a slot: h is the
+    // trim, g the integrator in force beside it, rounded half up to the trim LSB, and sum the
+    // running sum of h before the period. The model takes no load shift, so Z is zero throughout.
+    localparam int HISTORY_DEPTH = 84;
+    longint running_sum;
+    longint trim_history[$];
+    longint estimate_history[$];
+    longint sum_history[$];
+
+    function void record_period(longint trim_in_force);
+      longint estimate;
+      estimate = longint'((integrator + 128'sh8000) >>> 16);
+      trim_history.push_back(trim_in_force);
+      estimate_history.push_back(estimate);
+      sum_history.push_back(running_sum);
+      running_sum += trim_in_force;
+      while (trim_history.size() > HISTORY_DEPTH) begin
+        void'(trim_history.pop_front());
+        void'(estimate_history.pop_front());
+        void'(sum_history.pop_front());
+      end
+    endfunction
+
+    // Holdover entry at the decision of a slot, before that slot's period is recorded. The newest
+    // entry is the period in force, and the entry n slots back holds the integrator from before
+    // the last n updates, so n = 1 undoes the last update. The correction counts the n newest
+    // periods and is returned in Q16.16 ns, the restored trim in trim LSB.
+    function void enter_holdover(input int slots_back, input logic [31:0] clamp_word, output longint restored,
+                                 output longint hold_corr, output bit limited, output int used);
+      longint bound;
+      longint excess_sum;
+      longint scaled;
+      int     index;
+      used = slots_back;
+      limited = 1'b0;
+      if (used > trim_history.size() - 1) begin
+        used = trim_history.size() - 1;
+        limited = 1'b1;
+      end
+      index = trim_history.size() - 1 - used;
+      bound = (clamp_word > 32'h7FFF_FFFF) ? 64'sh7FFF_FFFF : longint'(clamp_word);
+      restored = estimate_history[index];
+      excess_sum = sum_history[$] + trim_history[$] - sum_history[index] - trim_history[index] -
+          longint'(used) * estimate_history[index];
+      // 1,024 ticks of 2^-32 ns to Q16.16 ns is a division by 64, rounded half up
+      scaled = (-excess_sum + 64'sd32) >>> 6;
+      if (scaled > 64'sh7FFF_FFFF) scaled = 64'sh7FFF_FFFF;
+      if (scaled < -64'sh8000_0000) scaled = -64'sh8000_0000;
+      hold_corr = scaled;
+      if (restored > bound) restored = bound;
+      if (restored < -bound) restored = -bound;
+      trim = restored;
+      integrator = 128'(restored) <<< 16;
+      trim_real = real'(restored);
+      integrator_real = real'(restored);
+    endfunction
+
+    // Age of a check at a decision: slots since the first evaluation of the current run of
+    // evaluations over its on-threshold, 255 from 128 on
+    static function int age_of(bit over_history[$]);
+      int age;
+      age = -1;
+      for (int i = over_history.size() - 1; i >= 0 && over_history[i]; i--) age++;
+      if (age >= 128) age = 255;
+      return age;
     endfunction
 
     // Distance of a trim from the real-valued loop, in trim LSB

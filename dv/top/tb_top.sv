@@ -463,6 +463,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_rand_tests.svh"
   `include "tb_top_optv_tests.svh"
+  `include "tb_top_servo_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -508,6 +509,7 @@ module tb_top;
       "servo_model": test_servo_model();
       "rollback": test_rollback();
       "servo_phase": test_servo_phase();
+      "holdover_model": test_holdover_model();
       "failover_onset": test_failover_onset();
       "commit_rules": test_commit_rules();
       "random_mix": test_random_mix();

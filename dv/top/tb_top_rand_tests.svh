@@ -210,6 +210,7 @@ endtask
 // Servo at the top level: constant offset between the oscillators, jitter on both
 task automatic test_servo_phase();
   wtb_osc_scenario clocks;
+  wtb_servo_model exact;
   real integrator;
   real kp;
   real ki;
@@ -236,22 +237,16 @@ task automatic test_servo_phase();
   integrator = 0.0;
   worst_lsb = 0.0;
   updates = 0;
-  check(model.tick < SLOT_TICKS, "the loop is followed from its first update");
+  check(model.tick < SLOT_TICKS - 4, "the loop is followed from its first update");
+  exact = new();
   for (int slot = 1; slot <= slots; slot++) begin
     logic [31:0] low;
-    logic [31:0] high;
-    logic [31:0] low_again;
     longint offset;
+    int arrival;
     longint servo_error;
     int trim;
     real model_trim;
-    // the boundary pair arrives at position 1 to 24, the pair of tick 16 later
-    wait_tick_phase(4);
-    rd(A_XC_OFFSET_LO, low);
-    rd(A_XC_OFFSET_HI, high);
-    rd(A_XC_OFFSET_LO, low_again);
-    check(low_again == low, $sformatf("slot %0d: XC_OFFSET read within one pair", slot));
-    offset = longint'({{16{high[15]}}, high[15:0], low});
+    read_boundary_offset(slot, offset, arrival);
     servo_error = offset;
     if (servo_error > 64'sd2147483647) servo_error = 64'sd2147483647;
     if (servo_error < -64'sd2147483648) servo_error = -64'sd2147483648;
@@ -261,6 +256,9 @@ task automatic test_servo_phase();
     rd(A_SERVO_TRIM_ACT, low);
     trim = int'(low);
     if (data[6]) begin
+      exact.update(servo_error, model.active[cfg_index(A_SERVO_KP)], model.active[cfg_index(A_SERVO_KI)],
+                   model.active[cfg_index(A_SERVO_CLAMP)]);
+      check(longint'(trim) == exact.trim, $sformatf("slot %0d: trim %0d, exact model %0d", slot, trim, exact.trim));
       updates++;
       model_trim = kp * real'(servo_error) + integrator;
       integrator = integrator + ki * real'(servo_error);

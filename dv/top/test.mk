@@ -1,8 +1,9 @@
 # Top-level tests, one scenario of tb_top each
 #
-# Every test in TESTS runs in CI. top_holdover and top_minimal_holdover run about 290 s and
-# top_nominal_change about 100 s, because each needs 64 disciplined slots and a slow-check
-# confirmation. The others run under 90 s each. The runs below TESTS are outside CI.
+# Every test in TESTS runs in CI. top_holdover, top_minimal_holdover and the two
+# top_holdover_model runs take about 300 s and top_nominal_change about 100 s, because each needs
+# 64 disciplined slots and a detector confirmation. The others run under 90 s each. The runs below
+# TESTS are outside CI.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
 	dv/model/wtb_model_servo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/model/wtb_fresh_model_pkg.sv \
@@ -55,6 +56,9 @@ $(eval $(call top_test,servo_phase,133,1000000))
 $(eval $(call top_test,failover_onset,134,2000000))
 $(eval $(call top_test,commit_rules,135,3000000))
 $(eval $(call top_test,random_mix,136,8000000))
+$(eval $(call top_test,holdover_model_slow,151,3000000,,holdover_model))
+$(eval $(call top_test,holdover_model_fast,152,3000000,,holdover_model))
+top_holdover_model_fast_ARGS += +fault=fast
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))

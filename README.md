@@ -88,9 +88,9 @@ each step, with their versions, are listed in tools/README.rst.
 | Lost clk_sys within 4 ref cycles | 4 cycles worst | `make detector-targets` |
 | Servo phase within 20 ns after 64 windows at 50 ppm | 0.015 ns | `make test-servo_lock` |
 | Trim within 2 LSB of a real-valued model | 0.487 LSB worst | `make test-servo_gains` |
-| Servo phase within 20 ns after 64 windows at 50 ppm (top level) | 1.484 ns | `make test-top_servo_model` |
-| Trim within 2 LSB of a real-valued model (top level, 84 slots) | 0.424 LSB worst | `make test-top_servo_model` |
-| Servo phase at the top level, 50 ppm with jitter on both clocks | 1.046 ns | `make test-top_servo_phase` |
+| Servo phase within 20 ns after 64 windows at 50 ppm (top level) | 0.731 ns | `make test-top_servo_model` |
+| Trim within 2 LSB of a real-valued model (top level, 84 slots) | 0.489 LSB worst | `make test-top_servo_model` |
+| Servo phase at the top level, 50 ppm with jitter on both clocks | 1.523 ns | `make test-top_servo_phase` |
 | Trim at the top level against a real-valued model | 0.000 LSB over 72 updates | `make test-top_servo_phase` |
 | Every invalid commit rolled back within one grace period | 7 of 7 too-tight sets, none of 5 good ones | `make test-top_rollback` |
 | At most 1 false fault per 1,000 random commits under traffic, every fault source counted | 0 in 1,000 commits, output exact on the primary over 7.4 million clk_sys cycles | `make top_commit_random_long` |
