@@ -226,6 +226,12 @@ These behaviours are known and are not covered by a failing test.
        and phase checks, the missing-pair check and servo saturation are not drawn as causes.
        The model does not predict rollbacks, so the test itself puts the LKG set into the
        model's active set when it reads CS_ROLLED_BACK.
+   * - Reading XC_OFFSET
+     - XC_OFFSET_LO and XC_OFFSET_HI are two reads, and the register takes a new pair every 16
+       ticks, so software can read LO of one pair and HI of the next. When the offset changes sign
+       between the two pairs, the value is off by 2^32 LSB. top_servo_model saw this while it read
+       HI near position 22 of the slot. The tests now read LO again after HI, but the
+       specification gives software no rule for a coherent read, as it does for TIME_HI.
    * - Servo at the top level
      - top_servo_model, top_servo_phase and the two top_holdover_model runs check the trim of
        every slot against the exact loop model. The other top-level tests do not, because following

@@ -402,7 +402,7 @@ build except top_minimal.
    * - top_servo_phase
      - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim equal to the exact loop model and against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
    * - top_holdover_model_slow, top_holdover_model_fast
-     - 64 slots disciplined at nominal clocks with the trim of every slot against the exact loop model, then clk_sys -300 ppm (slow) or +3% (fast) from the middle of a slot. At the holdover decision the model takes the restore depth from DET_STATUS and the detector values read in every slot, and predicts the restored trim, SERVO_STATUS bits 3 to 5 and the base correction. Checked are SERVO_TRIM_ACT at the decision and after the offset decay, no output step above 40 ns around the correction, the secondary's phase from the boundary of the fault slot to a tick after the decay (the trims of every slot plus the correction, within one PRI_INC) and the rate over 8 slots. The slow run then stops clk_ref for 1.5 us in holdover: tb_valid low and both_bad set while it is stopped, then valid again on the secondary, still in holdover with the same trim and rate
+     - 64 slots disciplined at nominal clocks with the trim of every slot against the exact loop model, then clk_sys -300 ppm (slow) or +3% (fast) from the middle of a slot. At the holdover decision the model takes the restore depth from DET_STATUS and the detector values read in every slot, and predicts the restored trim, SERVO_STATUS bits 3 to 5 and the base correction. Checked are SERVO_TRIM_ACT at the decision and after the offset decay, no output step above 40 ns around the correction, the secondary's phase from the boundary of the fault slot to a tick after the decay (the trims of every slot plus the correction, within one PRI_INC) and the rate over 8 slots. The fast run then stops clk_ref for 1.5 us in holdover: tb_valid low and both_bad set while it is stopped, then valid again on the secondary, still in holdover with the same trim and rate
    * - top_failover_onset
      - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% off either way at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns)
    * - top_commit_rules
@@ -536,8 +536,8 @@ which is 3.51 ppm below the disciplined offset. Both runs also check the rate
 within 100 ppm and the output within 4 PRI_INC of the ticks times the secondary
 increment.
 
-The two top_holdover_model runs follow the servo into holdover. In the slow run
-(clk_sys -300 ppm) the slow check fails the output over in slot 44 of the drift,
+``make test-top_holdover_model_slow`` and ``make test-top_holdover_model_fast``
+follow the servo into holdover. In the slow run (clk_sys -300 ppm) the slow check fails the output over in slot 44 of the drift,
 and the model predicts a restore from 65 slots back to -56,612 LSB (-0.659 ppm)
 with a correction of +168.594 ns. In the fast run (clk_sys +3%) the output fails
 over in slot 2, both checks are set, the slow check's term wins, and the model
@@ -547,7 +547,7 @@ prediction in both, and the secondary's phase after the offset decay is within
 detector values of the design, because the detector model can miss a threshold
 by one count. The specification handles a clk_ref stall as a reset only for the
 secondary, the detector and the cross-check, so the servo keeps its holdover
-state and trim across it, and the slow run checks that after a 1.5 us stall.
+state and trim across it, and the fast run checks that after a 1.5 us stall.
 
 
 Corner cases
@@ -566,7 +566,7 @@ The requirements name these corner cases. Each has a test and a cover point.
    * - The secondary timer failing during holdover
      - top_ref_stall (clk_ref stopped while the output is on the secondary),
        top_ref_reset (clk_ref reset while the output is on the secondary),
-       top_holdover_model_slow (clk_ref stopped in holdover after a slow-check failover)
+       top_holdover_model_fast (clk_ref stopped in holdover after a frequency failover)
    * - A commit landing in the same cycle as a fault confirmation
      - top_commit_fault_same_cycle, fault_cfg_load
    * - A primary flapping at its threshold

@@ -80,7 +80,7 @@ endfunction
 
 // Discipline for 64 slots with every trim checked against the exact model, a frequency fault of
 // clk_sys, then the holdover entry: the restored trim, SERVO_STATUS, the secondary's phase with
-// the base correction and its rate. The slow kind then stalls clk_ref in holdover.
+// the base correction and its rate. The fast kind then stalls clk_ref in holdover.
 task automatic test_holdover_model();
   wtb_servo_model servo;
   string kind;
@@ -226,7 +226,7 @@ task automatic test_holdover_model();
   end
   holdover_rate({"holdover model ", kind}, 8, sec_inc, int'(restored), rate_ppm);
 
-  if (kind == "slow") begin
+  if (kind == "fast") begin
     logic [31:0] data;
     // clk_ref stall in holdover: both sources distrusted while it lasts, then the secondary is
     // reseeded and keeps the restored trim
