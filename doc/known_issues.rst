@@ -36,13 +36,6 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_servo_model
-     - Passes its first 24 slots, then from slot 25 on reads an XC_OFFSET whose error the
-       servo model saturates to -2^31 (slots 25, 31 and 36), after which the model's trim
-       leaves the design's. It passed on its own branch before the self-test, the ref-window
-       crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
-       _HI taken across a pair update, or an offset the register should not show, are the
-       suspects. The cause is open. top_servo_phase measures the same targets and passes.
    * - commit_timeout (proof)
      - A pending commit must be copied to the active set after COMMIT_TIMEOUT cycles of
        clk_ref in reset or declared lost. When the timeout of one commit fires in the same
@@ -209,9 +202,11 @@ These behaviours are known and are not covered by a failing test.
    * - Output time model at the top level
      - The model follows the output exactly only on the primary. It takes the output value after
        every primary load, so a wrong load value is not caught there (the timer and failover unit
-       tests check it). On the secondary the interpolator, the servo's trim per slot, the holdover
-       restore and the base correction are not modelled at the top level, and only the rate bound,
-       the legal controller moves, the lockout length and the never-decreasing output are checked.
+       tests check it). On the secondary the interpolator is not modelled at the top level. The
+       servo's trim per slot, the holdover restore and the base correction are modelled only in the
+       servo and holdover model tests (see Servo at the top level). Elsewhere on the secondary only
+       the rate bound, the legal controller moves, the lockout length and the never-decreasing
+       output are checked.
        A slew that is running when the output returns to the primary is followed only until it
        ends, without its remaining amount. The covergroup of the time model (cg_time_model)
        has not been through ``make coverage``.
@@ -291,9 +286,28 @@ These behaviours are known and are not covered by a failing test.
        assertions showed that these reach a commit load, irq, the failover request of the
        fault unit and both switch paths. Whether they reach a rollback, an LKG update or a
        commit timeout was not checked.
+   * - Reading XC_OFFSET
+     - XC_OFFSET_LO and XC_OFFSET_HI are two reads, and the register takes a new pair every 16
+       ticks, so software can read LO of one pair and HI of the next. When the offset changes sign
+       between the two pairs, the value is off by 2^32 LSB. top_servo_model saw this while it read
+       HI near position 22 of the slot. The tests now read LO again after HI, but the
+       specification gives software no rule for a coherent read, as it does for TIME_HI.
    * - Servo at the top level
-     - top_servo_phase reads the error of every slot from XC_OFFSET at position 4 and checks
-       that a second read agrees, so an update taken on a later pair would show as a trim
-       mismatch. With jitter on both clocks the trim wanders by about 20 ppm around the
-       offset (from 40 to 72 ppm at a 50 ppm offset), for which the specification gives no
-       figure.
+     - top_servo_model, top_servo_phase and the two top_holdover_model runs check the trim of
+       every slot against the exact loop model. The other top-level tests do not, because following
+       the loop takes about ten ref-window reads per slot at fixed positions, which would change
+       their traffic. The holdover tests take the restore depth from the design's own DET_STATUS
+       and detector values, because the detector model can differ by one count near a threshold, so
+       a wrong detector value is not caught there. The secondary's phase is checked within one
+       PRI_INC (2.8 ns), so a sum one trim period too long or short is found only where that
+       period's trim is more than about 136 ppm from the restored one. The slow run has 200 ppm
+       there, the fast run less. The specification does not give the
+       history entry of a restore, the range of the correction's sum or the run of over-threshold
+       evaluations that an age counts from, and its formula for hold_corr divides the excess by 64
+       where its own example divides it by 2^16. The model restores the integrator from before the
+       last n updates, as the sentence on n = 1 implies, lets the sum run over the n newest trims,
+       counts the age from the start of the newest run, and divides by 2^16. These points are open
+       questions for the specification. The history limit (SERVO_STATUS bit 3), a
+       restore across a load shift and a clk_ref reset in holdover are not run at the top level. With
+       jitter on both clocks the trim wanders by about 20 ppm around the offset (from 40 to 72 ppm at
+       a 50 ppm offset), for which the specification gives no figure.
