@@ -169,15 +169,19 @@ These behaviours are known and are not covered by a failing test.
        rollback or commit load, and the grace period stays open. No test covers a rollback
        requested in those extra slots.
    * - Output time model at the top level
-     - The model follows the output exactly only on the primary. It takes the output value after
-       every primary load, so a wrong load value is not caught there (the timer and failover unit
-       tests check it). On the secondary the interpolator, the servo's trim per slot, the holdover
-       restore and the base correction are not modelled at the top level, and only the rate bound,
-       the legal controller moves, the lockout length and the never-decreasing output are checked.
-       A slew that is running when the output returns to the primary is followed only until it
-       ends, without its remaining amount. Rollbacks are not modelled, so tests that may roll back
-       mask the active and LKG reads as before. The covergroup of the time model (cg_time_model)
-       has not been through ``make coverage``.
+     - On the secondary the model follows the interpolator and the offset only relative to the
+       output at the switch, because the absolute secondary time is not visible at the ports. The
+       offset captured at a switch is therefore checked through the output's advance in the
+       switch cycle and through its decay, but its value is not compared with the two sources. A tick's increment is learned from the output, not predicted
+       from the servo's trim, so a wrong trim within the servo clamp is caught only by the rate
+       bound. The ticks around a holdover correction (slot positions 43 and 44), a timebase
+       operation and a configuration change are checked only for a forward-moving output. The
+       position of the tick load in the output (13 or 14 cycles after the clk_ref edge) was
+       measured on the design. The failover states are checked for legal moves and the lockout
+       length, but not predicted from the fault levels, because the top-level model has no fault
+       unit. A slew that is running when the output returns to the primary is followed only
+       until it ends, without its remaining amount. Rollbacks are not modelled, so tests that
+       may roll back mask the active and LKG reads as before.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

@@ -169,7 +169,12 @@ with the same slew term, plus two times SEC_INC and the clamp.
 The failover controller's states are taken from tb_status (primary, holdover,
 lockout, ready). Only the moves of the controller table are legal, and a lockout
 that runs to ready must end at the FO_CTRL.lockout-th slot tick after it started,
-within two ticks for the observation and the output pipeline.
+within two ticks for the observation and the output pipeline. Both moves are
+also placed to the cycle. The lockout ends in the cycle where a slot tick's
+interpolation starts (13 or 14 cycles after its clk_ref edge), and the settle
+state ends five cycles after the start of a tick's interpolation, which is the
+re-phase tick and its four settle cycles. The re-phase tick itself is not
+predicted, because the top-level model has no fault unit.
 
 As a probe of the model, the planted fault of mutant row m004 (in the primary's
 slew arithmetic) was applied to a copy of the design and top_step_slew was run on
@@ -184,9 +189,48 @@ cycles after the last tick (a secondary increment of 21 ns over the smallest
 valid PRI_INC), the output pipeline adds 9, and the offset decay pauses while the
 source stands still.
 
-The secondary and the interpolator are not modelled exactly at the top level.
-On the secondary only the rate bound, the legal moves and the never-decreasing
-output are checked.
+On the secondary the model follows the interpolator and the output offset
+cycle by cycle (class wtb_interp_tracker). The absolute secondary time is not
+visible at the ports, so the model follows the source relative to the output at
+the switch and learns a tick's distance to its clamp (the secondary increment
+with the trim in force) at the next tick. From then on every cycle must match
+exactly:
+
+* In the cycles of a tick the source advances by the interpolator's PRI_INC
+  until it reaches the clamp, which is the next tick's secondary time, and then
+  holds. The cycle that observes the next tick still shows the old tick's value
+  or its clamp, and the following cycle shows the new tick's value plus one
+  PRI_INC.
+* The new tick starts 13 or 14 cycles after its clk_ref edge as the testbench
+  counts them (observation and the 9-cycle output pipeline). The width of two
+  cycles is the specification's, the position was measured once on the design.
+* Each tick's distance equals the one before. It may change only where the
+  specification lets the secondary increment change: at the ticks of a SEC_INC
+  load (slot position 4), of the PRI_INC feed-forward (7), of a base correction
+  (44) and of a new or restored trim (45), and around a timebase operation.
+* The offset moves by exactly the slew step toward zero in a cycle whose source
+  advance is at least PRI_INC, and not at all in other cycles, in the four cycles
+  after a switch, or once tb_status.decaying is clear. Its last move is the
+  remainder, and every move of one decay has the same sign.
+* The output of the switch cycle advances by exactly the interpolator's advance
+  in that cycle. This is judged as soon as a single exact reading is left, by
+  taking the interpolator back to the switch cycle, where the source must also
+  meet the value the model started from. At a failback the output must advance
+  by the primary's own advance, with no decay move.
+* A tick's increment minus SEC_INC, which is the trim, is within the servo
+  clamp. A reading that needs a larger trim is dropped, so a secondary that
+  leaves the clamp ends with no fitting reading and fails.
+* A tick whose bundle may carry a holdover correction (slot position 43) may
+  instead hold its load value for four cycles, as the quick check states. The
+  model then follows the source afresh from the next tick, because the
+  correction moves the offset by an amount it does not know.
+
+The model keeps every reading of the unknowns that fits the output so far (the
+observation cycle of a tick, the sign of the offset, a changed increment) and
+fails when none fits. A load right after a clamped cycle that shows exactly the
+clamp value is counted as a held clamp. While a configuration change, a step or
+a slew is in progress, the offset moves of both slew steps, a paused decay and a
+changed increment at every tick are accepted.
 
 Scoreboard of the transfers
 ---------------------------
@@ -373,6 +417,8 @@ build except top_minimal.
      - DR-7: clk_ref reset during reads, REF_SCRATCH reset, still on the primary, and after a 0.5% failover no failback onto the bad primary for 10 slots
    * - top_clamp_decay
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
+   * - top_interp_clamp
+     - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: rollback only for confirmations after the load, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_flapping_primary
@@ -547,7 +593,7 @@ The requirements name these corner cases. Each has a test and a cover point.
    * - Corner case
      - Test
    * - clk_sys 3% fast while interpolation is clamped
-     - top_clamp_decay, failover_interp_fast, failover_decay_clamp
+     - top_clamp_decay, top_interp_clamp, failover_interp_fast, failover_decay_clamp
    * - The secondary timer failing during holdover
      - top_ref_stall (clk_ref stopped while the output is on the secondary),
        top_ref_reset (clk_ref reset while the output is on the secondary)

@@ -22,6 +22,15 @@ package wtb_model_time_pkg;
   localparam int FREEZE_CYCLES = 17;
   // a rate interval starts one tick after tb_valid rises, past the first interpolator load
   localparam int VALID_SETTLE_CYCLES = 16;
+  // the secondary applies an operation a few ticks after the primary and runs its slew per tick
+  localparam int SECONDARY_OP_CYCLES = 512;
+  // two slots of clk_sys cycles at 3% fast, for a load that the secondary takes at a slot boundary
+  localparam int SECONDARY_LOAD_CYCLES = 2 * 7600;
+  // The re-phase tick starts the settle state, which leaves for lockout once the reloaded primary
+  // is valid. Seen at the output, that is five cycles after the new tick's first interpolator value.
+  localparam int SETTLE_CYCLES = 5;
+  // cycles after an anchor away from a switch in which the decay may be paused or running
+  localparam int ANCHOR_RELAX_CYCLES = 8;
 
   typedef enum int {
     SLEW_NONE,
@@ -45,7 +54,17 @@ package wtb_model_time_pkg;
     EV_LOCKOUT_TIMED,
     EV_CLAMPED,
     EV_CLAMPED_DECAYING,
-    EV_FROZEN
+    EV_FROZEN,
+    EV_INTERP_CLAMP_HELD,
+    EV_INTERP_DECAY,
+    EV_HOLD_CORRECTION,
+    EV_PRIMARY_TO_HOLDOVER,
+    EV_HOLDOVER_TO_LOCKOUT,
+    EV_HOLDOVER_TO_READY,
+    EV_LOCKOUT_TO_READY,
+    EV_LOCKOUT_TO_HOLDOVER,
+    EV_READY_TO_PRIMARY,
+    EV_READY_TO_HOLDOVER
   } time_event_e;
 
   // A sample at the start of a rate interval
@@ -75,6 +94,493 @@ package wtb_model_time_pkg;
     return FO_READY;
   endfunction
 
+  // Clock edge of a reference tick, in clk_sys cycles of the scoreboard
+  typedef struct {
+    longint tick;
+    longint cycle;
+  } tick_edge_t;
+
+  // One reading of the interpolator and the offset that fits the output so far. The source is
+  // followed relative to the output at the last anchor, so only its shape is known, not its
+  // absolute value.
+  typedef struct {
+    bit          loaded;
+    bit          distance_known;
+    bit          clamped;
+    bit          free_run;
+    logic [95:0] source;
+    logic [95:0] base;
+    logic [95:0] distance;
+    logic [95:0] increment;
+    int          cycles;
+    longint      tick;
+    int          sign;
+    int          pause;
+  } interp_hypothesis_t;
+
+  // Interpolator and output offset on the secondary, checked cycle by cycle. The secondary time
+  // of a tick is the clamp of the tick before, so a tick's distance to its clamp is learned at the
+  // next load and must then hold for every tick until the servo, a load or an operation may change
+  // the increment. Each hypothesis is one choice of the unknowns (observation cycle of a tick,
+  // sign of the offset, whether the increment changed), and the output must fit at least one.
+  class wtb_interp_tracker;
+    // Output cycles from the clk_ref edge of a tick to the first cycle of its interpolation, as the
+    // testbench counts them: the observation 2 to 3 cycles after the edge, the output pipeline and
+    // the cycle that still shows the previous tick. The width is the specification's, the position
+    // was measured on the design.
+    int load_first = 13;
+    int load_last = 14;
+    // decay pause after an event
+    int pause_cycles = 4;
+    localparam int MAX_HYPOTHESES = 32;
+    // the bundle of slot position 43 carries hold_corr_valid, and the interpolator then holds its
+    // load value for four cycles
+    localparam int HOLD_CORRECTION_TICK = 43;
+    localparam int HOLD_CORRECTION_CYCLES = 4;
+
+    interp_hypothesis_t hypotheses[$];
+    tick_edge_t         edges[$];
+    bit                 active;
+    bit                 trace;
+    bit                 switch_pending;
+    longint             switch_cycle;
+    logic [95:0]        switch_advance;
+    int                 switches_judged;
+    logic [95:0]        previous_time;
+
+    // results
+    longint exact_cycles;
+    longint clamped_cycles;
+    longint decay_cycles;
+    int     clamp_loads;
+    int     corrections;
+    // set for the cycle just checked
+    bit     clamp_held;
+    bit     correction_seen;
+    int     anchors;
+    int     mismatches;
+    longint out_of_clamp;
+    string  last_error;
+
+    function new();
+      trace = $test$plusargs("interp_trace");
+      active = 1'b0;
+      switch_pending = 1'b0;
+      switches_judged = 0;
+      exact_cycles = 0;
+      clamped_cycles = 0;
+      clamp_loads = 0;
+      decay_cycles = 0;
+      corrections = 0;
+      anchors = 0;
+      mismatches = 0;
+      out_of_clamp = 0;
+    endfunction
+
+    function void ref_tick(longint tick, longint cycle);
+      tick_edge_t edge_now;
+      edge_now.tick = tick;
+      edge_now.cycle = cycle;
+      edges.push_back(edge_now);
+      if (trace && active) $display("interp: tick %0d edge in cycle %0d", tick, cycle);
+      if (edges.size() > 16) void'(edges.pop_front());
+    endfunction
+
+    function bit edge_of(longint tick, output longint cycle);
+      foreach (edges[i])
+        if (edges[i].tick == tick) begin
+          cycle = edges[i].cycle;
+          return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
+    // Anchor on the output of this cycle, with nothing known of the interpolator phase
+    function void anchor(logic [95:0] time_value, longint cycle, logic [95:0] increment, int pause);
+      interp_hypothesis_t h;
+      h.loaded = 1'b0;
+      h.distance_known = 1'b0;
+      h.clamped = 1'b0;
+      h.free_run = 1'b0;
+      h.source = '0;
+      h.base = '0;
+      h.distance = '0;
+      h.increment = increment;
+      h.cycles = 0;
+      h.sign = 0;
+      h.pause = pause;
+      hypotheses.delete();
+      // the last tick whose load may already be in the output, or the one before it
+      h.tick = -1;
+      foreach (edges[i])
+        if (edges[i].cycle + load_first <= cycle) h.tick = edges[i].tick;
+      if (h.tick < 0) begin
+        active = 1'b0;
+        return;
+      end
+      hypotheses.push_back(h);
+      begin
+        longint edge_cycle;
+        if (edge_of(h.tick, edge_cycle) && cycle < edge_cycle + load_last) begin
+          h.tick = h.tick - 1;
+          hypotheses.push_back(h);
+        end
+      end
+      previous_time = time_value;
+      active = 1'b1;
+      anchors++;
+      if (trace) $display("interp: anchor in cycle %0d, pause %0d, %0d hypotheses from tick %0d", cycle, pause,
+                          hypotheses.size(), hypotheses[0].tick);
+    endfunction
+
+    function void stop();
+      active = 1'b0;
+      switch_pending = 1'b0;
+      hypotheses.delete();
+    endfunction
+
+    // A switch to the secondary: the output of the switch cycle must advance by the interpolator's
+    // own advance, which is judged once the interpolator is known from the ticks after it
+    function void switch_seen(longint cycle, logic [95:0] advance);
+      switch_pending = active;
+      switch_cycle = cycle;
+      switch_advance = advance;
+    endfunction
+
+    // Interpolator value relative to the base of the present tick, for an earlier cycle, with the
+    // tick starts at either cycle the observation allows
+    function void value_at(interp_hypothesis_t h, longint cycle, ref logic [95:0] values[$]);
+      longint edge_cycle;
+      for (longint tick = h.tick; tick > h.tick - 8; tick--) begin
+        if (!edge_of(tick, edge_cycle)) return;
+        for (int start = load_first; start <= load_last; start++) begin
+          if (edge_cycle + start <= cycle) begin
+            logic [95:0] base;
+            logic [95:0] running;
+            longint      next_edge;
+            base = h.base - 96'(h.tick - tick) * h.distance;
+            running = base + 96'(cycle - edge_cycle - start + 1) * h.increment;
+            // a cycle that the next tick has already taken over is not this tick's
+            if (edge_of(tick + 1, next_edge) && cycle >= next_edge + load_last) continue;
+            values.push_back($signed(running - (base + h.distance)) > 0 ? base + h.distance : running);
+          end
+        end
+      end
+    endfunction
+
+    // Judge the pending switch once a single exact reading is left
+    function bit switch_judged(output bit passed, output string message);
+      logic [95:0] values_before[$];
+      logic [95:0] values_after[$];
+      interp_hypothesis_t h;
+      passed = 1'b1;
+      if (!switch_pending || hypotheses.size() != 1 || !all_exact()) return 1'b0;
+      h = hypotheses[0];
+      switch_pending = 1'b0;
+      // the source is followed relative to its value in the switch cycle, so the interpolator
+      // taken back to that cycle must give zero there
+      value_at(h, switch_cycle - 1, values_before);
+      value_at(h, switch_cycle, values_after);
+      if (values_before.size() == 0 || values_after.size() == 0) return 1'b0;
+      passed = 1'b0;
+      foreach (values_before[i])
+        foreach (values_after[j])
+          if (values_after[j] == '0 && values_after[j] - values_before[i] == switch_advance) passed = 1'b1;
+      message = $sformatf("output advanced by %h in the switch cycle, the interpolator by %h to %h", switch_advance,
+                          values_after[0] - values_before[0], values_after[0]);
+      return 1'b1;
+    endfunction
+
+    // Offset move of a cycle: toward zero by the slew step while the source advanced by at least
+    // PRI_INC, the exact remainder in the cycle whose output no longer shows decaying
+    function bit offset_fits(ref interp_hypothesis_t h, input logic [95:0] source_advance,
+                             input logic [95:0] move, input bit decaying_before, input bit decaying_now,
+                             input logic [95:0] pri_inc, input logic [95:0] slew_step,
+                             input logic [95:0] slew_step_other, input bit relaxed);
+      logic [95:0] magnitude;
+      int sign;
+      bit may_move;
+      if (!decaying_before) return move == '0 && (!decaying_now || relaxed);
+      may_move = (h.pause == 0 && source_advance >= pri_inc) || relaxed;
+      if (move == '0) return !may_move || relaxed ? decaying_now : 1'b0;
+      if (!may_move) return 1'b0;
+      // the offset moves against its own sign
+      sign = move[95] ? 1 : -1;
+      if (h.sign != 0 && sign != h.sign) return 1'b0;
+      magnitude = move[95] ? -move : move;
+      if (decaying_now) begin
+        if (magnitude != slew_step && !(relaxed && magnitude == slew_step_other)) return 1'b0;
+      end else begin
+        if (magnitude > slew_step && !(relaxed && magnitude <= slew_step_other)) return 1'b0;
+      end
+      h.sign = decaying_now ? sign : 0;
+      return 1'b1;
+    endfunction
+
+    // First cycle of a new tick, with the source unknown until the caller sets it
+    function void start_tick(ref interp_hypothesis_t h, input logic [95:0] step, input bit free_run);
+      h.tick = h.tick + 1;
+      h.loaded = 1'b0;
+      h.clamped = 1'b0;
+      h.free_run = free_run;
+      h.cycles = 1;
+      h.increment = step;
+    endfunction
+
+    // Successors of one hypothesis that fit the output advance of this cycle. The cycle that
+    // observes a tick still shows the previous tick's value or its clamp, and the new tick's value
+    // I(n) starts in the cycle after it with n = 1, which is the cycle called the load here.
+    function void advance_one(interp_hypothesis_t h, logic [95:0] advance, longint cycle, bit decaying_before,
+                              bit decaying_now, logic [95:0] pri_inc, logic [95:0] pri_inc_other,
+                              logic [95:0] slew_step, logic [95:0] slew_step_other, bit relaxed,
+                              bit change_allowed, ref interp_hypothesis_t out[$]);
+      longint edge_cycle;
+      bit may_load;
+      bit must_load;
+      logic [95:0] increments[$];
+      may_load = 1'b0;
+      must_load = 1'b0;
+      if (edge_of(h.tick + 1, edge_cycle)) begin
+        if (cycle > edge_cycle + load_last) return;
+        may_load = cycle >= edge_cycle + load_first;
+        must_load = cycle == edge_cycle + load_last;
+      end
+      // the increment of the new tick is the PRI_INC seen at the tick before
+      increments.push_back(h.increment);
+      if (pri_inc_other != h.increment) increments.push_back(pri_inc_other);
+      for (int load = 0; load <= 1; load++) begin
+        if (load == 1 && !may_load) continue;
+        if (load == 0 && must_load) continue;
+        for (int choice = 0; choice < (load == 1 ? increments.size() : 1); choice++) begin
+          logic [95:0] step;
+          logic [95:0] source_advances[$];
+          logic [95:0] moves[$];
+          bit          exact;
+          logic [95:0] exact_advance;
+          step = increments[choice];
+
+          // the source advance the model predicts, where it knows it
+          exact = 1'b0;
+          if (h.free_run && load == 0) begin
+            // a tick with a holdover correction holds its load value up to n = 4, then runs
+            if (h.cycles < HOLD_CORRECTION_CYCLES && advance != '0) continue;
+            exact = 1'b1;
+            exact_advance = advance;
+          end else if (h.loaded && h.distance_known) begin
+            logic [95:0] clamp;
+            logic [95:0] running;
+            clamp = h.base + h.distance;
+            exact = 1'b1;
+            if (load == 1) begin
+              exact_advance = clamp + (h.distance < step ? h.distance : step) - h.source;
+            end else begin
+              running = h.base + 96'(h.cycles + 1) * h.increment;
+              exact_advance = (($signed(running - clamp) > 0) ? clamp : running) - h.source;
+            end
+          end else if (load == 0 && h.clamped) begin
+            exact = 1'b1;
+            exact_advance = '0;
+          end
+
+          // candidate splits of the output advance into source and offset
+          if (exact) begin
+            source_advances.push_back(exact_advance);
+            moves.push_back(advance - exact_advance);
+          end else begin
+            source_advances.push_back(advance);
+            moves.push_back('0);
+            if (decaying_before) begin
+              for (int sign = -1; sign <= 1; sign += 2) begin
+                logic [95:0] step_move;
+                if (h.sign != 0 && sign != h.sign) continue;
+                step_move = sign > 0 ? -slew_step : slew_step;
+                source_advances.push_back(advance - step_move);
+                moves.push_back(step_move);
+                if (relaxed && slew_step_other != slew_step) begin
+                  step_move = sign > 0 ? -slew_step_other : slew_step_other;
+                  source_advances.push_back(advance - step_move);
+                  moves.push_back(step_move);
+                end
+              end
+              // the last move of the decay while the source runs on
+              if (!decaying_now && load == 0) begin
+                source_advances.push_back(h.increment);
+                moves.push_back(advance - h.increment);
+              end
+            end
+          end
+
+          foreach (moves[m]) begin
+            interp_hypothesis_t next;
+            logic [95:0] source_advance;
+            bit fits;
+            source_advance = source_advances[m];
+            next = h;
+            next.pause = (h.pause > 0) ? h.pause - 1 : 0;
+            if ($signed(source_advance) < 0) continue;
+            if (h.free_run) begin
+              fits = 1'b1;
+            end else if (exact) begin
+              fits = offset_fits(next, source_advance, moves[m], decaying_before, decaying_now, pri_inc, slew_step,
+                                 slew_step_other, relaxed);
+            end else if (load == 1) begin
+              // an unknown load value; the last move of the decay cannot be told apart from it
+              fits = (!decaying_now && decaying_before) || offset_fits(next, source_advance, moves[m],
+                  decaying_before, decaying_now, pri_inc, slew_step, slew_step_other, relaxed);
+              if (fits && h.loaded) begin
+                next.distance = h.source + source_advance - step - h.base;
+                next.distance_known = 1'b1;
+              end
+            end else begin
+              fits = source_advance <= h.increment && offset_fits(next, source_advance, moves[m], decaying_before,
+                  decaying_now, pri_inc, slew_step, slew_step_other, relaxed);
+              if (fits && source_advance != h.increment) begin
+                next.clamped = 1'b1;
+                if (h.loaded) begin
+                  next.distance = h.source + source_advance - h.base;
+                  next.distance_known = 1'b1;
+                end
+              end
+            end
+            if (!fits) continue;
+            next.source = h.source + source_advance;
+            if (load == 1 && h.free_run) begin
+              // the tick whose load carries the base correction: the offset takes it up, by an
+              // amount the model does not know, so the source is followed afresh from here
+              start_tick(next, step, 1'b0);
+              next.distance_known = 1'b0;
+              next.sign = 0;
+              next.pause = pause_cycles;
+              out.push_back(next);
+            end else if (load == 1) begin
+              start_tick(next, step, 1'b0);
+              next.base = next.source - step;
+              next.loaded = 1'b1;
+              out.push_back(next);
+              if (change_allowed && next.distance_known) begin
+                next.distance_known = 1'b0;
+                out.push_back(next);
+              end
+            end else begin
+              next.cycles = h.cycles + 1;
+              if (next.loaded && next.distance_known && next.source == next.base + next.distance) next.clamped = 1'b1;
+              out.push_back(next);
+            end
+          end
+
+          // the bundle of this tick may carry a holdover correction: the source stays at the load
+          // value, so this cycle shows the jump to it and the next three hold
+          if (load == 1 && !h.free_run && ((h.tick + 1) % SLOT_TICKS == HOLD_CORRECTION_TICK || relaxed) &&
+              !advance[95] && (!h.loaded || !h.distance_known || advance == h.base + h.distance - h.source)) begin
+            interp_hypothesis_t corrected;
+            corrected = h;
+            start_tick(corrected, step, 1'b1);
+            corrected.distance_known = 1'b0;
+            corrected.pause = (h.pause > 0) ? h.pause - 1 : 0;
+            corrected.source = h.source + advance;
+            out.push_back(corrected);
+          end
+        end
+      end
+    endfunction
+
+    // The increment of a tick may change at a load with a SEC_INC change (slot position 4), at the
+    // feed-forward of a PRI_INC change (7), at a base correction (44) and at a new trim (45)
+    function bit increment_may_change(longint tick);
+      int position;
+      position = int'((tick + 1) % SLOT_TICKS);
+      return position == 4 || position == 7 || position == 44 || position == 45;
+    endfunction
+
+    // One clk_sys cycle on the secondary; returns 0 when no hypothesis fits the output
+    function bit cycle_edge(logic [95:0] time_value, longint cycle, bit decaying_before, bit decaying_now,
+                            logic [95:0] pri_inc, logic [95:0] pri_inc_other, logic [95:0] slew_step,
+                            logic [95:0] slew_step_other, bit relaxed, logic [95:0] distance_low,
+                            logic [95:0] distance_high);
+      interp_hypothesis_t next_set[$];
+      logic [95:0] advance;
+      advance = time_value - previous_time;
+      previous_time = time_value;
+      foreach (hypotheses[i]) begin
+        interp_hypothesis_t produced[$];
+        advance_one(hypotheses[i], advance, cycle, decaying_before, decaying_now, pri_inc, pri_inc_other, slew_step,
+                    slew_step_other, relaxed, relaxed || increment_may_change(hypotheses[i].tick + 1), produced);
+        foreach (produced[p]) begin
+          bit duplicate;
+          duplicate = 1'b0;
+          // a reading whose tick increment lies outside SEC_INC plus or minus the servo clamp is
+          // no reading of the design, because the trim never leaves the clamp
+          if (!relaxed && produced[p].distance_known &&
+              (produced[p].distance < distance_low || produced[p].distance > distance_high)) begin
+            out_of_clamp++;
+            continue;
+          end
+          foreach (next_set[q]) if (same(next_set[q], produced[p])) duplicate = 1'b1;
+          if (!duplicate && next_set.size() < MAX_HYPOTHESES) next_set.push_back(produced[p]);
+        end
+      end
+      if (trace)
+        $display("interp: cycle %0d advance %h decaying %0d%0d hypotheses %0d -> %0d", cycle, advance,
+                 decaying_before, decaying_now, hypotheses.size(), next_set.size());
+      if (next_set.size() == 0) begin
+        mismatches++;
+        last_error = $sformatf("output advance %h (%.4f ns) fits no interpolator state, %0d were open", advance,
+                               time_to_ns(advance), hypotheses.size());
+        if (trace) foreach (hypotheses[i]) $display("interp:   was %p", hypotheses[i]);
+        return 1'b0;
+      end
+      // a load right after an exact clamp that kept the output where the clamp held it
+      clamp_held = 1'b0;
+      if (all_exact() && all_clamped()) begin
+        bit all_loaded;
+        all_loaded = 1'b1;
+        foreach (next_set[i]) if (next_set[i].cycles != 1 || !next_set[i].loaded) all_loaded = 1'b0;
+        if (all_loaded) begin
+          clamp_held = 1'b1;
+          clamp_loads++;
+        end
+      end
+      begin
+        bit was_correction;
+        was_correction = all_free();
+        hypotheses = next_set;
+        correction_seen = all_free() && !was_correction;
+        if (correction_seen) corrections++;
+      end
+      if (all_exact()) begin
+        exact_cycles++;
+        if (all_clamped()) clamped_cycles++;
+        if (decaying_before) decay_cycles++;
+      end
+      return 1'b1;
+    endfunction
+
+    // Every open reading knows its load value and clamp
+    function bit all_exact();
+      foreach (hypotheses[i])
+        if (!hypotheses[i].loaded || !hypotheses[i].distance_known || hypotheses[i].free_run) return 1'b0;
+      return hypotheses.size() > 0;
+    endfunction
+
+    function bit all_clamped();
+      foreach (hypotheses[i]) if (!hypotheses[i].clamped) return 1'b0;
+      return hypotheses.size() > 0;
+    endfunction
+
+    function bit all_free();
+      foreach (hypotheses[i]) if (!hypotheses[i].free_run) return 1'b0;
+      return hypotheses.size() > 0;
+    endfunction
+
+    function bit same(interp_hypothesis_t a, interp_hypothesis_t b);
+      return a.loaded == b.loaded && a.distance_known == b.distance_known && a.clamped == b.clamped &&
+          a.free_run == b.free_run && a.source == b.source && a.base == b.base &&
+          (!a.distance_known || a.distance == b.distance) && a.increment == b.increment && a.cycles == b.cycles &&
+          a.tick == b.tick && a.sign == b.sign && a.pause == b.pause;
+    endfunction
+
+  endclass
+
   // The primary time exactly, cycle by cycle, and the rate against the crystal
   class wtb_time_scoreboard;
     wtb_model model;
@@ -94,6 +600,8 @@ package wtb_model_time_pkg;
     logic [95:0] increment_next;
     longint      increment_deadline;
     logic [39:0] model_increment;
+    logic [39:0] model_sec_inc;
+    logic [31:0] model_servo_clamp;
     int          restart_countdown;
     int          valid_cycles;
 
@@ -131,6 +639,11 @@ package wtb_model_time_pkg;
     longint    lockout_start_tick;
     int        lockout_slots;
     int        lockouts_timed;
+    int        moves_timed;
+    int        failbacks_judged;
+    // trim of the secondary increment, learned from the interpolator
+    longint    trims_seen;
+    longint    secondary_trim;
 
     // both sources distrusted: the interpolator freezes at its clamp
     bit          frozen;
@@ -145,6 +658,12 @@ package wtb_model_time_pkg;
 
     bit        trace;
 
+    // interpolator and offset on the secondary
+    wtb_interp_tracker interp;
+    longint    relax_until;
+    int        relax_countdown;
+    bit        previous_on_secondary;
+
     covergroup cg_time_model with function sample (time_event_e kind);
       cp_kind : coverpoint kind;
     endgroup
@@ -152,6 +671,10 @@ package wtb_model_time_pkg;
     function new(wtb_model handle);
       cg_time_model = new();
       model = handle;
+      interp = new();
+      relax_until = -1;
+      relax_countdown = 0;
+      previous_on_secondary = 1'b0;
       trace = $test$plusargs("time_trace");
       checks = 0;
       errors = 0;
@@ -167,6 +690,10 @@ package wtb_model_time_pkg;
       rate_checks = 0;
       max_rate_error_ns = 0.0;
       lockouts_timed = 0;
+      moves_timed = 0;
+      failbacks_judged = 0;
+      trims_seen = 0;
+      secondary_trim = 0;
       freezes = 0;
       slot_ns = real'(SLOT_TICKS) * REF_PERIOD_NS;
       op_serial = handle.op_serial;
@@ -186,6 +713,8 @@ package wtb_model_time_pkg;
       previous_valid = 1'b0;
       previous_status = '0;
       model_increment = model.pri_inc();
+      model_sec_inc = {model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]};
+      model_servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
       increment = 96'(model_increment);
       increment_deadline = -1;
       model_slew_step = model.pri_slew_step();
@@ -201,6 +730,13 @@ package wtb_model_time_pkg;
       fo_state = FO_PRIMARY;
       lockout_start_tick = -1;
       frozen = 1'b0;
+      interp.stop();
+      previous_on_secondary = 1'b0;
+    endfunction
+
+    // A reference tick at its clk_ref edge
+    function void ref_tick(longint tick);
+      interp.ref_tick(tick, cycle);
     endfunction
 
     // clk_sys sees clk_ref in reset: the primary ends its slew and a slew not yet started is dropped
@@ -210,6 +746,8 @@ package wtb_model_time_pkg;
       step_pending = 1'b0;
       // the tick count restarts, so a running lockout is not timed
       lockout_start_tick = -1;
+      // clk_ref runs on the reset configuration until its first slot boundary
+      relax_until = cycle + SECONDARY_LOAD_CYCLES;
     endfunction
 
     // clk_sys stopped and restarted: the output may hold its stale value for a while
@@ -221,6 +759,14 @@ package wtb_model_time_pkg;
 
     // Configuration and operations from the model
     function void follow_model();
+      logic [39:0] sec_inc_now;
+      sec_inc_now = {model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]};
+      // the secondary takes a new SEC_INC at the next slot boundary, or a servo clamp change there
+      if (sec_inc_now != model_sec_inc || model.active[cfg_index(A_SERVO_CLAMP)] != model_servo_clamp) begin
+        model_sec_inc = sec_inc_now;
+        model_servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
+        relax_until = cycle + SECONDARY_LOAD_CYCLES;
+      end
       if (model.pri_inc() != model_increment) begin
         model_increment = model.pri_inc();
         increment_next = 96'(model_increment);
@@ -235,6 +781,10 @@ package wtb_model_time_pkg;
       end
       if (model.op_serial != op_serial) begin
         op_serial = model.op_serial;
+        relax_until = cycle + OP_WINDOW + SECONDARY_OP_CYCLES;
+        if (model.op_last_kind == OP_KIND_SLEW && model.pri_slew_step() != '0)
+          relax_until += longint'((model.op_last_amount < 0 ? -model.op_last_amount : model.op_last_amount) *
+                                  (longint'(1) << 32) / longint'(model.pri_slew_step()));
         if (model.op_last_kind == OP_KIND_STEP) begin
           step_pending = 1'b1;
           step_amount = 96'(model.op_last_amount) << 32;
@@ -360,6 +910,18 @@ package wtb_model_time_pkg;
       if (!on_primary || restart_countdown > 0 || !previous_valid) begin
         anchored = 1'b0;
       end else if (!anchored) begin
+        // at a failback the output advances by the primary's own advance, with no decay move
+        if (previous_status[ON_SECONDARY] && !previous_status[BOTH_BAD]) begin
+          bit          new_increment;
+          bit          with_step;
+          int          slew_choice;
+          logic [95:0] decay_move;
+          checks++;
+          failbacks_judged++;
+          if (!explain(time_value - previous_time, 1'b0, 1'b0, new_increment, with_step, slew_choice, decay_move))
+            fail($sformatf("output advanced by %h in the failback cycle, PRI_INC %h", time_value - previous_time,
+                           increment));
+        end
         anchored = 1'b1;
         expected = time_value;
         decay_sign = 0;
@@ -389,6 +951,7 @@ package wtb_model_time_pkg;
         if (expected != time_value) fail($sformatf("tb_time %h, model %h", time_value, expected));
       end
 
+      secondary_edge(time_value, time_valid, status);
       failover_edge(status);
       freeze_edge(time_value, time_valid, status);
       // the interpolator held at its clamp, shown by an advance below PRI_INC and any decay move
@@ -399,6 +962,66 @@ package wtb_model_time_pkg;
       previous_time = time_value;
       previous_valid = time_valid;
       previous_status = status;
+    endfunction
+
+    // The output on the secondary against the interpolator and the offset decay
+    function void secondary_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status);
+      bit on_secondary;
+      bit relaxed;
+      logic [95:0] sec_inc;
+      logic [31:0] servo_clamp;
+      on_secondary = time_valid && status[ON_SECONDARY] && !status[BOTH_BAD] && restart_countdown == 0;
+      if (relax_countdown > 0) relax_countdown--;
+      sec_inc = 96'({model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]});
+      servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
+      if (servo_clamp > 32'h7FFF_FFFF) servo_clamp = 32'h7FFF_FFFF;
+      if (!on_secondary) begin
+        interp.stop();
+      end else if (!previous_on_secondary || !previous_valid || !interp.active) begin
+        // a switch starts the offset with a pause, any other start sees it in an unknown phase
+        if (previous_valid && !previous_status[ON_SECONDARY]) begin
+          interp.anchor(time_value, cycle, increment, interp.pause_cycles);
+          interp.switch_seen(cycle, time_value - previous_time);
+        end else begin
+          interp.anchor(time_value, cycle, increment, 0);
+          relax_countdown = ANCHOR_RELAX_CYCLES;
+        end
+      end else begin
+        relaxed = relax_countdown > 0 || cycle < relax_until || increment_deadline >= 0 || slew_step_deadline >= 0;
+        checks++;
+        if (!interp.cycle_edge(time_value, cycle, previous_status[DECAYING], status[DECAYING], increment,
+                               increment_deadline >= 0 ? increment_next : increment, slew_step,
+                               slew_step_deadline >= 0 ? slew_step_next : slew_step, relaxed,
+                               sec_inc - 96'(servo_clamp), sec_inc + 96'(servo_clamp))) begin
+          fail(interp.last_error);
+          interp.anchor(time_value, cycle, increment, 0);
+          relax_countdown = ANCHOR_RELAX_CYCLES;
+        end else begin
+          if (interp.clamp_held) cg_time_model.sample(EV_INTERP_CLAMP_HELD);
+          if (interp.correction_seen) cg_time_model.sample(EV_HOLD_CORRECTION);
+          if (interp.all_exact() && previous_status[DECAYING]) cg_time_model.sample(EV_INTERP_DECAY);
+          if (interp.all_exact() && !relaxed) trim_edge(sec_inc);
+          begin
+            bit    passed;
+            string message;
+            if (interp.switch_judged(passed, message)) begin
+              checks++;
+              interp.switches_judged++;
+              if (!passed) fail(message);
+            end
+          end
+        end
+      end
+      previous_on_secondary = on_secondary;
+    endfunction
+
+    // The trim of the secondary as the interpolator shows it, when every reading agrees on it
+    function void trim_edge(logic [95:0] sec_inc);
+      logic [95:0] distance;
+      distance = interp.hypotheses[0].distance;
+      foreach (interp.hypotheses[i]) if (interp.hypotheses[i].distance != distance) return;
+      trims_seen++;
+      secondary_trim = $signed(distance - sec_inc);
     endfunction
 
     function void take_events(bit new_increment, bit with_step, int slew_choice, logic [95:0] decay_move,
@@ -478,6 +1101,17 @@ package wtb_model_time_pkg;
       checks++;
       if (!legal) begin
         fail($sformatf("controller moved from %s to %s", fo_state.name(), next.name()));
+      end else begin
+        case ({fo_state, next})
+          {FO_PRIMARY, FO_HOLDOVER}: cg_time_model.sample(EV_PRIMARY_TO_HOLDOVER);
+          {FO_HOLDOVER, FO_LOCKOUT}: cg_time_model.sample(EV_HOLDOVER_TO_LOCKOUT);
+          {FO_HOLDOVER, FO_READY}: cg_time_model.sample(EV_HOLDOVER_TO_READY);
+          {FO_LOCKOUT, FO_READY}: cg_time_model.sample(EV_LOCKOUT_TO_READY);
+          {FO_LOCKOUT, FO_HOLDOVER}: cg_time_model.sample(EV_LOCKOUT_TO_HOLDOVER);
+          {FO_READY, FO_PRIMARY}: cg_time_model.sample(EV_READY_TO_PRIMARY);
+          {FO_READY, FO_HOLDOVER}: cg_time_model.sample(EV_READY_TO_HOLDOVER);
+          default: ;
+        endcase
       end
       if (next == FO_LOCKOUT) begin
         lockout_start_tick = model.tick;
@@ -496,6 +1130,29 @@ package wtb_model_time_pkg;
         if (model.tick < first_slot_tick || model.tick > last_slot_tick + 1)
           fail($sformatf("lockout of %0d slots from tick %0d ended at tick %0d, expected at %0d", lockout_slots,
                          lockout_start_tick, model.tick, first_slot_tick));
+      end
+      // The move comes a fixed number of cycles after the clk_ref edge of the tick that causes it:
+      // the end of the lockout at an observed slot tick, the end of the settle state after the
+      // re-phase tick. The re-phase takes the first observed tick once the requests allow it,
+      // which after a manual switch need not follow a slot tick.
+      if (legal && (next == FO_LOCKOUT || next == FO_READY) && !model.ref_in_reset && !model.ref_lost) begin
+        longint first;
+        longint last;
+        bit     found;
+        found = 1'b0;
+        foreach (interp.edges[i]) begin
+          first = interp.edges[i].cycle + interp.load_first + (fo_state == FO_HOLDOVER ? SETTLE_CYCLES : 0);
+          last = first + interp.load_last - interp.load_first;
+          if (fo_state == FO_LOCKOUT && interp.edges[i].tick % SLOT_TICKS != 0) continue;
+          if (cycle >= first && cycle <= last) found = 1'b1;
+        end
+        if (fo_state == FO_HOLDOVER || fo_state == FO_LOCKOUT) begin
+          checks++;
+          moves_timed++;
+          if (!found)
+            fail($sformatf("controller left %s in a cycle that follows no %s tick by the expected distance",
+                           fo_state.name(), fo_state == FO_LOCKOUT ? "slot" : "re-phase"));
+        end
       end
       if (next != FO_LOCKOUT) lockout_start_tick = -1;
       fo_state = next;
@@ -603,6 +1260,13 @@ package wtb_model_time_pkg;
     function void report();
       $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals, %0d lockouts timed, %0d freezes",
                exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks, lockouts_timed, freezes);
+      $display("time model: %0d cycles on the secondary exact (%0d clamped, %0d decaying), %0d loads at a held clamp, %0d holdover corrections, %0d anchors, %0d mismatches",
+               interp.exact_cycles, interp.clamped_cycles, interp.decay_cycles, interp.clamp_loads, interp.corrections,
+               interp.anchors, interp.mismatches);
+      $display("time model: %0d switches to the secondary and %0d failbacks judged against the new source's advance",
+               interp.switches_judged, failbacks_judged);
+      $display("time model: %0d controller moves timed to the cycle, trim known in %0d cycles (last %0d), %0d readings dropped for a trim beyond the clamp",
+               moves_timed, trims_seen, secondary_trim, interp.out_of_clamp);
     endfunction
   endclass
 

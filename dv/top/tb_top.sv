@@ -167,6 +167,7 @@ module tb_top;
         ref_logic_running = 1'b1;
         if (cov != null) cov.model_edge_before();
         model.ref_edge(fault_in);
+        if (tsb != null) tsb.ref_tick(model.tick);
         if (cov != null) cov.model_edge_after();
         if (model.tick == confirm_tick_due) confirm_sys_cycle = dut.u_chk.sys_cycle;
         if (model.tick % SLOT_TICKS == 0) begin
@@ -463,6 +464,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_rand_tests.svh"
   `include "tb_top_optv_tests.svh"
+  `include "tb_top_time_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -512,6 +514,7 @@ module tb_top;
       "commit_rules": test_commit_rules();
       "random_mix": test_random_mix();
       "holdover_rate": test_holdover_rate();
+      "interp_clamp": test_interp_clamp();
       default: begin
         bit known;
         run_optv_test(test_name, known);
