@@ -169,6 +169,7 @@ module tb_top;
         // the pins still hold what the previous edge set
         model.sample_pins({safe_state, reset_req, nmi, irq});
         model.ref_edge(fault_in);
+        if (tsb != null) tsb.ref_tick(model.tick);
         if (cov != null) cov.model_edge_after();
         if (model.tick == confirm_tick_due) confirm_sys_cycle = dut.u_chk.sys_cycle;
         if (model.tick % SLOT_TICKS == 0) begin
@@ -467,6 +468,7 @@ module tb_top;
   `include "tb_top_optv_tests.svh"
   `include "tb_top_commit_tests.svh"
   `include "tb_top_servo_tests.svh"
+  `include "tb_top_time_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -520,6 +522,7 @@ module tb_top;
       "commit_whole": test_commit_whole();
       "rollback_edges": test_rollback_edges();
       "grace_end": test_grace_end();
+      "interp_clamp": test_interp_clamp();
       default: begin
         bit known;
         run_optv_test(test_name, known);
