@@ -15,6 +15,11 @@ elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches \
 ALT_SIM_SEED ?= 1
 alt_sim = $(POPPY) sim --messages verilator --timescale 1ns/1ps --cache $(4) --top $(1) --seed $(ALT_SIM_SEED) $(3) $(2)
 
+# Options of the second simulator that start every instance of one module from a random
+# two-state value instead of X
+# $(1) draw of the start state, $(2) module
+alt_sim_random_start = --two-state=random:$(1) --two-state-module $(2)
+
 # Synthesis to ASAP7, slow corner, with the design's constraints
 #
 # Each build goes to $(SYNTH_OUT)/<build>: netlist.v, log.txt, estimate.txt, slack_<clock>.txt,
