@@ -35,12 +35,6 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
-   * - selftest_pair (second simulator)
-     - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
-       In the second simulator the comparison also finds no mismatch, but from about 754 us on
-       the test's own APB driver sees protected writes to the configuration set and CTRL
-       refused, as if the unlock had been lost. The other top-level tests, whose APB agent
-       samples the response differently, pass in both simulators. The cause is open.
 
 Checks not run
 ==============

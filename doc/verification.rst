@@ -425,7 +425,7 @@ build except top_minimal.
    * - top_fresh_random
      - Vsync and CRC sources (jitter, a missing and an early frame, CRC runs, sequence slips) on all eight channels while random commits change their windows, registers and log against the channel model
    * - selftest_pair
-     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round
+     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round. A rollback at the slot boundary of a commit load defers that load by one slot, so each threshold set waits until STATUS shows no commit pending
    * - force_selftest_stuck_det, force_selftest_stuck_xc
      - The fast compare of the detector, and in the other test the band compare of the cross-check, forced to "not over" by the testbench: fault 14 or 15 live within one self-test period plus 8 clk_ref cycles, only that fault, no failover, the level low again after the first passing round
    * - top_selftest_rule

@@ -3,4 +3,3 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 KNOWN_FAIL += servo_hold_fast  # restores the integrator from inside the loop's settling, 1.075 ppm against 1 ppm
 KNOWN_FAIL += top_servo_model  # reads an XC_OFFSET that disagrees with the model from slot 25 on, cause open
-KNOWN_FAIL += selftest_pair  # second simulator only: its own APB driver sees protected writes refused near 754 us, cause open

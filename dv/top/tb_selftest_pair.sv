@@ -111,6 +111,8 @@ module tb_selftest_pair;
   int          mismatch_reports = 0;
   longint      secondary_cycles = 0;
   int          entries_compared = 0;
+  int          deferred_loads = 0;
+  bit          error_scratch;
   // reads whose data may differ between the copies
   bit          read_may_differ = 1'b0;
 
@@ -222,6 +224,8 @@ module tb_selftest_pair;
     repeat (count * SLOT_TICKS) @(posedge clk_ref);
   endtask
 
+  logic [11:0] log_words[5] = '{A_LOG_VEC_LO, A_LOG_VEC_HI, A_LOG_TIME_LO, A_LOG_TIME_HI, A_LOG_SEQ};
+
   // The same entry of both logs, and the same status apart from faults 14 and 15
   task automatic compare_logs(string where);
     logic [31:0] a;
@@ -247,11 +251,24 @@ module tb_selftest_pair;
     end
   endtask
 
-  logic [11:0] log_words[5] = '{A_LOG_VEC_LO, A_LOG_VEC_HI, A_LOG_TIME_LO, A_LOG_TIME_HI, A_LOG_SEQ};
+  // A rollback at the slot boundary of a commit load defers that load by one slot, and shadow
+  // writes end with PSLVERR while it is pending, so the next set waits for the load.
+  task automatic wait_commit_applied();
+    logic [31:0] a;
+    logic [31:0] b;
+    for (int poll = 0; poll < 3 * SLOT_TICKS / 64; poll++) begin
+      rd(A_STATUS, a, b);
+      if (!a[STATUS_PENDING]) return;
+      if (poll == 0) deferred_loads++;
+      repeat (64) @(posedge clk_ref);
+    end
+    check(1'b0, $sformatf("commit still pending three slots on, STATUS %h", a));
+  endtask
 
   // Thresholds that pass the commit rules
   task automatic random_thresholds();
     logic [15:0] on;
+    wait_commit_applied();
     unlock();
     on = 16'($urandom_range(40, 120));
     wr(A_DET_FAST_THR, {16'($urandom_range(1, on - 1)), on});
@@ -270,7 +287,9 @@ module tb_selftest_pair;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 2_000_000;
     if (!$value$plusargs("slots=%d", slots)) slots = 24;
-    void'($urandom(seed));
+    // In Verilator $urandom(seed) leaves the stream alone once other processes draw too, so the
+    // process is reseeded from +seed
+    process::self().srandom(seed);
     $display("test selftest_pair seed %0d", seed);
     // power-on
     rst_sys_n = 1'b0;
@@ -333,12 +352,11 @@ module tb_selftest_pair;
     check(b == 32'h0, $sformatf("no round with the self-test off, SELFTEST_STATUS %h", b));
     $display("compared %0d clk_sys and %0d clk_ref cycles (%0d on the secondary) and %0d log entries, %0d mismatches",
              compared_sys, compared_ref, secondary_cycles, entries_compared, mismatch_reports);
+    $display("commits still pending when the next set was due: %0d", deferred_loads);
     check(secondary_cycles > 0 && entries_compared > 0, "the comparison includes a failover and log entries");
     if (errors == 0 && checks > 0 && compared_sys > 0) $display("TEST PASSED: selftest_pair, %0d checks", checks);
     else $display("TEST FAILED: selftest_pair, %0d errors, %0d checks", errors, checks);
     $finish;
   end
-
-  bit error_scratch;
 
 endmodule
