@@ -161,7 +161,7 @@ test-%: $(RESULTS)/%.res
 	@grep -q '^PASS' $<
 
 # Second simulator, top-level tests by default
-SIM_ALT_TESTS ?= $(foreach t,$(TESTS),$(if $(filter dv/top/%,$($(t)_SRCS)),$(t)))
+SIM_ALT_TESTS ?= $(foreach t,$(TESTS),$(if $(filter dv/top/%,$($(t)_SRCS)),$(t))) $(ALT_RANDOM_RUNS)
 
 $(RESULTS)/%.alt: FORCE
 	$(call known_test,$*)

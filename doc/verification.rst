@@ -613,6 +613,8 @@ Other runs
      - The synthesis tool reads the whole design and reports no unintended latch, combinational loop, undriven or multiply driven net, on both builds
    * - test
      - All unit and top-level tests, directed and random on fixed seeds
+   * - sim-alt
+     - The top-level tests in the second simulator from X, and seven of them again from a random two-state start of the design, in CI
    * - detector-targets
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats

@@ -254,3 +254,20 @@ selftest_pair_SRCS   := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/top/tb
 selftest_pair_RTL    := $(RTL_ALL) $(RTL_CHK)
 selftest_pair_ARGS   := +seed=204 +watchdog=2000000
 selftest_pair_VFLAGS := $(TOP_VFLAGS)
+
+# A few top-level tests again in the second simulator, with the design started from a random
+# two-state state instead of X, drawn from the test's own seed. They are part of sim-alt. The
+# targets name BUILD_DIR itself, because RESULTS is set after this file is read.
+ALT_RANDOM_START ?= top_reg_access top_unlock top_commit top_sys_reset top_ref_reset \
+	top_minimal_sys_reset top_fresh_resets
+ALT_RANDOM_RUNS  := $(ALT_RANDOM_START:%=random_start.%)
+
+$(BUILD_DIR)/results/random_start.%.alt: FORCE
+	$(call known_test,$*)
+	@mkdir -p $(BUILD_DIR)/results $(BUILD_DIR)/logs
+	@echo "alt   random_start.$*"
+	@rc=0; timeout -k 10 $(TEST_TIMEOUT) $(call alt_sim,$($*_TOP),$($*_RTL) $($*_SRCS),$(filter -G% -D% \
+	  +define+%,$($*_VFLAGS)) $($*_ARGS) $(call alt_sim_random_start,$(patsubst +seed=%,%,$(filter \
+	  +seed=%,$($*_ARGS))),wtb_top),$(BUILD_DIR)/alt/random_start.$*) \
+	  > $(BUILD_DIR)/logs/random_start.$*.alt.log 2>&1 || rc=$$?; \
+	$(call verdict,$(BUILD_DIR)/logs/random_start.$*.alt.log,rc) > $@
