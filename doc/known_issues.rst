@@ -56,6 +56,14 @@ CI.
        (pending, unlocked) and SYS_FAULT 0x80. The second simulator draws other random values,
        so only it meets this case. The test must wait for STATUS bit 4 to fall before it writes
        the shadow again.
+   * - random_start.top_reg_access, random_start.top_unlock, random_start.top_commit,
+       random_start.top_sys_reset, random_start.top_ref_reset,
+       random_start.top_minimal_sys_reset, random_start.top_fresh_resets
+     - Every run from a random two-state start fails at the first clk_sys edge after
+       rst_sys_n falls, on the register unit's checker, and passes everything else. The
+       checker asserts the reset values at that edge, while the specification (Ports) has the
+       outputs take them at that edge, so before it they still hold the start state. The
+       design is right and the checker is being corrected.
 
 Checks not run
 ==============
@@ -90,6 +98,9 @@ Checks not run
        proved only at the fault core's ports.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
+       Only seven of them also run from a random two-state start of the design in the second
+       simulator (``random_start.<test>`` in ``make sim-alt``), and only with one start state
+       each, drawn from the test's seed.
 
 Targets not yet measured
 ========================
