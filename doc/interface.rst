@@ -498,12 +498,11 @@ then truncates and saturates it::
 two's complement value, and sat48 clamps to the signed 48-bit range
 (0x7FFF_FFFF_FFFF to -0x8000_0000_0000). The offset is shown in XC_OFFSET.
 
-XC_OFFSET holds the offset of the latest pair, usable or not, and changes with
-every pair. Its two words are read in separate ref-window accesses, and nothing
-ties the HI read to the LO read. Software that needs one 48-bit value therefore
-reads XC_OFFSET_LO, then XC_OFFSET_HI, then XC_OFFSET_LO again, and starts over
-when the two LO values differ. The three reads take about 200 ns at nominal
-clocks, well within the 320 ns between pairs.
+XC_OFFSET shows the offset of the latest pair, usable or not, which changes
+with every pair. A read of XC_OFFSET_LO also keeps bits 47:32 of the same
+offset, and XC_OFFSET_HI returns those kept bits until the next read of
+XC_OFFSET_LO (zero after a clk_ref reset). Software therefore reads LO first and
+then HI, and the two words always belong to one offset.
 
 A pair is outside the band when ``|offset| > band``, with XC_BAND converted to
 Q32.16, so an offset exactly at the band is inside. The band fault (fault 6)
@@ -1402,7 +1401,8 @@ PSTRB. A write to a read-only register of the window is answered with an error.
    * - 0xA64
      - XC_OFFSET_HI
      - RO
-     - Offset bits 47:32, sign-extended to 32 bits
+     - Bits 47:32 of the offset of the last XC_OFFSET_LO read, sign-extended to
+       32 bits
    * - 0xA68
      - XC_STATUS
      - RO

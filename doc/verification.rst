@@ -299,6 +299,8 @@ regs_missed_load         Commit, LKG update and rollback ticks missed in a clk_s
                          and a stall over a commit and its grace end (RR-3)
 regs_deferred_rollback   A rollback requested in the slot that a deferred grace end keeps
                          open, loaded at the first boundary after clk_sys takes the commit
+regs_offset_read         XC_OFFSET_HI returns the upper bits of the offset seen by the last
+                         XC_OFFSET_LO read, while the offset changes between the reads
 regs_grace_edges         Confirmations in the last cycle of a slot, in the last cycle of
                          the grace period and in the first cycle after it
 regs_refwin_reset        A ref-window read cut by a clk_ref reset at each of 41 cycles,

@@ -55,6 +55,7 @@ module wtb_ref_regs
   logic                       trim_mismatch;
   logic                       scratch_mismatch;
   logic                       integrity_q;
+  logic       [OFFSET_W-33:0] offset_high_q;
 
   assign req_code = '{toggle: req_tgl, live: req_live};
 
@@ -99,7 +100,7 @@ module wtb_ref_regs
       R_DET_PHASE_VAL: read_data = stat.det_phase_val;
       R_DET_SLOT_DEV: read_data = stat.det_slot_dev;
       R_XC_OFFSET_LO: read_data = stat.xc_offset[31:0];
-      R_XC_OFFSET_HI: read_data = 32'(signed'(stat.xc_offset[OFFSET_W-1:32]));
+      R_XC_OFFSET_HI: read_data = 32'(signed'(offset_high_q));
       R_XC_STATUS: read_data[7:0] = stat.xc_status;
       R_SERVO_TRIM: read_data = manual_trim;
       R_SERVO_STATUS: read_data[7:0] = stat.servo_status;
@@ -139,6 +140,16 @@ module wtb_ref_regs
     if (due) begin
       ack_rdata_q <= req_write ? '0 : read_data;
       ack_err_q   <= req_write ? write_err : read_err;
+    end
+  end
+
+  // A read of XC_OFFSET_LO keeps the upper bits of the same offset for XC_OFFSET_HI, because the
+  // offset moves with every pair and the two words are read apart
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_high_q <= '0;
+    end else if (due && !req_write && req_addr == R_XC_OFFSET_LO) begin
+      offset_high_q <= stat.xc_offset[OFFSET_W-1:32];
     end
   end
 

@@ -237,6 +237,7 @@
 #define WTB_DET_SLOW_VAL        0xA48u
 #define WTB_DET_PHASE_VAL       0xA4Cu
 #define WTB_DET_SLOT_DEV        0xA50u
+/* XC_OFFSET: read LO first, HI then returns the upper bits of the same offset */
 #define WTB_XC_OFFSET_LO        0xA60u
 #define WTB_XC_OFFSET_HI        0xA64u
 #define WTB_XC_STATUS           0xA68u

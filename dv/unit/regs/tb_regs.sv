@@ -570,6 +570,7 @@ module tb_regs #(
       "traffic": test_traffic();
       "grace": test_grace();
       "grace_edges": test_grace_edges();
+      "offset_read": test_offset_read();
       "deferred_rollback": test_deferred_rollback();
       "missed_load": test_missed_load();
       "refwin_reset": test_refwin_reset();

@@ -295,6 +295,25 @@ task automatic test_lock();
   check(!sys_irq, "sys_irq falls when the bit is cleared");
 endtask
 
+// XC_OFFSET_HI answers with the offset that the last XC_OFFSET_LO read saw
+task automatic test_offset_read();
+  offset_t first;
+  offset_t second;
+
+  first = 48'hFFFF_FFFF_4C93;
+  second = 48'h0000_0001_2345;
+  stat.xc_offset = first;
+  rd_expect(R_XC_OFFSET_LO, first[31:0], "LO of the first offset");
+  stat.xc_offset = second;
+  rd_expect(R_XC_OFFSET_HI, 32'(signed'(first[47:32])), "HI kept from the LO read");
+  rd_expect(R_XC_OFFSET_HI, 32'(signed'(first[47:32])), "HI again without a new LO read");
+  rd_expect(R_XC_OFFSET_LO, second[31:0], "LO of the second offset");
+  stat.xc_offset = first;
+  rd_expect(R_XC_OFFSET_HI, 32'(signed'(second[47:32])), "HI of the second offset");
+  rd_expect(R_XC_OFFSET_LO, first[31:0], "LO of the first offset again");
+  rd_expect(R_XC_OFFSET_HI, 32'(signed'(first[47:32])), "HI of the first offset again");
+endtask
+
 // A commit in the transfer right after a shadow write
 task automatic commit_right_after(input int unsigned word, input logic [31:0] value,
                                   input bit exp_err, input int unsigned exp_waits,

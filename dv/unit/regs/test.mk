@@ -10,7 +10,7 @@ REGS_SRCS := dv/common/wtb_osc.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
 	regs_missed_load regs_refwin_reset regs_commit_wait \
-	regs_grace_edges regs_deferred_rollback
+	regs_grace_edges regs_deferred_rollback regs_offset_read
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -38,6 +38,7 @@ regs_refwin_reset_ARGS := +seed=25 +test=refwin_reset
 regs_commit_wait_ARGS  := +seed=26 +test=commit_wait
 regs_grace_edges_ARGS  := +seed=27 +test=grace_edges
 regs_deferred_rollback_ARGS := +seed=28 +test=deferred_rollback
+regs_offset_read_ARGS  := +seed=30 +test=offset_read
 
 # Commit sequencing alone, driven cycle by cycle
 TESTS += regs_commit_ctrl
