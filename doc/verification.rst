@@ -268,6 +268,10 @@ failover_switch          Switch in both directions, offset load, discontinuity, 
                          a reload on the secondary that keeps the offset, and a reload
                          200 ns below the output that the guard holds
 failover_decay_clamp     Offset decay while the interpolator is clamped (SR-4)
+failover_switch_phase    Manual switches at 16 phases against the ticks with clk_sys
+                         slow: the switch cycle advances by the old source's advance
+                         and the next cycle by the new one's (checked at every switch
+                         of every failover test)
 failover_rephase         Re-phase, lockout, excursion, failback, manual switch back
 failover_refreset        clk_ref reset during a decay (SR-5, DR-7)
 fault_simultaneous       Several confirmations in one cycle share one entry

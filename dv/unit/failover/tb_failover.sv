@@ -446,7 +446,10 @@ module tb_failover;
   int    event_quiet = 0;
   time_t prev_out = '0;
   logic  prev_run = 1'b0;
+  logic  prev_valid = 1'b0;
   int    guard_holds = 0;
+  int    switch_edge_checks = 0;
+  bit    after_switch = 1'b0;
   time_t offset_now;
   bit    offset_known = 1'b0;
   time_t offset_prev;
@@ -464,6 +467,14 @@ module tb_failover;
 
   function automatic time_t abs_t(time_t v);
     return v[TIME_W-1] ? -v : v;
+  endfunction
+
+  // Advance of one source into the history slot `back`
+  function automatic time_t advance_of(bit secondary, int back);
+    int earlier;
+    earlier = (back + HIST - 1) % HIST;
+    if (secondary) return int_hist[back] - int_hist[earlier];
+    return pri_hist[back] - pri_hist[earlier];
   endfunction
 
   always @(posedge clk_sys) begin
@@ -492,6 +503,7 @@ module tb_failover;
       end
       prev_out   <= tb_time;
       prev_run   <= 1'b1;
+      prev_valid <= tb_valid;
       if (monotonic_fault) mono_faults++;
       if (tb_status.guard_hold) guard_holds++;
 
@@ -504,6 +516,31 @@ module tb_failover;
       offset_now = tb_time - source;
       if (tb_status.on_secondary != prev_on_secondary || !tb_valid || tb_status.guard_hold)
         event_quiet = 6;
+
+      // the switch cycle keeps to the old source, the cycle after it follows the new one
+      if (prev_run && prev_valid && tb_valid && tb_status.on_secondary != prev_on_secondary) begin
+        check(tb_time - prev_out == advance_of(!tb_status.on_secondary, back), $sformatf(
+              "switch cycle advanced %0d, the old source %0d",
+              tb_time - prev_out,
+              advance_of(
+                  !tb_status.on_secondary, back
+              )
+              ));
+        switch_edge_checks++;
+        after_switch = 1'b1;
+      end else if (after_switch) begin
+        if (tb_valid && !tb_status.guard_hold && (!tb_status.on_secondary || int_known[back])) begin
+          check(tb_time - prev_out == advance_of(tb_status.on_secondary, back), $sformatf(
+                "cycle after the switch advanced %0d, the new source %0d",
+                tb_time - prev_out,
+                advance_of(
+                    tb_status.on_secondary, back
+                )
+                ));
+          switch_edge_checks++;
+        end
+        after_switch = 1'b0;
+      end
 
       // on_secondary and decaying describe the output of this same cycle
       if (offset_known && !tb_status.guard_hold) begin
@@ -692,8 +729,8 @@ module tb_failover;
       reload_episode(4);
       wait_ticks(2);
       wait_sys(OUT_LATENCY + 2);
-      $display("reload on the secondary: offset %0.3f -> %0.3f ns", ns_of(offset_before),
-               ns_of(offset_now));
+      $display("reload on the secondary: offset %0.3f -> %0.3f ns", ns_of(offset_before), ns_of(
+               offset_now));
       check(tb_status.on_secondary && tb_status.decaying, "offset kept through the reload");
       check(abs_t(offset_now - offset_before) <= 400 * slew_step, "offset unchanged by the reload");
       check(guard_holds == holds_before && mono_faults == faults_before,
@@ -976,6 +1013,23 @@ module tb_failover;
     end
   endtask
 
+  // Manual switches at every phase against the ticks
+  task automatic run_switch_phase();
+    for (int phase = 0; phase < 16; phase++) begin
+      reset_dut();
+      wait_ticks(30);
+      wait_sys(phase);
+      @(negedge clk_sys);
+      manual_to_secondary = 1'b1;
+      @(negedge clk_sys);
+      manual_to_secondary = 1'b0;
+      wait_sys(30);
+      check(on_secondary, "switched to the secondary");
+    end
+    $display("%0d checks of the switch cycle and the cycle after it", switch_edge_checks);
+    check(switch_edge_checks >= 32, "switch cycles checked");
+  endtask
+
   task automatic run_skipped();
     int skipped_before;
     int reloads_before;
@@ -1174,6 +1228,7 @@ module tb_failover;
       "rephase": run_rephase();
       "refreset": run_refreset();
       "skipped": run_skipped();
+      "switch_phase": run_switch_phase();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

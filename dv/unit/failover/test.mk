@@ -2,7 +2,7 @@ FAILOVER_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_slew
 	rtl/wtb_interp.sv rtl/wtb_fo_ctrl.sv rtl/wtb_out_stage.sv rtl/wtb_failover.sv rtl/chk/wtb_failover_chk.sv
 FAILOVER_SRCS := dv/common/wtb_osc.sv dv/unit/failover/tb_failover.sv
 FAILOVER_TESTS := failover_interp_fast failover_interp_slow failover_switch failover_decay_clamp \
-	failover_rephase failover_refreset failover_skipped
+	failover_rephase failover_refreset failover_skipped failover_switch_phase
 
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_TOP := tb_failover))
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_SRCS := $(FAILOVER_SRCS)))
@@ -17,3 +17,4 @@ failover_decay_clamp_ARGS := +seed=1 +test=decay_clamp +sys_fast
 failover_rephase_ARGS     := +seed=1 +test=rephase
 failover_refreset_ARGS    := +seed=1 +test=refreset
 failover_skipped_ARGS     := +seed=1 +test=skipped
+failover_switch_phase_ARGS := +seed=1 +test=switch_phase +sys_slow
