@@ -631,6 +631,14 @@ module tb_failover;
     return real'(v) / real'(NS);
   endfunction
 
+  // One-cycle manual switch request to the secondary
+  task automatic manual_switch_secondary();
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b0;
+  endtask
+
   // Drift the primary by the given ns, at 0.5 % of the increment
   task automatic drift_primary(longint ns_signed);
     longint per_cycle;
@@ -681,10 +689,7 @@ module tb_failover;
   task automatic run_interp();
     // on primary, then on the secondary by a manual switch
     wait_ticks(3000);
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_ticks(3000);
     check(tb_status.on_secondary, "manual switch to the secondary");
     $display("interpolator: sys period %0.1f ps, %0d clamped cycles, %0d forward steps",
@@ -797,10 +802,7 @@ module tb_failover;
 
     // holdover correction on the secondary, positive and negative
     reset_dut();
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_ticks(100);
     foreach (corr_amount_list[i]) begin
       time_t offset_old;
@@ -943,10 +945,7 @@ module tb_failover;
 
     // manual switch back during the lockout waits for the gate
     reset_dut();
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_sys(20);
     check(on_secondary, "manual switch to the secondary is immediate");
     manual_to_primary = 1'b1;
@@ -1019,10 +1018,7 @@ module tb_failover;
       reset_dut();
       wait_ticks(30);
       wait_sys(phase);
-      @(negedge clk_sys);
-      manual_to_secondary = 1'b1;
-      @(negedge clk_sys);
-      manual_to_secondary = 1'b0;
+      manual_switch_secondary();
       wait_sys(30);
       check(on_secondary, "switched to the secondary");
     end
@@ -1111,10 +1107,7 @@ module tb_failover;
     check(tb_valid, "valid after the episode with a stall");
 
     // on the secondary: a skipped tick drops tb_valid too
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_ticks(20);
     check(on_secondary && tb_valid, "valid on the secondary before the stall");
     stale_before = stale_outputs;
