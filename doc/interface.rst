@@ -419,8 +419,8 @@ holdover   secondary  The request without the band fault and the clk_sys faults 
 re-phase   secondary  The next observed tick with a valid bundle, at which the primary
                       is reloaded (to settle)
 settle     secondary  4 cycles have passed and the primary is valid (to lockout)
-lockout    secondary  FO_CTRL.lockout observed slot ticks have passed (to ready). A
-                      lockout of 0 skips the state
+lockout    secondary  FO_CTRL.lockout observed slot ticks have passed (to ready).
+                      A commit refuses a lockout of 0, so the state is never skipped
 ready      secondary  The gate opens (failback to primary)
 =========  =========  ================================================================
 
