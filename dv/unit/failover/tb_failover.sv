@@ -446,7 +446,10 @@ module tb_failover;
   int    event_quiet = 0;
   time_t prev_out = '0;
   logic  prev_run = 1'b0;
+  logic  prev_valid = 1'b0;
   int    guard_holds = 0;
+  int    switch_edge_checks = 0;
+  bit    after_switch = 1'b0;
   time_t offset_now;
   bit    offset_known = 1'b0;
   time_t offset_prev;
@@ -464,6 +467,14 @@ module tb_failover;
 
   function automatic time_t abs_t(time_t v);
     return v[TIME_W-1] ? -v : v;
+  endfunction
+
+  // Advance of one source into the history slot `back`
+  function automatic time_t advance_of(bit secondary, int back);
+    int earlier;
+    earlier = (back + HIST - 1) % HIST;
+    if (secondary) return int_hist[back] - int_hist[earlier];
+    return pri_hist[back] - pri_hist[earlier];
   endfunction
 
   always @(posedge clk_sys) begin
@@ -492,6 +503,7 @@ module tb_failover;
       end
       prev_out   <= tb_time;
       prev_run   <= 1'b1;
+      prev_valid <= tb_valid;
       if (monotonic_fault) mono_faults++;
       if (tb_status.guard_hold) guard_holds++;
 
@@ -504,6 +516,31 @@ module tb_failover;
       offset_now = tb_time - source;
       if (tb_status.on_secondary != prev_on_secondary || !tb_valid || tb_status.guard_hold)
         event_quiet = 6;
+
+      // the switch cycle keeps to the old source, the cycle after it follows the new one
+      if (prev_run && prev_valid && tb_valid && tb_status.on_secondary != prev_on_secondary) begin
+        check(tb_time - prev_out == advance_of(!tb_status.on_secondary, back), $sformatf(
+              "switch cycle advanced %0d, the old source %0d",
+              tb_time - prev_out,
+              advance_of(
+                  !tb_status.on_secondary, back
+              )
+              ));
+        switch_edge_checks++;
+        after_switch = 1'b1;
+      end else if (after_switch) begin
+        if (tb_valid && !tb_status.guard_hold && (!tb_status.on_secondary || int_known[back])) begin
+          check(tb_time - prev_out == advance_of(tb_status.on_secondary, back), $sformatf(
+                "cycle after the switch advanced %0d, the new source %0d",
+                tb_time - prev_out,
+                advance_of(
+                    tb_status.on_secondary, back
+                )
+                ));
+          switch_edge_checks++;
+        end
+        after_switch = 1'b0;
+      end
 
       // on_secondary and decaying describe the output of this same cycle
       if (offset_known && !tb_status.guard_hold) begin
@@ -594,6 +631,14 @@ module tb_failover;
     return real'(v) / real'(NS);
   endfunction
 
+  // One-cycle manual switch request to the secondary
+  task automatic manual_switch_secondary();
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b1;
+    @(negedge clk_sys);
+    manual_to_secondary = 1'b0;
+  endtask
+
   // Drift the primary by the given ns, at 0.5 % of the increment
   task automatic drift_primary(longint ns_signed);
     longint per_cycle;
@@ -644,10 +689,7 @@ module tb_failover;
   task automatic run_interp();
     // on primary, then on the secondary by a manual switch
     wait_ticks(3000);
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_ticks(3000);
     check(tb_status.on_secondary, "manual switch to the secondary");
     $display("interpolator: sys period %0.1f ps, %0d clamped cycles, %0d forward steps",
@@ -692,8 +734,8 @@ module tb_failover;
       reload_episode(4);
       wait_ticks(2);
       wait_sys(OUT_LATENCY + 2);
-      $display("reload on the secondary: offset %0.3f -> %0.3f ns", ns_of(offset_before),
-               ns_of(offset_now));
+      $display("reload on the secondary: offset %0.3f -> %0.3f ns", ns_of(offset_before), ns_of(
+               offset_now));
       check(tb_status.on_secondary && tb_status.decaying, "offset kept through the reload");
       check(abs_t(offset_now - offset_before) <= 400 * slew_step, "offset unchanged by the reload");
       check(guard_holds == holds_before && mono_faults == faults_before,
@@ -760,10 +802,7 @@ module tb_failover;
 
     // holdover correction on the secondary, positive and negative
     reset_dut();
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_ticks(100);
     foreach (corr_amount_list[i]) begin
       time_t offset_old;
@@ -906,10 +945,7 @@ module tb_failover;
 
     // manual switch back during the lockout waits for the gate
     reset_dut();
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_sys(20);
     check(on_secondary, "manual switch to the secondary is immediate");
     manual_to_primary = 1'b1;
@@ -974,6 +1010,20 @@ module tb_failover;
       #1ps;
       seen = tb_valid;
     end
+  endtask
+
+  // Manual switches at every phase against the ticks
+  task automatic run_switch_phase();
+    for (int phase = 0; phase < 16; phase++) begin
+      reset_dut();
+      wait_ticks(30);
+      wait_sys(phase);
+      manual_switch_secondary();
+      wait_sys(30);
+      check(on_secondary, "switched to the secondary");
+    end
+    $display("%0d checks of the switch cycle and the cycle after it", switch_edge_checks);
+    check(switch_edge_checks >= 32, "switch cycles checked");
   endtask
 
   task automatic run_skipped();
@@ -1057,10 +1107,7 @@ module tb_failover;
     check(tb_valid, "valid after the episode with a stall");
 
     // on the secondary: a skipped tick drops tb_valid too
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_secondary = 1'b0;
+    manual_switch_secondary();
     wait_ticks(20);
     check(on_secondary && tb_valid, "valid on the secondary before the stall");
     stale_before = stale_outputs;
@@ -1174,6 +1221,7 @@ module tb_failover;
       "rephase": run_rephase();
       "refreset": run_refreset();
       "skipped": run_skipped();
+      "switch_phase": run_switch_phase();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
