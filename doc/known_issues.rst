@@ -72,9 +72,9 @@ Checks not run
      - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
        the RTL has been run, so the timing figures rest on the synthesis estimate alone.
    * - Gate-level simulation
-     - ``make gate-sim`` and ``make gate-x`` pass on the synthesized default build. The
-       minimal build's netlist and a routed netlist have not been simulated, and the
-       gate-level test covers one scenario with no reset of one domain alone.
+     - ``make gate-sim`` and ``make gate-x`` pass on the synthesized netlists of both
+       builds. No routed netlist has been simulated, and the gate-level test covers one
+       scenario with no reset of one domain alone.
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout, so every proof but
        commit_timeout (a 4-bit timeout) runs at the design's widths. Three proofs of

@@ -774,15 +774,16 @@ is read back through the ref window, and reset_req must stay high.
      - What it runs
    * - gate-sim
      - tb_gate on the netlist in Icarus Verilog 13 with the ASAP7 cell models.
-       On the synthesized default build it passed in 10.5 minutes. Icarus notes that it does not support the ifnone paths in
+       It passed on the synthesized default build in 10.5 minutes and on the
+       minimal build in 8 minutes. Icarus notes that it does not support the ifnone paths in
        the timing blocks of three sequential cells, which a run without
        specify delays does not use.
    * - gate-x
      - tb_gate in the second simulator from unknown values, with the cells'
-       timing paths off. On the synthesized default build it passed in about
-       ten seconds once compiled.
+       timing paths off. It passed on both synthesized builds, in about ten
+       seconds each once compiled.
 
-In both simulators the netlist gave tb_valid high 169 clk_sys cycles after
+In both simulators both netlists gave tb_valid high 169 clk_sys cycles after
 reset, the commit applied at the 107th poll of STATUS and the rate checked over
 9,184 cycles, the same figures as the test on the RTL.
 
