@@ -91,6 +91,42 @@ set violations [regexp -all -line {^\s*violation type:} [read $drc]]
 close $drc
 puts "router drc violations: $violations"
 
+# Constraints and parasitics
+puts "== constraint checks"
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops
+
+# Parasitics: a driver without them counts only where its net has a load, because the
+# router leaves no wire on an unused output such as the carry of a half adder.
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set annotation [sta::redirect_string_end]
+set loaded 0
+set unloaded 0
+foreach line [split $annotation "\n"] {
+  set name [string trim $line]
+  if {$name eq "" || [string match "Found *" $name]} {
+    continue
+  }
+  set iterm [$block findITerm $name]
+  if {$iterm eq "NULL"} {
+    set bterm [$block findBTerm $name]
+    if {$bterm eq "NULL"} {
+      fail "unannotated driver $name is neither a cell pin nor a port"
+    }
+    set net [$bterm getNet]
+  } else {
+    set net [$iterm getNet]
+  }
+  if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+    incr loaded
+    puts "unannotated driver with loads: $name"
+  } else {
+    incr unloaded
+  }
+}
+puts "unannotated drivers: $loaded"
+puts "unannotated drivers without loads: $unloaded"
+
 # Timing per corner
 foreach corner {WC BC} {
   puts "setup slack $corner: [format %.1f [sta::worst_slack -scene $corner -max]]"

@@ -18,10 +18,21 @@ FIELDS = {
 }
 
 
+CONSTRAINT_GAPS = re.compile(
+    r"There (is|are) [0-9]+ .*(missing set_input_delay|missing set_output_delay|unclocked|loop)"
+)
+UNANNOTATED = re.compile(r"^unannotated drivers: ([0-9]+)$")
+
+
 def read_figures(path):
-    figures = {}
+    figures = {"constraint gaps": []}
     with open(path, encoding="utf-8") as report:
         for line in report:
+            if CONSTRAINT_GAPS.search(line):
+                figures["constraint gaps"].append(line.strip())
+            unannotated = UNANNOTATED.search(line.strip())
+            if unannotated:
+                figures["unannotated drivers"] = int(unannotated.group(1))
             match = re.match(r"^([a-zA-Z -]+[A-Z]*): (-?[0-9.]+)$", line.strip())
             if match and match.group(1) in FIELDS:
                 figures[match.group(1)] = FIELDS[match.group(1)](match.group(2))
@@ -39,7 +50,7 @@ def main():
     except OSError as error:
         print(f"ERROR: {error}", file=sys.stderr)
         return 1
-    missing = [name for name in FIELDS if name not in figures]
+    missing = [name for name in [*FIELDS, "unannotated drivers"] if name not in figures]
     if missing:
         print(f"ERROR: {args.report} lacks {', '.join(missing)}", file=sys.stderr)
         return 1
@@ -47,6 +58,9 @@ def main():
     failures = []
     if figures["signal nets"] == 0:
         failures.append("no signal net was found")
+    failures.extend(figures["constraint gaps"])
+    if figures["unannotated drivers"]:
+        failures.append(f"{figures['unannotated drivers']} drivers with loads have no parasitics")
     if figures["unrouted nets"]:
         failures.append(f"{figures['unrouted nets']} nets are not routed")
     if figures["router drc violations"]:
