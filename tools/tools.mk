@@ -61,14 +61,15 @@ synth:
 # Place and route: the stock flow scripts with laypnr as their OpenROAD
 #
 # make pnr-<build> lays out the netlist of a finished synth-<build> into $(PNR_OUT)/<build>;
-# make pnr synthesizes and lays out every build of PNR_BUILDS. The flow's own log goes to
+# make pnr synthesizes and lays out every build of PNR_BUILDS, and still lays out a build whose
+# synthesis failed only its margin rule, so that the layout figures are known. The flow's log goes to
 # $(PNR_OUT)/<build>/flow.txt and the figures of pnr/report.tcl to report.txt beside it.
 LAYPNR     ?= laypnr
 OPENROAD   ?= openroad
 PNR_CONFIG ?= pnr/config.mk
 PNR_OUT    ?= $(BUILD_DIR)/pnr
 PNR_CORES  ?= 3
-PNR_BUILDS ?= minimal
+PNR_BUILDS ?= $(BUILDS)
 PNR_TARGET ?= finish
 
 pnr-%: rtl-check
@@ -93,7 +94,8 @@ pnr-%: rtl-check
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  $(MAKE) --no-print-directory synth-$$build pnr-$$build || status=1; \
+	  $(MAKE) --no-print-directory synth-$$build || status=1; \
+	  $(MAKE) --no-print-directory pnr-$$build || status=1; \
 	done; \
 	exit $$status
 
