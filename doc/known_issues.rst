@@ -58,8 +58,12 @@ Checks not run
        freshness monitors, the self-test, the lockstep copies and the event crossing have no
        coverage figure, and the new covergroup points of the time model were never collected.
    * - Layout and equivalence
-     - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
-       the RTL has been run, so the timing figures rest on the synthesis estimate alone.
+     - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand. Both were run on both
+       builds, laid out whole (figures in README.md). The only rule check is the router's own:
+       the flow has no sign-off DRC or LVS deck for ASAP7, and neither was run. The equivalence
+       check runs with free registers in the one-way mode, so it assumes the RTL may power up in
+       whatever state serves, and with the pulse rule off, so it does not look for glitches on
+       clocks and resets or check the crossings between the two clocks.
    * - Gate-level simulation
      - The synthesized netlist has not been simulated.
    * - Formal proofs at reduced widths
@@ -81,9 +85,6 @@ Targets not yet measured
    * - Failover at random onsets over many seeds
      - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
        308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
-   * - Timing at 360 MHz after layout
-     - See Weaknesses. The synthesis estimate meets the 10% margin that the review asked for,
-       but only by the margin held back in the constraints.
    * - 90% line and branch coverage
      - Not measured on this release (see Checks not run).
 
@@ -107,17 +108,16 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met by the synthesis estimate only. ``make synth`` leaves 280 ps (10.1%, default build)
-       and 305 ps (11.0%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
-       of the period held back as uncertainty. Timed with ideal clocks before buffering, the
-       default build misses the period by 73 ps and the minimal build leaves 134 ps (4.8%). The
-       failing path runs from the registered APB write (strobe and word index) through the word
-       merge into the slew-step products of the shadow set. Splitting that product over two
-       cycles would delay the zero-step validation that a commit right after a SLEW_RATE or
-       PRI_INC write relies on, so the commit would need one more wait. The monotonic guard, the
-       interpolator's load equality and the offset decay were not pipelined. The freshness
-       lanes and the lockstep comparators were not timed on their own. The secondary's final
-       stage leaves more than 8 ns of its 20 ns.
+     - Met after layout at both corners, with the 10% setup uncertainty of the constraints still
+       applied (``make pnr``, figures in README.md). The fast-corner delays of a few XOR, XNOR
+       and half adder arcs, whose fast and slow library descriptions differ, were not examined.
+       The synthesis estimate is close to that
+       margin: ``make synth-minimal`` fails its 10% rule by 5 ps, leaving 273 ps of the
+       2,778 ps period, on the path from u_failover.u_out.ip1_q into high_add_q of the output
+       stage, while ``make synth-default`` leaves 282 ps. Timed with ideal clocks before
+       buffering, the minimal build leaves 158 ps (5.7%) and the default 191 ps (6.9%). The
+       monotonic guard, the interpolator's load equality and the offset decay were not
+       pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt (1,647 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
@@ -189,8 +189,8 @@ These behaviours are known and are not covered by a failing test.
        the 305 of the fault core's copy in the default build, and checks that each comparator
        reads them. Of the rest, 64 bits of the fault core copy are constant (tied-low faults, as
        in the main core) and 2 bits of the controller copy equal another bit. The synthesis keeps
-       the polarity of every register, so the copies store their state inverted as written. No
-       equivalence check of the netlist has been run.
+       the polarity of every register, so the copies store their state inverted as written. The
+       routed netlists of both builds were proved equal to the RTL (``make eq-pnr-<build>``).
    * - Lockstep coverage of the log storage
      - The fault log storage has no copy, as the specification allows. A flipped log entry is
        not detected, and neither is a fault in the fault_in synchronizers or in the merge of

@@ -637,10 +637,49 @@ Other runs
    * - synth
      - Synthesis and timing of both builds at full size, with the netlist check of the redundant registers, outside CI
    * - pnr
-     - Place and route, equivalence of the routed netlist and the gate-level test, not set up
+     - Synthesis and layout of the builds of PNR_BUILDS at the slow and fast corners, failing on an unrouted net, a router DRC entry or a negative slack, outside CI
+   * - eq-pnr-<build>, eq-synth-<build>
+     - Equivalence of the routed or the synthesized netlist of a build with its RTL, outside CI
 
 The runs outside make test have a wall-clock limit of three hours (LONG_TIMEOUT),
 because a shared machine can slow them down several times.
+
+Layout and equivalence
+======================
+
+Both builds are laid out whole on ASAP7, each as one block, by ``make pnr-<build>``
+from pnr/config.mk and the synthesis constraints. The layout is timed at the slow
+corner (WC, SS cells at 100 C) and the fast corner (BC, FF cells at 25 C) from the
+extracted wires, with propagated clocks. Every port except the clocks has a
+minimum and a maximum delay, so the hold side of the ports is checked at BC. The
+figures are read back from the final DEF and SPEF by pnr/report.tcl in OpenROAD,
+not taken from the flow's own reports, and the run fails when one of them is
+missing or when any of these holds:
+
+* a signal net with two or more pins has no wire
+* the router's DRC report has an entry
+* the setup or hold slack of either corner is negative
+* a port lacks an input or output delay, a register has no clock, or the timing
+  graph has a loop
+* a driver with loads has no parasitics.
+
+The setup slack is measured with the 10% setup uncertainty of the constraints
+still applied, so it is what remains beyond that margin. The flow's last step
+merges the cell layouts into the block's GDS with KLayout. The router's own DRC is
+the only rule check: the flow has no sign-off DRC or LVS deck for ASAP7, and
+neither was run.
+
+``make eq-pnr-<build>`` proves the routed netlist equal to the RTL of its build
+(the parameters of the build, ``rtl/wtb.f``). The check runs with the registers
+free (not paired one to one) in the one-way mode, in which every power-up state
+of the netlist has to behave as some power-up state of the RTL, so a register
+that synthesis or layout merged, copied or dropped is still covered. Where the RTL
+leaves a value unknown (the reference names an x constant, a memory read and an
+index that can hold x), the check takes it as a free value, and the netlist has
+to match whatever it holds. Both clocks are listed and the pulse rule is
+off, so glitches on clocks and resets and the clock crossings are not checked
+by it. The crossings rest on the two-stage synchronizers, the crossing
+constraints and the crossing tests.
 
 Formal proofs
 =============
@@ -679,7 +718,7 @@ simulation only.
 Not yet built
 =============
 
-Every unit is built and has its unit and top-level tests. The pnr target, the
-equivalence check of a netlist and the gate-level test do not exist yet, and the
-coverage and synth targets are not part of CI. The top-level tests listed as
+Every unit is built and has its unit and top-level tests. The gate-level test
+does not exist yet, and the coverage, synth, pnr and equivalence targets are not
+part of CI. The top-level tests listed as
 planned do not exist. Open failures stay in the known issues list.

@@ -66,6 +66,8 @@ make formal     # bounded proofs of formal/*.sby
 make mutants     # planted one-line faults of the landed units, each against its test
 make ci          # all of the above and the top-level tests in the second simulator, as CI runs it
 make synth       # synthesis of both builds with the netlist check of the redundant registers
+make pnr         # synthesis and layout of the builds of PNR_BUILDS at both corners (outside CI)
+make eq-pnr-minimal     # equivalence of the routed netlist with the RTL (outside CI)
 make detector-targets   # detection targets measured at unit level
 ```
 
@@ -108,7 +110,7 @@ each step, with their versions, are listed in tools/README.rst.
 The detector figures are unit-level, the servo figures come from both levels and the failover
 figures from the top-level testbench. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
-allows three. Layout and equivalence have not been run on this release (see doc/known_issues.rst).
+allows three. The layout and equivalence figures are under Layout and equivalence below.
 
 ### Synthesis
 
@@ -134,3 +136,34 @@ The latest clk_sys path of both builds runs from the registered APB write into t
 products of the shadow set. With ideal clocks it misses the default build's period by 73 ps
 (see doc/known_issues.rst). The layout estimate counts wires, the clock tree and buffers at the
 ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
+
+### Layout and equivalence
+
+`make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
+scripts, from pnr/config.mk and the same syn/wtb.sdc as synthesis, and times it at the slow (WC)
+and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block: the
+default build took about 18 minutes and the minimal build about 14 on two cores, so nothing is
+gained by splitting them into units. The figures are read back from the final layout by
+pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port without
+delays or a negative slack. The constraints keep their 10% setup uncertainty (278 ps on
+clk_sys) in the layout, so the setup slack below is what remains beyond it.
+`make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build
+(tools/README.rst describes both runs, doc/verification.rst what they check).
+
+| Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
+| --- | --- | --- |
+| Die at 50% utilization | 235.9 by 235.9 um | 211.5 by 211.5 um |
+| Cells after layout, without fill and tap cells | 202,122 | 157,700 |
+| Flip-flops | 43,521 | 34,096 |
+| Signal nets routed | 207,048 of 207,048 | 162,100 of 162,100 |
+| Router DRC violations | 0 | 0 |
+| Worst setup slack, WC and BC | 269.4 ps and 873.6 ps | 208.4 ps and 817.1 ps |
+| Worst hold slack, WC and BC | 54.9 ps and 21.6 ps | 52.4 ps and 20.7 ps |
+| Routed netlist against the RTL | equivalent | equivalent |
+
+At the slow corner the latest clk_sys path of both builds runs in the output stage of the
+failover multiplexer (u_failover.u_out, into pri_advance_q in the default build and into
+high_add_q in the minimal build). The worst hold paths are short register-to-register paths,
+which the flow padded with hold buffers. On this tree `make synth-minimal` fails its own 10%
+margin rule by 5 ps (273 ps by the layout estimate), while the layout of the same netlist meets
+the clock with 208.4 ps beyond the 278 ps uncertainty (see doc/known_issues.rst).
