@@ -65,7 +65,6 @@ synth:
 # synthesis failed only its margin rule, so that the layout figures are known. The flow's log goes to
 # $(PNR_OUT)/<build>/flow.txt and the figures of pnr/report.tcl to report.txt beside it.
 LAYPNR     ?= laypnr
-OPENROAD   ?= openroad
 PNR_CONFIG ?= pnr/config.mk
 PNR_OUT    ?= $(BUILD_DIR)/pnr
 PNR_CORES  ?= 3
@@ -86,7 +85,7 @@ pnr-%: rtl-check
 	@PNR_RESULTS=$(abspath $(PNR_OUT)/$*)/results/asap7/wtb_top_$*/base \
 	  PNR_REPORTS=$(abspath $(PNR_OUT)/$*)/reports/asap7/wtb_top_$*/base \
 	  PNR_SDC=$(abspath $(SYNTH_SDC)) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  $(OPENROAD) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
+	  $(LAYPNR) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
 	  || { tail -n 40 $(PNR_OUT)/$*/report.txt; exit 1; }
 	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $*
 
