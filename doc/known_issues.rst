@@ -120,7 +120,7 @@ These behaviours are known and are not covered by a failing test.
        pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
-       removed_by_register.txt (1,647 bits in the default build and 784 in the minimal build). A review of the first synthesis run by register name
+       removed_by_register.txt (1,643 bits in the default build and 785 in the minimal build). A review of the first synthesis run by register name
        and width, without a proof, found them expected (tied-low faults, zero upper bits of
        widened fields, unread bits, bits equal to another bit), except one bit of the failover
        controller's state, which is still unexplained. The bits of the tick bridge are explained.

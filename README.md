@@ -122,20 +122,23 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 43,516 | 34,096 |
-| Cells and area (library units) | 186,004 and 26,729 | 150,899 and 21,384 |
-| Register bits turned into constants | 186 | 153 |
-| Register bits of the source without a flip-flop | 1,647 | 784 |
-| clk_sys spare time by the layout estimate (target 10%) | 280 ps (10.1%) | 305 ps (11.0%) |
-| clk_sys spare time, ideal clocks before buffering | -73 ps (-2.6%) | 134 ps (4.8%) |
-| clk_ref spare time, ideal clocks before buffering | 8,540 ps (42.7%) | 8,766 ps (43.8%) |
+| Flip-flops | 43,521 | 34,096 |
+| Cells and area (library units) | 189,329 and 26,882 | 152,373 and 21,524 |
+| Register bits turned into constants | 183 | 153 |
+| Register bits of the source without a flip-flop | 1,643 | 785 |
+| clk_sys spare time by the layout estimate (target 10%) | 282 ps (10.2%) | 273 ps (9.8%) |
+| clk_sys spare time, ideal clocks before buffering | 191 ps (6.9%) | 158 ps (5.7%) |
+| clk_ref spare time, ideal clocks before buffering | 9,544 ps (47.7%) | 8,622 ps (43.1%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-The latest clk_sys path of both builds runs from the registered APB write into the slew-step
-products of the shadow set. With ideal clocks it misses the default build's period by 73 ps
-(see doc/known_issues.rst). The layout estimate counts wires, the clock tree and buffers at the
-ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
+The latest clk_sys path of both builds runs in the output stage of the failover multiplexer
+(u_failover.u_out), from pri_time into pri_advance_q in the default build and from ip1_q into
+high_add_q in the minimal build. The minimal build misses the 10% target of the layout estimate
+by 5 ps, so `make synth-minimal` fails its margin rule (see doc/known_issues.rst). The netlist
+check of syn/redundant.txt, which that failure skips, was run on the same netlist by hand. The
+layout estimate counts wires, the clock tree and buffers at the ports, and names only the latest
+clock, so clk_ref is given by the ideal-clock timing alone.
 
 ### Layout and equivalence
 
