@@ -23,7 +23,7 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# The design has no macro, so the fake flip-flop cells of the platform have no layout.
+# The placeholder flip-flop cells of the platform have no layout, and the design uses none.
 export GDS_ALLOW_EMPTY = fake.*
 
 # Timing repair
