@@ -145,8 +145,8 @@ clock, so clk_ref is given by the ideal-clock timing alone.
 `make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
 scripts, from pnr/config.mk and the same syn/wtb.sdc as synthesis, and times it at the slow (WC)
 and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block: the
-flow took about 18 minutes for the default build on two cores and about 8 for the minimal build
-on three, so nothing is gained by splitting them into units. The figures are read back from the final layout by
+flow took about 8 minutes for each build on three cores, so nothing is gained by splitting
+them into units. The figures are read back from the final layout by
 pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port without
 delays or a negative slack. The constraints keep their 10% setup uncertainty (278 ps on
 clk_sys) in the layout, so the setup slack below is what remains beyond it.
