@@ -76,6 +76,7 @@ pnr-%: rtl-check
 	@test -s $(SYNTH_OUT)/$*/netlist.v || { echo "ERROR: $(SYNTH_OUT)/$*/netlist.v is missing, run make synth-$* first" >&2; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "ERROR: $(LAYPNR) is not on PATH" >&2; exit 1; }
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*
+	@# The flow's Yosys steps get a short temporary folder, because its ABC can hang on a long one.
 	@echo "layout of the $* build (log in $(PNR_OUT)/$*/flow.txt)"
 	@TMPDIR=/tmp $(MAKE) --no-print-directory -C $(PNR_OUT)/$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
