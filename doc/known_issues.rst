@@ -81,8 +81,12 @@ Checks not run
        freshness monitors, the self-test, the lockstep copies and the event crossing have no
        coverage figure, and the new covergroup points of the time model were never collected.
    * - Layout and equivalence
-     - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
-       the RTL has been run, so the timing figures rest on the synthesis estimate alone.
+     - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand. Both were run on both
+       builds, laid out whole (figures in README.md). The only rule check is the router's own:
+       the flow has no sign-off DRC or LVS deck for ASAP7, and neither was run. The equivalence
+       check runs with free registers in the one-way mode, so it assumes the RTL may power up in
+       whatever state serves, and with the pulse rule off, so it does not look for glitches on
+       clocks and resets or check the crossings between the two clocks.
    * - Gate-level simulation
      - ``make gate-sim`` and ``make gate-x`` pass on the synthesized netlists of both
        builds. No routed netlist has been simulated, and the gate-level test covers one
@@ -114,9 +118,6 @@ Targets not yet measured
    * - Failover at random onsets over many seeds
      - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
        308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
-   * - Timing at 360 MHz after layout
-     - See Weaknesses. The synthesis estimate meets the 10% margin that the review asked for,
-       but only by the margin held back in the constraints.
    * - 90% line and branch coverage
      - Not measured on this release (see Checks not run).
 
@@ -140,18 +141,22 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met by the synthesis estimate only. ``make synth`` leaves 286 ps (10.3%, default build)
-       and 298 ps (10.7%, minimal build) of the 2,778 ps period by its layout estimate, with 10%
-       of the period held back as uncertainty. Timed with ideal clocks before buffering, the
-       default build leaves 57 ps (2.1%) and the minimal build 151 ps (5.4%). The latest paths
-       of both builds run through the output stage of the failover unit, from the interpolated
-       value into the low and high halves of the output sum. The earlier latest path, from the
-       registered APB write through the word merge into the slew-step products of the shadow
-       set, is gone, because the products are now formed from the stored shadow. No path of the
-       register unit is among the 40 latest endpoints of either build. The monotonic guard, the
-       interpolator's load equality and the offset decay were not pipelined. The freshness
-       lanes and the lockstep comparators were not timed on their own. The secondary's final
-       stage leaves more than 8 ns of its 20 ns.
+     - Met after layout at both corners, with the 10% setup uncertainty of the constraints still
+       applied (``make pnr``, figures in README.md). That layout was run before the last two
+       changes to the RTL of this release (the slew-step products written as products, and the
+       monotonic guard holding across invalid intervals), so it times a slightly older design.
+       The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and slow
+       library descriptions differ, were not examined. The synthesis estimate is close to the
+       margin. On the laid-out tree ``make synth-minimal`` fails its 10% rule by 5 ps, leaving
+       273 ps of the 2,778 ps period on the path from u_failover.u_out.ip1_q into high_add_q of
+       the output stage, while ``make synth-default`` leaves 282 ps. Runs of ``make synth`` on
+       trees with the products change gave 286 ps (default) and 298 ps (minimal), and with
+       ideal clocks 57 ps and 151 ps, and one run with the guard change gave -288 ps with ideal
+       clocks in the default build, so the figure moves by more than the margin from run to
+       run. The latest paths of both builds run through the output stage of the failover unit,
+       from the interpolated value into the low and high halves of the output sum. The
+       monotonic guard, the interpolator's load equality and the offset decay were not
+       pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and
@@ -234,8 +239,8 @@ These behaviours are known and are not covered by a failing test.
        the 305 of the fault core's copy in the default build, and checks that each comparator
        reads them. Of the rest, 24 bits of the fault core copy are constant, the same bits as
        in the main core, and 1 bit of the controller copy equals another bit. The synthesis keeps
-       the polarity of every register, so the copies store their state inverted as written. No
-       equivalence check of the netlist has been run.
+       the polarity of every register, so the copies store their state inverted as written. The
+       routed netlists of both builds were proved equal to the RTL (``make eq-pnr-<build>``).
    * - Lockstep coverage of the log storage
      - The fault log storage has no copy, as the specification allows. A flipped log entry is
        not detected, and neither is a fault in the fault_in synchronizers or in the merge of

@@ -71,14 +71,14 @@ synth:
 # Place and route: the stock flow scripts with laypnr as their OpenROAD
 #
 # make pnr-<build> lays out the netlist of a finished synth-<build> into $(PNR_OUT)/<build>;
-# make pnr synthesizes and lays out every build of PNR_BUILDS. The flow's own log goes to
+# make pnr synthesizes and lays out every build of PNR_BUILDS, and still lays out a build whose
+# synthesis failed only its margin rule, so that the layout figures are known. The flow's log goes to
 # $(PNR_OUT)/<build>/flow.txt and the figures of pnr/report.tcl to report.txt beside it.
 LAYPNR     ?= laypnr
-OPENROAD   ?= openroad
 PNR_CONFIG ?= pnr/config.mk
 PNR_OUT    ?= $(BUILD_DIR)/pnr
 PNR_CORES  ?= 3
-PNR_BUILDS ?= minimal
+PNR_BUILDS ?= $(BUILDS)
 PNR_TARGET ?= finish
 
 pnr-%: rtl-check
@@ -86,6 +86,7 @@ pnr-%: rtl-check
 	@test -s $(SYNTH_OUT)/$*/netlist.v || { echo "ERROR: $(SYNTH_OUT)/$*/netlist.v is missing, run make synth-$* first" >&2; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "ERROR: $(LAYPNR) is not on PATH" >&2; exit 1; }
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*
+	@# The flow's Yosys steps get a short temporary folder, because its ABC can hang on a long one.
 	@echo "layout of the $* build (log in $(PNR_OUT)/$*/flow.txt)"
 	@TMPDIR=/tmp $(MAKE) --no-print-directory -C $(PNR_OUT)/$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
@@ -95,7 +96,7 @@ pnr-%: rtl-check
 	@PNR_RESULTS=$(abspath $(PNR_OUT)/$*)/results/asap7/wtb_top_$*/base \
 	  PNR_REPORTS=$(abspath $(PNR_OUT)/$*)/reports/asap7/wtb_top_$*/base \
 	  PNR_SDC=$(abspath $(SYNTH_SDC)) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  $(OPENROAD) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
+	  $(LAYPNR) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
 	  || { tail -n 40 $(PNR_OUT)/$*/report.txt; exit 1; }
 	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $*
 
@@ -103,7 +104,8 @@ pnr-%: rtl-check
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  $(MAKE) --no-print-directory synth-$$build pnr-$$build || status=1; \
+	  $(MAKE) --no-print-directory synth-$$build || status=1; \
+	  $(MAKE) --no-print-directory pnr-$$build || status=1; \
 	done; \
 	exit $$status
 

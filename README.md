@@ -66,6 +66,8 @@ make formal     # bounded proofs of formal/*.sby
 make mutants     # planted one-line faults of the landed units, each against its test
 make ci          # all of the above and the top-level tests in the second simulator, as CI runs it
 make synth       # synthesis of both builds with the netlist check of the redundant registers
+make pnr         # synthesis and layout of the builds of PNR_BUILDS at both corners (outside CI)
+make eq-pnr-minimal     # equivalence of the routed netlist with the RTL (outside CI)
 make detector-targets   # detection targets measured at unit level
 ```
 
@@ -108,7 +110,7 @@ each step, with their versions, are listed in tools/README.rst.
 The detector figures are unit-level, the servo figures come from both levels and the failover
 figures from the top-level testbench. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
-allows three. Layout and equivalence have not been run on this release (see doc/known_issues.rst).
+allows three. The layout and equivalence figures are under Layout and equivalence below.
 
 ### Synthesis
 
@@ -120,17 +122,51 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 43,516 | 34,096 |
-| Cells and area (library units) | 186,004 and 26,729 | 150,899 and 21,384 |
-| Register bits turned into constants | 186 | 153 |
-| Register bits of the source without a flip-flop | 1,647 | 784 |
-| clk_sys spare time by the layout estimate (target 10%) | 280 ps (10.1%) | 305 ps (11.0%) |
-| clk_sys spare time, ideal clocks before buffering | -73 ps (-2.6%) | 134 ps (4.8%) |
-| clk_ref spare time, ideal clocks before buffering | 8,540 ps (42.7%) | 8,766 ps (43.8%) |
+| Flip-flops | 43,521 | 34,096 |
+| Cells and area (library units) | 189,329 and 26,882 | 152,373 and 21,524 |
+| Register bits turned into constants | 183 | 153 |
+| Register bits of the source without a flip-flop | 1,643 | 785 |
+| clk_sys spare time by the layout estimate (target 10%) | 282 ps (10.2%) | 273 ps (9.8%) |
+| clk_sys spare time, ideal clocks before buffering | 191 ps (6.9%) | 158 ps (5.7%) |
+| clk_ref spare time, ideal clocks before buffering | 9,544 ps (47.7%) | 8,622 ps (43.1%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-The latest clk_sys path of both builds runs from the registered APB write into the slew-step
-products of the shadow set. With ideal clocks it misses the default build's period by 73 ps
-(see doc/known_issues.rst). The layout estimate counts wires, the clock tree and buffers at the
-ports, and names only the latest clock, so clk_ref is given by the ideal-clock timing alone.
+The latest clk_sys path of both builds runs in the output stage of the failover multiplexer
+(u_failover.u_out), from pri_time into pri_advance_q in the default build and from ip1_q into
+high_add_q in the minimal build. The minimal build misses the 10% target of the layout estimate
+by 5 ps, so `make synth-minimal` fails its margin rule (see doc/known_issues.rst). The netlist
+check of syn/redundant.txt, which that failure skips, was run on the same netlist by hand. The
+layout estimate counts wires, the clock tree and buffers at the ports, and names only the latest
+clock, so clk_ref is given by the ideal-clock timing alone.
+
+### Layout and equivalence
+
+`make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
+scripts, from pnr/config.mk and the same syn/wtb.sdc as synthesis, and times it at the slow (WC)
+and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block: the
+flow took about 8 minutes for each build on three cores, so nothing is gained by splitting
+them into units. The figures are read back from the final layout by
+pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port without
+delays or a negative slack. The constraints keep their 10% setup uncertainty (278 ps on
+clk_sys) in the layout, so the setup slack below is what remains beyond it.
+`make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build
+(tools/README.rst describes both runs, doc/verification.rst what they check).
+
+| Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
+| --- | --- | --- |
+| Die at 50% utilization | 235.9 by 235.9 um | 211.5 by 211.5 um |
+| Cells after layout, without fill and tap cells | 202,122 | 157,700 |
+| Flip-flops | 43,521 | 34,096 |
+| Signal nets routed | 207,048 of 207,048 | 162,100 of 162,100 |
+| Router DRC violations | 0 | 0 |
+| Worst setup slack, WC and BC | 269.4 ps and 873.6 ps | 208.4 ps and 817.1 ps |
+| Worst hold slack, WC and BC | 54.9 ps and 21.6 ps | 52.4 ps and 20.7 ps |
+| Routed netlist against the RTL | equivalent | equivalent |
+
+At the slow corner the latest clk_sys path of both builds runs in the output stage of the
+failover multiplexer (u_failover.u_out, into pri_advance_q in the default build and into
+high_add_q in the minimal build). The worst hold paths are short register-to-register paths,
+which the flow padded with hold buffers. On this tree `make synth-minimal` fails its own 10%
+margin rule by 5 ps (273 ps by the layout estimate), while the layout of the same netlist meets
+the clock with 208.4 ps beyond the 278 ps uncertainty (see doc/known_issues.rst).
