@@ -241,13 +241,9 @@ These behaviours are known and are not covered by a failing test.
        a wrong detector value is not caught there. The secondary's phase is checked within one
        PRI_INC (2.8 ns), so a sum one trim period too long or short is found only where that
        period's trim is more than about 136 ppm from the restored one. The slow run has 200 ppm
-       there, the fast run less. The specification does not give the
-       history entry of a restore, the range of the correction's sum or the run of over-threshold
-       evaluations that an age counts from, and its formula for hold_corr divides the excess by 64
-       where its own example divides it by 2^16. The model restores the integrator from before the
-       last n updates, as the sentence on n = 1 implies, lets the sum run over the n newest trims,
-       counts the age from the start of the newest run, and divides by 2^16. These points are open
-       questions for the specification. The history limit (SERVO_STATUS bit 3), a
+       there, the fast run less. Neither run is made to have a gap of fewer than M evaluations
+       inside an episode, where the start of the episode and so the age differ from the start of
+       its newest run of over-threshold evaluations. The history limit (SERVO_STATUS bit 3), a
        restore across a load shift and a clk_ref reset in holdover are not run at the top level. With
        jitter on both clocks the trim wanders by about 20 ppm around the offset (from 40 to 72 ppm at
        a 50 ppm offset), for which the specification gives no figure.

@@ -131,12 +131,21 @@ package wtb_model_servo_pkg;
       integrator_real = real'(restored);
     endfunction
 
-    // Age of a check at a decision: slots since the first evaluation of the current run of
-    // evaluations over its on-threshold, 255 from 128 on
-    static function int age_of(bit over_history[$]);
+    // Age of a check at a decision, one entry per evaluation: slots since the start of its
+    // episode, the latest evaluation over its on-threshold with none of the M evaluations before it
+    // over. The start does not move while the check is confirmed. 255 from 128 on.
+    static function int age_of(bit over_history[$], bit level_history[$], int window_count);
+      int start;
       int age;
-      age = -1;
-      for (int i = over_history.size() - 1; i >= 0 && over_history[i]; i--) age++;
+      start = -1;
+      for (int i = 0; i < over_history.size(); i++) begin
+        bit quiet;
+        quiet = 1'b1;
+        for (int j = i - window_count; j < i; j++) if (j >= 0 && over_history[j]) quiet = 1'b0;
+        if (over_history[i] && quiet && !(i > 0 && level_history[i-1])) start = i;
+      end
+      if (start < 0) return 0;
+      age = over_history.size() - 1 - start;
       if (age >= 128) age = 255;
       return age;
     endfunction

@@ -37,9 +37,10 @@ function automatic logic [95:0] secondary_advance(input longint first, input lon
   return sum;
 endfunction
 
-// The detector's evaluation of the current slot, read after position 16: the fault levels of
-// DET_STATUS and, for each check, whether its value went over its on-threshold
-task automatic read_detector(ref bit over_history[3][$], output logic [31:0] detector_status);
+// The detector's evaluation of the current slot, read after position 16: for each check its
+// fault level in DET_STATUS and whether its value went over its on-threshold
+task automatic read_detector(ref bit over_history[3][$], ref bit level_history[3][$],
+                             output logic [31:0] detector_status);
   logic [31:0] value;
   logic [11:0] value_address[3];
   int on_threshold[3];
@@ -53,14 +54,19 @@ task automatic read_detector(ref bit over_history[3][$], output logic [31:0] det
     rd(value_address[i], value);
     magnitude = ($signed(value) < 0) ? -int'($signed(value)) : int'($signed(value));
     over_history[i].push_back(magnitude > on_threshold[i]);
+    level_history[i].push_back(detector_status[i]);
   end
 endtask
 
 // Restore depth n at a holdover decision from the check levels and their ages
-function automatic int restore_depth(input bit over_history[3][$], input logic [31:0] detector_status,
-                                     output int check_used);
+function automatic int restore_depth(input bit over_history[3][$], input bit level_history[3][$],
+                                     input logic [31:0] detector_status, output int check_used);
   int window_bits[3];
+  int window_count[3];
   int depth;
+  window_count[0] = int'(model.active[cfg_index(A_DET_NOFM)][7:4]);
+  window_count[1] = int'(model.active[cfg_index(A_DET_NOFM)][15:12]);
+  window_count[2] = int'(model.active[cfg_index(A_DET_NOFM)][23:20]);
   window_bits[0] = int'(model.active[cfg_index(A_DET_WIN)][4:0]);
   window_bits[1] = int'(model.active[cfg_index(A_DET_WIN)][12:8]);
   window_bits[2] = window_bits[1];
@@ -69,7 +75,8 @@ function automatic int restore_depth(input bit over_history[3][$], input logic [
   for (int i = 0; i < 3; i++)
     if (detector_status[i]) begin
       int term;
-      term = wtb_servo_model::age_of(over_history[i]) + (1 << (window_bits[i] - 10));
+      term = wtb_servo_model::age_of(over_history[i], level_history[i], window_count[i]) +
+          (1 << (window_bits[i] - 10));
       if (term > depth || check_used == 0) begin
         depth = term;
         check_used = i + 1;
@@ -86,6 +93,7 @@ task automatic test_holdover_model();
   string kind;
   real fault_ppm;
   bit over_history[3][$];
+  bit level_history[3][$];
   longint trim_of_slot[longint];
   logic [31:0] status;
   logic [31:0] trim_word;
@@ -135,14 +143,14 @@ task automatic test_holdover_model();
     error = wtb_servo_model::error_of(48'(offset));
 
     wait_tick_phase(44);
-    read_detector(over_history, detector_status);
+    read_detector(over_history, level_history, detector_status);
     rd(A_SERVO_STATUS, status);
     rd(A_SERVO_TRIM_ACT, trim_word);
     if (status[0]) begin
       int used;
       bit limited;
       int depth;
-      depth = restore_depth(over_history, detector_status, predicted_check);
+      depth = restore_depth(over_history, level_history, detector_status, predicted_check);
       servo.enter_holdover(depth, model.active[cfg_index(A_SERVO_CLAMP)], restored, hold_corr, limited, used);
       decision_slot = absolute_slot;
       $display("holdover model (%s): holdover in slot %0d of the fault, n %0d, check %0d, restored %0d (%.3f ppm), hold_corr %.3f ns",
