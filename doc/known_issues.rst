@@ -35,6 +35,18 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
+   * - top_fresh_timebase
+     - The time model finds that after the manual switch the output does not follow the
+       interpolator plus a decaying offset. A tick starts in the cycle after the switch cycle, and
+       the output there advances by PRI_INC instead of the tick's jump (about 0.556 ns less), so it
+       stays that far from the interpolator. The discontinuity is within 40 ns, but the
+       specification makes the output equal to the source plus the offset in every cycle after
+       the switch. The other switches judged so far had no tick start next to the switch cycle.
+       The case is with the designers of the failover multiplexer.
+   * - top_failover_states
+     - Fails for the same cause in the other direction. At the failback on the request for the
+       primary, the output advances by the interpolator's tick jump (3.3355 ns) in the failback
+       cycle instead of the primary's PRI_INC.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but from about 754 us on
@@ -181,7 +193,9 @@ These behaviours are known and are not covered by a failing test.
        length, but not predicted from the fault levels, because the top-level model has no fault
        unit. A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount. Rollbacks are not modelled, so tests that
-       may roll back mask the active and LKG reads as before.
+       may roll back mask the active and LKG reads as before. The covergroup of the time model
+       (cg_time_model), with its new points for the controller moves, the held clamp, the decay on
+       the secondary and the holdover correction, has not been through ``make coverage``.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

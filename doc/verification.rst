@@ -213,7 +213,7 @@ exactly:
   after a switch, or once tb_status.decaying is clear. Its last move is the
   remainder, and every move of one decay has the same sign.
 * The output of the switch cycle advances by exactly the interpolator's advance
-  in that cycle. This is judged as soon as a single exact reading is left, by
+  in that cycle. This is judged as soon as every open reading is exact, by
   taking the interpolator back to the switch cycle, where the source must also
   meet the value the model started from. At a failback the output must advance
   by the primary's own advance, with no decay move.
@@ -419,6 +419,8 @@ build except top_minimal.
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_interp_clamp
      - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12
+   * - top_failover_states
+     - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: rollback only for confirmations after the load, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_flapping_primary

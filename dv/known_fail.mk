@@ -4,3 +4,5 @@
 KNOWN_FAIL += servo_hold_fast  # restores the integrator from inside the loop's settling, 1.075 ppm against 1 ppm
 KNOWN_FAIL += top_servo_model  # reads an XC_OFFSET that disagrees with the model from slot 25 on, cause open
 KNOWN_FAIL += selftest_pair  # second simulator only: its own APB driver sees protected writes refused near 754 us, cause open
+KNOWN_FAIL += top_fresh_timebase  # output leaves the interpolator by a tick's jump when a tick starts right after a manual switch
+KNOWN_FAIL += top_failover_states  # the failback cycle advances by the old source's tick jump, same cause as top_fresh_timebase

@@ -60,7 +60,6 @@ package wtb_model_time_pkg;
     EV_HOLD_CORRECTION,
     EV_PRIMARY_TO_HOLDOVER,
     EV_HOLDOVER_TO_LOCKOUT,
-    EV_HOLDOVER_TO_READY,
     EV_LOCKOUT_TO_READY,
     EV_LOCKOUT_TO_HOLDOVER,
     EV_READY_TO_PRIMARY,
@@ -85,6 +84,28 @@ package wtb_model_time_pkg;
     FO_READY,
     FO_ILLEGAL
   } fo_state_e;
+
+  // Moves of the controller, in the order of their cover points. Holdover to ready is legal for a
+  // lockout of 0, but a commit refuses that lockout, so the move has no cover point.
+  localparam int FO_MOVES = 6;
+
+  function automatic int transition_of(fo_state_e from, fo_state_e to);
+    case ({from, to})
+      {FO_PRIMARY, FO_HOLDOVER}: return 0;
+      {FO_HOLDOVER, FO_LOCKOUT}: return 1;
+      {FO_LOCKOUT, FO_READY}: return 2;
+      {FO_LOCKOUT, FO_HOLDOVER}: return 3;
+      {FO_READY, FO_PRIMARY}: return 4;
+      {FO_READY, FO_HOLDOVER}: return 5;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic string transition_name(int move);
+    time_event_e kind;
+    kind = time_event_e'(int'(EV_PRIMARY_TO_HOLDOVER) + move);
+    return kind.name();
+  endfunction
 
   function automatic fo_state_e fo_state_of(logic [5:0] status);
     if (!status[ON_SECONDARY]) return (status[LOCKOUT] || status[HOLDOVER]) ? FO_ILLEGAL : FO_PRIMARY;
@@ -268,26 +289,29 @@ package wtb_model_time_pkg;
       end
     endfunction
 
-    // Judge the pending switch once a single exact reading is left
+    // Judge the pending switch once every open reading is exact. The switch passes when one of
+    // them, taken back to the switch cycle, gives the output's advance there.
     function bit switch_judged(output bit passed, output string message);
-      logic [95:0] values_before[$];
-      logic [95:0] values_after[$];
-      interp_hypothesis_t h;
       passed = 1'b1;
-      if (!switch_pending || hypotheses.size() != 1 || !all_exact()) return 1'b0;
-      h = hypotheses[0];
+      if (!switch_pending || !all_exact()) return 1'b0;
       switch_pending = 1'b0;
-      // the source is followed relative to its value in the switch cycle, so the interpolator
-      // taken back to that cycle must give zero there
-      value_at(h, switch_cycle - 1, values_before);
-      value_at(h, switch_cycle, values_after);
-      if (values_before.size() == 0 || values_after.size() == 0) return 1'b0;
       passed = 1'b0;
-      foreach (values_before[i])
-        foreach (values_after[j])
-          if (values_after[j] == '0 && values_after[j] - values_before[i] == switch_advance) passed = 1'b1;
-      message = $sformatf("output advanced by %h in the switch cycle, the interpolator by %h to %h", switch_advance,
-                          values_after[0] - values_before[0], values_after[0]);
+      message = $sformatf("output advanced by %h in the switch cycle, which no reading of the interpolator gives",
+                          switch_advance);
+      foreach (hypotheses[k]) begin
+        logic [95:0] values_before[$];
+        logic [95:0] values_after[$];
+        // the source is followed relative to its value in the switch cycle, so the interpolator
+        // taken back to that cycle must give zero there
+        value_at(hypotheses[k], switch_cycle - 1, values_before);
+        value_at(hypotheses[k], switch_cycle, values_after);
+        foreach (values_before[i])
+          foreach (values_after[j])
+            if (values_after[j] == '0 && values_after[j] - values_before[i] == switch_advance) passed = 1'b1;
+        if (k == 0 && values_after.size() > 0 && values_before.size() > 0)
+          message = $sformatf("output advanced by %h in the switch cycle, the interpolator by %h to %h",
+                              switch_advance, values_after[0] - values_before[0], values_after[0]);
+      end
       return 1'b1;
     endfunction
 
@@ -640,6 +664,7 @@ package wtb_model_time_pkg;
     int        lockout_slots;
     int        lockouts_timed;
     int        moves_timed;
+    int        transitions[FO_MOVES];
     int        failbacks_judged;
     // trim of the secondary increment, learned from the interpolator
     longint    trims_seen;
@@ -1102,16 +1127,12 @@ package wtb_model_time_pkg;
       if (!legal) begin
         fail($sformatf("controller moved from %s to %s", fo_state.name(), next.name()));
       end else begin
-        case ({fo_state, next})
-          {FO_PRIMARY, FO_HOLDOVER}: cg_time_model.sample(EV_PRIMARY_TO_HOLDOVER);
-          {FO_HOLDOVER, FO_LOCKOUT}: cg_time_model.sample(EV_HOLDOVER_TO_LOCKOUT);
-          {FO_HOLDOVER, FO_READY}: cg_time_model.sample(EV_HOLDOVER_TO_READY);
-          {FO_LOCKOUT, FO_READY}: cg_time_model.sample(EV_LOCKOUT_TO_READY);
-          {FO_LOCKOUT, FO_HOLDOVER}: cg_time_model.sample(EV_LOCKOUT_TO_HOLDOVER);
-          {FO_READY, FO_PRIMARY}: cg_time_model.sample(EV_READY_TO_PRIMARY);
-          {FO_READY, FO_HOLDOVER}: cg_time_model.sample(EV_READY_TO_HOLDOVER);
-          default: ;
-        endcase
+        int move;
+        move = transition_of(fo_state, next);
+        if (move >= 0) begin
+          transitions[move]++;
+          cg_time_model.sample(time_event_e'(int'(EV_PRIMARY_TO_HOLDOVER) + move));
+        end
       end
       if (next == FO_LOCKOUT) begin
         lockout_start_tick = model.tick;

@@ -515,6 +515,7 @@ module tb_top;
       "random_mix": test_random_mix();
       "holdover_rate": test_holdover_rate();
       "interp_clamp": test_interp_clamp();
+      "failover_states": test_failover_states();
       default: begin
         bit known;
         run_optv_test(test_name, known);

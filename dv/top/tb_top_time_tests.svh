@@ -44,3 +44,60 @@ task automatic test_interp_clamp();
   check(!data[12], "monotonic guard fault not raised");
   u_osc_sys.set_ppm(0.0);
 endtask
+
+// Wait for a controller state as tb_status shows it, for at most the given number of slots
+task automatic wait_fo_state(input fo_state_e state, input int slots, input string what);
+  longint limit;
+  limit = model.tick + longint'(slots) * SLOT_TICKS;
+  while (fo_state_of(tb_status) != state && model.tick < limit) @(posedge clk_sys);
+  check(fo_state_of(tb_status) == state, what);
+endtask
+
+// An access violation, fault 11 with the failover reaction
+task automatic access_violation();
+  wr(A_LOCK, 32'h0);
+  wr_expect(A_GRACE, 32'h5, 1'b1, "locked shadow write");
+endtask
+
+// Every move of the failover controller, with clk_sys fault 11 as the failover cause
+task automatic test_failover_states();
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  agent.unlock();
+  wait_slots(3);
+  wait_tick_phase(200);
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 11), 32'h02B));
+  writes.push_back(cw(A_FO_CTRL, 32'd2));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "fault 11 failover configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+  clear_fault_status();
+  dut.u_chk.pri_inc = model.pri_inc();
+
+  // primary, holdover, lockout, then a new fault sends the lockout back to holdover
+  access_violation();
+  wait_fo_state(FO_HOLDOVER, 1, "holdover after the access violation");
+  wait_fo_state(FO_LOCKOUT, 4, "lockout after the re-phase");
+  access_violation();
+  wait_fo_state(FO_HOLDOVER, 1, "holdover again after a fault in the lockout");
+  wait_fo_state(FO_PRIMARY, 12, "failback after the second lockout");
+
+  // a request for the secondary keeps the controller in ready, where a new fault sends it back
+  agent.unlock();
+  wr(A_CTRL, 32'h2);
+  wait_fo_state(FO_READY, 8, "ready on the request for the secondary");
+  access_violation();
+  wait_fo_state(FO_HOLDOVER, 1, "holdover after a fault in the ready state");
+  wait_fo_state(FO_READY, 8, "ready again");
+  agent.unlock();
+  wr(A_CTRL, 32'h4);
+  wait_fo_state(FO_PRIMARY, 2, "failback on the request for the primary");
+  wait_slots(1);
+
+  foreach (tsb.transitions[i])
+    $display("failover states: %0d moves %s", tsb.transitions[i], transition_name(i));
+  foreach (tsb.transitions[i]) check(tsb.transitions[i] > 0, $sformatf("no move %s", transition_name(i)));
+endtask

@@ -56,6 +56,7 @@ $(eval $(call top_test,failover_onset,134,2000000))
 $(eval $(call top_test,commit_rules,135,3000000))
 $(eval $(call top_test,random_mix,136,8000000))
 $(eval $(call top_test,interp_clamp,137,4000000))
+$(eval $(call top_test,failover_states,138,8000000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
