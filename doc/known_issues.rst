@@ -195,7 +195,10 @@ These behaviours are known and are not covered by a failing test.
        until it ends, without its remaining amount. Rollbacks are not modelled, so tests that
        may roll back mask the active and LKG reads as before. The covergroup of the time model
        (cg_time_model), with its new points for the controller moves, the held clamp, the decay on
-       the secondary and the holdover correction, has not been through ``make coverage``.
+       the secondary and the holdover correction, has not been through ``make coverage``. As a
+       probe, mutant row m017 (a deliberate test bug in the interpolator's distance flag) was
+       applied to a copy of the design, and top_clamp_decay still passed on it, so the model
+       does not yet catch that fault at the top level.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
