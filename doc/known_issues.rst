@@ -46,6 +46,20 @@ CI.
        cycles, and the commit was loaded only by the next tick. With that coincidence
        excluded the proof passes at depth 40 with the exact bound. The case is with the
        commit controller's owner.
+   * - top_fresh_timebase
+     - The time model finds that after the manual switch the output does not follow the
+       interpolator plus a decaying offset. A tick starts in the cycle after the switch cycle, and
+       the output there advances by PRI_INC instead of the tick's jump (about 0.556 ns less), so it
+       stays that far from the interpolator. The discontinuity is within 40 ns, but the
+       specification makes the output equal to the source plus the offset in every cycle after
+       the switch. The other switches judged so far had no tick start next to the switch cycle.
+       The designer's answer, from a unit-level probe of 16 switches at every phase against
+       the ticks, is that the design follows the specification and the model places that
+       tick one cycle late. Model and design have not been reconciled, so the cause is open.
+   * - top_failover_states
+     - Fails for the same cause in the other direction. At the failback on the request for the
+       primary, the output advances by the interpolator's tick jump (3.3355 ns) in the failback
+       cycle instead of the primary's PRI_INC.
    * - selftest_pair (second simulator)
      - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
        In the second simulator the comparison also finds no mismatch, but at about 754 us the
@@ -230,7 +244,10 @@ These behaviours are known and are not covered by a failing test.
        unit. A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
        The servo's trim per slot, the holdover restore and the base correction are modelled
-       only in the servo and holdover model tests (see Servo at the top level).
+       only in the servo and holdover model tests (see Servo at the top level). As a
+       probe, mutant row m017 (a deliberate test bug in the interpolator's distance flag) was
+       applied to a copy of the design, and top_clamp_decay still passed on it, so the model
+       does not yet catch that fault at the top level.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

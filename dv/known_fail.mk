@@ -7,3 +7,5 @@ KNOWN_FAIL += commit_timeout  # proof: a commit timeout that meets a tick load l
 KNOWN_FAIL += random_start.top_reg_access random_start.top_unlock random_start.top_commit  # register checker expects reset values one edge early
 KNOWN_FAIL += random_start.top_sys_reset random_start.top_ref_reset  # register checker expects reset values one edge early
 KNOWN_FAIL += random_start.top_minimal_sys_reset random_start.top_fresh_resets  # register checker expects reset values one edge early
+KNOWN_FAIL += top_fresh_timebase  # output leaves the interpolator by a tick's jump when a tick starts right after a manual switch
+KNOWN_FAIL += top_failover_states  # the failback cycle advances by the old source's tick jump, same cause as top_fresh_timebase

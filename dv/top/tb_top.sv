@@ -523,6 +523,7 @@ module tb_top;
       "rollback_edges": test_rollback_edges();
       "grace_end": test_grace_end();
       "interp_clamp": test_interp_clamp();
+      "failover_states": test_failover_states();
       default: begin
         bit known;
         run_optv_test(test_name, known);
