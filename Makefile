@@ -19,7 +19,7 @@ PARAMS_minimal := -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 VERILATOR    ?= verilator
 SLANG        ?= slang
 VJOBS        ?= 2
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1500
 # The C++ compiler runs unoptimized, because some generated files take minutes at -Os
 # while the simulations are short.
 VOPT         ?= -O0

@@ -39,7 +39,7 @@ absent its status registers read as zero, its inputs are ignored, and its fault
 inputs are tied low. Its configuration fields stay in the configuration sets and
 can be written and read back, but they have no effect. The freshness words and
 SELFTEST_CTRL are the exceptions: they are not stored and read as zero (see
-`Minimal build`_ and `Self-test`_). The BUILD register tells software which
+`Freshness monitors in the minimal build`_ and `Self-test in the minimal build`_). The BUILD register tells software which
 units are present.
 
 
@@ -2039,8 +2039,8 @@ changes within one clk_sys cycle can cancel in the synchronizer, so that no
 event is seen, and the next sequence check then fails. In every case the other
 channels are not affected.
 
-Minimal build
-~~~~~~~~~~~~~
+Freshness monitors in the minimal build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Without EN_FRESH the freshness configuration words are not stored in any of
 the three sets. They read as zero, writes to them are ignored without an
@@ -2162,8 +2162,8 @@ nothing on clk_sys changes a round.
 A commit is refused with CS_BAD_THRESH when SELFTEST_CTRL has the enable set and
 a period of zero (see `Configuration commit`_).
 
-Minimal build
-~~~~~~~~~~~~~
+Self-test in the minimal build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With EN_SELFTEST clear, SELFTEST_CTRL reads as zero in the shadow, active and
 LKG sets, a write to it completes without error and is not stored, and it is not
