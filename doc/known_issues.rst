@@ -36,16 +36,6 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - commit_timeout (proof)
-     - A pending commit must be copied to the active set after COMMIT_TIMEOUT cycles of
-       clk_ref in reset or declared lost. When the timeout of one commit fires in the same
-       clk_sys cycle as the tick that loads that commit (the first tick after a stall, with
-       cfg_load), the commit controller gives the next commit no timeout copy. In the
-       counterexample the next commit sees clk_ref in reset at a COMMIT_TIMEOUT of 0 and
-       gets no copy. An earlier run with a looser environment kept clk_ref in reset for 13
-       cycles, and the commit was loaded only by the next tick. With that coincidence
-       excluded the proof passes at depth 40 with the exact bound. The case is with the
-       commit controller's owner.
    * - top_fresh_timebase
      - The time model finds that after the manual switch the output does not follow the
        interpolator plus a decaying offset. A tick starts in the cycle after the switch cycle, and
@@ -109,7 +99,7 @@ Checks not run
      - The units have no width parameters except the commit timeout, so every proof but
        commit_timeout (a 4-bit timeout) runs at the design's widths. Three proofs of
        ``make formal`` stay bounded: cfg_sets at depth 6, event_bridge at depth 40 and
-       commit_timeout at depth 40, which fails (see Known failing tests). cfg_sets covers the default build only,
+       commit_timeout at depth 40. cfg_sets covers the default build only,
        because the minimal build does not store the freshness words and SELFTEST_CTRL, so
        its active set differs from the reset set there. The reaction bound from a fault_in
        pin to the reaction pins is checked by the gate-level test and in simulation, and

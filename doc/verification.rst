@@ -838,7 +838,7 @@ within a few minutes, bounded model checking where none does.
        becomes pending only in the cycle after a request.
    * - commit_timeout
      - Commit controller (4-bit timeout)
-     - smtbmc, depth 40, fails
+     - smtbmc, depth 40
      - A pending commit is loaded from the shadow set within COMMIT_TIMEOUT
        cycles of clk_ref being in reset or declared lost, counted from the
        last observed tick, with one cycle added for each rollback load (the
@@ -846,7 +846,9 @@ within a few minutes, bounded model checking where none does.
        away from a clk_ref reset, declares clk_ref lost only after 10 cycles
        without a tick and ends the declaration after the next tick, never
        announces cfg_load and lkg_load at one tick, and holds COMMIT_TIMEOUT.
-       The proof fails (see the known issues).
+       It first failed where a timeout met the tick load of its own commit, which
+       then left the next commit without a timeout. The commit controller was fixed
+       (no timeout in the cycle of the commit's own load) and the proof passes.
    * - cfg_sets
      - Configuration sets, default build
      - smtbmc, depth 6

@@ -3,7 +3,6 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
 KNOWN_FAIL += selftest_pair  # second simulator only: its own APB driver sees protected writes refused near 754 us, cause open
-KNOWN_FAIL += commit_timeout  # proof: a commit timeout that meets a tick load leaves the next commit without its timeout copy
 KNOWN_FAIL += random_start.top_reg_access random_start.top_unlock random_start.top_commit  # register checker expects reset values one edge early
 KNOWN_FAIL += random_start.top_sys_reset random_start.top_ref_reset  # register checker expects reset values one edge early
 KNOWN_FAIL += random_start.top_minimal_sys_reset random_start.top_fresh_resets  # register checker expects reset values one edge early
