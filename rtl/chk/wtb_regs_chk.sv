@@ -102,7 +102,8 @@ module wtb_regs_chk
   else $error("ASSERTION FAILED: PREADY high outside an access phase");
 
   // From the first edge of a reset on, every output holds its reset value. The minimal build
-  // stores no freshness or self-test words.
+  // stores no freshness or self-test words. The antecedent spans two real edges, because
+  // $past before the first edge gives the start value, which need not be a reset.
   function automatic cfg_t reset_set();
     cfg_t c;
     c = cfg_reset();
@@ -112,10 +113,8 @@ module wtb_regs_chk
   endfunction
 
   property outputs_reset;
-    @(posedge clk) !rst_n && $past(
-        !rst_n
-    ) |-> prdata == '0 && !sys_irq && !lost_ref_clear && !manual_to_secondary &&
-        !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
+    @(posedge clk) !rst_n ##1 !rst_n |-> prdata == '0 && !sys_irq && !lost_ref_clear &&
+        !manual_to_secondary && !manual_to_primary && !fault_access && !fault_reg_integrity && heartbeat == '0 &&
         !cfg_load && !commit_tgl && !reg_req_tgl && !op_tgl && active == reset_set() &&
         lkg == reset_set() && shadow == reset_set();
   endproperty
