@@ -83,9 +83,6 @@ Targets not yet measured
 
    * - Target
      - State
-   * - Failover at random onsets over many seeds
-     - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
-       308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
    * - Timing at 360 MHz after layout
      - See Weaknesses. The synthesis estimate meets the 10% margin that the review asked for,
        but only by the margin held back in the constraints.
@@ -216,6 +213,16 @@ These behaviours are known and are not covered by a failing test.
        entry, because the specification does not say whether the late check runs while the
        event waits for its judgement.
    * - Step suspension of the freshness monitors
+   * - Failover at random onsets
+     - top_failover_onset draws the kind of the deviation and its sign with plain random
+       numbers, so 16 seeds need not split evenly. Seeds 301 to 316 gave 5 onsets of 0.5% to 3%
+       and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow. The latency is counted from
+       the clk_sys cycle that first sees irq, which rises at the confirming clk_ref edge.
+       Counted from the edge that the detector model predicts instead, the switch came 20 or
+       21 cycles later in 13 seeds, within one cycle of the irq count. In seed
+       308 (about 490 ppm fast) the model predicted a confirmation one slot before the design
+       made it, and in seeds 301 and 303 (2.4% and 3% fast) it predicted none before the
+       switch. The test does not check the confirmation time against the model.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000

@@ -402,7 +402,7 @@ build except top_minimal.
    * - top_servo_phase
      - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
    * - top_failover_onset
-     - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% off either way at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns)
+     - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% or 300 to 1,000 ppm off, fast or slow, at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns). The kind and the sign are drawn with plain random numbers, and the solver picks the offset within them
    * - top_commit_rules
      - Random invalid sets that break each commit rule in turn, with the later rules free: PSLVERR, commit_status and SYS_FAULT bit 4, and the model's validation against the rule the set was drawn for. Every fourth set is an edge set that must be accepted and loaded, with the faults it would raise disabled and the bound against crystal time off
    * - top_random_mix
@@ -485,11 +485,12 @@ design) and stays empty until then.
      - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
      - test, top-failover-seeds
      - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
-       21 cycles worst over 8 random onsets (top-failover-seeds with ONSET_SEEDS 301 to 308)
+       21 cycles worst over 16 random onsets (top-failover-seeds, seeds 301 to 316: 5 onsets of
+       0.5% to 3% and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow)
    * - Discontinuity at most 40 ns after 64 disciplined windows
      - top_discontinuity, failover_switch, top_failover_onset
      - test, top-failover-seeds
-     - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 8 random onsets
+     - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 16 random onsets
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model, top_servo_phase
      - test

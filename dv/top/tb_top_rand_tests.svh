@@ -283,14 +283,18 @@ task automatic test_servo_phase();
 endtask
 
 // Failover latency and discontinuity at a random onset after 64 disciplined slots. The onset
-// falls at a random tick of the slot and a random phase within that tick, and the deviation is
-// 0.5% to 3% either way. Run over many seeds by make top-failover-seeds.
+// falls at a random tick of the slot and a random phase within that tick. The deviation is
+// either 0.5% to 3%, which the fast check confirms, or 300 to 1,000 ppm, which only the slow
+// check confirms, and clk_sys runs fast or slow. Run over many seeds by make top-failover-seeds.
 task automatic test_failover_onset();
   wtb_osc_scenario clocks;
   wtb_osc_scenario fault;
   logic [31:0] data;
   int latency;
   int onset_position;
+  int timeout_slots;
+  bit large_deviation;
+  bit sys_fast;
   bit error;
   longint done_tick;
   cfg_write_t writes[$];
@@ -298,13 +302,22 @@ task automatic test_failover_onset();
   clocks = new();
   check(clocks.randomize() with { kind == OSC_WITHIN; sys_offset - ref_offset inside {[-800 : 800]}; },
         "clock scenario randomized");
+
+  // The solver favours one sign, so the kind and the sign are drawn here
+  large_deviation = 1'($urandom_range(0, 1));
+  sys_fast = 1'($urandom_range(0, 1));
   fault = new();
   check(fault.randomize() with {
     kind == OSC_BEYOND;
     ref_offset == clocks.ref_offset;
-    sys_offset - ref_offset inside {[50000 : 300000], [-300000 : -50000]};
+    if (large_deviation && sys_fast) sys_offset - ref_offset inside {[50000 : 300000]};
+    if (large_deviation && !sys_fast) sys_offset - ref_offset inside {[-300000 : -50000]};
+    if (!large_deviation && sys_fast) sys_offset - ref_offset inside {[3000 : 10000]};
+    if (!large_deviation && !sys_fast) sys_offset - ref_offset inside {[-10000 : -3000]};
   }, "fault scenario randomized");
   onset_position = $urandom_range(0, SLOT_TICKS - 1);
+  // two fast windows, or two slow windows of 64 slots each, and a little margin
+  timeout_slots = large_deviation ? 12 : 132;
   apply_clocks(clocks);
   agent.unlock();
   wait_slots(1);
@@ -324,10 +337,11 @@ task automatic test_failover_onset();
   dut.u_chk.pri_inc = model.pri_inc();
   wait_tick_phase(onset_position);
   #(real'(fault.stop_phase_ps) / 1000.0);
-  $display("onset: clk_sys to %.1f ppm at slot position %0d plus %0d ps", fault.sys_ppm(), onset_position,
-           fault.stop_phase_ps);
+  $display("onset: %s, clk_sys %s to %.1f ppm at slot position %0d plus %0d ps",
+           large_deviation ? "0.5% or more" : "300 ppm or more", sys_fast ? "fast" : "slow", fault.sys_ppm(),
+           onset_position, fault.stop_phase_ps);
   u_osc_sys.set_ppm(fault.sys_ppm());
-  measure_failover(12, latency);
+  measure_failover(timeout_slots, latency);
   $display("TARGET failover_cycles %0d limit 32", latency);
   $display("TARGET discontinuity_ns %.3f limit 40", dut.u_chk.last_discontinuity_ns);
   check(latency >= 0 && latency <= 32, $sformatf("failover %0d cycles after irq", latency));
