@@ -35,14 +35,6 @@ These tests are listed in dv/known_fail.mk. They run and report, but do not fail
        crossing and the registered APB response were merged, so a read of XC_OFFSET_LO and
        _HI taken across a pair update, or an offset the register should not show, are the
        suspects. The cause is open. top_servo_phase measures the same targets and passes.
-   * - random_start.top_reg_access, random_start.top_unlock, random_start.top_commit,
-       random_start.top_sys_reset, random_start.top_ref_reset,
-       random_start.top_minimal_sys_reset, random_start.top_fresh_resets
-     - Every run from a random two-state start fails at the first clk_sys edge after
-       rst_sys_n falls, on the register unit's checker, and passes everything else. The
-       checker asserts the reset values at that edge, while the specification (Ports) has the
-       outputs take them at that edge, so before it they still hold the start state. The
-       design is right and the checker is being corrected.
 
 Checks not run
 ==============

@@ -3,6 +3,3 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 KNOWN_FAIL += servo_hold_fast  # restores the integrator from inside the loop's settling, 1.075 ppm against 1 ppm
 KNOWN_FAIL += top_servo_model  # reads an XC_OFFSET that disagrees with the model from slot 25 on, cause open
-KNOWN_FAIL += random_start.top_reg_access random_start.top_unlock random_start.top_commit  # register checker expects reset values one edge early
-KNOWN_FAIL += random_start.top_sys_reset random_start.top_ref_reset  # register checker expects reset values one edge early
-KNOWN_FAIL += random_start.top_minimal_sys_reset random_start.top_fresh_resets  # register checker expects reset values one edge early
