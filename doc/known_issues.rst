@@ -219,12 +219,12 @@ These behaviours are known and are not covered by a failing test.
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
        injections) is outside CI and was run once, with 2,000 of 2,000 flagged in time.
-   * - Seeds of the older top-level tests
-     - The simulator seeds the random streams of processes and objects from its own option
-       (``+verilator+seed+1`` in every run), not from ``+seed``. The tests of the constrained-random
-       classes reseed their process from ``+seed`` first. The older top-level tests do not, so
-       their ``+seed`` changes only the oscillator jitter and the APB gaps, and the draws of
-       ``$urandom`` are the same on every seed.
+   * - Seeds of the unit tests
+     - The top-level testbenches reseed their process from ``+seed``. The unit testbenches of
+       the register unit, the fault unit, the freshness monitors, the self-test, the lockstep
+       copies and the lost-clock check still call ``$urandom(seed)``, which Verilator ignores
+       once other processes draw too, so their draws may be the same on every seed. This was
+       not checked for each of them.
    * - Constrained-random distributions
      - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with

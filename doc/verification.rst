@@ -220,6 +220,15 @@ starts with ``TEST PASSED`` and no error line, and its check count is above
 zero. Every test has a cycle watchdog that fails it. Seeds are fixed in the
 ``test.mk`` files.
 
+The top-level testbench reseeds its own process from ``+seed`` before the test
+starts, so every draw of a top-level test follows its seed. In Verilator
+``$urandom(seed)`` alone was not enough, because the stream stays with the
+simulator's own seed once other processes draw as well. The Verilator runs start
+every register from a random value. The second simulator starts the design from
+X, and ``make sim-alt`` runs seven top-level tests a second time with the design
+started from a random two-state state drawn from the test's seed (the runs named
+``random_start.<test>``).
+
 Unit tests
 ----------
 

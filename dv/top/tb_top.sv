@@ -468,7 +468,9 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_access";
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4_000_000;
-    void'($urandom(seed));
+    // In Verilator $urandom(seed) leaves the stream alone once other processes draw too, so the
+    // process is reseeded from +seed
+    process::self().srandom(seed);
     model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP);
     tsb = new(model);
     agent = new(apb, model, seed);

@@ -411,6 +411,8 @@ task automatic test_fresh_random();
     channels = 8'($urandom());
     foreach (cfg[c]) if (channels[c]) cfg[c] = random_window(c);
     fresh_commit(cfg, channels);
+    // eight channels alarm more often than the 16 entries hold over the run
+    drain_log();
   end
   wait fork;
   fresh_check("end of the random traffic");
