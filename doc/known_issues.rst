@@ -45,12 +45,6 @@ Checks not run
 
    * - Check
      - State
-   * - Line and branch coverage
-     - ``make coverage`` (outside CI) was not run on this release. The last run, on the first
-       release's 22 top-level tests, measured 95.4% of the RTL's lines and 92.4% of its branches
-       with the bound checkers of rtl/chk/ excluded, and hit 216 of 377 cover bins (57.3%). The
-       freshness monitors, the self-test, the lockstep copies and the event crossing have no
-       coverage figure, and the new covergroup points of the time model were never collected.
    * - Layout and equivalence
      - No layout (``make pnr`` does not exist) and no equivalence check of a netlist against
        the RTL has been run, so the timing figures rest on the synthesis estimate alone.
@@ -78,8 +72,6 @@ Targets not yet measured
    * - Timing at 360 MHz after layout
      - See Weaknesses. The synthesis estimate meets the 10% margin that the review asked for,
        but only by the margin held back in the constraints.
-   * - 90% line and branch coverage
-     - Not measured on this release (see Checks not run).
 
 Mutants
 =======
@@ -215,6 +207,18 @@ These behaviours are known and are not covered by a failing test.
        308 (about 490 ppm fast) the model predicted a confirmation one slot before the design
        made it, and in seeds 301 and 303 (2.4% and 3% fast) it predicted none before the
        switch. The test does not check the confirmation time against the model.
+   * - Coverage
+     - The run of ``make coverage`` on this release did not finish (see the verification
+       plan), so its figures come from the 60 tests that ended, merged by hand. Overall they
+       meet 90% of lines and branches, but these files stay below it: wtb_cfg_sets (70.0% of
+       branches), wtb_servo (85.7% of branches), wtb_lost_ref (78.9% of lines), wtb_detector
+       (87.2% of lines) and wtb_op_ctrl (88.5% of lines). 255 of 441 cover bins are hit. The misses are
+       mostly crosses: cg_transfer (APB kind by address class, response and wait states),
+       cg_fault (fault numbers and reactions), cg_clock (clock events by failover state) and
+       cg_op. cg_time_model hits 1 of its 64 bins, because the time model that feeds its new
+       bins was not merged into the run, and neither were the new rollback bins. The tests that
+       force signals inside the design and the known failing top_servo_model are not counted.
+       No exclusion is made besides the bound checkers of rtl/chk/.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000

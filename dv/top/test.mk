@@ -113,13 +113,21 @@ top_commit_random_long:
 # the merged database gives the line and branch figures of rtl/ and the cover points hit. Branch
 # points are Verilator's own, one per if, else and case arm, taken from the same line coverage.
 # The bound checkers under rtl/chk/ are not counted, because they are testbench code and are not
-# part of the design's file list. COV_TESTS can name unit tests too.
-COV_DIR   := $(BUILD_DIR)/coverage
-COV_FLAGS := --coverage-line --coverage-user
-COV_TESTS ?= $(filter top_%,$(TESTS))
+# part of the design's file list. The tests that force signals inside the design stay out,
+# because a forced net is covered by the force and not by the design's own inputs.
+#
+# The top-level tests reach the freshness monitors, the self-test, the lockstep copies and the
+# event crossing least, so the unit tests of those units are added. A known failing test runs,
+# but its data is not merged.
+COV_DIR        := $(BUILD_DIR)/coverage
+COV_FLAGS      := --coverage-line --coverage-user
+COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS))
+COV_TESTS      ?= $(filter top_%,$(TESTS)) $(COV_UNIT_TESTS)
 
-# One coverage build per top-level flag set, and one per unit test
-cov_build = $(if $(filter top_%,$(1)),$(if $(filter-out $(TOP_VFLAGS),$($(1)_VFLAGS)),top_minimal,top_default),$(1))
+# One coverage build per top-level flag set, and one per unit testbench, named after its first
+# test
+cov_unit_build = $(firstword $(foreach u,$(COV_UNIT_TESTS),$(if $(filter $($(1)_TOP),$($(u)_TOP)),$(u))))
+cov_build = $(if $(filter top_%,$(1)),$(if $(filter-out $(TOP_VFLAGS),$($(1)_VFLAGS)),top_minimal,top_default),$(call cov_unit_build,$(1)))
 top_default_TOP    := tb_top
 top_default_SRCS   := $(TOP_SRCS)
 top_default_RTL    = $(RTL_ALL) $(RTL_CHK)
@@ -160,19 +168,24 @@ $(foreach t,$(COV_TESTS),$(eval $(call cov_run_rule,$(t))))
 
 .PHONY: coverage
 coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
-	@status=0; \
+	@status=0; merged=""; \
 	for t in $(COV_TESTS); do \
 	  r=$$(cat $(COV_DIR)/run/$$t.res); \
-	  printf '%-36s %s\n' $$t "$$r"; \
-	  case "$$r" in PASS*) ;; *) status=1 ;; esac; \
-	  [ -s $(COV_DIR)/run/$$t.dat ] || { echo "ERROR: $$t wrote no coverage data" >&2; status=1; }; \
+	  case "$$r" in \
+	    PASS*) printf '%-36s %s\n' $$t "$$r"; merged="$$merged $(COV_DIR)/run/$$t.dat"; \
+	      [ -s $(COV_DIR)/run/$$t.dat ] || { echo "ERROR: $$t wrote no coverage data" >&2; status=1; } ;; \
+	    *) if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
+	         printf '%-36s %s, known failing, not merged\n' $$t "$$r"; \
+	       else printf '%-36s %s\n' $$t "$$r"; status=1; fi ;; \
+	  esac; \
 	done; \
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TESTS:%=$(COV_DIR)/run/%.dat) || status=1; \
+	[ -n "$$merged" ] || { echo "ERROR: no coverage data to merge" >&2; exit 1; }; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$merged || status=1; \
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat || status=1; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; \
-	echo "coverage of $(words $(COV_TESTS)) tests, merged in $(COV_DIR)/merged.dat"; \
+	echo "coverage of $$(echo $$merged | wc -w) tests, merged in $(COV_DIR)/merged.dat"; \
 	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
 	exit $$status
