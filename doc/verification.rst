@@ -526,7 +526,8 @@ design) and stays empty until then.
        monitors, the self-test, the lockstep copies and the event crossing
      - coverage
      - 97.5% of lines and 95.7% of branches of rtl/ (rtl/chk excluded), 255 of 441 cover
-       bins, all 61 tests passing. The top-level tests alone gave 97.1% and 94.5%
+       bins, all 61 tests passing. A merge by hand of the top-level tests alone, without
+       top_minimal_holdover, gave 97.1% and 94.5%
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
