@@ -50,24 +50,6 @@ CI.
      - Fails for the same cause in the other direction. At the failback on the request for the
        primary, the output advances by the interpolator's tick jump (3.3355 ns) in the failback
        cycle instead of the primary's PRI_INC.
-   * - selftest_pair (second simulator)
-     - Passes in Verilator, where the two copies of the top agree over 345,197 clk_sys cycles.
-       In the second simulator the comparison also finds no mismatch, but at about 754 us the
-       test's own APB driver sees its shadow writes and CTRL refused. The cause is in the test.
-       A rollback lands at the slot boundary at which the test's previous commit was due, so
-       that commit loads one slot later, as the specification requires, and the next shadow
-       writes meet the pending commit and are refused. Both copies then read STATUS 0x111
-       (pending, unlocked) and SYS_FAULT 0x80. The second simulator draws other random values,
-       so only it meets this case. The test must wait for STATUS bit 4 to fall before it writes
-       the shadow again.
-   * - random_start.top_reg_access, random_start.top_unlock, random_start.top_commit,
-       random_start.top_sys_reset, random_start.top_ref_reset,
-       random_start.top_minimal_sys_reset, random_start.top_fresh_resets
-     - Every run from a random two-state start fails at the first clk_sys edge after
-       rst_sys_n falls, on the register unit's checker, and passes everything else. The
-       checker asserts the reset values at that edge, while the specification (Ports) has the
-       outputs take them at that edge, so before it they still hold the start state. The
-       design is right and the checker is being corrected.
 
 Checks not run
 ==============
@@ -78,12 +60,6 @@ Checks not run
 
    * - Check
      - State
-   * - Line and branch coverage
-     - ``make coverage`` (outside CI) was not run on this release. The last run, on the first
-       release's 22 top-level tests, measured 95.4% of the RTL's lines and 92.4% of its branches
-       with the bound checkers of rtl/chk/ excluded, and hit 216 of 377 cover bins (57.3%). The
-       freshness monitors, the self-test, the lockstep copies and the event crossing have no
-       coverage figure, and the new covergroup points of the time model were never collected.
    * - Layout and equivalence
      - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand. Both were run on both
        builds, laid out whole (figures in README.md). The only rule check is the router's own:
@@ -113,17 +89,10 @@ Checks not run
 Targets not yet measured
 ========================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Target
-     - State
-   * - Failover at random onsets over many seeds
-     - ``make top-failover-seeds`` runs 16 seeds by default. It was run on 8 of them (301 to
-       308), and 7 of those 8 drew a slow clk_sys, because the solver favours one sign.
-   * - 90% line and branch coverage
-     - Not measured on this release (see Checks not run).
+Every target of the requirements has a figure from a make target, listed in the verification
+plan. Two of them were measured on an earlier tree of this release and not run again after the
+last changes: the detector statistics (``make detector-stats``) and the 1,000-commit run
+(``make top_commit_random_long``).
 
 Mutants
 =======
@@ -275,16 +244,37 @@ These behaviours are known and are not covered by a failing test.
        assumes the step reaches tb_time within that time on either source, which holds by
        inspection of the primary and the interpolator paths but is checked at unit level only,
        where the testbench applies the jump inside the window.
+   * - Failover at random onsets
+     - top_failover_onset draws the kind of the deviation and its sign with plain random
+       numbers, so 16 seeds need not split evenly. Seeds 301 to 316 gave 5 onsets of 0.5% to 3%
+       and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow. The latency is counted from
+       the clk_sys cycle that first sees irq, which rises at the confirming clk_ref edge.
+       Counted from the edge that the detector model predicts instead, the switch came 20 or
+       21 cycles later in 13 seeds, within one cycle of the irq count. In seed
+       308 (about 490 ppm fast) the model predicted a confirmation one slot before the design
+       made it, and in seeds 301 and 303 (2.4% and 3% fast) it predicted none before the
+       switch. The test does not check the confirmation time against the model.
+   * - Coverage
+     - ``make coverage`` meets 90% of lines and branches overall (see the verification
+       plan), but these files stay below it: wtb_cfg_sets (70.0% of
+       branches), wtb_servo (85.7% of branches), wtb_lost_ref (78.9% of lines), wtb_detector
+       (87.2% of lines) and wtb_op_ctrl (88.5% of lines). 255 of 441 cover bins are hit. The misses are
+       mostly crosses: cg_transfer (APB kind by address class, response and wait states),
+       cg_fault (fault numbers and reactions), cg_clock (clock events by failover state) and
+       cg_op. cg_time_model hits 1 of its 64 bins, because the time model that feeds its new
+       bins was not merged into the run, and neither were the new rollback bins. The tests that
+       force signals inside the design and the known failing top_servo_model are not counted.
+       No exclusion is made besides the bound checkers of rtl/chk/.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
        injections) is outside CI and was run once, with 2,000 of 2,000 flagged in time.
-   * - Seeds of the older top-level tests
-     - The simulator seeds the random streams of processes and objects from its own option
-       (``+verilator+seed+1`` in every run), not from ``+seed``. The tests of the constrained-random
-       classes reseed their process from ``+seed`` first. The older top-level tests do not, so
-       their ``+seed`` changes only the oscillator jitter and the APB gaps, and the draws of
-       ``$urandom`` are the same on every seed.
+   * - Seeds of the unit tests
+     - The top-level testbenches reseed their process from ``+seed``. The unit testbenches of
+       the register unit, the fault unit, the freshness monitors, the self-test, the lockstep
+       copies and the lost-clock check still call ``$urandom(seed)``, which Verilator ignores
+       once other processes draw too, so their draws may be the same on every seed. This was
+       not checked for each of them.
    * - Constrained-random distributions
      - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with

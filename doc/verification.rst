@@ -282,6 +282,15 @@ starts with ``TEST PASSED`` and no error line, and its check count is above
 zero. Every test has a cycle watchdog that fails it. Seeds are fixed in the
 ``test.mk`` files.
 
+The top-level testbench reseeds its own process from ``+seed`` before the test
+starts, so every draw of a top-level test follows its seed. In Verilator
+``$urandom(seed)`` alone was not enough, because the stream stays with the
+simulator's own seed once other processes draw as well. The Verilator runs start
+every register from a random value. The second simulator starts the design from
+X, and ``make sim-alt`` runs seven top-level tests a second time with the design
+started from a random two-state state drawn from the test's seed (the runs named
+``random_start.<test>``).
+
 Unit tests
 ----------
 
@@ -496,7 +505,7 @@ build except top_minimal.
    * - top_holdover_model_slow, top_holdover_model_fast
      - 64 slots disciplined at nominal clocks with the trim of every slot against the exact loop model, then clk_sys -300 ppm (slow) or +3% (fast) from the middle of a slot. At the holdover decision the model takes the restore depth from DET_STATUS and the detector values read in every slot, and predicts the restored trim, SERVO_STATUS bits 3 to 5 and the base correction. Checked are SERVO_TRIM_ACT at the decision and after the offset decay, no output step above 40 ns around the correction, the secondary's phase from the boundary of the fault slot to a tick after the decay (the trims of every slot plus the correction, within one PRI_INC) and the rate over 8 slots. The fast run then stops clk_ref for 1.5 us in holdover: tb_valid low and both_bad set while it is stopped, then valid again on the secondary, still in holdover with the same trim and rate
    * - top_failover_onset
-     - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% off either way at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns)
+     - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% or 300 to 1,000 ppm off, fast or slow, at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns). The kind and the sign are drawn with plain random numbers, and the solver picks the offset within them
    * - top_commit_rules
      - Random invalid sets that break each commit rule in turn, with the later rules free: PSLVERR, commit_status and SYS_FAULT bit 4, and the model's validation against the rule the set was drawn for. Every fourth set is an edge set that must be accepted and loaded, with the faults it would raise disabled and the bound against crystal time off
    * - top_random_mix
@@ -579,11 +588,12 @@ design) and stays empty until then.
      - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
      - test, top-failover-seeds
      - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
-       21 cycles worst over 8 random onsets (top-failover-seeds with ONSET_SEEDS 301 to 308)
+       21 cycles worst over 16 random onsets (top-failover-seeds, seeds 301 to 316: 5 onsets of
+       0.5% to 3% and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow)
    * - Discontinuity at most 40 ns after 64 disciplined windows
      - top_discontinuity, failover_switch, top_failover_onset
      - test, top-failover-seeds
-     - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 8 random onsets
+     - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 16 random onsets
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model, top_servo_phase
      - test
@@ -607,9 +617,12 @@ design) and stays empty until then.
        and none of 7 (test-top_minimal_rollback). The missing pair of a
        clk_sys stall rolls back too (top_rollback_edges)
    * - 90% of lines and branches covered
-     - all tests
+     - the top-level tests except the force-point tests, and the unit tests of the freshness
+       monitors, the self-test, the lockstep copies and the event crossing
      - coverage
-     - 95.4% of lines, 92.4% of branches of rtl/ (top-level tests, rtl/chk excluded)
+     - 97.5% of lines and 95.7% of branches of rtl/ (rtl/chk excluded), 255 of 441 cover
+       bins, all 61 tests passing. A merge by hand of the top-level tests alone, without
+       top_minimal_holdover, gave 97.1% and 94.5%
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
