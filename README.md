@@ -62,12 +62,14 @@ controller and the fault core (EN_LOCKSTEP). The minimal build leaves all three 
 make test        # unit and top-level tests; last line "N passed, M failed"
 make lint        # Verilator -Wall and slang on the default and the minimal build
 make elab        # the synthesis tool reads the whole design: no latch, loop, undriven net
-make formal     # bounded proofs of formal/*.sby
+make formal      # proofs of formal/*.sby, full where the engine finishes
 make mutants     # planted one-line faults of the landed units, each against its test
 make ci          # all of the above and the top-level tests in the second simulator, as CI runs it
 make synth       # synthesis of both builds with the netlist check of the redundant registers
 make pnr         # synthesis and layout of the builds of PNR_BUILDS at both corners (outside CI)
 make eq-pnr-minimal     # equivalence of the routed netlist with the RTL (outside CI)
+make gate-sim           # the synthesized netlist runs the gate-level test (outside CI)
+make coverage           # line, branch and cover-point figures (outside CI)
 make detector-targets   # detection targets measured at unit level
 ```
 
@@ -99,18 +101,33 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
-| Failover and discontinuity at random onsets of a 0.5% to 3% fault | 21 cycles and 0.000 ns worst over 8 seeds | `make top-failover-seeds` |
+| Failover and discontinuity at random onsets (0.5% to 3% or 300 to 1,000 ppm, either sign) | 21 cycles and 0.000 ns worst over 16 seeds | `make top-failover-seeds` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
 | Failover within 32 sys cycles (freshness fault 19 with the failover reaction) | 17 cycles from the edge sampling the toggle, alarm included | `make test-top_fresh_failover` |
 | Lockstep mismatch within 3 cycles of a flipped state bit (failover controller, main and copy) | 3 and 1 clk_sys cycles | `make test-force_lockstep_fo_main`, `make test-force_lockstep_fo_copy` |
 | Lockstep mismatch within 3 cycles of a flipped state bit (fault core, main and copy) | 3 and 1 clk_ref cycles | `make test-force_lockstep_fault_main`, `make test-force_lockstep_fault_copy` |
 | Stuck detector compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_det` |
 | Stuck cross-check compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_xc` |
+| Holdover entry at the top level: restored trim and base correction against the servo model | exact trim, 0.000 ns phase error (slow and fast fault) | `make test-top_holdover_model_slow`, `make test-top_holdover_model_fast` |
+| Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 The detector figures are unit-level, the servo figures come from both levels and the failover
-figures from the top-level testbench. After a clk_sys stall, tb_valid fell at the second clk_sys edge
+figures from the top-level testbench. The detector statistics and the 1,000-commit run were
+measured on an earlier tree of this release (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
+
+### Coverage, proofs and gate level
+
+| Check | Figure | Make target |
+| --- | --- | --- |
+| Line and branch coverage of rtl/ (target 90%) | 97.5% of lines, 95.7% of branches, 255 of 441 cover bins, 61 tests | `make coverage` |
+| Proofs | 8 of 8 pass, 5 full and 3 bounded (commit_timeout and event_bridge at depth 40, cfg_sets at depth 6) | `make formal` |
+| Synthesized netlist in the gate-level test (Icarus Verilog, cell models) | passes on both builds | `make gate-sim` |
+| Synthesized netlist from unknown values in the second simulator | every control output known after reset, both builds | `make gate-x` |
+
+The coverage run was made before the time model's and the rollback model's cover points were
+merged, so those points have no figure yet (see doc/known_issues.rst).
 
 ### Synthesis
 
@@ -151,7 +168,10 @@ pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port
 delays or a negative slack. The constraints keep their 10% setup uncertainty (278 ps on
 clk_sys) in the layout, so the setup slack below is what remains beyond it.
 `make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build
-(tools/README.rst describes both runs, doc/verification.rst what they check).
+(tools/README.rst describes both runs, doc/verification.rst what they check). The layout
+below was run on the tree before the last two RTL changes of this release (the slew-step
+products of the shadow set and the monotonic guard across invalid intervals), and the
+synthesis figures above come from the same tree.
 
 | Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
 | --- | --- | --- |
