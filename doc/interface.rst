@@ -2009,8 +2009,8 @@ Timebase events
 ~~~~~~~~~~~~~~~
 
 The intervals are measured on tb_time. At a failover or failback the output
-moves by the new source's advance, so an interval that contains a switch is off
-by the discontinuity, at most 40 ns. FRESH_MIN and FRESH_MAX should leave that
+moves by the old source's advance in the switch cycle, so an interval that
+contains a switch is off by the discontinuity, at most 40 ns. FRESH_MIN and FRESH_MAX should leave that
 margin.
 
 The time is suspended in every cycle in which tb_valid is low, which covers a
