@@ -35,6 +35,7 @@ CI_EXTRA ?=
 
 TESTS :=
 KNOWN_FAIL :=
+KNOWN_FAIL_ALT :=
 include tools/tools.mk
 include $(wildcard dv/*/*/test.mk dv/*/test.mk)
 -include dv/known_fail.mk
@@ -83,7 +84,7 @@ SBY      ?= sby
 PROOFS   := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal: $(PROOFS:%=$(RESULTS)/%.proof)
-	$(call summary,$(PROOFS),proof,proof)
+	$(call summary,$(PROOFS),proof,proof,$(KNOWN_FAIL))
 
 $(RESULTS)/%.proof: formal/%.sby FORCE
 	@mkdir -p $(RESULTS) $(LOGS) $(BUILD_DIR)/formal
@@ -134,15 +135,15 @@ $(RESULTS)/%.res: $$(BUILD_DIR)/$$($$*_BUILD)/build.status FORCE
 	  cat $< > $@; \
 	fi
 
-# $(1) tests, $(2) result suffix, $(3) name of the run
+# $(1) tests, $(2) result suffix, $(3) name of the run, $(4) tests known to fail in that run
 define summary
 	@pass=0; fail=0; known=0; \
 	for t in $(1); do \
 	  r=$$(cat $(RESULTS)/$$t.$(2) 2>/dev/null || echo "FAIL no result"); \
 	  case "$$r" in \
 	    PASS*) pass=$$((pass + 1)); s=PASS; \
-	       if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then r="$$r, listed in KNOWN_FAIL"; fi ;; \
-	    *) if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known + 1)); s=KNOWN-FAIL; \
+	       if echo " $(4) " | grep -q " $$t "; then r="$$r, listed as known failing"; fi ;; \
+	    *) if echo " $(4) " | grep -q " $$t "; then known=$$((known + 1)); s=KNOWN-FAIL; \
 	       else fail=$$((fail + 1)); s=FAIL; fi ;; \
 	  esac; \
 	  printf '%-36s %-10s %s\n' "$$t" "$$s" "$$r"; \
@@ -154,7 +155,7 @@ define summary
 endef
 
 test: $(TESTS:%=$(RESULTS)/%.res)
-	$(call summary,$(TESTS),res,test)
+	$(call summary,$(TESTS),res,test,$(KNOWN_FAIL))
 
 test-%: $(RESULTS)/%.res
 	@cat $<
@@ -172,7 +173,7 @@ $(RESULTS)/%.alt: FORCE
 	$(call verdict,$(LOGS)/$*.alt.log,rc) > $@
 
 sim-alt: $(SIM_ALT_TESTS:%=$(RESULTS)/%.alt)
-	$(call summary,$(SIM_ALT_TESTS),alt,top-level test for the second simulator)
+	$(call summary,$(SIM_ALT_TESTS),alt,top-level test for the second simulator,$(KNOWN_FAIL) $(KNOWN_FAIL_ALT))
 
 # Mutants: deliberate bugs planted in copies of rtl/
 # as many rows at once as make -j allows

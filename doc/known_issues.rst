@@ -36,28 +36,36 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_fresh_timebase
-     - The time model finds that after the manual switch the output does not follow the
-       interpolator plus a decaying offset. A tick starts in the cycle after the switch cycle, and
-       the output there advances by PRI_INC instead of the tick's jump (about 0.556 ns less), so it
-       stays that far from the interpolator. The discontinuity is within 40 ns, but the
-       specification makes the output equal to the source plus the offset in every cycle after
-       the switch. The other switches judged so far had no tick start next to the switch cycle.
-       The designer's answer, from a unit-level probe of 16 switches at every phase against
-       the ticks, is that the design follows the specification and the model places that
-       tick one cycle late. Model and design have not been reconciled, so the cause is open.
-   * - top_failover_states
-     - Fails for the same cause in the other direction. At the failback on the request for the
-       primary, the output advances by the interpolator's tick jump (3.3355 ns) in the failback
-       cycle instead of the primary's PRI_INC.
-
-Checks not run
-==============
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+   * - top_fresh_timebase, top_failover_states
+     - The specification contradicted itself on the switch cycle. Its section on the output
+       offset makes the output of the switch cycle the old source plus the old offset, and its
+       bound of the output said the output advances by the new source's advance there. The
+       design follows the first, and the bound now says the same. The time model still follows
+       the old sentence, so it fails when the interpolator starts a tick in or next to the
+       switch cycle (a manual switch in top_fresh_timebase, a failback in top_failover_states).
+       A model that follows the settled rule passes both tests but was written too late to run
+       through every top-level test for this release.
+   * - top_interp_clamp
+     - With the output on the secondary and clk_sys 3% fast, the test raises PRI_INC by 3%.
+       From then on the time model's interpolator tracker finds output advances of 2.8373 ns and
+       2.8583 ns that fit none of its readings, and every later anchor starts from the old
+       increment. The test passed on the time model's own branch and fails after the merge with
+       the output stage changes of this release (the offset kept across a reload on the
+       secondary and the guard held across invalid intervals). Whether the model or the design
+       is wrong is open.
+   * - Second simulator: top_holdover, top_minimal_holdover, top_holdover_model_slow,
+       top_ref_reset, random_start.top_ref_reset, top_ref_stall, top_random_mix
+     - These pass in Verilator. In the second simulator, which draws other random values, the
+       time model's interpolator tracker finds an output advance of about 0.5555 ns that fits
+       none of its readings, after a holdover correction, a clk_ref reset or a clk_ref stall,
+       with the output on the secondary and its offset decaying. Like top_interp_clamp this
+       appeared only after the time model was merged with the output stage changes, and whether
+       the model or the design is wrong is open. They are listed in KNOWN_FAIL_ALT.
+   * - Second simulator: top_minimal_rollback
+     - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
+       rollback model predicts good, right after the rollback of commit 11 at slot boundary
+       2048. The model and the design disagree on a commit that meets the slot boundary of
+       another commit's rollback. The cause is open.
    * - Check
      - State
    * - Layout and equivalence

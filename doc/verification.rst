@@ -465,9 +465,9 @@ build except top_minimal.
    * - top_clamp_decay
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_interp_clamp
-     - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12
+     - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12 (a known failure, see the known issues)
    * - top_failover_states
-     - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run
+     - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run (a known failure, see the known issues)
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole
@@ -520,7 +520,7 @@ build except top_minimal.
    * - top_fresh_reconfig
      - Loads in mid-interval: raised FRESH_MIN and lowered FRESH_MAX apply from the next interval, a raised FRESH_MAX at once, a lowered crc_limit, seq_check cleared and set, disable with the alarm high, enable, heartbeat bit changed
    * - top_fresh_timebase
-     - A 10,000 ns step inside an interval gives no alarm (suspension), the interval after it has no too-early check, a manual failover inside a 3,000 ns interval with limits 100 ns away gives no alarm
+     - A 10,000 ns step inside an interval gives no alarm (suspension), the interval after it has no too-early check, a manual failover inside a 3,000 ns interval with limits 100 ns away gives no alarm (a known failure of the time model, see the known issues)
    * - top_fresh_resets
      - Four channels in traffic through a clk_sys reset (channels back to reset, an event and a FRESH_STATUS read in the first cycle after it) and a clk_ref reset (an event in the first cycle after it)
    * - top_fresh_failover
