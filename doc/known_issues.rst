@@ -98,9 +98,8 @@ Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. Two of them were measured on an earlier tree of this release and not run again after the
-last changes: the detector statistics (``make detector-stats``) and the 1,000-commit run
-(``make top_commit_random_long``).
+plan. The detector statistics (``make detector-stats``) were measured on an earlier tree of this
+release and not run again after the last changes.
 
 Mutants
 =======

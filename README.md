@@ -112,8 +112,8 @@ each step, with their versions, are listed in tools/README.rst.
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 The detector figures are unit-level, the servo figures come from both levels and the failover
-figures from the top-level testbench. The detector statistics and the 1,000-commit run were
-measured on an earlier tree of this release (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
+figures from the top-level testbench. The detector statistics were measured on an earlier tree
+of this release (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
