@@ -79,7 +79,8 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 elab-%: rtl-check
 	$(call elab_check,$(TOP),$(PARAMS_$*),$(RTL_F))
 
-# Proofs: every formal/*.sby must end in PASS; an error or an undecided run fails
+# Proofs: every task of every formal/*.sby must end in PASS; an error or an undecided run
+# fails. A cover task passes only when each cover statement is reached.
 SBY      ?= sby
 PROOFS   := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -89,9 +90,10 @@ formal: $(PROOFS:%=$(RESULTS)/%.proof)
 $(RESULTS)/%.proof: formal/%.sby FORCE
 	@mkdir -p $(RESULTS) $(LOGS) $(BUILD_DIR)/formal
 	@echo "prove $*"
-	@rc=0; (cd formal && timeout -k 10 $(TEST_TIMEOUT) $(SBY) -f $*.sby -d $(abspath $(BUILD_DIR))/formal/$*) \
+	@rc=0; (cd formal && timeout -k 10 $(TEST_TIMEOUT) $(SBY) -f $*.sby --prefix $(abspath $(BUILD_DIR))/formal/$*) \
 	  > $(LOGS)/$*.proof.log 2>&1 || rc=$$?; \
-	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(LOGS)/$*.proof.log; then echo PASS > $@; \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(LOGS)/$*.proof.log \
+	    && ! grep 'DONE (' $(LOGS)/$*.proof.log | grep -qv 'DONE (PASS'; then echo PASS > $@; \
 	else echo "FAIL exit $$rc, see $(LOGS)/$*.proof.log" > $@; fi
 
 # Tests

@@ -1,9 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 40
+prove: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
-smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL wtb_pkg.sv wtb_commit_ctrl.sv wtb_prop_start.sv wtb_commit_away.sv wtb_commit_ctrl_prop.sv --top wtb_commit_ctrl_prop -G TIMEOUT_BOUND=1 -G TIMEOUT_W=4

@@ -1,10 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 40
+prove: mode prove
+cover: mode cover
+cover: depth 80
 multiclock on
 
 [engines]
-smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL wtb_sync.sv wtb_code_sync.sv wtb_event_bridge.sv wtb_event_bridge_prop.sv --top wtb_event_bridge_prop

@@ -157,6 +157,9 @@ module wtb_commit_ctrl_prop
     if (started_q && rst_n && TIMEOUT_BOUND) begin
       // the commit timeout loads the shadow set within COMMIT_TIMEOUT cycles
       assert (loaded_q || away_q <= (TIMEOUT_W + 1)'(timeout_limit));
+      // the bound is reached, and the timeout loads the set
+      cover (!loaded_q && away_q == (TIMEOUT_W + 1)'(timeout_limit) && timeout_limit == 6);
+      cover (timeout_event && active_we && !active_from_lkg && timeout_limit == 6);
     end
   end
 
