@@ -1,6 +1,6 @@
-# The concurrent assertions of the proofs, bound into the units, in two top-level scenarios:
-# a clk_sys fault with failover, and a detector failover that reaches the controller in the
-# tick bundle. Both share one build.
+# The concurrent assertions of the proofs, bound into the units, in three top-level scenarios:
+# a clk_sys fault with failover, a detector failover that reaches the controller in the tick
+# bundle, and rollbacks, LKG updates and a commit timeout. All share one build.
 # name, scenario of tb_top, seed, cycle watchdog
 define formal_sva_test
 TESTS += top_formal_sva_$(1)
@@ -13,3 +13,4 @@ endef
 
 $(eval $(call formal_sva_test,sys_fault,sys_fault_failover,117,1000000))
 $(eval $(call formal_sva_test,detector,discontinuity,121,2000000))
+$(eval $(call formal_sva_test,rollback,rollback_edges,138,1000000))
