@@ -1,12 +1,19 @@
+[tasks]
+sets
+integrity
+
 [options]
-mode bmc
-depth 6
+sets: mode prove
+sets: depth 2
+integrity: mode bmc
+integrity: depth 6
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL wtb_pkg.sv wtb_cpl_reg.sv wtb_cfg_sets.sv wtb_prop_start.sv wtb_cfg_sets_prop.sv --top wtb_cfg_sets_prop
+sets: read_slang -D FORMAL wtb_pkg.sv wtb_cpl_reg.sv wtb_cfg_sets.sv wtb_prop_start.sv wtb_cfg_sets_prop.sv --top wtb_cfg_sets_prop
+integrity: read_slang -D FORMAL wtb_pkg.sv wtb_cpl_reg.sv wtb_cfg_sets.sv wtb_prop_start.sv wtb_cfg_sets_prop.sv --top wtb_cfg_sets_prop -G INTEGRITY=1
 prep -top wtb_cfg_sets_prop
 
 [files]

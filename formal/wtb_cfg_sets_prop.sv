@@ -1,10 +1,13 @@
-// Proof harness of the configuration sets: the active and LKG sets change only whole
+// Proof harness of the configuration sets: the active and LKG sets change only whole. With
+// INTEGRITY set it proves instead that no integrity fault is raised without a flipped bit.
 module wtb_cfg_sets_prop
   import wtb_pkg::*;
 #(
     parameter bit EN_FRESH = 1'b1,
     parameter bit EN_SELFTEST = 1'b1,
-    localparam int unsigned INDEX_W = 7
+    parameter bit INTEGRITY = 1'b0,
+    localparam int unsigned INDEX_W = 7,
+    localparam int unsigned BIT_W = $clog2(CFG_W)
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -15,7 +18,8 @@ module wtb_cfg_sets_prop
     input logic               active_we,
     input logic               active_from_lkg,
     input logic               lkg_we,
-    input logic [INDEX_W-1:0] read_index
+    input logic [INDEX_W-1:0] read_index,
+    input logic [  BIT_W-1:0] bit_index
 );
 
   cfg_t shadow;
@@ -57,29 +61,42 @@ module wtb_cfg_sets_prop
       .started(started_q)
   );
 
-  // Expected sets after this edge
-  cfg_t active_next_q;
-  cfg_t lkg_next_q;
+  // One bit of the sets, at a free index that holds for the whole proof, so the proof covers
+  // every bit without keeping a second copy of the sets
+  logic [BIT_W-1:0] bit_index_q;
+  logic             active_bit_next_q;
+  logic             lkg_bit_next_q;
+  cfg_t             reset_set;
+
+  assign reset_set = cfg_reset();
+
+  always_comb begin
+    assume (bit_index < BIT_W'(CFG_W));
+    if (started_q) assume (bit_index == bit_index_q);
+  end
 
   always_ff @(posedge clk) begin
+    bit_index_q <= bit_index;
     if (!rst_n) begin
-      active_next_q <= cfg_reset();
-      lkg_next_q    <= cfg_reset();
+      active_bit_next_q <= reset_set[bit_index];
+      lkg_bit_next_q    <= reset_set[bit_index];
     end else begin
-      active_next_q <= active;
-      lkg_next_q    <= lkg;
-      if (active_we) active_next_q <= active_from_lkg ? lkg : shadow;
-      if (lkg_we) lkg_next_q <= active;
+      active_bit_next_q <= active[bit_index];
+      lkg_bit_next_q    <= lkg[bit_index];
+      if (active_we) active_bit_next_q <= active_from_lkg ? lkg[bit_index] : shadow[bit_index];
+      if (lkg_we) lkg_bit_next_q <= active[bit_index];
     end
   end
 
   // Properties, each one expression per clock
   always_ff @(posedge clk) begin
-    if (started_q && rst_n) begin
+    if (started_q && rst_n && !INTEGRITY) begin
       // the active set holds, or takes the whole shadow or LKG set, from the reset set on
-      assert (active == active_next_q);
+      assert (active[bit_index] == active_bit_next_q);
       // the LKG set holds, or takes the whole active set
-      assert (lkg == lkg_next_q);
+      assert (lkg[bit_index] == lkg_bit_next_q);
+    end
+    if (started_q && rst_n && INTEGRITY) begin
       // no integrity fault without a flipped bit
       assert (!integrity_error);
     end
