@@ -81,13 +81,15 @@ CI.
        scenario with no reset of one domain alone.
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout, so every proof but
-       commit_timeout (a 4-bit timeout) runs at the design's widths. Three proofs of
-       ``make formal`` stay bounded: cfg_sets at depth 6, event_bridge at depth 40 and
-       commit_timeout at depth 40. cfg_sets covers the default build only,
-       because the minimal build does not store the freshness words and SELFTEST_CTRL, so
-       its active set differs from the reset set there. The reaction bound from a fault_in
-       pin to the reaction pins is checked by the gate-level test and in simulation, and
-       proved only at the fault core's ports.
+       commit_timeout (a 4-bit timeout) runs at the design's widths. Two tasks of
+       ``make formal`` stay bounded: the read-back of a log entry through LOG_INDEX in
+       fault_unit, at depth 14, where the log has not yet wrapped, and the integrity check
+       of cfg_sets, at depth 6. The log counters and sequence numbers and the whole-set rules
+       of cfg_sets are proved in full. cfg_sets covers the default build only, because
+       the minimal build does not store the freshness words and SELFTEST_CTRL, so its active
+       set differs from the reset set there. fault_unit is proved without lockstep, so the
+       lagging copy of the fault core and its comparator are in no proof. The event crossing
+       is proved only until the first reset after power-up.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
        Only seven of them also run from a random two-state start of the design in the second
@@ -305,12 +307,16 @@ These behaviours are known and are not covered by a failing test.
        from a clk_sys fault level that stays high, and from ticks observed while clk_ref is
        up. A failover request seen at a tick while clk_ref is declared lost is held by the
        controller, and no proof covers when that request acts. The reactions of the fault
-       core are checked only across an edge at which its configuration held.
+       core and of the fault unit are checked only across an edge at which their
+       configuration held. The fault unit's proof takes the clk_sys faults as they leave
+       the crossing, so the crossing's own delay is bounded by the event_bridge proof and
+       the simulations, not by fault_unit.
    * - Assertions of the proofs in simulation
-     - The concurrent assertions of dv/formal run in two scenarios. Planted false
-       assertions showed that these reach a commit load, irq, the failover request of the
-       fault unit and both switch paths. Whether they reach a rollback, an LKG update or a
-       commit timeout was not checked.
+     - The concurrent assertions of dv/formal run in three scenarios. Planted false
+       assertions showed that these reach a commit load, an LKG update, irq, the failover
+       request of the fault unit and both switch paths, and that only
+       top_formal_sva_rollback reaches a rollback load and a commit timeout. The rules of
+       the fault_unit and event_bridge proofs have no concurrent assertion of their own.
    * - Reading XC_OFFSET
      - XC_OFFSET_LO and XC_OFFSET_HI are two reads, and the register takes a new pair every 16
        ticks, so software can read LO of one pair and HI of the next. When the offset changes sign

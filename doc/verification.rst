@@ -811,13 +811,20 @@ constraints and the crossing tests.
 Formal proofs
 =============
 
-``make formal`` runs every formal/\*.sby file and passes only when each ends in
-PASS. Each harness instantiates the unit with free inputs, holds it in reset
-until the first clock edge and states its properties as immediate assertions,
-one expression each. A full proof holds in every reachable state, either by
-ABC's pdr or by k-induction in smtbmc (a base case and an induction step of k
-cycles, both with Yices). A bounded proof holds for the stated number of cycles
-from reset.
+``make formal`` runs every formal/\*.sby file and passes only when every task
+of each file ends in PASS. Each harness instantiates the unit with free inputs,
+holds it in reset until the first clock edge and states its properties as
+immediate assertions, one expression each. A full proof holds in every reachable
+state, either by ABC's pdr or by k-induction in smtbmc (a base case and an
+induction step of k cycles, both with Yices). A bounded proof holds for the
+stated number of cycles from reset.
+
+A proof whose assumptions could never be met would pass without checking
+anything. The files of commit_timeout, event_bridge and fault_unit therefore
+have a cover task as well, which fails unless every cover statement of the
+harness is reached. These reach the timeout bound with COMMIT_TIMEOUT at 6,
+three events across the crossing, and a stored log entry read back at position
+2, an overflow of the log and all five reactions at once in the fault unit.
 
 The units have no width parameters of their own except the commit timeout,
 because their widths come from the package. The proofs therefore run at the
@@ -851,7 +858,7 @@ within a few minutes, bounded model checking where none does.
        becomes pending only in the cycle after a request.
    * - commit_timeout
      - Commit controller (4-bit timeout)
-     - smtbmc, depth 40
+     - pdr, full
      - A pending commit is loaded from the shadow set within COMMIT_TIMEOUT
        cycles of clk_ref being in reset or declared lost, counted from the
        last observed tick, with one cycle added for each rollback load (the
@@ -864,10 +871,12 @@ within a few minutes, bounded model checking where none does.
        (no timeout in the cycle of the commit's own load) and the proof passes.
    * - cfg_sets
      - Configuration sets, default build
-     - smtbmc, depth 6
+     - k-induction k = 2, full (sets), smtbmc, depth 6 (integrity)
      - From the reset set on, the active set holds or takes the whole shadow or
-       LKG set, and the LKG set holds or takes the whole active set. No
-       integrity fault is raised without a flipped bit.
+       LKG set, and the LKG set holds or takes the whole active set. The harness
+       follows one bit at a free index that holds for the whole run, so the
+       proof covers every bit without a second copy of the sets. No integrity
+       fault is raised without a flipped bit.
    * - fault_core
      - Fault core and its inverted-state copy
      - pdr, full
@@ -892,19 +901,43 @@ within a few minutes, bounded model checking where none does.
        monotonic fault.
    * - event_bridge
      - Sys-side event crossing
-     - smtbmc, depth 40
-     - On two free-running clocks (depth in steps of the global clock), clk_ref
-       sees no more events than clk_sys sent, clk_sys sends no more than it saw
-       and at most one is in flight, until the first reset after power-up.
+     - pdr, full
+     - On two free-running clocks, until the first reset after power-up, at
+       most one event is in flight (sends in clk_sys less pulses in clk_ref is
+       0 or 1), and clk_sys sends an event only when one is waiting, so merged
+       events are sent once.
+   * - fault_unit
+     - Whole fault unit, without lockstep
+     - pdr, full (levels, confirmations and log counters), k-induction k = 4,
+       full (reactions), smtbmc, depth 14 (log entry read back)
+     - The fault levels are the pins, with the clk_sys faults from the crossing
+       as pulses, fault 10 as the OR of both domains and fault_in two edges
+       late through its synchronizer. A confirmation is the rising edge of the
+       enabled level, and its status bit is set in the same cycle. irq, nmi and
+       reset_req equal the OR of the status bits with that reaction, and such a
+       status bit sets safe_state, with no delay. The failover request follows
+       the enabled levels one edge later. The log counters through the ref
+       window follow one entry per cycle with a confirmation, or one overflow
+       when full. An entry picked freely among the stored ones reads back
+       through LOG_INDEX with its vector, the nanosecond part of sec_time in the
+       confirming cycle and its sequence number, until it is retired.
 
-The whole run took 2.5 minutes of processor time, most of it in cfg_sets (88 s)
-and fault_core (41 s). In a bounded proof the first cycles are spent leaving
-reset. For example, the output stage first shows two valid cycles in a row at
-step 12, so its former depth of 16 checked only four of them. The cfg_sets
-proof is bounded because it holds three whole sets and their complements, and
-depth 8 took seven minutes, while pdr and k-induction did not finish in 400 s.
-The event crossing's induction step failed at k = 12, and pdr did not finish in
-five minutes.
+In a bounded proof the first cycles are spent leaving reset. For example, the
+output stage first shows two valid cycles in a row at step 12, so its former
+depth of 16 checked only four of them. Two tasks stay bounded. The read-back of a log entry
+in fault_unit did not finish in pdr within 25 minutes on a loaded machine, and
+k-induction cannot close it, because an entry stays in the log for any number
+of cycles. At depth 14 the log holds up to about ten entries and has not yet
+wrapped. The counts and sequence numbers of every entry are proved in full. The
+integrity check of cfg_sets needs an induction of k = 4, because a flipped bit
+reaches integrity_error two edges later, and at that depth neither k-induction
+nor pdr finished within 30 minutes.
+
+Two proofs and part of a third first ran bounded and are full now. The cfg_sets
+harness kept a second copy of both sets, and the induction then did not finish
+in 400 s. The event crossing counted events in 6-bit counts from the start,
+which wrapped, so its rule did not hold beyond 64 events and no full proof
+could exist. The commit timeout needed only pdr.
 
 Properties whose configuration input may change are checked only across an
 edge at which it held, because the specification leaves open whether a
@@ -914,10 +947,13 @@ Each property of fo_ctrl, commit_ctrl, commit_timeout, cfg_sets and
 fault_react is also written as a concurrent assertion in
 dv/formal/wtb_formal_sva.sv, which binds into every instance of the four units
 (the lockstep copies included). The tests top_formal_sva_sys_fault (the
-sys_fault_failover scenario) and top_formal_sva_detector (the discontinuity
-scenario) run them in both simulators. Planted false assertions showed that
+sys_fault_failover scenario), top_formal_sva_detector (the discontinuity
+scenario) and top_formal_sva_rollback (the rollback_edges scenario) run them in
+both simulators. Planted false assertions on a copy of the file showed that
 these runs reach a commit load, irq, the failover request of the fault unit and
-both switch paths. The rules of out_stage, event_bridge and the log of
+both switch paths, and that top_formal_sva_rollback alone reaches a rollback
+load and a commit timeout. LKG updates are reached by top_formal_sva_sys_fault
+and top_formal_sva_rollback. The rules of out_stage, event_bridge and the log of
 fault_core run in the designers' bound checkers.
 
 Gate-level runs
