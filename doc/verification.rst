@@ -881,10 +881,9 @@ within a few minutes, bounded model checking where none does.
      - Complement register (12 bits, a mix of used and unused bits)
      - pdr, full
      - The value holds or takes the input whole, with the unused bits at their
-       reset value, and mismatch stays low. Every stored register of the
-       design is such a pair, so integrity_error rises only for a flipped bit
-       as far as the pairs go. The OR of the mismatches in cfg_sets is proved
-       only to depth 6.
+       reset value, and mismatch stays low. The registers behind fault 10 are
+       such pairs. How cfg_sets merges their mismatches into integrity_error is
+       proved only to depth 6.
    * - fault_core
      - Fault core and its inverted-state copy
      - pdr, full
