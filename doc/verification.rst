@@ -929,7 +929,8 @@ within a few minutes, bounded model checking where none does.
        through LOG_INDEX with its vector, the nanosecond part of sec_time in the
        confirming cycle and its sequence number, until it is retired.
 
-In a bounded proof the first cycles are spent leaving reset. For example, the
+The whole run took 5.5 minutes of processor time, most of it in cfg_sets and
+event_bridge. In a bounded proof the first cycles are spent leaving reset. For example, the
 output stage first shows two valid cycles in a row at step 12, so its former
 depth of 16 checked only four of them. Two tasks stay bounded. The read-back of a log entry
 in fault_unit did not finish in pdr within 25 minutes on a loaded machine, and

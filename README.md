@@ -122,7 +122,7 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 | Check | Figure | Make target |
 | --- | --- | --- |
 | Line and branch coverage of rtl/ (target 90%) | 97.5% of lines, 95.7% of branches, 255 of 441 cover bins, 61 tests | `make coverage` |
-| Proofs | 8 of 8 pass, 5 full and 3 bounded (commit_timeout and event_bridge at depth 40, cfg_sets at depth 6) | `make formal` |
+| Proofs | 10 of 10 pass, 8 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6) | `make formal` |
 | Synthesized netlist in the gate-level test (Icarus Verilog, cell models) | passes on both builds | `make gate-sim` |
 | Synthesized netlist from unknown values in the second simulator | every control output known after reset, both builds | `make gate-x` |
 
