@@ -922,7 +922,8 @@ within a few minutes, bounded model checking where none does.
        late through its synchronizer. A confirmation is the rising edge of the
        enabled level, and its status bit is set in the same cycle. irq, nmi and
        reset_req equal the OR of the status bits with that reaction, and such a
-       status bit sets safe_state, with no delay. The failover request follows
+       status bit sets safe_state, with no delay. safe_state then holds until
+       reset. The failover request follows
        the enabled levels one edge later. The log counters through the ref
        window follow one entry per cycle with a confirmation, or one overflow
        when full. An entry picked freely among the stored ones reads back

@@ -113,6 +113,7 @@ module wtb_fault_prop
   fault_cfg_t [FAULT_N-1:0] fault_cfg_q;
   logic                     failover_want_q;
   logic                     checking_q;
+  logic                     safe_q;
   logic                     cfg_stable;
   react_t                   react_want;
   fault_vec_t               status;
@@ -125,10 +126,12 @@ module wtb_fault_prop
       armed_q    <= '0;
       rise_q     <= '0;
       checking_q <= 1'b0;
+      safe_q     <= 1'b0;
     end else begin
       armed_q    <= armed;
       rise_q     <= armed & ~armed_q;
       checking_q <= 1'b1;
+      safe_q     <= safe_state;
     end
   end
 
@@ -214,6 +217,8 @@ module wtb_fault_prop
       if (checking_q && cfg_stable) assert (nmi == react_want.nmi);
       if (checking_q && cfg_stable) assert (reset_req == react_want.reset);
       if (checking_q && cfg_stable) assert (!react_want.safe || safe_state);
+      // safe_state holds until reset
+      if (checking_q) assert (!safe_q || safe_state);
       // the failover request follows the enabled live inputs one edge later
       if (checking_q && cfg_stable) assert (failover_req == failover_want_q);
     end
