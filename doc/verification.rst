@@ -960,9 +960,8 @@ sys_fault_failover scenario), top_formal_sva_detector (the discontinuity
 scenario) and top_formal_sva_rollback (the rollback_edges scenario) run them in
 both simulators. Planted false assertions on a copy of the file showed that
 these runs reach a commit load, irq, the failover request of the fault unit and
-both switch paths, and that top_formal_sva_rollback alone reaches a rollback
-load and a commit timeout. LKG updates are reached by top_formal_sva_sys_fault
-and top_formal_sva_rollback. The rules of out_stage, event_bridge and the log of
+both switch paths. Each of the three reaches an LKG update, and
+top_formal_sva_rollback alone reaches a rollback load and a commit timeout. The rules of out_stage, event_bridge and the log of
 fault_core run in the designers' bound checkers.
 
 Gate-level runs
