@@ -87,8 +87,9 @@ CI.
        of cfg_sets, at depth 6. The log counters and sequence numbers and the whole-set rules
        of cfg_sets are proved in full. cfg_sets covers the default build only, because
        the minimal build does not store the freshness words and SELFTEST_CTRL, so its active
-       set differs from the reset set there. fault_unit is proved without lockstep, so the
-       lagging copy of the fault core and its comparator are in no proof. The event crossing
+       set differs from the reset set there. Of fault_unit with lockstep only the reactions
+       are proved, so no proof shows that the lagging copy of the fault core and its
+       comparator stay quiet without a flipped bit. The event crossing
        is proved only until the first reset after power-up.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.

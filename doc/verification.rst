@@ -914,9 +914,10 @@ within a few minutes, bounded model checking where none does.
        0 or 1), and clk_sys sends an event only when one is waiting, so merged
        events are sent once.
    * - fault_unit
-     - Whole fault unit, without lockstep
+     - Whole fault unit, without lockstep, and its reactions also with lockstep
      - pdr, full (levels, confirmations and log counters), k-induction k = 4,
-       full (reactions), smtbmc, depth 14 (log entry read back)
+       full (reactions, both builds of the unit), smtbmc, depth 14 (log entry
+       read back)
      - The fault levels are the pins, with the clk_sys faults from the crossing
        as pulses, fault 10 as the OR of both domains and fault_in two edges
        late through its synchronizer. A confirmation is the rising edge of the
