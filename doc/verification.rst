@@ -940,8 +940,8 @@ k-induction cannot close it, because an entry stays in the log for any number
 of cycles. At depth 14 the log holds up to about ten entries and has not yet
 wrapped. The counts and sequence numbers of every entry are proved in full. The
 integrity check of cfg_sets needs an induction of k = 4, because a flipped bit
-reaches integrity_error two edges later, and at that depth neither k-induction
-nor pdr finished within 30 minutes.
+reaches integrity_error two edges later, and at that depth k-induction did not
+finish in 20 minutes and pdr not in 40 minutes.
 
 Two proofs and part of a third first ran bounded and are full now. The cfg_sets
 harness kept a second copy of both sets, and the induction then did not finish
