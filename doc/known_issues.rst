@@ -80,8 +80,9 @@ CI.
        builds. No routed netlist has been simulated, and the gate-level test covers one
        scenario with no reset of one domain alone.
    * - Formal proofs at reduced widths
-     - The units have no width parameters except the commit timeout, so every proof but
-       commit_timeout (a 4-bit timeout) runs at the design's widths. Two tasks of
+     - The units have no width parameters except the commit timeout and the complement
+       register, so every proof but commit_timeout (a 4-bit timeout) and cpl_reg (12 bits)
+       runs at the design's widths. Two tasks of
        ``make formal`` stay bounded: the read-back of a log entry through LOG_INDEX in
        fault_unit, at depth 14, where the log has not yet wrapped, and the integrity check
        of cfg_sets, at depth 6. The log counters and sequence numbers and the whole-set rules

@@ -826,9 +826,10 @@ harness is reached. These reach the timeout bound with COMMIT_TIMEOUT at 6,
 three events across the crossing, and a stored log entry read back at position
 2, an overflow of the log and all five reactions at once in the fault unit.
 
-The units have no width parameters of their own except the commit timeout,
-because their widths come from the package. The proofs therefore run at the
-design's widths. We chose the engine per unit: a full proof where one finishes
+The units have no width parameters of their own except the commit timeout and
+the complement register, because their widths come from the package. The other
+proofs therefore run at the design's widths. The complement register is proved
+at 12 bits with used and unused bits, since its logic is the same for every bit. We chose the engine per unit: a full proof where one finishes
 within a few minutes, bounded model checking where none does.
 
 .. list-table::
