@@ -350,10 +350,13 @@ These bounds hold at every clk_sys cycle outside a clk_sys reset:
 * Exactly one source drives the output, and the select is one-hot.
 * tb_status.on_secondary rises within 32 clk_sys cycles of a confirmation of a
   fault with the failover reaction (see `Failover`_).
-* At a switch in either direction the output advances by the new source's
-  advance in that cycle, not by the difference of the sources. The discontinuity,
-  the output's advance in the switch cycle minus PRI_INC, is at most 40 ns in
-  magnitude, and in practice one increment plus rounding.
+* At a switch in either direction the output of the switch cycle is the old
+  source plus the old offset (see `Output offset`_), so it advances by the old
+  source's advance in that cycle, not by the difference of the sources. From the
+  next cycle on it is the new source plus the new offset, and a tick that the
+  interpolator starts in the switch cycle is therefore taken into the offset. The
+  discontinuity, the output's advance in the switch cycle minus PRI_INC, is at
+  most 40 ns in magnitude, and in practice one increment plus rounding.
 * While a trusted source drives the output, and outside a both-distrusted
   episode, tb_time is that source plus the output offset. The trusted source is
   the primary while the output is on the primary and the interpolated secondary
