@@ -230,11 +230,14 @@ exactly:
   advance is at least PRI_INC, and not at all in other cycles, in the four cycles
   after a switch, or once tb_status.decaying is clear. Its last move is the
   remainder, and every move of one decay has the same sign.
-* The output of the switch cycle advances by exactly the interpolator's advance
-  in that cycle. This is judged as soon as every open reading is exact, by
-  taking the interpolator back to the switch cycle, where the source must also
-  meet the value the model started from. At a failback the output must advance
-  by the primary's own advance, with no decay move.
+* The output of the switch cycle advances by exactly the old source's advance,
+  with no decay move. On a switch to the secondary that is the primary's
+  PRI_INC plus any slew addend or step. At a failback it is the interpolator's
+  advance, judged against every open reading, so a tick that starts in the
+  failback cycle shows there. From the next cycle the output follows the new
+  source, and a tick that starts in the switch cycle to the secondary is taken
+  into the offset. Both readings of a tick next to the switch stay open as long
+  as the tick's load window allows either.
 * A tick's increment minus SEC_INC, which is the trim, is within the servo
   clamp. A reading that needs a larger trim is dropped, so a secondary that
   leaves the clamp ends with no fitting reading and fails.

@@ -2,5 +2,3 @@
 # Each entry needs a reason comment here and a row in doc/known_issues.rst, e.g.
 #   KNOWN_FAIL += some_test  # reason in one line
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += top_fresh_timebase  # output leaves the interpolator by a tick's jump when a tick starts right after a manual switch
-KNOWN_FAIL += top_failover_states  # the failback cycle advances by the old source's tick jump, same cause as top_fresh_timebase

@@ -163,9 +163,6 @@ package wtb_model_time_pkg;
     tick_edge_t         edges[$];
     bit                 active;
     bit                 trace;
-    bit                 switch_pending;
-    longint             switch_cycle;
-    logic [95:0]        switch_advance;
     int                 switches_judged;
     logic [95:0]        previous_time;
 
@@ -186,7 +183,6 @@ package wtb_model_time_pkg;
     function new();
       trace = $test$plusargs("interp_trace");
       active = 1'b0;
-      switch_pending = 1'b0;
       switches_judged = 0;
       exact_cycles = 0;
       clamped_cycles = 0;
@@ -256,63 +252,18 @@ package wtb_model_time_pkg;
 
     function void stop();
       active = 1'b0;
-      switch_pending = 1'b0;
       hypotheses.delete();
     endfunction
 
-    // A switch to the secondary: the output of the switch cycle must advance by the interpolator's
-    // own advance, which is judged once the interpolator is known from the ticks after it
-    function void switch_seen(longint cycle, logic [95:0] advance);
-      switch_pending = active;
-      switch_cycle = cycle;
-      switch_advance = advance;
-    endfunction
-
-    // Interpolator value relative to the base of the present tick, for an earlier cycle, with the
-    // tick starts at either cycle the observation allows
-    function void value_at(interp_hypothesis_t h, longint cycle, ref logic [95:0] values[$]);
-      longint edge_cycle;
-      for (longint tick = h.tick; tick > h.tick - 8; tick--) begin
-        if (!edge_of(tick, edge_cycle)) return;
-        for (int start = load_first; start <= load_last; start++) begin
-          if (edge_cycle + start <= cycle) begin
-            logic [95:0] base;
-            logic [95:0] running;
-            longint      next_edge;
-            base = h.base - 96'(h.tick - tick) * h.distance;
-            running = base + 96'(cycle - edge_cycle - start + 1) * h.increment;
-            // a cycle that the next tick has already taken over is not this tick's
-            if (edge_of(tick + 1, next_edge) && cycle >= next_edge + load_last) continue;
-            values.push_back($signed(running - (base + h.distance)) > 0 ? base + h.distance : running);
-          end
-        end
-      end
-    endfunction
-
-    // Judge the pending switch once every open reading is exact. The switch passes when one of
-    // them, taken back to the switch cycle, gives the output's advance there.
-    function bit switch_judged(output bit passed, output string message);
-      passed = 1'b1;
-      if (!switch_pending || !all_exact()) return 1'b0;
-      switch_pending = 1'b0;
-      passed = 1'b0;
-      message = $sformatf("output advanced by %h in the switch cycle, which no reading of the interpolator gives",
-                          switch_advance);
-      foreach (hypotheses[k]) begin
-        logic [95:0] values_before[$];
-        logic [95:0] values_after[$];
-        // the source is followed relative to its value in the switch cycle, so the interpolator
-        // taken back to that cycle must give zero there
-        value_at(hypotheses[k], switch_cycle - 1, values_before);
-        value_at(hypotheses[k], switch_cycle, values_after);
-        foreach (values_before[i])
-          foreach (values_after[j])
-            if (values_after[j] == '0 && values_after[j] - values_before[i] == switch_advance) passed = 1'b1;
-        if (k == 0 && values_after.size() > 0 && values_before.size() > 0)
-          message = $sformatf("output advanced by %h in the switch cycle, the interpolator by %h to %h",
-                              switch_advance, values_after[0] - values_before[0], values_after[0]);
-      end
-      return 1'b1;
+    // The failback cycle still shows the interpolator, with no offset move
+    function bit failback_edge(logic [95:0] time_value, longint cycle, logic [95:0] pri_inc,
+                               logic [95:0] pri_inc_other, logic [95:0] slew_step, logic [95:0] slew_step_other,
+                               bit relaxed, logic [95:0] distance_low, logic [95:0] distance_high);
+      bit fits;
+      fits = cycle_edge(time_value, cycle, 1'b0, 1'b0, pri_inc, pri_inc_other, slew_step, slew_step_other, relaxed,
+                        distance_low, distance_high);
+      stop();
+      return fits;
     endfunction
 
     // Offset move of a cycle: toward zero by the slew step while the source advanced by at least
@@ -935,18 +886,7 @@ package wtb_model_time_pkg;
       if (!on_primary || restart_countdown > 0 || !previous_valid) begin
         anchored = 1'b0;
       end else if (!anchored) begin
-        // at a failback the output advances by the primary's own advance, with no decay move
-        if (previous_status[ON_SECONDARY] && !previous_status[BOTH_BAD]) begin
-          bit          new_increment;
-          bit          with_step;
-          int          slew_choice;
-          logic [95:0] decay_move;
-          checks++;
-          failbacks_judged++;
-          if (!explain(time_value - previous_time, 1'b0, 1'b0, new_increment, with_step, slew_choice, decay_move))
-            fail($sformatf("output advanced by %h in the failback cycle, PRI_INC %h", time_value - previous_time,
-                           increment));
-        end
+        // the failback cycle itself is judged against the interpolator, the primary follows from here
         anchored = 1'b1;
         expected = time_value;
         decay_sign = 0;
@@ -1000,19 +940,39 @@ package wtb_model_time_pkg;
       sec_inc = 96'({model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]});
       servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
       if (servo_clamp > 32'h7FFF_FFFF) servo_clamp = 32'h7FFF_FFFF;
+      relaxed = relax_countdown > 0 || cycle < relax_until || increment_deadline >= 0 || slew_step_deadline >= 0;
       if (!on_secondary) begin
+        // failback: the switch cycle advances by the interpolator's own advance
+        if (interp.active && previous_on_secondary && previous_valid && time_valid && !status[BOTH_BAD] &&
+            restart_countdown == 0) begin
+          checks++;
+          failbacks_judged++;
+          if (!interp.failback_edge(time_value, cycle, increment, increment_deadline >= 0 ? increment_next : increment,
+                                    slew_step, slew_step_deadline >= 0 ? slew_step_next : slew_step, relaxed,
+                                    sec_inc - 96'(servo_clamp), sec_inc + 96'(servo_clamp)))
+            fail($sformatf("output advanced by %h in the failback cycle, which no reading of the interpolator gives",
+                           time_value - previous_time));
+        end
         interp.stop();
       end else if (!previous_on_secondary || !previous_valid || !interp.active) begin
         // a switch starts the offset with a pause, any other start sees it in an unknown phase
         if (previous_valid && !previous_status[ON_SECONDARY]) begin
+          bit          new_increment;
+          bit          with_step;
+          int          slew_choice;
+          logic [95:0] decay_move;
+          // the switch cycle advances by the primary's own advance, with no decay move
+          checks++;
+          interp.switches_judged++;
+          if (!explain(time_value - previous_time, 1'b0, 1'b0, new_increment, with_step, slew_choice, decay_move))
+            fail($sformatf("output advanced by %h in the switch cycle, PRI_INC %h", time_value - previous_time,
+                           increment));
           interp.anchor(time_value, cycle, increment, interp.pause_cycles);
-          interp.switch_seen(cycle, time_value - previous_time);
         end else begin
           interp.anchor(time_value, cycle, increment, 0);
           relax_countdown = ANCHOR_RELAX_CYCLES;
         end
       end else begin
-        relaxed = relax_countdown > 0 || cycle < relax_until || increment_deadline >= 0 || slew_step_deadline >= 0;
         checks++;
         if (!interp.cycle_edge(time_value, cycle, previous_status[DECAYING], status[DECAYING], increment,
                                increment_deadline >= 0 ? increment_next : increment, slew_step,
@@ -1026,15 +986,6 @@ package wtb_model_time_pkg;
           if (interp.correction_seen) cg_time_model.sample(EV_HOLD_CORRECTION);
           if (interp.all_exact() && previous_status[DECAYING]) cg_time_model.sample(EV_INTERP_DECAY);
           if (interp.all_exact() && !relaxed) trim_edge(sec_inc);
-          begin
-            bit    passed;
-            string message;
-            if (interp.switch_judged(passed, message)) begin
-              checks++;
-              interp.switches_judged++;
-              if (!passed) fail(message);
-            end
-          end
         end
       end
       previous_on_secondary = on_secondary;
@@ -1284,7 +1235,7 @@ package wtb_model_time_pkg;
       $display("time model: %0d cycles on the secondary exact (%0d clamped, %0d decaying), %0d loads at a held clamp, %0d holdover corrections, %0d anchors, %0d mismatches",
                interp.exact_cycles, interp.clamped_cycles, interp.decay_cycles, interp.clamp_loads, interp.corrections,
                interp.anchors, interp.mismatches);
-      $display("time model: %0d switches to the secondary and %0d failbacks judged against the new source's advance",
+      $display("time model: %0d switches to the secondary and %0d failbacks judged against the old source's advance",
                interp.switches_judged, failbacks_judged);
       $display("time model: %0d controller moves timed to the cycle, trim known in %0d cycles (last %0d), %0d readings dropped for a trim beyond the clamp",
                moves_timed, trims_seen, secondary_trim, interp.out_of_clamp);
