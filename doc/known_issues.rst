@@ -36,6 +36,15 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
+   * - top_interp_clamp
+     - The time model loses the interpolator on the secondary at 164.3 us of seed 137, after
+       PRI_INC has gone 3% up. In that cycle the output advances by 2.8373 ns, which fits none of
+       the 30 open readings (the model had been at its limit of 32 readings for several ticks).
+       Every anchor after it starts from an increment of 2.7778 ns while the output advances by
+       2.8583 ns, so all 12318 cycles to the end of the test mismatch. The model as it was before the
+       switch cycle followed the old source fails in exactly the same cycles, so that change is not
+       the cause. Whether the model drops the right reading at its limit or follows the wrong
+       PRI_INC has not been found.
 
 Checks not run
 ==============

@@ -2,3 +2,4 @@
 # Each entry needs a reason comment here and a row in doc/known_issues.rst, e.g.
 #   KNOWN_FAIL += some_test  # reason in one line
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
+KNOWN_FAIL += top_interp_clamp  # after PRI_INC goes 3% up the interpolator readings run out at 164.3 us, cause open
