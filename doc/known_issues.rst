@@ -43,8 +43,9 @@ CI.
        Every anchor after it starts from an increment of 2.7778 ns while the output advances by
        2.8583 ns, so all 12318 cycles to the end of the test mismatch. The model as it was before the
        switch cycle followed the old source fails in exactly the same cycles, so that change is not
-       the cause. Whether the model drops the right reading at its limit or follows the wrong
-       PRI_INC has not been found.
+       the cause. With the limit raised to 128 readings on a copy of the model, 84 readings are
+       open in that cycle and none fits either, so the limit is not the cause. Whether the model
+       follows the wrong PRI_INC there has not been found.
 
 Checks not run
 ==============
