@@ -36,15 +36,6 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_fresh_timebase, top_failover_states
-     - The specification contradicted itself on the switch cycle. Its section on the output
-       offset makes the output of the switch cycle the old source plus the old offset, and its
-       bound of the output said the output advances by the new source's advance there. The
-       design follows the first, and the bound now says the same. The time model still follows
-       the old sentence, so it fails when the interpolator starts a tick in or next to the
-       switch cycle (a manual switch in top_fresh_timebase, a failback in top_failover_states).
-       A model that follows the settled rule passes both tests but was written too late to run
-       through every top-level test for this release.
    * - top_interp_clamp
      - With the output on the secondary and clk_sys 3% fast, the test raises PRI_INC by 3%.
        From then on the time model's interpolator tracker finds output advances of 2.8373 ns and
@@ -66,6 +57,14 @@ CI.
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
        2048. The model and the design disagree on a commit that meets the slot boundary of
        another commit's rollback. The cause is open.
+
+Checks not run
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Check
      - State
    * - Layout and equivalence
@@ -198,8 +197,11 @@ These behaviours are known and are not covered by a failing test.
    * - Output time model at the top level
      - On the secondary the model follows the interpolator and the offset only relative to the
        output at the switch, because the absolute secondary time is not visible at the ports. The
-       offset captured at a switch is therefore checked through the output's advance in the
-       switch cycle and through its decay, but its value is not compared with the two sources.
+       switch cycle is checked against the old source's advance, and the offset captured there
+       only through the output's advance in the cycles after it and through its decay. Its value
+       is not compared with the two sources. At a failback the switch cycle is judged only as
+       exactly as the open readings of the interpolator allow, which right after an anchor
+       accept any advance up to the increment or any load.
        A tick's increment is learned from the output, not predicted
        from the servo's trim, so a wrong trim within the servo clamp is caught only by the rate
        bound. The ticks around a holdover correction (slot positions 43 and 44), a timebase
