@@ -640,6 +640,11 @@ package wtb_model_time_pkg;
     int        relax_countdown;
     bit        previous_on_secondary;
 
+    // clk_ref edges not yet placed among the clk_sys edges
+    realtime    sys_edge_time;
+    longint     pending_ticks[$];
+    realtime    pending_times[$];
+
     covergroup cg_time_model with function sample (time_event_e kind);
       cp_kind : coverpoint kind;
     endgroup
@@ -651,6 +656,7 @@ package wtb_model_time_pkg;
       relax_until = -1;
       relax_countdown = 0;
       previous_on_secondary = 1'b0;
+      sys_edge_time = -1.0;
       trace = $test$plusargs("time_trace");
       checks = 0;
       errors = 0;
@@ -710,9 +716,25 @@ package wtb_model_time_pkg;
       previous_on_secondary = 1'b0;
     endfunction
 
-    // A reference tick at its clk_ref edge
+    // A reference tick at its clk_ref edge. The design samples a tick at the first clk_sys edge
+    // after its own, so a clk_sys edge at the same time counts as the one before it. The two
+    // always blocks of the testbench run in either order at such a time, so a tick is placed
+    // only once that clk_sys edge has been counted.
     function void ref_tick(longint tick);
-      interp.ref_tick(tick, cycle);
+      if (sys_edge_time == $realtime) begin
+        interp.ref_tick(tick, cycle);
+      end else begin
+        pending_ticks.push_back(tick);
+        pending_times.push_back($realtime);
+      end
+    endfunction
+
+    // Ticks whose clk_ref edge came before this clk_sys edge or at the same time
+    function void place_ticks();
+      foreach (pending_ticks[i])
+        interp.ref_tick(pending_ticks[i], (pending_times[i] == sys_edge_time) ? cycle : cycle - 1);
+      pending_ticks.delete();
+      pending_times.delete();
     endfunction
 
     // clk_sys sees clk_ref in reset: the primary ends its slew and a slew not yet started is dropped
@@ -877,6 +899,8 @@ package wtb_model_time_pkg;
                            bit crystal_running);
       bit on_primary;
       cycle++;
+      sys_edge_time = $realtime;
+      place_ticks();
       follow_model();
       expire();
       if (restart_countdown > 0) restart_countdown--;

@@ -22,9 +22,14 @@ task automatic test_interp_clamp();
 
   // Seven cycles of this increment pass 20 ns, so every tick that clk_sys observes eight cycles
   // after the one before is held at its clamp for a cycle.
+  // The detector checks confirmed before the switch and stay high, so the design keeps this set.
+  // The detector model places those confirmations up to two slots late at 3%, inside this
+  // commit's grace period, and would roll it back. The set therefore drops cfg_sensitive from
+  // faults 3 to 6, with the same enable, so no confirmation comes of the new words.
   wait_tick_phase(300);
   writes.push_back(cw(A_PRI_INC_LO, CLAMP_PRI_INC[31:0]));
   writes.push_back(cw(A_PRI_INC_HI, 32'(CLAMP_PRI_INC[39:32])));
+  for (int fault = 3; fault <= 6; fault++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * fault), 32'h02D));
   commit(writes, error);
   check(!error, "PRI_INC commit accepted");
   wait_commit_done(2, done_tick);
