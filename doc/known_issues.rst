@@ -36,22 +36,15 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_interp_clamp
-     - With the output on the secondary and clk_sys 3% fast, the test raises PRI_INC by 3%.
-       From then on the time model's interpolator tracker finds output advances of 2.8373 ns and
-       2.8583 ns that fit none of its readings, and every later anchor starts from the old
-       increment. The test passed on the time model's own branch and fails after the merge with
-       the output stage changes of this release (the offset kept across a reload on the
-       secondary and the guard held across invalid intervals). Whether the model or the design
-       is wrong is open.
-   * - Second simulator: top_holdover, top_minimal_holdover, top_holdover_model_slow,
-       top_ref_reset, random_start.top_ref_reset, top_ref_stall, top_random_mix
-     - These pass in Verilator. In the second simulator, which draws other random values, the
-       time model's interpolator tracker finds an output advance of about 0.5555 ns that fits
-       none of its readings, after a holdover correction, a clk_ref reset or a clk_ref stall,
-       with the output on the secondary and its offset decaying. Like top_interp_clamp this
-       appeared only after the time model was merged with the output stage changes, and whether
-       the model or the design is wrong is open. They are listed in KNOWN_FAIL_ALT.
+   * - top_interp_wrap
+     - On the secondary, a step of 240 ns makes the apply tick's sec_next about 260 ns ahead of
+       its sec_time, so the quick check holds the interpolator for n = 1 to 4, as it should.
+       From n = 5 the specification's formula gives five increments (13.889 ns) and then one
+       increment per cycle, because the clamp is 260 ns away. The design advances by 4.000 ns at
+       n = 5 and holds for the rest of the tick, then jumps by 258.778 ns at the next load. It
+       clamps at the distance modulo 256 ns. The output never decreases, but it lags its source
+       by up to one tick after any step whose distance wraps below about 20 ns. Whether the
+       design or the specification changes is open.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
@@ -212,10 +205,14 @@ These behaviours are known and are not covered by a failing test.
        unit. A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
        The servo's trim per slot, the holdover restore and the base correction are modelled
-       only in the servo and holdover model tests (see Servo at the top level). As a
-       probe, mutant row m017 (a deliberate test bug in the interpolator's distance flag) was
-       applied to a copy of the design, and top_clamp_decay still passed on it, so the model
-       does not yet catch that fault at the top level.
+       only in the servo and holdover model tests (see Servo at the top level). The quick
+       check after a step that wraps the distance is checked by top_interp_wrap alone.
+       Mutant row m017 (a deliberate test bug in the interpolator's distance flag) was applied
+       to a copy of the design and run by hand. top_clamp_decay and top_interp_wrap give the
+       same output on it as on the design, cycle for cycle. The unit test
+       failover_interp_fast kills it in the cycles after reset, before the interpolator's first
+       load, while the interpolator still holds zero. The output does not show the interpolator
+       until it has been loaded, so we found no top-level stimulus that shows the mutant.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
@@ -262,7 +259,12 @@ These behaviours are known and are not covered by a failing test.
        21 cycles later in 13 seeds, within one cycle of the irq count. In seed
        308 (about 490 ppm fast) the model predicted a confirmation one slot before the design
        made it, and in seeds 301 and 303 (2.4% and 3% fast) it predicted none before the
-       switch. The test does not check the confirmation time against the model.
+       switch. The test does not check the confirmation time against the model. In
+       top_interp_clamp (seed 137, 3% fast) the model places all three confirmations in
+       slot 7, two slots after the design made them, and inside the grace period of the
+       test's PRI_INC commit. The rollback model then rolled that commit back while the design
+       kept it, as the specification says for a fault whose level stays high. The commit
+       therefore clears cfg_sensitive of faults 3 to 6.
    * - Coverage
      - ``make coverage`` meets 90% of lines and branches overall (see the verification
        plan), but these files stay below it: wtb_cfg_sets (70.0% of

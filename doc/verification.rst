@@ -194,6 +194,13 @@ state ends five cycles after the start of a tick's interpolation, which is the
 re-phase tick and its four settle cycles. The re-phase tick itself is not
 predicted, because the top-level model has no fault unit.
 
+A clk_ref edge that falls at the same time as a clk_sys edge is placed after that
+clk_sys edge, as the design's synchronizer sees it. The two simulators run the
+testbench's clock blocks in different orders at such a time, so the model holds
+each tick until the clk_sys edge of its time step has been counted. After a
+clk_ref restart that a test makes at a clk_sys edge, with both clocks at their
+nominal rates, every fifth tick meets a clk_sys edge.
+
 As a probe of the model, the planted fault of mutant row m004 (in the primary's
 slew arithmetic) was applied to a copy of the design and top_step_slew was run on
 it by hand. The time model reported that the slew never started at the output,
@@ -468,9 +475,11 @@ build except top_minimal.
    * - top_clamp_decay
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_interp_clamp
-     - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12 (a known failure, see the known issues)
+     - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12. The commit clears cfg_sensitive of faults 3 to 6, because the detector model places their confirmations late at 3% (see the known issues)
+   * - top_interp_wrap
+     - A step of 240 ns on the secondary, whose apply tick has a byte distance of 4 to its clamp: the tick holds its load value for n = 1 to 4 and adds five increments at n = 5, with no offset and no mismatch of the interpolator readings (a known failure, see the known issues)
    * - top_failover_states
-     - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run (a known failure, see the known issues)
+     - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole
@@ -523,7 +532,7 @@ build except top_minimal.
    * - top_fresh_reconfig
      - Loads in mid-interval: raised FRESH_MIN and lowered FRESH_MAX apply from the next interval, a raised FRESH_MAX at once, a lowered crc_limit, seq_check cleared and set, disable with the alarm high, enable, heartbeat bit changed
    * - top_fresh_timebase
-     - A 10,000 ns step inside an interval gives no alarm (suspension), the interval after it has no too-early check, a manual failover inside a 3,000 ns interval with limits 100 ns away gives no alarm (a known failure of the time model, see the known issues)
+     - A 10,000 ns step inside an interval gives no alarm (suspension), the interval after it has no too-early check, a manual failover inside a 3,000 ns interval with limits 100 ns away gives no alarm
    * - top_fresh_resets
      - Four channels in traffic through a clk_sys reset (channels back to reset, an event and a FRESH_STATUS read in the first cycle after it) and a clk_ref reset (an event in the first cycle after it)
    * - top_fresh_failover
@@ -672,6 +681,8 @@ The requirements name these corner cases. Each has a test and a cover point.
      - Test
    * - clk_sys 3% fast while interpolation is clamped
      - top_clamp_decay, top_interp_clamp, failover_interp_fast, failover_decay_clamp
+   * - A step that wraps the interpolator's distance to its clamp
+     - top_interp_wrap
    * - The secondary timer failing during holdover
      - top_ref_stall (clk_ref stopped while the output is on the secondary),
        top_ref_reset (clk_ref reset while the output is on the secondary),

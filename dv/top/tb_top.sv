@@ -526,6 +526,7 @@ module tb_top;
       "grace_end": test_grace_end();
       "interp_clamp": test_interp_clamp();
       "failover_states": test_failover_states();
+      "interp_wrap": test_interp_wrap();
       default: begin
         bit known;
         run_optv_test(test_name, known);

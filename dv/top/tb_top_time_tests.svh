@@ -106,3 +106,71 @@ task automatic test_failover_states();
     $display("failover states: %0d moves %s", tsb.transitions[i], transition_name(i));
   foreach (tsb.transitions[i]) check(tsb.transitions[i] > 0, $sformatf("no move %s", transition_name(i)));
 endtask
+
+// Step that wraps the interpolator's distance to the clamp, on the secondary
+localparam int WRAP_STEP_NS = 240;
+localparam int WRAP_RECORD_CYCLES = 160;
+localparam int WRAP_HOLD_CYCLES = 3;
+
+// A step of 240 ns makes sec_next 260 ns ahead of sec_time at the apply tick, so the byte distance
+// d is 4 or 5, below L = 12, and the quick check holds the value of that tick from n = 1 to 4 and
+// adds five increments at n = 5. The next tick's load then jumps by the step.
+task automatic test_interp_wrap();
+  logic [95:0] times[$];
+  logic [95:0] increment;
+  logic [31:0] data;
+  int jump_at;
+  int hold_at;
+  bit decaying;
+  agent.unlock();
+  wait_slots(3);
+  dut.u_chk.pri_inc = model.pri_inc();
+  increment = 96'(model.pri_inc());
+  wr(A_CTRL, 32'h2);
+  wait_sys(40);
+  check(tb_status[0], "manual switch to the secondary");
+
+  // the offset of the switch must be gone, so that the output shows the interpolator alone
+  fork
+    wait (tb_status[3] === 1'b0);
+    wait_slots(2);
+  join_any
+  disable fork;
+  check(!tb_status[3], "switch offset decayed");
+  wait_ticks(4);
+
+  wr(A_OP_AMOUNT_LO, 32'(WRAP_STEP_NS));
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr(A_OP_CTRL, 32'd1);
+  decaying = 1'b0;
+  repeat (WRAP_RECORD_CYCLES) begin
+    @(posedge clk_sys);
+    times.push_back(tb_time);
+    if (tb_status[3] || !tb_valid || !tb_status[0]) decaying = 1'b1;
+  end
+  rd(A_OP_STATUS, data);
+  check(data[OP_APPLIED] && !data[OP_BUSY], $sformatf("OP_STATUS %h after the step", data));
+  check(!decaying, "output valid on the secondary with no offset around the step");
+
+  // the load that carries the step, and the held tick before it
+  jump_at = -1;
+  for (int i = 1; i < times.size(); i++)
+    if (jump_at < 0 && times[i] - times[i-1] > 96'(WRAP_STEP_NS / 2) << 32) jump_at = i;
+  check(jump_at > 0, "output stepped on the secondary");
+  hold_at = -1;
+  for (int i = jump_at - 9; i < jump_at - WRAP_HOLD_CYCLES; i++) begin
+    bit held;
+    if (i < 1) continue;
+    held = 1'b1;
+    for (int n = 0; n < WRAP_HOLD_CYCLES; n++) if (times[i+n] != times[i+n-1]) held = 1'b0;
+    if (held && times[i+WRAP_HOLD_CYCLES] - times[i+WRAP_HOLD_CYCLES-1] == 5 * increment) hold_at = i;
+  end
+  if (jump_at > 0) begin
+    $display("interp wrap: step jump %.4f ns in recorded cycle %0d", time_to_ns(times[jump_at] - times[jump_at-1]),
+             jump_at);
+    for (int i = (jump_at > 10 ? jump_at - 10 : 1); i < jump_at; i++)
+      $display("interp wrap: cycle %0d advance %.4f ns", i, time_to_ns(times[i] - times[i-1]));
+  end
+  check(hold_at > 0, "the apply tick held its load value for n = 1 to 4 and added five increments at n = 5");
+  check(tsb.interp.mismatches == 0, "interpolator readings fit the output");
+endtask

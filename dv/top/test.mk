@@ -64,6 +64,7 @@ $(eval $(call top_test,holdover_model_fast,152,3000000,,holdover_model))
 top_holdover_model_fast_ARGS += +fault=fast
 $(eval $(call top_test,interp_clamp,137,4000000))
 $(eval $(call top_test,failover_states,138,8000000))
+$(eval $(call top_test,interp_wrap,147,1000000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
