@@ -36,15 +36,6 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_interp_wrap
-     - On the secondary, a step of 240 ns makes the apply tick's sec_next about 260 ns ahead of
-       its sec_time, so the quick check holds the interpolator for n = 1 to 4, as it should.
-       From n = 5 the specification's formula gives five increments (13.889 ns) and then one
-       increment per cycle, because the clamp is 260 ns away. The design advances by 4.000 ns at
-       n = 5 and holds for the rest of the tick, then jumps by 258.778 ns at the next load. It
-       clamps at the distance modulo 256 ns. The output never decreases, but it lags its source
-       by up to one tick after any step whose distance wraps below about 20 ns. Whether the
-       design or the specification changes is open.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
@@ -206,7 +197,8 @@ These behaviours are known and are not covered by a failing test.
        until it ends, without its remaining amount.
        The servo's trim per slot, the holdover restore and the base correction are modelled
        only in the servo and holdover model tests (see Servo at the top level). The quick
-       check after a step that wraps the distance is checked by top_interp_wrap alone.
+       check and the clamp at the distance modulo 256 ns after a step that wraps the distance
+       are checked by top_interp_wrap alone, on one step of 240 ns.
        Mutant row m017 (a deliberate test bug in the interpolator's distance flag) was applied
        to a copy of the design and run by hand. top_clamp_decay and top_interp_wrap give the
        same output on it as on the design, cycle for cycle. The unit test

@@ -477,7 +477,7 @@ build except top_minimal.
    * - top_interp_clamp
      - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12. The commit clears cfg_sensitive of faults 3 to 6, because the detector model places their confirmations late at 3% (see the known issues)
    * - top_interp_wrap
-     - A step of 240 ns on the secondary, whose apply tick has a byte distance of 4 to its clamp: the tick holds its load value for n = 1 to 4 and adds five increments at n = 5, with no offset and no mismatch of the interpolator readings (a known failure, see the known issues)
+     - A step of 240 ns on the secondary, whose apply tick has a byte distance of 4 to its clamp: the tick holds its load value for n = 1 to 4, reaches the clamp at the distance modulo 256 ns (SEC_INC plus the trim plus 240 ns minus 256 ns, within the servo clamp) at n = 5 and holds there, and the next load advances by exactly 256 ns plus PRI_INC, with no offset and no mismatch of the interpolator readings
    * - top_failover_states
      - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run
    * - top_commit_fault_same_cycle

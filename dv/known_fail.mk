@@ -3,5 +3,4 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += top_interp_wrap  # after a step that wraps the clamp distance the design clamps at that distance modulo 256 ns
 KNOWN_FAIL_ALT += top_minimal_rollback  # the design rolls back a commit that the rollback model predicts good, cause open

@@ -111,21 +111,33 @@ endtask
 localparam int WRAP_STEP_NS = 240;
 localparam int WRAP_RECORD_CYCLES = 160;
 localparam int WRAP_HOLD_CYCLES = 3;
+localparam logic [95:0] WRAP_RANGE = 96'(1) << 40;
 
-// A step of 240 ns makes sec_next 260 ns ahead of sec_time at the apply tick, so the byte distance
-// d is 4 or 5, below L = 12, and the quick check holds the value of that tick from n = 1 to 4 and
-// adds five increments at n = 5. The next tick's load then jumps by the step.
+// A step of 240 ns makes sec_next about 260 ns ahead of sec_time at the apply tick. The byte
+// distance d is then 4 or 5, below L = 12, so the quick check holds the value from n = 1 to 4.
+// The exact distance is kept modulo 256 ns, so the clamp is about 4 ns above the load value, which
+// n = 5 reaches, and the value holds there for the rest of the tick. The next load then advances
+// by 256 ns plus PRI_INC.
 task automatic test_interp_wrap();
   logic [95:0] times[$];
   logic [95:0] increment;
+  logic [95:0] low_distance;
+  logic [95:0] high_distance;
+  logic [95:0] advance;
+  logic [31:0] servo_clamp;
   logic [31:0] data;
   int jump_at;
   int hold_at;
-  bit decaying;
+  bit disturbed;
   agent.unlock();
   wait_slots(3);
   dut.u_chk.pri_inc = model.pri_inc();
   increment = 96'(model.pri_inc());
+  servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
+  low_distance = 96'({model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]}) +
+      (96'(WRAP_STEP_NS) << 32) - WRAP_RANGE;
+  high_distance = low_distance + 96'(servo_clamp);
+  low_distance = low_distance - 96'(servo_clamp);
   wr(A_CTRL, 32'h2);
   wait_sys(40);
   check(tb_status[0], "manual switch to the secondary");
@@ -142,35 +154,41 @@ task automatic test_interp_wrap();
   wr(A_OP_AMOUNT_LO, 32'(WRAP_STEP_NS));
   wr(A_OP_AMOUNT_HI, 32'd0);
   wr(A_OP_CTRL, 32'd1);
-  decaying = 1'b0;
+  disturbed = 1'b0;
   repeat (WRAP_RECORD_CYCLES) begin
     @(posedge clk_sys);
     times.push_back(tb_time);
-    if (tb_status[3] || !tb_valid || !tb_status[0]) decaying = 1'b1;
+    if (tb_status[3] || !tb_valid || !tb_status[0]) disturbed = 1'b1;
   end
   rd(A_OP_STATUS, data);
   check(data[OP_APPLIED] && !data[OP_BUSY], $sformatf("OP_STATUS %h after the step", data));
-  check(!decaying, "output valid on the secondary with no offset around the step");
+  check(!disturbed, "output valid on the secondary with no offset around the step");
 
-  // the load that carries the step, and the held tick before it
+  // the load after the apply tick
   jump_at = -1;
   for (int i = 1; i < times.size(); i++)
     if (jump_at < 0 && times[i] - times[i-1] > 96'(WRAP_STEP_NS / 2) << 32) jump_at = i;
   check(jump_at > 0, "output stepped on the secondary");
+  if (jump_at < 0) return;
+  for (int i = (jump_at > 10 ? jump_at - 10 : 1); i <= jump_at; i++)
+    $display("interp wrap: cycle %0d advance %.6f ns", i, time_to_ns(times[i] - times[i-1]));
+  check(times[jump_at] - times[jump_at-1] == WRAP_RANGE + increment, "the next load advanced by 256 ns plus PRI_INC");
+
+  // the apply tick: held for n = 2 to 4, the wrapped clamp at n = 5, held until the load
   hold_at = -1;
   for (int i = jump_at - 9; i < jump_at - WRAP_HOLD_CYCLES; i++) begin
     bit held;
     if (i < 1) continue;
     held = 1'b1;
     for (int n = 0; n < WRAP_HOLD_CYCLES; n++) if (times[i+n] != times[i+n-1]) held = 1'b0;
-    if (held && times[i+WRAP_HOLD_CYCLES] - times[i+WRAP_HOLD_CYCLES-1] == 5 * increment) hold_at = i;
+    if (held && times[i+WRAP_HOLD_CYCLES] != times[i+WRAP_HOLD_CYCLES-1]) hold_at = i;
   end
-  if (jump_at > 0) begin
-    $display("interp wrap: step jump %.4f ns in recorded cycle %0d", time_to_ns(times[jump_at] - times[jump_at-1]),
-             jump_at);
-    for (int i = (jump_at > 10 ? jump_at - 10 : 1); i < jump_at; i++)
-      $display("interp wrap: cycle %0d advance %.4f ns", i, time_to_ns(times[i] - times[i-1]));
-  end
-  check(hold_at > 0, "the apply tick held its load value for n = 1 to 4 and added five increments at n = 5");
+  check(hold_at > 0, "the apply tick held its load value for n = 1 to 4");
+  if (hold_at < 0) return;
+  advance = times[hold_at+WRAP_HOLD_CYCLES] - times[hold_at+WRAP_HOLD_CYCLES-1];
+  check(advance >= low_distance && advance <= high_distance && advance < 5 * increment,
+        $sformatf("n = 5 reached the clamp at the distance modulo 256 ns, advance %.6f ns", time_to_ns(advance)));
+  for (int i = hold_at + WRAP_HOLD_CYCLES + 1; i < jump_at; i++)
+    check(times[i] == times[i-1], $sformatf("held at the clamp in recorded cycle %0d", i));
   check(tsb.interp.mismatches == 0, "interpolator readings fit the output");
 endtask
