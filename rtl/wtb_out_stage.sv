@@ -104,29 +104,61 @@ module wtb_out_stage
   logic [SEG_W:0] ip0;
   logic [SEG_W:0] pi1;
   logic [SEG_W:0] ip1;
-  seg_t           pi2;
-  seg_t           ip2;
-  seg_t           pi0_q        [3];
-  seg_t           ip0_q        [3];
+  seg_t           pi0_q        [2];
+  seg_t           ip0_q        [2];
   logic           pi_borrow0_q;
   logic           ip_borrow0_q;
-  seg_t           pi1_q        [2];
-  seg_t           ip1_q        [2];
+  seg_t           pi1_q;
+  seg_t           ip1_q;
   logic           pi_borrow1_q;
   logic           ip_borrow1_q;
-  seg_t           pi2_q;
-  seg_t           ip2_q;
   seg_t           pri1_q;
   seg_t           int1_q;
-  seg_t           pri2_q       [2];
-  seg_t           int2_q       [2];
+  seg_t           pri2_q;
+  seg_t           int2_q;
+  seg_t           pi2_q;
+  seg_t           ip2_q;
 
   assign pi0 = {1'b0, segment(pri_time, 0)} - {1'b0, segment(int_time, 0)};
   assign ip0 = {1'b0, segment(int_time, 0)} - {1'b0, segment(pri_time, 0)};
   assign pi1 = {1'b0, pri1_q} - {1'b0, int1_q} - (SEG_W + 1)'(pi_borrow0_q);
   assign ip1 = {1'b0, int1_q} - {1'b0, pri1_q} - (SEG_W + 1)'(ip_borrow0_q);
-  assign pi2 = pri2_q[1] - int2_q[1] - SEG_W'(pi_borrow1_q);
-  assign ip2 = int2_q[1] - pri2_q[1] - SEG_W'(ip_borrow1_q);
+
+  // A gap beyond 2^30 ns is clipped, and the output then steps by the rest. The top
+  // segment is subtracted a cycle early without its borrow, so the clip needs only
+  // compares of that difference with 0, 1 and -1 once the borrow is known.
+  function automatic logic top_fits(seg_t diff, logic borrow, seg_t middle);
+    logic top_zero;
+    logic top_ones;
+    top_zero = borrow ? (diff == SEG_W'(1)) : (diff == '0);
+    top_ones = borrow ? (diff == '0) : (diff == '1);
+    return (middle[SEG_W-1] ? top_ones : top_zero) && (middle[SEG_W-1] == middle[SEG_W-2]);
+  endfunction
+
+  function automatic logic top_negative(seg_t diff, logic borrow);
+    if (borrow) begin
+      return (diff[SEG_W-1] && (diff[SEG_W-2:0] != '0)) || (diff == '0);
+    end
+    return diff[SEG_W-1];
+  endfunction
+
+  logic [2*SEG_W-1:0] gap_pi;
+  logic [2*SEG_W-1:0] gap_ip;
+  logic [2*SEG_W-1:0] gap_pi_q;
+  logic [2*SEG_W-1:0] gap_ip_q;
+
+  always_comb begin
+    if (top_fits(pi2_q, pi_borrow1_q, pi1_q)) begin
+      gap_pi = {pi1_q, pi0_q[1]};
+    end else begin
+      gap_pi = top_negative(pi2_q, pi_borrow1_q) ? GAP_MIN : GAP_MAX;
+    end
+    if (top_fits(ip2_q, ip_borrow1_q, ip1_q)) begin
+      gap_ip = {ip1_q, ip0_q[1]};
+    end else begin
+      gap_ip = top_negative(ip2_q, ip_borrow1_q) ? GAP_MIN : GAP_MAX;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,56 +166,37 @@ module wtb_out_stage
       ip0_q        <= '{default: '0};
       pi_borrow0_q <= 1'b0;
       ip_borrow0_q <= 1'b0;
-      pi1_q        <= '{default: '0};
-      ip1_q        <= '{default: '0};
+      pi1_q        <= '0;
+      ip1_q        <= '0;
       pi_borrow1_q <= 1'b0;
       ip_borrow1_q <= 1'b0;
-      pi2_q        <= '0;
-      ip2_q        <= '0;
+      gap_pi_q     <= '0;
+      gap_ip_q     <= '0;
       pri1_q       <= '0;
       int1_q       <= '0;
-      pri2_q       <= '{default: '0};
-      int2_q       <= '{default: '0};
+      pri2_q       <= '0;
+      int2_q       <= '0;
+      pi2_q        <= '0;
+      ip2_q        <= '0;
     end else begin
       pi0_q[0]     <= pi0[SEG_W-1:0];
       ip0_q[0]     <= ip0[SEG_W-1:0];
       pi0_q[1]     <= pi0_q[0];
       ip0_q[1]     <= ip0_q[0];
-      pi0_q[2]     <= pi0_q[1];
-      ip0_q[2]     <= ip0_q[1];
       pi_borrow0_q <= pi0[SEG_W];
       ip_borrow0_q <= ip0[SEG_W];
       pri1_q       <= segment(pri_time, 1);
       int1_q       <= segment(int_time, 1);
-      pri2_q[0]    <= segment(pri_time, 2);
-      int2_q[0]    <= segment(int_time, 2);
-      pri2_q[1]    <= pri2_q[0];
-      int2_q[1]    <= int2_q[0];
-      pi1_q[0]     <= pi1[SEG_W-1:0];
-      ip1_q[0]     <= ip1[SEG_W-1:0];
-      pi1_q[1]     <= pi1_q[0];
-      ip1_q[1]     <= ip1_q[0];
+      pri2_q       <= segment(pri_time, 2);
+      int2_q       <= segment(int_time, 2);
+      pi2_q        <= pri2_q - int2_q;
+      ip2_q        <= int2_q - pri2_q;
+      pi1_q        <= pi1[SEG_W-1:0];
+      ip1_q        <= ip1[SEG_W-1:0];
       pi_borrow1_q <= pi1[SEG_W];
       ip_borrow1_q <= ip1[SEG_W];
-      pi2_q        <= pi2;
-      ip2_q        <= ip2;
-    end
-  end
-
-  // A gap beyond 2^30 ns is clipped, and the output then steps by the rest
-  logic [2*SEG_W-1:0] gap_pi;
-  logic [2*SEG_W-1:0] gap_ip;
-
-  always_comb begin
-    if ((pi2_q == {SEG_W{pi1_q[1][SEG_W-1]}}) && (pi1_q[1][SEG_W-1] == pi1_q[1][SEG_W-2])) begin
-      gap_pi = {pi1_q[1], pi0_q[2]};
-    end else begin
-      gap_pi = pi2_q[SEG_W-1] ? GAP_MIN : GAP_MAX;
-    end
-    if ((ip2_q == {SEG_W{ip1_q[1][SEG_W-1]}}) && (ip1_q[1][SEG_W-1] == ip1_q[1][SEG_W-2])) begin
-      gap_ip = {ip1_q[1], ip0_q[2]};
-    end else begin
-      gap_ip = ip2_q[SEG_W-1] ? GAP_MIN : GAP_MAX;
+      gap_pi_q     <= gap_pi;
+      gap_ip_q     <= gap_ip;
     end
   end
 
@@ -227,7 +240,7 @@ module wtb_out_stage
     end
   end
 
-  // Controls delayed to the offset step
+  // Controls delayed to the step decode
   typedef struct packed {
     logic on_secondary;
     logic to_secondary;
@@ -239,8 +252,8 @@ module wtb_out_stage
   } control_t;
 
   control_t control_in;
-  control_t control_q  [DIFF_DELAY];
-  control_t control;
+  control_t control_q  [DIFF_DELAY-1];
+  logic     clear_q;
 
   always_comb begin
     control_in.on_secondary = on_secondary;
@@ -255,15 +268,67 @@ module wtb_out_stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       control_q <= '{default: '0};
+      clear_q   <= 1'b0;
     end else begin
       control_q[0] <= control_in;
-      for (int unsigned i = 1; i < DIFF_DELAY; i++) begin
+      for (int unsigned i = 1; i < DIFF_DELAY - 1; i++) begin
         control_q[i] <= control_q[i-1];
       end
+      clear_q <= control_q[DIFF_DELAY-2].clear;
     end
   end
 
-  assign control = control_q[DIFF_DELAY-1];
+  // Offset step decode, a cycle ahead. The operand selects, the event and the decay
+  // decision are registered, so the step cycle starts its adders from flops.
+  control_t               control_next;
+  logic                   corr_next;
+  logic                   event_next;
+  logic                   full_next;
+  logic                   quiet_next;
+  logic                   sel_pi_q;
+  logic                   sel_ip_q;
+  logic                   sel_corr_q;
+  seg_t                   corr_low_q;
+  seg_t                   corr_high_q;
+  logic                   event_q;
+  logic                   decay_q;
+  logic     [2*SEG_W-1:0] corr_wide;
+  logic     [ STEP_W-1:0] step_q;
+  logic     [QUIET_W-1:0] quiet_q;
+
+  assign control_next = control_q[DIFF_DELAY-2];
+  assign corr_next = control_next.corr_apply && control_next.on_secondary &&
+      !control_next.to_secondary;
+  assign event_next = control_next.clear || control_next.to_secondary ||
+      control_next.to_primary || corr_next || (step != step_q);
+  assign full_next = control_next.on_secondary ? control_next.int_full : pri_full_q[0];
+  assign quiet_next = !event_q && (quiet_q >= QUIET_W'(QUIET_CYCLES - 1));
+  assign corr_wide = {{(SEG_W - 16) {control_next.corr[31]}}, control_next.corr, 16'b0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_pi_q    <= 1'b0;
+      sel_ip_q    <= 1'b0;
+      sel_corr_q  <= 1'b0;
+      corr_low_q  <= '0;
+      corr_high_q <= '0;
+      event_q     <= 1'b0;
+      decay_q     <= 1'b0;
+    end else begin
+      sel_pi_q   <= control_next.to_secondary;
+      sel_ip_q   <= !control_next.to_secondary && control_next.to_primary;
+      sel_corr_q <= !control_next.to_secondary && !control_next.to_primary && corr_next;
+      if (!control_next.to_secondary && !control_next.to_primary && corr_next) begin
+        corr_low_q  <= ~corr_wide[SEG_W-1:0];
+        corr_high_q <= ~corr_wide[2*SEG_W-1:SEG_W];
+      end else begin
+        corr_low_q  <= '0;
+        corr_high_q <= '0;
+      end
+      event_q <= event_next;
+      decay_q <= !event_next && full_next && quiet_next;
+    end
+  end
 
   // Offset step
   seg_t               low_q;
@@ -273,59 +338,33 @@ module wtb_out_stage
   logic               high_carry_q;
   logic               high_zero_q;
   logic               big_q;
-  logic [QUIET_W-1:0] quiet_q;
   logic [STEP3_W-1:0] step3_q;
-  logic [ STEP_W-1:0] step_q;
   logic [ STEP_W-1:0] step_negated_q;
-  logic               step_new_q;
   seg_t               high_prev;
   logic               negative;
-  logic               full;
-  logic               event_now;
-  logic               corr_now;
-  logic               decay;
-  seg_t               add_operand;
-  logic               add_carry_in;
-  seg_t               high_operand;
-  logic [    SEG_W:0] low_sum;
+  seg_t               event_operand;
+  seg_t               event_high;
+  logic [    SEG_W:0] event_sum;
+  logic [    SEG_W:0] decay_down;
+  logic [    SEG_W:0] decay_up;
+  logic [    SEG_W:0] decay_sum;
   logic               decay_to_zero;
-  logic [2*SEG_W-1:0] corr_wide;
+  logic               zero;
   logic [STEP3_W-1:0] big_sum;
   logic               big_next;
 
-  assign corr_wide = {{(SEG_W - 16) {control.corr[31]}}, control.corr, 16'b0};
   assign high_prev = high_zero_q ? '0 : high_q + high_add_q + SEG_W'(high_carry_q);
   assign negative = high_q[SEG_W-1];
-  assign full = control.on_secondary ? control.int_full : pri_full_q[1];
-  assign corr_now = control.corr_apply && control.on_secondary && !control.to_secondary;
-  assign event_now = control.clear || control.to_secondary || control.to_primary || corr_now ||
-      step_new_q;
-  assign decay = !event_now && full && (quiet_q == QUIET_W'(QUIET_CYCLES));
 
-  always_comb begin
-    add_operand  = '0;
-    add_carry_in = 1'b0;
-    high_operand = '0;
-    if (control.to_secondary) begin
-      add_operand  = gap_pi[SEG_W-1:0];
-      high_operand = gap_pi[2*SEG_W-1:SEG_W];
-    end else if (control.to_primary) begin
-      add_operand  = gap_ip[SEG_W-1:0];
-      high_operand = gap_ip[2*SEG_W-1:SEG_W];
-    end else if (corr_now) begin
-      add_operand  = ~corr_wide[SEG_W-1:0];
-      add_carry_in = 1'b1;
-      high_operand = ~corr_wide[2*SEG_W-1:SEG_W];
-    end else if (decay && !negative) begin
-      add_operand  = ~step_q;
-      add_carry_in = 1'b1;
-      high_operand = '1;
-    end else if (decay) begin
-      add_operand = step_q;
-    end
-  end
-
-  assign low_sum = {1'b0, low_q} + {1'b0, add_operand} + (SEG_W + 1)'(add_carry_in);
+  // Events and the decay each have their own adder
+  assign event_operand = ({SEG_W{sel_pi_q}} & gap_pi_q[SEG_W-1:0]) |
+      ({SEG_W{sel_ip_q}} & gap_ip_q[SEG_W-1:0]) | corr_low_q;
+  assign event_high = ({SEG_W{sel_pi_q}} & gap_pi_q[2*SEG_W-1:SEG_W]) |
+      ({SEG_W{sel_ip_q}} & gap_ip_q[2*SEG_W-1:SEG_W]) | corr_high_q;
+  assign event_sum = {1'b0, low_q} + {1'b0, event_operand} + (SEG_W + 1)'(sel_corr_q);
+  assign decay_down = {1'b0, low_q} + {1'b0, ~step_q} + (SEG_W + 1)'(1);
+  assign decay_up = {1'b0, low_q} + {1'b0, step_q};
+  assign decay_sum = negative ? decay_up : decay_down;
 
   // Near zero the last step takes the exact remainder. The magnitude test looks three
   // cycles back with three steps of margin, so it never needs the high segment of the
@@ -334,14 +373,16 @@ module wtb_out_stage
   // which we tell from the carry and a compare beside the adder.
   always_comb begin
     decay_to_zero = 1'b0;
-    if (decay && !big_q) begin
+    if (decay_q && !big_q) begin
       if (!negative) begin
-        decay_to_zero = !low_sum[SEG_W];
+        decay_to_zero = !decay_down[SEG_W];
       end else begin
-        decay_to_zero = (low_q == '0) || (low_sum[SEG_W] && (low_q != step_negated_q));
+        decay_to_zero = (low_q == '0) || (decay_up[SEG_W] && (low_q != step_negated_q));
       end
     end
   end
+
+  assign zero = clear_q || decay_to_zero;
 
   assign big_sum = STEP3_W'(low_d_q) + step3_q;
   always_comb begin
@@ -365,30 +406,31 @@ module wtb_out_stage
       step3_q        <= '0;
       step_q         <= '0;
       step_negated_q <= '0;
-      step_new_q     <= 1'b0;
     end else begin
       step_q         <= step;
       step_negated_q <= -step;
-      step_new_q     <= step != step_q;
       step3_q        <= STEP3_W'(step_q) + STEP3_W'({step_q, 1'b0});
       low_d_q        <= low_q;
       high_q         <= high_prev;
       big_q          <= big_next;
-      if (event_now) begin
+      if (event_q) begin
         quiet_q <= '0;
       end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;
       end
-      if (control.clear || decay_to_zero) begin
+      high_zero_q <= zero;
+      if (zero) begin
         low_q        <= '0;
         high_add_q   <= '0;
         high_carry_q <= 1'b0;
-        high_zero_q  <= 1'b1;
+      end else if (decay_q) begin
+        low_q        <= decay_sum[SEG_W-1:0];
+        high_add_q   <= {SEG_W{!negative}};
+        high_carry_q <= decay_sum[SEG_W];
       end else begin
-        low_q        <= low_sum[SEG_W-1:0];
-        high_add_q   <= high_operand;
-        high_carry_q <= low_sum[SEG_W];
-        high_zero_q  <= 1'b0;
+        low_q        <= event_sum[SEG_W-1:0];
+        high_add_q   <= event_high;
+        high_carry_q <= event_sum[SEG_W];
       end
     end
   end
@@ -416,39 +458,52 @@ module wtb_out_stage
   // Output adder with registered carries
   logic [SEG_W:0] out0_sum;
   logic [SEG_W:0] out1_sum;
-  seg_t           out0_q        [3];
+  seg_t           out0_q         [3];
   logic           out_carry0_q;
-  seg_t           out1_q        [2];
+  seg_t           out1_q         [2];
   logic           out_carry1_q;
   logic           offset_sign_q;
   seg_t           out2_q;
-  logic           nonzero_q     [2];
+  seg_t           source2_up_q;
+  seg_t           source2_down_q;
+  logic           nonzero_q      [2];
 
   assign out0_sum = {1'b0, source0_q[3]} + {1'b0, low_q};
   assign out1_sum = {1'b0, source1_q[4]} + {1'b0, high_q} + (SEG_W + 1)'(out_carry0_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out0_q        <= '{default: '0};
-      out_carry0_q  <= 1'b0;
-      out1_q        <= '{default: '0};
-      out_carry1_q  <= 1'b0;
-      offset_sign_q <= 1'b0;
-      out2_q        <= '0;
-      nonzero_q     <= '{default: 1'b0};
+      out0_q         <= '{default: '0};
+      out_carry0_q   <= 1'b0;
+      out1_q         <= '{default: '0};
+      out_carry1_q   <= 1'b0;
+      offset_sign_q  <= 1'b0;
+      out2_q         <= '0;
+      source2_up_q   <= '0;
+      source2_down_q <= '0;
+      nonzero_q      <= '{default: 1'b0};
     end else begin
-      out0_q[0]     <= out0_sum[SEG_W-1:0];
-      out_carry0_q  <= out0_sum[SEG_W];
-      out0_q[1]     <= out0_q[0];
-      out0_q[2]     <= out0_q[1];
-      out1_q[0]     <= out1_sum[SEG_W-1:0];
-      out_carry1_q  <= out1_sum[SEG_W];
-      offset_sign_q <= high_q[SEG_W-1];
-      out1_q[1]     <= out1_q[0];
-      out2_q        <= source2_q[5] + {SEG_W{offset_sign_q}} + SEG_W'(out_carry1_q);
+      out0_q[0]      <= out0_sum[SEG_W-1:0];
+      out_carry0_q   <= out0_sum[SEG_W];
+      out0_q[1]      <= out0_q[0];
+      out0_q[2]      <= out0_q[1];
+      out1_q[0]      <= out1_sum[SEG_W-1:0];
+      out_carry1_q   <= out1_sum[SEG_W];
+      offset_sign_q  <= high_q[SEG_W-1];
+      out1_q[1]      <= out1_q[0];
+      // The top segment adds -1, 0 or +1, formed a cycle ahead
+      source2_up_q   <= source2_q[4] + 1'b1;
+      source2_down_q <= source2_q[4] - 1'b1;
+      unique case ({
+        offset_sign_q, out_carry1_q
+      })
+        2'b01:   out2_q <= source2_up_q;
+        2'b10:   out2_q <= source2_down_q;
+        default: out2_q <= source2_q[5];
+      endcase
       // The offset in high_q and low_d_q reaches the candidate two cycles later
-      nonzero_q[0]  <= (high_q != '0) || (low_d_q != '0);
-      nonzero_q[1]  <= nonzero_q[0];
+      nonzero_q[0] <= (high_q != '0) || (low_d_q != '0);
+      nonzero_q[1] <= nonzero_q[0];
     end
   end
 

@@ -25,12 +25,15 @@ module wtb_slew_step
   logic [      BIT_W-1:0] bit_q;
   inc_t                   inc_q;
   logic [SLEW_RATE_W-1:0] rate_q;
-  logic                   take;
+  inc_t                   addend_q;
   logic [        SEG_W:0] lo_sum;
+  logic [       HI_W-1:0] hi_sum;
   logic [       HI_W-1:0] hi_shifted;
 
-  assign take = (bit_q < BIT_W'(SLEW_RATE_W)) && rate_q[bit_q];
-  assign lo_sum = {1'b0, acc_lo_q[SEG_W-2:0], 1'b0} + ((SEG_W + 1)'(take ? inc_q[SEG_W-1:0] : '0));
+  // The rate shifts up one bit per pass step, so its top bit picks the addend of the
+  // next step, which is registered ahead of the adders
+  assign lo_sum = {1'b0, acc_lo_q[SEG_W-2:0], 1'b0} + (SEG_W + 1)'(addend_q[SEG_W-1:0]);
+  assign hi_sum = acc_hi_q + HI_W'(addend_q[INC_W-1:SEG_W]) + HI_W'(carry_q);
   assign hi_shifted = {acc_hi_q[HI_W-2:0], acc_lo_q[SEG_W-1]};
 
   always_ff @(posedge clk) begin
@@ -42,6 +45,7 @@ module wtb_slew_step
       bit_q    <= BIT_W'(SLEW_RATE_W - 1);
       inc_q    <= '0;
       rate_q   <= '0;
+      addend_q <= '0;
       step     <= '0;
     end else if (!phase_q) begin
       acc_lo_q <= lo_sum[SEG_W-1:0];
@@ -49,19 +53,20 @@ module wtb_slew_step
       acc_hi_q <= hi_shifted;
       phase_q  <= 1'b1;
     end else begin
-      acc_hi_q <= acc_hi_q + HI_W'(take ? inc_q[INC_W-1:SEG_W] : '0) + HI_W'(carry_q);
+      acc_hi_q <= hi_sum;
       phase_q  <= 1'b0;
       if (bit_q == '0) begin
         acc_lo_q <= '0;
         acc_hi_q <= '0;
-        bit_q <= BIT_W'(SLEW_RATE_W - 1);
-        inc_q <= inc;
-        rate_q <= rate;
-        step   <= STEP_W'({
-          acc_hi_q + HI_W'(take ? inc_q[INC_W-1:SEG_W] : '0) + HI_W'(carry_q), acc_lo_q
-        } >> SLEW_RATE_SHIFT);
+        bit_q    <= BIT_W'(SLEW_RATE_W - 1);
+        inc_q    <= inc;
+        rate_q   <= rate;
+        addend_q <= rate[SLEW_RATE_W-1] ? inc : '0;
+        step     <= STEP_W'({hi_sum, acc_lo_q} >> SLEW_RATE_SHIFT);
       end else begin
-        bit_q <= bit_q - 1'b1;
+        bit_q    <= bit_q - 1'b1;
+        rate_q   <= {rate_q[SLEW_RATE_W-2:0], 1'b0};
+        addend_q <= rate_q[SLEW_RATE_W-2] ? inc_q : '0;
       end
     end
   end
