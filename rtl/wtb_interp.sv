@@ -69,14 +69,15 @@ module wtb_interp
   end
 
   // Everything the next load needs is formed in segments after each tick: the next base
-  // (secondary(k+1) plus the latency), that base plus one increment, the high part plus
-  // one for the carry out of the low 40 bits, and five and six increments. The increment
-  // is frozen at the tick, so one load never mixes two increments.
+  // (secondary(k+1) plus the latency), the low 40 bits of that base plus one increment
+  // with their carry out, the high part plus one for that carry, and five and six
+  // increments. The increment is frozen at the tick, so one load never mixes two
+  // increments.
   logic  [    2*SEG_W-1:0] latency_wide;
   logic  [        SEG_W:0] next0_sum;
   logic  [        SEG_W:0] next1_sum;
   logic  [        SEG_W:0] step0_sum;
-  logic  [        SEG_W:0] step1_sum;
+  logic  [        MID_W:0] step_mid_sum;
   logic  [        SEG_W:0] times5_low;
   logic  [        SEG_W:0] times6_low;
   seg_t                    next0_q;
@@ -85,10 +86,9 @@ module wtb_interp
   logic                    next_carry0_q;
   logic                    next_carry1_q;
   seg_t                    step0_q;
-  seg_t                    step1_q;
-  seg_t                    step2_q;
+  logic  [      MID_W-1:0] step_mid_q;
   logic                    step_carry0_q;
-  logic                    step_carry1_q;
+  logic                    step_plus_q;
   time_t                   next_sec_q;
   logic                    next_sec_valid_q;
   inc_t                    tick_inc_q;
@@ -105,7 +105,7 @@ module wtb_interp
   mult_t                   times4;
   mult_t                   times2;
   time_t                   next_base;
-  time_t                   next_base_step;
+  span_t                   next_base_step;
   logic  [     HIGH_W-1:0] next_high_plus;
   logic                    next_ready;
 
@@ -116,12 +116,12 @@ module wtb_interp
   assign next1_sum = {1'b0, next_sec_q[2*SEG_W-1:SEG_W]} +
       {1'b0, latency_wide[2*SEG_W-1:SEG_W]} + (SEG_W + 1)'(next_carry0_q);
   assign step0_sum = {1'b0, next0_q} + {1'b0, tick_inc_q[SEG_W-1:0]};
-  assign step1_sum = {1'b0, next1_q} + (SEG_W + 1)'(tick_inc_q[INC_W-1:SEG_W]) +
-      (SEG_W + 1)'(step_carry0_q);
   assign times5_low = {1'b0, times4[SEG_W-1:0]} + {1'b0, tick_inc_q[SEG_W-1:0]};
   assign times6_low = {1'b0, times4[SEG_W-1:0]} + {1'b0, times2[SEG_W-1:0]};
+  assign step_mid_sum = {1'b0, next1_q[MID_W-1:0]} + {1'b0, tick_inc_q[INC_W-1:SEG_W]} +
+      (MID_W + 1)'(step_carry0_q);
   assign next_base = {next2_q, next1_q, next0_q};
-  assign next_base_step = {step2_q, step1_q, step0_q};
+  assign next_base_step = {step_mid_q, step0_q};
   assign next_high_plus = {plus_high_q, plus_low_q};
   assign next_ready = (since_q == READY_W'(READY_CYCLES)) && next_sec_valid_q;
 
@@ -133,10 +133,9 @@ module wtb_interp
       next_carry0_q    <= 1'b0;
       next_carry1_q    <= 1'b0;
       step0_q          <= '0;
-      step1_q          <= '0;
-      step2_q          <= '0;
+      step_mid_q       <= '0;
       step_carry0_q    <= 1'b0;
-      step_carry1_q    <= 1'b0;
+      step_plus_q      <= 1'b0;
       next_sec_q       <= '0;
       next_sec_valid_q <= 1'b0;
       tick_inc_q       <= '0;
@@ -170,8 +169,8 @@ module wtb_interp
         end
         READY_W'(2): begin
           next2_q <= next_sec_q[3*SEG_W-1:2*SEG_W] + SEG_W'(next_carry1_q);
-          step1_q <= step1_sum[SEG_W-1:0];
-          step_carry1_q <= step1_sum[SEG_W];
+          step_mid_q <= step_mid_sum[MID_W-1:0];
+          step_plus_q <= step_mid_sum[MID_W];
           times5_q <= {
             times4[MULT_W-1:SEG_W] + MULT_HIGH_W'(tick_inc_q[INC_W-1:SEG_W]) +
                 MULT_HIGH_W'(times5_carry_q),
@@ -185,7 +184,6 @@ module wtb_interp
           quick_limit_q <= times4[MULT_W-1:SEG_W] + MULT_HIGH_W'(times4[SEG_W-1:0] != '0);
         end
         READY_W'(3): begin
-          step2_q      <= next2_q + SEG_W'(step_carry1_q);
           plus_low_q   <= next1_q[SEG_W-1:MID_W] + 1'b1;
           plus_carry_q <= &next1_q[SEG_W-1:MID_W];
         end
@@ -381,10 +379,13 @@ module wtb_interp
     end
   end
 
-  // Value register: base plus delta, the high part taking the precomputed carry. At a
-  // load it takes the prepared base, or that base plus one increment.
+  // Value register: base plus delta. Only the low 40 bits and the carry out of them are
+  // registered, and the high part picks the base or the base plus one after the flops,
+  // so the carry never fans out before a register. At a load it takes the prepared base,
+  // or that base plus one increment, whose carry into bit 40 was found after the tick.
   wide_t value_low;
-  time_t value_q;
+  span_t value_low_q;
+  logic  value_plus_q;
   logic  loaded_q;
   logic  full_q;
 
@@ -392,20 +393,23 @@ module wtb_interp
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      value_q  <= '0;
-      loaded_q <= 1'b0;
-      full_q   <= 1'b0;
+      value_low_q  <= '0;
+      value_plus_q <= 1'b0;
+      loaded_q     <= 1'b0;
+      full_q       <= 1'b0;
     end else if (load) begin
-      value_q  <= quick_ok ? next_base_step : next_base;
-      loaded_q <= 1'b1;
-      full_q   <= quick_ok;
+      value_low_q  <= quick_ok ? next_base_step : next_base[SPAN_W-1:0];
+      value_plus_q <= quick_ok && step_plus_q;
+      loaded_q     <= 1'b1;
+      full_q       <= quick_ok;
     end else begin
-      value_q <= {value_low[SPAN_W] ? base_plus_q : base_high_q, value_low[SPAN_W-1:0]};
-      full_q  <= delta_full_q;
+      value_low_q  <= value_low[SPAN_W-1:0];
+      value_plus_q <= value_low[SPAN_W];
+      full_q       <= delta_full_q;
     end
   end
 
-  assign value      = value_q;
+  assign value      = {value_plus_q ? base_plus_q : base_high_q, value_low_q};
   assign loaded     = loaded_q;
   assign full_step  = full_q;
   assign corr_apply = corr_apply_q;
