@@ -276,6 +276,15 @@ value stays at ``sec_time(k) + lat`` for n = 1 to 4 and follows the formula from
 n = 5 on. A normal tick has d of about 20, so this happens only on a tick with a
 holdover correction or after a step that wraps the distance.
 
+The exact distance ``sec_next(k) - sec_time(k) - hc`` is also kept modulo 2^40
+LSB (256 ns), so the clamp of the formula is taken at ``sec_time(k) + lat`` plus
+that distance modulo 256 ns. Only a tick of 256 ns or more, which comes after a
+step of about 236 ns or more on the secondary, is affected. Its clamp comes early,
+the interpolator holds for the rest of the tick, and the next load steps it
+forward. For example, after a step of +240 ns
+the distance is about 260 ns, the clamp is taken 4 ns above the load, and the
+load of the next tick advances the value by about 259 ns.
+
 Output offset
 -------------
 
