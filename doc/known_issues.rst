@@ -106,8 +106,9 @@ Mutants
 
 Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
 (``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
-on it. Row m016 left the table because its line is gone. Every other row must be killed by its
-test in ``make mutants``.
+on it. Rows m016 and m018 left the table because their lines are gone. Row m046 takes the place
+of m018 on the new line of the output stage that flags a changed slew step. Every other row must
+be killed by its test in ``make mutants``.
 
 Weaknesses found by reasoning or by probes
 ==========================================
