@@ -418,17 +418,16 @@ module wtb_out_stage
       end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;
       end
+      // A clear or the end of the decay zeroes the low segment here and the high one
+      // through high_zero_q, which overrides the add, so the adder inputs are left as
+      // they are to keep that late decision off them.
       high_zero_q <= zero;
-      if (zero) begin
-        low_q        <= '0;
-        high_add_q   <= '0;
-        high_carry_q <= 1'b0;
-      end else if (decay_q) begin
-        low_q        <= decay_sum[SEG_W-1:0];
+      if (decay_q) begin
+        low_q        <= decay_to_zero ? '0 : decay_sum[SEG_W-1:0];
         high_add_q   <= {SEG_W{!negative}};
         high_carry_q <= decay_sum[SEG_W];
       end else begin
-        low_q        <= event_sum[SEG_W-1:0];
+        low_q        <= clear_q ? '0 : event_sum[SEG_W-1:0];
         high_add_q   <= event_high;
         high_carry_q <= event_sum[SEG_W];
       end
