@@ -128,16 +128,25 @@ These behaviours are known and are not covered by a failing test.
        monotonic guard holding across invalid intervals), so it times a slightly older design.
        The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and slow
        library descriptions differ, were not examined. The synthesis estimate is close to the
-       margin. On the laid-out tree ``make synth-minimal`` fails its 10% rule by 5 ps, leaving
+       margin. On the laid-out tree ``make synth-minimal`` failed its 10% rule by 5 ps, leaving
        273 ps of the 2,778 ps period on the path from u_failover.u_out.ip1_q into high_add_q of
-       the output stage, while ``make synth-default`` leaves 282 ps. Runs of ``make synth`` on
-       trees with the products change gave 286 ps (default) and 298 ps (minimal), and with
-       ideal clocks 57 ps and 151 ps, and one run with the guard change gave -288 ps with ideal
-       clocks in the default build, so the figure moves by more than the margin from run to
-       run. The latest paths of both builds run through the output stage of the failover unit,
-       from the interpolated value into the low and high halves of the output sum. The
-       monotonic guard, the interpolator's load equality and the offset decay were not
-       pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
+       the output stage, while ``make synth-default`` left 282 ps. Synthesis spends any slack it
+       is given on area, so a path that is deep enough to need fast cells sets the figure, and
+       the figure moved by more than the margin from run to run (one run gave -288 ps with
+       ideal clocks in the default build). The output stage, the interpolator's value and the
+       slew step have since been re-timed without changing any latency. The offset step now
+       starts its adders from flops (its operand selects, event and decay decision are decoded
+       a cycle ahead), the clip of a switch gap compares a top-segment difference formed a
+       cycle early, the top output segment picks a neighbour formed a cycle early, the
+       interpolator registers only the carry of its low 40 bits, and the slew step registers
+       its next addend. On the tree with the output stage and slew step re-timed, but not yet
+       the interpolator, ``make synth-minimal`` left 291 ps (10.5%) by the layout estimate and
+       133 ps with ideal clocks, with the latest ideal path from u_failover.u_interp.delta_q into
+       value_q, which the next change re-timed. ``make synth`` was not completed on the final
+       tree, because the runs were stopped when the machine ran out of memory, and the layout
+       was not rerun. The monotonic guard and the interpolator's load equality were not
+       pipelined, and neither showed among the latest paths. The secondary's final stage leaves
+       more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and
