@@ -36,36 +36,19 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_fresh_timebase, top_failover_states
-     - The specification contradicted itself on the switch cycle. Its section on the output
-       offset makes the output of the switch cycle the old source plus the old offset, and its
-       bound of the output said the output advances by the new source's advance there. The
-       design follows the first, and the bound now says the same. The time model still follows
-       the old sentence, so it fails when the interpolator starts a tick in or next to the
-       switch cycle (a manual switch in top_fresh_timebase, a failback in top_failover_states).
-       A model that follows the settled rule passes both tests but was written too late to run
-       through every top-level test for this release.
-   * - top_interp_clamp
-     - With the output on the secondary and clk_sys 3% fast, the test raises PRI_INC by 3%.
-       From then on the time model's interpolator tracker finds output advances of 2.8373 ns and
-       2.8583 ns that fit none of its readings, and every later anchor starts from the old
-       increment. The test passed on the time model's own branch and fails after the merge with
-       the output stage changes of this release (the offset kept across a reload on the
-       secondary and the guard held across invalid intervals). Whether the model or the design
-       is wrong is open.
-   * - Second simulator: top_holdover, top_minimal_holdover, top_holdover_model_slow,
-       top_ref_reset, random_start.top_ref_reset, top_ref_stall, top_random_mix
-     - These pass in Verilator. In the second simulator, which draws other random values, the
-       time model's interpolator tracker finds an output advance of about 0.5555 ns that fits
-       none of its readings, after a holdover correction, a clk_ref reset or a clk_ref stall,
-       with the output on the secondary and its offset decaying. Like top_interp_clamp this
-       appeared only after the time model was merged with the output stage changes, and whether
-       the model or the design is wrong is open. They are listed in KNOWN_FAIL_ALT.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
        2048. The model and the design disagree on a commit that meets the slot boundary of
        another commit's rollback. The cause is open.
+
+Checks not run
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Check
      - State
    * - Layout and equivalence
@@ -110,8 +93,9 @@ Mutants
 
 Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
 (``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
-on it. Row m016 left the table because its line is gone. Every other row must be killed by its
-test in ``make mutants``.
+on it. Rows m016 and m018 left the table because their lines are gone. Row m046 takes the place
+of m018 on the new line of the output stage that flags a changed slew step. Every other row must
+be killed by its test in ``make mutants``.
 
 Weaknesses found by reasoning or by probes
 ==========================================
@@ -131,16 +115,25 @@ These behaviours are known and are not covered by a failing test.
        monotonic guard holding across invalid intervals), so it times a slightly older design.
        The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and slow
        library descriptions differ, were not examined. The synthesis estimate is close to the
-       margin. On the laid-out tree ``make synth-minimal`` fails its 10% rule by 5 ps, leaving
+       margin. On the laid-out tree ``make synth-minimal`` failed its 10% rule by 5 ps, leaving
        273 ps of the 2,778 ps period on the path from u_failover.u_out.ip1_q into high_add_q of
-       the output stage, while ``make synth-default`` leaves 282 ps. Runs of ``make synth`` on
-       trees with the products change gave 286 ps (default) and 298 ps (minimal), and with
-       ideal clocks 57 ps and 151 ps, and one run with the guard change gave -288 ps with ideal
-       clocks in the default build, so the figure moves by more than the margin from run to
-       run. The latest paths of both builds run through the output stage of the failover unit,
-       from the interpolated value into the low and high halves of the output sum. The
-       monotonic guard, the interpolator's load equality and the offset decay were not
-       pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
+       the output stage, while ``make synth-default`` left 282 ps. Synthesis spends any slack it
+       is given on area, so a path that is deep enough to need fast cells sets the figure, and
+       the figure moved by more than the margin from run to run (one run gave -288 ps with
+       ideal clocks in the default build). The output stage, the interpolator's value and the
+       slew step have since been re-timed without changing any latency. The offset step now
+       starts its adders from flops (its operand selects, event and decay decision are decoded
+       a cycle ahead), the clip of a switch gap compares a top-segment difference formed a
+       cycle early, the top output segment picks a neighbour formed a cycle early, the
+       interpolator registers only the carry of its low 40 bits, and the slew step registers
+       its next addend. On the tree with the output stage and slew step re-timed, but not yet
+       the interpolator, ``make synth-minimal`` left 291 ps (10.5%) by the layout estimate and
+       133 ps with ideal clocks, with the latest ideal path from u_failover.u_interp.delta_q into
+       value_q, which the next change re-timed. ``make synth`` was not completed on the final
+       tree, because the runs were stopped when the machine ran out of memory, and the layout
+       was not rerun. The monotonic guard and the interpolator's load equality were not
+       pipelined, and neither showed among the latest paths. The secondary's final stage leaves
+       more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and
@@ -202,8 +195,11 @@ These behaviours are known and are not covered by a failing test.
    * - Output time model at the top level
      - On the secondary the model follows the interpolator and the offset only relative to the
        output at the switch, because the absolute secondary time is not visible at the ports. The
-       offset captured at a switch is therefore checked through the output's advance in the
-       switch cycle and through its decay, but its value is not compared with the two sources.
+       switch cycle is checked against the old source's advance, and the offset captured there
+       only through the output's advance in the cycles after it and through its decay. Its value
+       is not compared with the two sources. At a failback the switch cycle is judged only as
+       exactly as the open readings of the interpolator allow, which right after an anchor
+       accept any advance up to the increment or any load.
        A tick's increment is learned from the output, not predicted
        from the servo's trim, so a wrong trim within the servo clamp is caught only by the rate
        bound. The ticks around a holdover correction (slot positions 43 and 44), a timebase
@@ -214,10 +210,15 @@ These behaviours are known and are not covered by a failing test.
        unit. A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
        The servo's trim per slot, the holdover restore and the base correction are modelled
-       only in the servo and holdover model tests (see Servo at the top level). As a
-       probe, mutant row m017 (a deliberate test bug in the interpolator's distance flag) was
-       applied to a copy of the design, and top_clamp_decay still passed on it, so the model
-       does not yet catch that fault at the top level.
+       only in the servo and holdover model tests (see Servo at the top level). The quick
+       check and the clamp at the distance modulo 256 ns after a step that wraps the distance
+       are checked by top_interp_wrap alone, on one step of 240 ns.
+       Mutant row m017 (a deliberate test bug in the interpolator's distance flag) was applied
+       to a copy of the design and run by hand. top_clamp_decay and top_interp_wrap give the
+       same output on it as on the design, cycle for cycle. The unit test
+       failover_interp_fast kills it in the cycles after reset, before the interpolator's first
+       load, while the interpolator still holds zero. The output does not show the interpolator
+       until it has been loaded, so we found no top-level stimulus that shows the mutant.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
@@ -264,7 +265,12 @@ These behaviours are known and are not covered by a failing test.
        21 cycles later in 13 seeds, within one cycle of the irq count. In seed
        308 (about 490 ppm fast) the model predicted a confirmation one slot before the design
        made it, and in seeds 301 and 303 (2.4% and 3% fast) it predicted none before the
-       switch. The test does not check the confirmation time against the model.
+       switch. The test does not check the confirmation time against the model. In
+       top_interp_clamp (seed 137, 3% fast) the model places all three confirmations in
+       slot 7, two slots after the design made them, and inside the grace period of the
+       test's PRI_INC commit. The rollback model then rolled that commit back while the design
+       kept it, as the specification says for a fault whose level stays high. The commit
+       therefore clears cfg_sensitive of faults 3 to 6.
    * - Coverage
      - ``make coverage`` meets 90% of lines and branches overall (see the verification
        plan), but these files stay below it: wtb_cfg_sets (70.0% of

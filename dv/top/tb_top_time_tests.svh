@@ -22,9 +22,14 @@ task automatic test_interp_clamp();
 
   // Seven cycles of this increment pass 20 ns, so every tick that clk_sys observes eight cycles
   // after the one before is held at its clamp for a cycle.
+  // The detector checks confirmed before the switch and stay high, so the design keeps this set.
+  // The detector model places those confirmations up to two slots late at 3%, inside this
+  // commit's grace period, and would roll it back. The set therefore drops cfg_sensitive from
+  // faults 3 to 6, with the same enable, so no confirmation comes of the new words.
   wait_tick_phase(300);
   writes.push_back(cw(A_PRI_INC_LO, CLAMP_PRI_INC[31:0]));
   writes.push_back(cw(A_PRI_INC_HI, 32'(CLAMP_PRI_INC[39:32])));
+  for (int fault = 3; fault <= 6; fault++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * fault), 32'h02D));
   commit(writes, error);
   check(!error, "PRI_INC commit accepted");
   wait_commit_done(2, done_tick);
@@ -100,4 +105,90 @@ task automatic test_failover_states();
   foreach (tsb.transitions[i])
     $display("failover states: %0d moves %s", tsb.transitions[i], transition_name(i));
   foreach (tsb.transitions[i]) check(tsb.transitions[i] > 0, $sformatf("no move %s", transition_name(i)));
+endtask
+
+// Step that wraps the interpolator's distance to the clamp, on the secondary
+localparam int WRAP_STEP_NS = 240;
+localparam int WRAP_RECORD_CYCLES = 160;
+localparam int WRAP_HOLD_CYCLES = 3;
+localparam logic [95:0] WRAP_RANGE = 96'(1) << 40;
+
+// A step of 240 ns makes sec_next about 260 ns ahead of sec_time at the apply tick. The byte
+// distance d is then 4 or 5, below L = 12, so the quick check holds the value from n = 1 to 4.
+// The exact distance is kept modulo 256 ns, so the clamp is about 4 ns above the load value, which
+// n = 5 reaches, and the value holds there for the rest of the tick. The next load then advances
+// by 256 ns plus PRI_INC.
+task automatic test_interp_wrap();
+  logic [95:0] times[$];
+  logic [95:0] increment;
+  logic [95:0] low_distance;
+  logic [95:0] high_distance;
+  logic [95:0] advance;
+  logic [31:0] servo_clamp;
+  logic [31:0] data;
+  int jump_at;
+  int hold_at;
+  bit disturbed;
+  agent.unlock();
+  wait_slots(3);
+  dut.u_chk.pri_inc = model.pri_inc();
+  increment = 96'(model.pri_inc());
+  servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
+  low_distance = 96'({model.active[cfg_index(A_SEC_INC_HI)][7:0], model.active[cfg_index(A_SEC_INC_LO)]}) +
+      (96'(WRAP_STEP_NS) << 32) - WRAP_RANGE;
+  high_distance = low_distance + 96'(servo_clamp);
+  low_distance = low_distance - 96'(servo_clamp);
+  wr(A_CTRL, 32'h2);
+  wait_sys(40);
+  check(tb_status[0], "manual switch to the secondary");
+
+  // the offset of the switch must be gone, so that the output shows the interpolator alone
+  fork
+    wait (tb_status[3] === 1'b0);
+    wait_slots(2);
+  join_any
+  disable fork;
+  check(!tb_status[3], "switch offset decayed");
+  wait_ticks(4);
+
+  wr(A_OP_AMOUNT_LO, 32'(WRAP_STEP_NS));
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr(A_OP_CTRL, 32'd1);
+  disturbed = 1'b0;
+  repeat (WRAP_RECORD_CYCLES) begin
+    @(posedge clk_sys);
+    times.push_back(tb_time);
+    if (tb_status[3] || !tb_valid || !tb_status[0]) disturbed = 1'b1;
+  end
+  rd(A_OP_STATUS, data);
+  check(data[OP_APPLIED] && !data[OP_BUSY], $sformatf("OP_STATUS %h after the step", data));
+  check(!disturbed, "output valid on the secondary with no offset around the step");
+
+  // the load after the apply tick
+  jump_at = -1;
+  for (int i = 1; i < times.size(); i++)
+    if (jump_at < 0 && times[i] - times[i-1] > 96'(WRAP_STEP_NS / 2) << 32) jump_at = i;
+  check(jump_at > 0, "output stepped on the secondary");
+  if (jump_at < 0) return;
+  for (int i = (jump_at > 10 ? jump_at - 10 : 1); i <= jump_at; i++)
+    $display("interp wrap: cycle %0d advance %.6f ns", i, time_to_ns(times[i] - times[i-1]));
+  check(times[jump_at] - times[jump_at-1] == WRAP_RANGE + increment, "the next load advanced by 256 ns plus PRI_INC");
+
+  // the apply tick: held for n = 2 to 4, the wrapped clamp at n = 5, held until the load
+  hold_at = -1;
+  for (int i = jump_at - 9; i < jump_at - WRAP_HOLD_CYCLES; i++) begin
+    bit held;
+    if (i < 1) continue;
+    held = 1'b1;
+    for (int n = 0; n < WRAP_HOLD_CYCLES; n++) if (times[i+n] != times[i+n-1]) held = 1'b0;
+    if (held && times[i+WRAP_HOLD_CYCLES] != times[i+WRAP_HOLD_CYCLES-1]) hold_at = i;
+  end
+  check(hold_at > 0, "the apply tick held its load value for n = 1 to 4");
+  if (hold_at < 0) return;
+  advance = times[hold_at+WRAP_HOLD_CYCLES] - times[hold_at+WRAP_HOLD_CYCLES-1];
+  check(advance >= low_distance && advance <= high_distance && advance < 5 * increment,
+        $sformatf("n = 5 reached the clamp at the distance modulo 256 ns, advance %.6f ns", time_to_ns(advance)));
+  for (int i = hold_at + WRAP_HOLD_CYCLES + 1; i < jump_at; i++)
+    check(times[i] == times[i-1], $sformatf("held at the clamp in recorded cycle %0d", i));
+  check(tsb.interp.mismatches == 0, "interpolator readings fit the output");
 endtask
