@@ -142,11 +142,15 @@ These behaviours are known and are not covered by a failing test.
        its next addend. On the tree with the output stage and slew step re-timed, but not yet
        the interpolator, ``make synth-minimal`` left 291 ps (10.5%) by the layout estimate and
        133 ps with ideal clocks, with the latest ideal path from u_failover.u_interp.delta_q into
-       value_q, which the next change re-timed. ``make synth`` was not completed on the final
-       tree, because the runs were stopped when the machine ran out of memory, and the layout
-       was not rerun. The monotonic guard and the interpolator's load equality were not
-       pipelined, and neither showed among the latest paths. The secondary's final stage leaves
-       more than 8 ns of its 20 ns.
+       value_q, which the next change re-timed. On the final tree ``make synth-minimal`` leaves
+       280 ps (10.1%) by the layout estimate, whose latest path runs from the clk_sys reset
+       synchronizer to the pslverr port, and 255 ps (9.2%) with ideal clocks, whose latest path
+       is u_failover.u_interp.probe_q into itself. The latest estimate paths of the failover and
+       primary units leave 63 ps (u_primary.slew_run_q into delta_frac_q) and 77 ps (the
+       monotonic guard, out_time into itself) beyond the uncertainty. ``make synth-default``
+       was not completed on the final tree, and the layout was not rerun. The monotonic guard
+       and the interpolator's load equality were not pipelined. The secondary's final stage
+       leaves more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and
