@@ -148,9 +148,12 @@ These behaviours are known and are not covered by a failing test.
        is u_failover.u_interp.probe_q into itself. The latest estimate paths of the failover and
        primary units leave 63 ps (u_primary.slew_run_q into delta_frac_q) and 77 ps (the
        monotonic guard, out_time into itself) beyond the uncertainty. ``make synth-default``
-       was not completed on the final tree, and the layout was not rerun. The monotonic guard
-       and the interpolator's load equality were not pipelined. The secondary's final stage
-       leaves more than 8 ns of its 20 ns.
+       leaves 296 ps (10.7%) by the layout estimate, whose latest path is the monotonic guard
+       (out_time into itself), and 222 ps (8.0%) with ideal clocks, whose latest path is
+       u_primary.slew_run_q into delta_frac_q. Both builds pass the 10% rule, but with margins
+       of 2 ps and 18 ps, and the layout was not rerun on this tree. The monotonic guard and
+       the interpolator's load equality were not pipelined. The secondary's final stage leaves
+       more than 8 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and
