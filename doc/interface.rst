@@ -563,7 +563,9 @@ of a clk_ref reset. It does not count while it sees rst_ref_n asserted, and from
 the release of rst_ref_n until the first observed tick it uses a limit of 96
 clk_sys cycles instead of LOST_REF, so a clk_ref that never starts is still
 declared lost. The limit is at least 10 because ticks can be up to 9
-clk_sys cycles apart when the clocks are 3% apart.
+clk_sys cycles apart when the clocks are 3% apart. A commit refuses a LOST_REF
+outside 10 to 24 (CS_BAD_LOST), so the check never sees one in operation. Should
+an active set hold one anyway, the check uses the nearer end of the range.
 
 clk_ref declares clk_sys lost (fault 0) in the cycle after two consecutive
 synchronized samples of the 4-bit activity code, which advances every clk_sys
@@ -1605,6 +1607,10 @@ clk_ref runs again and loads the same shadow set at a slot boundary with
 cfg_load, as for a normal commit. That load clears pending, sets CS_OK and
 starts the grace period.
 
+STATUS bit 5 stays set through that load and clears when the next commit is
+accepted. A refused commit leaves it alone. SYS_FAULT bit 5 is the sticky event
+bit and is cleared by its own W1C, which does not change STATUS bit 5.
+
 Grace period and last-known-good set
 ------------------------------------
 
@@ -1764,8 +1770,16 @@ anyway.
 
 clk_sys does not declare clk_ref lost while it sees rst_ref_n asserted. It keeps
 its select and output offset, holds the interpolator until the secondary is
-valid again, and ends ref-window accesses with PSLVERR. A commit pending at that
-time is applied by the commit timeout.
+valid again, and ends ref-window accesses with PSLVERR.
+
+A commit pending when clk_ref enters reset stays pending. The commit timeout
+counts the cycles of the reset, and if COMMIT_TIMEOUT passes first, clk_sys
+applies the set as described in `Commit timeout`_. In either case clk_ref loads
+the pending shadow set at its first slot boundary after the reset (tick 1,024)
+with cfg_load, as for a normal commit. That load clears pending, sets CS_OK and
+starts the grace period at tick 1,024. For example, a commit written 300 ticks
+into a slot and followed by a 400 ns clk_ref reset with COMMIT_TIMEOUT at 4,000
+is not applied by clk_sys and loads at tick 1,024 after the reset.
 
 clk_ref stall
 -------------
