@@ -139,11 +139,15 @@ module wtb_snap_bridge
 
   // After a ref reset the synchronizer output is taken as the starting flag without a
   // pulse, because a pair captured before the reset belongs to the old tick count.
+  // A clk_sys reset within a clk_ref cycle of a load toggles the flag straight back. We drop
+  // the second change, which would only repeat the pair of the first, so snap_valid stays a
+  // single-cycle pulse.
   logic [FILL_CYCLES-1:0] fill_q;
   logic                   flag_seen_q;
   logic                   flag_changed;
+  logic                   snap_valid_q;
 
-  assign flag_changed = fill_q[FILL_CYCLES-1] && (flag_sync != flag_seen_q);
+  assign flag_changed = fill_q[FILL_CYCLES-1] && (flag_sync != flag_seen_q) && !snap_valid_q;
 
   always_ff @(posedge clk_ref) begin
     if (!rst_ref_n) begin
@@ -156,7 +160,6 @@ module wtb_snap_bridge
   end
 
   // Snapshot in clk_ref
-  logic  snap_valid_q;
   snap_t snap_q;
 
   always_ff @(posedge clk_ref) begin
