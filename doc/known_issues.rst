@@ -53,6 +53,12 @@ CI.
        the output stage changes of this release (the offset kept across a reload on the
        secondary and the guard held across invalid intervals). Whether the model or the design
        is wrong is open.
+   * - fresh_random
+     - The test draws other traffic since every process of the unit testbenches is seeded
+       from ``+seed``. On its seed 36 the channel model raises a late alarm on channel 5
+       (armed, last sequence 1) at cycle 69,860, and the design shows no alarm there for
+       511 compares. Whether the model or the design is wrong is open. The other five
+       freshness tests pass.
    * - Second simulator: top_holdover, top_minimal_holdover, top_holdover_model_slow,
        top_ref_reset, random_start.top_ref_reset, top_ref_stall, top_random_mix
      - These pass in Verilator. In the second simulator, which draws other random values, the
@@ -276,12 +282,6 @@ These behaviours are known and are not covered by a failing test.
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
        injections) is outside CI and was run once, with 2,000 of 2,000 flagged in time.
-   * - Seeds of the unit tests
-     - The top-level testbenches reseed their process from ``+seed``. The unit testbenches of
-       the register unit, the fault unit, the freshness monitors, the self-test, the lockstep
-       copies and the lost-clock check still call ``$urandom(seed)``, which Verilator ignores
-       once other processes draw too, so their draws may be the same on every seed. This was
-       not checked for each of them.
    * - Constrained-random distributions
      - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with

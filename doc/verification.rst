@@ -285,7 +285,15 @@ zero. Every test has a cycle watchdog that fails it. Seeds are fixed in the
 The top-level testbench reseeds its own process from ``+seed`` before the test
 starts, so every draw of a top-level test follows its seed. In Verilator
 ``$urandom(seed)`` alone was not enough, because the stream stays with the
-simulator's own seed once other processes draw as well. The Verilator runs start
+simulator's own seed once other processes draw as well. The unit testbenches
+that draw with ``$urandom`` do the same through the package wtb_seed_pkg. Every
+process of theirs that draws (the test itself, and the stimulus loops of the
+lockstep, self-test, cross-check and register testbenches) reseeds itself from
+``+seed`` when it starts, with a stream number of its own, and prints its first
+draw, so two logs show that the seed took effect. The testbenches of the
+detector, the bridges, the servo and the clock sources draw from their own
+generator seeded from ``+seed``, and the failover and commit sequencing
+testbenches draw nothing. The Verilator runs start
 every register from a random value. The second simulator starts the design from
 X, and ``make sim-alt`` runs seven top-level tests a second time with the design
 started from a random two-state state drawn from the test's seed (the runs named

@@ -9,6 +9,7 @@
 
 module tb_lost_ref;
   import wtb_pkg::*;
+  import wtb_seed_pkg::*;
 
   // Requirement figure: a lost clk_ref is flagged within 32 clk_sys cycles
   localparam int LOST_REF_BOUND_CYCLES = 32;
@@ -186,9 +187,8 @@ module tb_lost_ref;
     int worst_per_limit[3];
     int limits[3] = '{10, 16, 24};
 
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5_000_000;
-    void'($urandom(seed));
+    seed = reseed_process("test");
     sys_scale = 1.0;
     ref_scale = 1.0;
     ref_run = 1;

@@ -21,7 +21,7 @@ detector_targets_VFLAGS := $(DETECTOR_VFLAGS)
 
 TESTS += lost_ref
 lost_ref_TOP    := tb_lost_ref
-lost_ref_SRCS   := dv/unit/detector/tb_lost_ref.sv
+lost_ref_SRCS   := dv/common/wtb_seed_pkg.sv dv/unit/detector/tb_lost_ref.sv
 lost_ref_RTL    := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_lost_ref.sv \
 	rtl/chk/wtb_lost_ref_chk.sv
 lost_ref_ARGS   := +seed=3

@@ -3,6 +3,7 @@
 module tb_fault;
   import wtb_pkg::*;
   import fault_model_pkg::*;
+  import wtb_seed_pkg::*;
 
   localparam int unsigned PERIOD_NS = 20;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
@@ -350,8 +351,7 @@ module tb_fault;
     string test;
     int unsigned seed;
     if (!$value$plusargs("test=%s", test)) test = "random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = reseed_process("test");
     model = new();
     cfg = cfg_reset();
     cfg.err_period = 16'd7;

@@ -2,7 +2,7 @@
 FAULT_RTL  := rtl/wtb_pkg.sv rtl/wtb_snap_if.sv rtl/wtb_cfg_if.sv rtl/wtb_ref_stat_if.sv \
 	rtl/wtb_sync.sv rtl/wtb_regfile.sv rtl/wtb_fault_core.sv rtl/wtb_fault_log.sv \
 	rtl/wtb_fault.sv rtl/chk/wtb_fault_chk.sv
-FAULT_SRCS := dv/unit/fault/fault_model_pkg.sv dv/unit/fault/tb_fault.sv
+FAULT_SRCS := dv/common/wtb_seed_pkg.sv dv/unit/fault/fault_model_pkg.sv dv/unit/fault/tb_fault.sv
 FAULT_TESTS := simultaneous flapping w1c log_full log_retire react error_out ext_sync cfg_load
 
 define fault_test

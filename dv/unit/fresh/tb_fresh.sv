@@ -2,6 +2,7 @@
 module tb_fresh;
   import wtb_pkg::*;
   import fresh_model_pkg::*;
+  import wtb_seed_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned HISTORY = 12;
@@ -352,10 +353,13 @@ module tb_fresh;
     cfg_next.fresh[c].crc_limit = crc_limit;
   endfunction
 
+  // The pins return low in reset. A pin left high would give an edge as the reset ends, and a
+  // source event right behind it would break the port rule.
   task automatic reset_dut(int unsigned cycles);
     rst_next = 1'b0;
     since_reset = 0;
     repeat (cycles) run(1);
+    evt_tgl = '0;
     rst_next = 1'b1;
   endtask
 
@@ -367,8 +371,7 @@ module tb_fresh;
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "limits";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = reseed_process("test");
     cfg = cfg_reset();
     cfg_next = cfg;
     for (int c = 0; c < FRESH_N; c++) begin

@@ -2,7 +2,7 @@
 FRESH_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_fresh_pkg.sv rtl/wtb_sync.sv \
 	rtl/wtb_fresh_chan.sv rtl/wtb_fresh_lane.sv rtl/wtb_fresh.sv rtl/chk/wtb_fresh_chk.sv \
 	rtl/chk/wtb_fresh_lane_chk.sv
-FRESH_SRCS := dv/unit/fresh/fresh_model_pkg.sv dv/unit/fresh/tb_fresh.sv
+FRESH_SRCS := dv/common/wtb_seed_pkg.sv dv/unit/fresh/fresh_model_pkg.sv dv/unit/fresh/tb_fresh.sv
 
 FRESH_TESTS := fresh_limits fresh_reconfig fresh_timebase fresh_resets fresh_overrun fresh_random
 TESTS += $(FRESH_TESTS)

@@ -5,6 +5,7 @@
 // inverted state bit, an injection forces one compared bit for one cycle.
 module tb_lockstep;
   import wtb_pkg::*;
+  import wtb_seed_pkg::*;
 
   localparam real SYS_PERIOD_NS = 2.778;
   localparam real REF_PERIOD_NS = 20.0;
@@ -176,7 +177,10 @@ module tb_lockstep;
     if (chance(300)) secondary_valid = !secondary_valid || chance(2);
   endtask
 
-  always @(negedge clk_sys) drive_sys();
+  initial begin
+    void'(reseed_process("clk_sys inputs", 1));
+    forever @(negedge clk_sys) drive_sys();
+  end
 
   // ---------------------------------------------------------------------------
   // clk_ref: fault unit with the core copy
@@ -273,7 +277,10 @@ module tb_lockstep;
     end
   endtask
 
-  always @(negedge clk_ref) drive_ref();
+  initial begin
+    void'(reseed_process("clk_ref inputs", 2));
+    forever @(negedge clk_ref) drive_ref();
+  end
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -525,10 +532,9 @@ module tb_lockstep;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($value$plusargs("watchdog=%d", watchdog));
-    void'($urandom(seed));
+    seed = reseed_process("test");
     fork
       reset_sys(4);
       reset_ref(4);

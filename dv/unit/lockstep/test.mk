@@ -10,7 +10,7 @@ LOCKSTEP_TESTS := random flip_main flip_copy inject_main inject_copy
 define lockstep_test
 TESTS += lockstep_$(1)
 lockstep_$(1)_TOP    := tb_lockstep
-lockstep_$(1)_SRCS   := dv/unit/lockstep/tb_lockstep.sv
+lockstep_$(1)_SRCS   := dv/common/wtb_seed_pkg.sv dv/unit/lockstep/tb_lockstep.sv
 lockstep_$(1)_RTL    := $$(LOCKSTEP_RTL)
 lockstep_$(1)_ARGS   := +test=$(1) +seed=$(2) +watchdog=$(3)
 lockstep_$(1)_VFLAGS := --timescale 1ns/1ps

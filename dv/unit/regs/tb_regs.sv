@@ -8,6 +8,7 @@ module tb_regs #(
 
   import wtb_pkg::*;
   import regs_tb_pkg::*;
+  import wtb_seed_pkg::*;
 
   localparam real REF_PERIOD_NS = 20.0;
   localparam real SYS_PERIOD_NS = 1000.0 / 360.0;
@@ -251,6 +252,7 @@ module tb_regs #(
 
   // Ref status values behind the window, fixed per run
   initial begin
+    void'(reseed_process("status values", 1));
     stat.fault_status = {$urandom(), $urandom()};
     stat.fault_live = {$urandom(), $urandom()};
     stat.react_level = react_t'($urandom());
@@ -511,11 +513,9 @@ module tb_regs #(
 
   initial begin
     string test;
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "map";
     selftest_built = EN_SELFTEST;
-    void'($urandom(seed));
+    void'(reseed_process("test"));
 
     agent = new(port);
     agent.reset_pins();

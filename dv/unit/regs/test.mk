@@ -4,7 +4,7 @@ REGS_RTL := rtl/wtb_pkg.sv rtl/wtb_apb_if.sv rtl/wtb_cfg_if.sv rtl/wtb_xfer_if.s
 	rtl/wtb_cfg_sets.sv rtl/wtb_commit_ctrl.sv rtl/wtb_op_ctrl.sv rtl/wtb_ref_access.sv rtl/wtb_regs.sv \
 	rtl/wtb_ref_regs.sv rtl/wtb_cfg_ref.sv rtl/wtb_event_bridge.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
 	rtl/wtb_lost_ref.sv rtl/chk/wtb_event_bridge_chk.sv rtl/chk/wtb_regs_chk.sv rtl/chk/wtb_cfg_ref_chk.sv
-REGS_SRCS := dv/common/wtb_osc.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_tb_pkg.sv \
+REGS_SRCS := dv/common/wtb_osc.sv dv/common/wtb_seed_pkg.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_tb_pkg.sv \
 	dv/unit/regs/tb_regs.sv
 
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \

@@ -3,6 +3,7 @@
 
 module tb_selftest;
   import wtb_pkg::*;
+  import wtb_seed_pkg::*;
 
   localparam int SLOT = 1024;
   localparam int ROUND_POSITION = 512;
@@ -155,22 +156,26 @@ module tb_selftest;
   longint pair_at = -1;
   snap_t  pair_snap;
 
-  always @(posedge clk) begin
-    snap_if.snap_valid <= 1'b0;
-    snap_if.act_code   <= ACT_CODE_W'(k * 7);
-    if (!rst_n) begin
-      pair_at = -1;
-    end else begin
-      if (k % 16 == 0) begin
-        pair_snap = '0;
-        pair_snap.tick = tick_num_t'(k);
-        pair_snap.sys_count = SYS_CNT_W'(k * 36 / 5);
-        pair_snap.pri_time = sec_time + (time_t'(cfg_if.active.xc_latency) << 16);
-        pair_at = k + 15 + longint'($urandom_range(0, 2));
-      end
-      if (k == pair_at) begin
-        snap_if.snap_valid <= 1'b1;
-        snap_if.snap <= pair_snap;
+  initial begin
+    void'(reseed_process("snapshot pairs", 1));
+    forever begin
+      @(posedge clk);
+      snap_if.snap_valid <= 1'b0;
+      snap_if.act_code   <= ACT_CODE_W'(k * 7);
+      if (!rst_n) begin
+        pair_at = -1;
+      end else begin
+        if (k % 16 == 0) begin
+          pair_snap = '0;
+          pair_snap.tick = tick_num_t'(k);
+          pair_snap.sys_count = SYS_CNT_W'(k * 36 / 5);
+          pair_snap.pri_time = sec_time + (time_t'(cfg_if.active.xc_latency) << 16);
+          pair_at = k + 15 + longint'($urandom_range(0, 2));
+        end
+        if (k == pair_at) begin
+          snap_if.snap_valid <= 1'b1;
+          snap_if.snap <= pair_snap;
+        end
       end
     end
   end
@@ -189,7 +194,12 @@ module tb_selftest;
 
   stuck_e stuck = STUCK_NONE;
 
+  // A forced compare breaks what the compare checkers expect, for example a slow fault confirmed
+  // by forced over answers at evaluations, so their assertions are off while the force is on.
+  // The scope is ignored in Verilator, which turns every assertion off.
   task automatic apply_stuck(stuck_e which);
+    $assertoff(0, u_detector.u_fast.u_det_check_chk, u_detector.u_slow.u_det_check_chk,
+               u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk);
     case (which)
       STUCK_FAST_OVER_0: force u_detector.u_fast.over = 1'b0;
       STUCK_SLOW_OVER_1: force u_detector.u_slow.over = 1'b1;
@@ -207,6 +217,8 @@ module tb_selftest;
     release u_detector.u_slow.over;
     release u_detector.u_phase.under;
     release u_xcheck.over_band;
+    $asserton(0, u_detector.u_fast.u_det_check_chk, u_detector.u_slow.u_det_check_chk,
+              u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk);
     stuck = STUCK_NONE;
   endtask
 
@@ -449,9 +461,8 @@ module tb_selftest;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 400_000;
-    void'($urandom(seed));
+    seed = reseed_process("test");
     cfg = cfg_reset();
     cfg_if.active = cfg;
     cfg_if.load = 1'b0;

@@ -6,6 +6,6 @@ SELFTEST_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_
 
 TESTS += selftest
 selftest_TOP  := tb_selftest
-selftest_SRCS := dv/unit/selftest/tb_selftest.sv
+selftest_SRCS := dv/common/wtb_seed_pkg.sv dv/unit/selftest/tb_selftest.sv
 selftest_RTL  := $(SELFTEST_RTL)
 selftest_ARGS := +seed=21 +watchdog=800000

@@ -1,6 +1,7 @@
 // Unit test of the cross-check against its own offset and confirmation model
 module tb_xcheck;
   import wtb_pkg::*;
+  import wtb_seed_pkg::*;
 
   localparam longint unsigned WATCHDOG_CYCLES = 64'd200_000;
   localparam time_t NS = time_t'(1) << FRAC_W;
@@ -148,13 +149,17 @@ module tb_xcheck;
   int st_outside = 0;
   int st_delayed = 0;
 
-  always @(negedge clk) begin
-    if (st_stream) begin
-      selftest_valid    <= 1'b1;
-      selftest_above    <= $urandom_range(0, 1) == 1;
-      selftest_negative <= $urandom_range(0, 1) == 1;
-    end else begin
-      selftest_valid <= 1'b0;
+  initial begin
+    void'(reseed_process("injections", 1));
+    forever begin
+      @(negedge clk);
+      if (st_stream) begin
+        selftest_valid    <= 1'b1;
+        selftest_above    <= $urandom_range(0, 1) == 1;
+        selftest_negative <= $urandom_range(0, 1) == 1;
+      end else begin
+        selftest_valid <= 1'b0;
+      end
     end
   end
 
