@@ -129,7 +129,9 @@ module tb_lost_ref;
     c = cfg_reset();
     c.lost_ref_limit = LOST_REF_LIMIT_W'(value);
     cfg.active = c;
-    limit = value;
+    if (value < int'(LOST_REF_LIMIT_MIN)) limit = int'(LOST_REF_LIMIT_MIN);
+    else if (value > int'(LOST_REF_LIMIT_MAX)) limit = int'(LOST_REF_LIMIT_MAX);
+    else limit = value;
   endtask
 
   task automatic sys_wait(int n);
@@ -186,6 +188,7 @@ module tb_lost_ref;
     int seed;
     int worst_per_limit[3];
     int limits[3] = '{10, 16, 24};
+    int bad_limits[4] = '{0, 9, 25, 31};
 
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5_000_000;
     seed = reseed_process("test");
@@ -228,6 +231,12 @@ module tb_lost_ref;
       worst_per_limit[i] = worst_latency;
       $display("RESULT lost_ref limit %0d: worst %0d sys cycles from the last clk_ref edge",
                limits[i], worst_latency);
+    end
+
+    // Limits that no commit accepts, read as the nearer end of the range
+    foreach (bad_limits[i]) begin
+      set_limit(bad_limits[i]);
+      for (int j = 0; j < 8; j++) stop_and_measure(j);
     end
 
     // A ref-only reset is not a lost clock, with clk_ref running or stopped
