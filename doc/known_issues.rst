@@ -241,6 +241,9 @@ These behaviours are known and are not covered by a failing test.
        injected values follow those same thresholds. The below injection checks only that the
        value is not over, so a calm answer stuck at false goes unflagged (the selftest test shows
        it). That fault keeps a detector fault from clearing, which errs on the safe side.
+       While the selftest unit test forces a compare, the assertions of the compare checkers
+       are off, and in Verilator every assertion is, because it ignores the scope of
+       ``$assertoff``.
    * - Freshness tests
      - The channel model does not place the alarm to the cycle. The 5 to 8 cycle bound after an
        event and the 4 to 7 cycle bound after a late limit are checked only as far as a register
@@ -278,6 +281,17 @@ These behaviours are known and are not covered by a failing test.
        bins was not merged into the run, and neither were the new rollback bins. The tests that
        force signals inside the design and the known failing top_servo_model are not counted.
        No exclusion is made besides the bound checkers of rtl/chk/.
+       In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
+       function counted no hit in the line coverage, even in regs_commit, which checks every
+       refusal code. These functions now assign in each arm and return once. The lines missed
+       in wtb_lost_ref were the two arms that clamp a LOST_REF outside 10 to 24, which no commit
+       accepts, and the lost_ref unit test now drives such values. detector_directed misses the
+       clamp of a slot deviation above 2^24 - 1 and the two saturations of the phase sum. The
+       phase sum saturates only when a deviation far outside the clock range lasts much longer
+       than any test runs. The count difference wraps across a clk_sys reset, which may reach
+       the deviation clamp in the top-level tests, but this was not checked. The figures of
+       this row were measured before these changes, and ``make coverage`` was not run again
+       on them.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000

@@ -166,6 +166,7 @@ module wtb_cfg_sets
     logic bad_lost;
     logic bad_fresh;
     logic bad_servo;
+    commit_status_e code;
     bad_inc = c.pri_inc < PRI_INC_MIN || c.pri_inc > PRI_INC_MAX || c.sec_inc < SEC_INC_MIN ||
         c.sec_inc > SEC_INC_MAX;
     bad_win = bad_window(c.det_fast_win) || bad_window(c.det_slow_win);
@@ -189,15 +190,17 @@ module wtb_cfg_sets
     end
     bad_servo = c.servo_clamp == '0 || c.servo_clamp > SERVO_CLAMP_MAX;
 
-    if (bad_inc) return CS_BAD_INC;
-    if (bad_win) return CS_BAD_WINDOW;
-    if (bad_thresh) return CS_BAD_THRESH;
-    if (bad_nofm) return CS_BAD_NOFM;
-    if (bad_slew) return CS_BAD_SLEW;
-    if (bad_lost) return CS_BAD_LOST;
-    if (EN_FRESH && bad_fresh) return CS_BAD_FRESH;
-    if (bad_servo) return CS_BAD_SERVO;
-    return CS_OK;
+    // One return at the end, because the line coverage does not count an arm that returns
+    if (bad_inc) code = CS_BAD_INC;
+    else if (bad_win) code = CS_BAD_WINDOW;
+    else if (bad_thresh) code = CS_BAD_THRESH;
+    else if (bad_nofm) code = CS_BAD_NOFM;
+    else if (bad_slew) code = CS_BAD_SLEW;
+    else if (bad_lost) code = CS_BAD_LOST;
+    else if (EN_FRESH && bad_fresh) code = CS_BAD_FRESH;
+    else if (bad_servo) code = CS_BAD_SERVO;
+    else code = CS_OK;
+    return code;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -85,15 +85,15 @@ module wtb_detector
     logic [NOFM_W-1:0]  phase_m;
   } eval_set_t;
 
-  // Window exponent W to the history distance 2^(W-10) in slots, as a shift
+  // Window exponent W to the history distance 2^(W-10) in slots, as a shift. The arms
+  // assign and the function returns once, because the line coverage does not count an
+  // arm that returns.
   function automatic logic [SHIFT_W-1:0] window_shift(logic [7:0] win_log2);
-    if (win_log2 <= 8'(WIN_LOG2_MIN)) begin
-      return '0;
-    end else if (win_log2 >= 8'(WIN_LOG2_MAX)) begin
-      return SHIFT_MAX;
-    end else begin
-      return SHIFT_W'(win_log2 - 8'(WIN_LOG2_MIN));
-    end
+    logic [SHIFT_W-1:0] shift;
+    if (win_log2 <= 8'(WIN_LOG2_MIN)) shift = '0;
+    else if (win_log2 >= 8'(WIN_LOG2_MAX)) shift = SHIFT_MAX;
+    else shift = SHIFT_W'(win_log2 - 8'(WIN_LOG2_MIN));
+    return shift;
   endfunction
 
   localparam cfg_t CFG_RESET = cfg_reset();
