@@ -690,7 +690,7 @@ package wtb_model_time_pkg;
     bit        previous_on_secondary;
 
     covergroup cg_time_model with function sample (time_event_e kind);
-      cp_kind : coverpoint kind;
+      cp_kind : coverpoint kind {bins kind[] = {[EV_STEP : EV_READY_TO_HOLDOVER]};}
     endgroup
 
     function new(wtb_model handle);

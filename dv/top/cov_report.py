@@ -8,6 +8,15 @@ import sys
 
 TARGET_PERCENT = 90.0
 
+# Covergroups of the top-level bench and its models. A run that leaves one of them out, or a file
+# of the design that has no line at all in the data, fails instead of reporting a smaller total.
+REQUIRED_GROUPS = (
+    "cg_access", "cg_build", "cg_clock", "cg_commit_load", "cg_commit_status", "cg_commit_write",
+    "cg_cross_check", "cg_decay", "cg_detector", "cg_detector_config", "cg_fault", "cg_fault_log",
+    "cg_op", "cg_op_busy", "cg_reaction", "cg_rollback", "cg_slverr", "cg_source", "cg_time_model",
+    "cg_transfer",
+)
+
 
 def read_points(path):
     points = []
@@ -40,6 +49,36 @@ def statement_lines(fields):
     return lines
 
 
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            if "\t" not in text:
+                sys.exit(f"ERROR: {path}:{number}: no reason after the pattern")
+            pattern, reason = text.split("\t", 1)
+            if not reason.strip():
+                sys.exit(f"ERROR: {path}:{number}: empty reason")
+            exclusions.append((re.compile(pattern), pattern, reason))
+    return exclusions
+
+
+def module_files(file_list):
+    """Files of a Verilator file list that declare a module, so that they must have lines."""
+    files = []
+    with open(file_list, encoding="utf-8") as handle:
+        for text in handle:
+            name = text.split("//", 1)[0].strip()
+            if not name.endswith(".sv"):
+                continue
+            with open(name, encoding="utf-8", errors="replace") as source:
+                if re.search(r"^\s*module\s", source.read(), re.MULTILINE):
+                    files.append(name)
+    return files
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -56,6 +95,8 @@ def main():
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--exclude", default="rtl/chk/", help="files listed but not counted")
     parser.add_argument("--missed", type=int, default=400, help="missed bins to list at most")
+    parser.add_argument("--file-list", help="file list whose module files must all appear")
+    parser.add_argument("--exclusions", help="unreachable bins with their reasons")
     args = parser.parse_args()
 
     points = read_points(args.dat)
@@ -66,6 +107,9 @@ def main():
         kind = fields.get("t", "")
         name = fields.get("f", "")
         if kind == "covergroup":
+            # ignore and illegal bins are not goals
+            if fields.get("bin_type", "") in ("ignore", "illegal"):
+                continue
             page = fields.get("page", "").split("/", 1)[-1]
             label = fields.get("h", "")
             group = page.replace("__vlAnonCG_", "")
@@ -84,6 +128,27 @@ def main():
         sys.exit(f"ERROR: no line or branch point of {args.prefix} in {args.dat}")
     if not bins:
         sys.exit(f"ERROR: no cover point in {args.dat}")
+    excluded_bins = {}
+    if args.exclusions:
+        for matcher, pattern, reason in read_exclusions(args.exclusions):
+            matched = [label for label in bins if matcher.fullmatch(label)]
+            if not matched:
+                sys.exit(f"ERROR: exclusion matches no bin: {pattern}")
+            for label in matched:
+                if bins[label]:
+                    sys.exit(f"ERROR: excluded bin hit {bins[label]} times, so its reason is wrong: {label}")
+                excluded_bins[label] = reason
+        for label in excluded_bins:
+            del bins[label]
+    present = {label.split(" ", 1)[0] for label in bins}
+    absent = [group for group in REQUIRED_GROUPS if group not in present]
+    if absent:
+        sys.exit(f"ERROR: covergroups missing from {args.dat}: {' '.join(absent)}")
+    if args.file_list:
+        seen = {key[0] for key in line_hits} | {key[0] for key in branch_hits}
+        unseen = [name for name in module_files(args.file_list) if name not in seen]
+        if unseen:
+            sys.exit(f"ERROR: design files without coverage data: {' '.join(unseen)}")
 
     files = sorted({key[0] for key in line_hits} | {key[0] for key in branch_hits})
     excluded = [name for name in files if args.exclude and name.startswith(args.exclude)]
@@ -91,13 +156,18 @@ def main():
         for key in [key for key in table if key[0] in excluded]:
             del table[key]
     print(f"{'file':40s} {'lines':>15s} {'branches':>15s}")
+    below = 0
     for name in [name for name in files if name not in excluded]:
         lines = [count for key, count in line_hits.items() if key[0] == name]
         branches = [count for key, count in branch_hits.items() if key[0] == name]
         line_hit = sum(1 for count in lines if count)
         branch_hit = sum(1 for count in branches if count)
+        low = (lines and percent(line_hit, len(lines)) < TARGET_PERCENT) or \
+            (branches and percent(branch_hit, len(branches)) < TARGET_PERCENT)
+        below += 1 if low else 0
         print(f"{name:40s} {line_hit:5d}/{len(lines):5d} {percent(line_hit, len(lines)):5.1f}%"
-              f" {branch_hit:5d}/{len(branches):5d} {percent(branch_hit, len(branches)):5.1f}%")
+              f" {branch_hit:5d}/{len(branches):5d} {percent(branch_hit, len(branches)):5.1f}%"
+              f"{'  below target' if low else ''}")
 
     line_hit = sum(1 for count in line_hits.values() if count)
     branch_hit = sum(1 for count in branch_hits.values() if count)
@@ -105,6 +175,7 @@ def main():
     print()
     if excluded:
         print(f"not counted: {len(excluded)} files under {args.exclude}")
+    print(f"FILES    {below} of {len(files) - len(excluded)} files below {TARGET_PERCENT:.0f}% of lines or branches")
     print(f"LINE     {args.prefix} {line_hit}/{len(line_hits)} = {percent(line_hit, len(line_hits)):.1f}%"
           f", target {TARGET_PERCENT:.0f}%: {verdict(line_hit, len(line_hits))}")
     print(f"BRANCH   {args.prefix} {branch_hit}/{len(branch_hits)} = "
@@ -119,6 +190,14 @@ def main():
         groups[group][0] += 1 if count else 0
     for group, (hit, total) in sorted(groups.items()):
         print(f"  {group:24s} {hit:4d}/{total:4d}")
+
+    if excluded_bins:
+        print(f"EXCLUDED {len(excluded_bins)} bins, not counted")
+        for reason in sorted(set(excluded_bins.values())):
+            labels = sorted(label for label, text in excluded_bins.items() if text == reason)
+            print(f"  {len(labels)} bins: {reason}")
+            for label in labels:
+                print(f"    {label}")
 
     missed = sorted(label for label, count in bins.items() if not count)
     print(f"MISSED   {len(missed)} bins")

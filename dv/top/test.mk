@@ -195,7 +195,8 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; \
 	echo "coverage of $$(echo $$merged | wc -w) tests, merged in $(COV_DIR)/merged.dat"; \
-	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
+	dv/top/cov_report.py --file-list $(RTL_F) --exclusions dv/top/cov_exclusions.tsv \
+	  $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
 	exit $$status
 
