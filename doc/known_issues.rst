@@ -61,6 +61,23 @@ CI.
        with the output on the secondary and its offset decaying. Like top_interp_clamp this
        appeared only after the time model was merged with the output stage changes, and whether
        the model or the design is wrong is open. They are listed in KNOWN_FAIL_ALT.
+   * - top_cov_held
+     - The test holds a transfer of each register class over 29 clk_sys resets about 1 us
+       apart. In the second simulator the bound checker of the snapshot crossing reports
+       snap_valid high for longer than one cycle at 2 of the resets (seed 219), while the
+       scoreboard, the output checker and the time model agree with the design. Whether the
+       crossing or its checker is wrong across a clk_sys reset is open.
+   * - top_cov_op_resets
+     - The time model fails on a step of zero, which the specification accepts as a step that
+       changes nothing, and it keeps expecting a slew after a clk_ref reset or a clk_sys reset
+       has ended it (Timebase operations). The design ends both slews, as the specification
+       says. The model is wrong in both cases and has not been fixed yet.
+   * - top_cov_states
+     - In the second simulator (seed 218) the output steps by 234 ns at a failback that follows
+       clk_sys stalls of 150 ns on the secondary, against the 40 ns bound of a switch. After a
+       clk_sys reset alone on the secondary and a new commit, the checker finds a negative
+       output advance in the cycles around the next failover. The time model also rejects the output of some switch cycles,
+       as in top_failover_states. Whether the design or the checker is wrong is open.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary

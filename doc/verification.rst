@@ -537,6 +537,10 @@ build except top_minimal.
      - One state bit of the failover controller (quiet-slot count) or the fault core (error pin counter), main or lagging copy, flipped between two edges while fault_in[3] keeps confirming as fault 35: the fault 24 or 25 level within 3 cycles of its clock, nmi for fault 24, and for fault 25 (disabled in the fault configuration) safe_state in the same cycle and error_out frozen over 200 clk_ref cycles at ERR_OUT period 50, the level sticky after a status clear
    * - top_opt_minimal
      - Minimal build: SELFTEST_CTRL and the freshness words read zero in all three sets before and after writes and a commit, the commit takes an invalid channel and a zero self-test period, events and heartbeats leave FRESH_STATUS, FRESH_LAST, SELFTEST_STATUS and faults 14 to 25 at zero
+   * - top_cov_bus
+     - Transfers of every register class held over 28 clk_sys resets, with the setup phase in the reset or at its last edge, against the model (PSLVERR as expected and at least one wait state), a ref-window read held while clk_ref is in reset too, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write, all 32 fault_in inputs confirmed in one cycle (one log entry with all of them), every pairing of a step or slew with a busy unit, steps and slews refused while clk_ref is in reset, a step dropped by a clk_ref reset before its apply tick, a step accepted while clk_ref is stopped, and slews ended by a reset of either domain
+   * - top_cov_states
+     - With a lockout of one slot and SLEW_RATE 16, so that the offset decays slowly: clk_sys stalls in holdover, lockout and ready after a manual switch, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after the failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. The select must be back on the primary after every clk_sys reset
 
 
 These top-level tests are planned and do not exist yet: top_detect_fast,
@@ -689,7 +693,14 @@ Cover points
 ============
 
 The covergroups sample these points. Crosses are plain, and coverage is read
-from the coverage database by ``make coverage``, not from the testbench. Points
+from the coverage database by ``make coverage``, not from the testbench. The
+report fails when a covergroup or a design file is missing from the merged data.
+The simulator takes no ignore_bins in a cross, so the bins that no stimulus at
+the ports can reach are listed in ``dv/top/cov_exclusions.tsv``, each with its
+reason from the specification, and the report leaves them out. It fails when
+an excluded bin is hit, because the reason is then wrong. For example, a
+ref-window access is answered through the crossing to clk_ref and back, so it
+never completes OKAY with fewer than two wait states. Points
 that are seen neither at the pins nor in the model (the re-phase as a state of
 its own, the interpolator clamp during a decay, cross-check saturation and each
 kind of ignored pair, a log write meeting a

@@ -9,3 +9,6 @@ KNOWN_FAIL += top_interp_clamp  # the time model loses the interpolator after PR
 KNOWN_FAIL_ALT += top_holdover top_minimal_holdover top_holdover_model_slow  # time model: an output advance of 0.5555 ns fits no interpolator reading, cause open
 KNOWN_FAIL_ALT += top_ref_reset random_start.top_ref_reset top_ref_stall top_random_mix  # time model: as above, after a clk_ref reset or stall
 KNOWN_FAIL_ALT += top_minimal_rollback  # the design rolls back a commit that the rollback model predicts good, cause open
+KNOWN_FAIL += top_cov_held  # the snapshot crossing's checker flags snap_valid longer than one cycle across rapid clk_sys resets
+KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
+KNOWN_FAIL += top_cov_states  # a 234 ns step at a failback after a clk_sys stall on the secondary, and the time model's switch cycle

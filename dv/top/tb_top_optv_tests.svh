@@ -1061,6 +1061,10 @@ task automatic run_optv_test(input string name, output bit known);
     "fresh_failover": test_fresh_failover();
     "opt_minimal": test_opt_minimal();
     "selftest_rule": test_selftest_rule();
+    "cov_held": test_cov_held();
+    "cov_bus": test_cov_bus();
+    "cov_op_resets": test_cov_op_resets();
+    "cov_states": test_cov_states();
 `ifdef OPTV_FORCES
     "selftest_stuck_det": selftest_stuck(1'b0);
     "selftest_stuck_xc": selftest_stuck(1'b1);

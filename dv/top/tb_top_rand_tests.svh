@@ -798,3 +798,584 @@ task automatic test_holdover_rate();
            rate_ppm - real'(base_ppm), base_ppm, rate_ppm);
   u_osc_sys.set_ppm(real'(base_ppm));
 endtask
+
+// Transfers whose setup phase falls in a clk_sys reset or at the given edge after its release.
+// Setup edge 0 puts the whole setup phase in the reset, so the transfer waits the longest.
+task automatic held_transfer(input logic [11:0] address, input bit write, input logic [31:0] wdata,
+                             input logic [3:0] strobe, input logic [2:0] prot, input int setup_edge,
+                             output bit error, output int waits);
+  apb_txn t;
+  t = new();
+  t.address = address;
+  t.write = write;
+  t.wdata = wdata;
+  t.strobe = write ? strobe : 4'h0;
+  t.prot = prot;
+  wait_ticks(30);
+  @(negedge clk_sys);
+  rst_sys_n = 1'b0;
+  model.sys_reset_event();
+  slot_disturbed = 1'b1;
+  #200;
+  if (setup_edge > 0) begin
+    @(negedge clk_sys);
+    rst_sys_n = 1'b1;
+    repeat (setup_edge - 1) @(posedge clk_sys);
+  end
+  @(negedge clk_sys);
+  apb.psel    <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite  <= t.write;
+  apb.paddr   <= t.address;
+  apb.pwdata  <= t.wdata;
+  apb.pstrb   <= t.strobe;
+  apb.pprot   <= t.prot;
+  @(negedge clk_sys);
+  apb.penable <= 1'b1;
+  if (setup_edge == 0) begin
+    repeat (2) @(negedge clk_sys);
+    rst_sys_n = 1'b1;
+  end
+  #0.05;
+  t.waits = (setup_edge == 0) ? 2 : 0;
+  while (apb.pready !== 1'b1) begin
+    @(negedge clk_sys);
+    #0.05;
+    t.waits++;
+  end
+  t.rdata = apb.prdata;
+  t.error = apb.pslverr;
+  @(posedge clk_sys);
+  #0.05;
+  agent.driver.idle();
+  agent.transfers++;
+  agent.board.check(t);
+  error = t.error;
+  waits = t.waits;
+  if (rst_ref_n) wait (tb_valid === 1'b1);
+endtask
+
+// clk_ref reset with the release and the bench's slot counts
+task automatic ref_reset_pulse(input int length_ns);
+  rst_ref_n = 1'b0;
+  model.ref_reset_event();
+  #(length_ns);
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+endtask
+
+typedef struct {
+  logic [11:0] address;
+  bit          write;
+  logic [2:0]  prot;
+  bit          expect_error;
+} held_case_t;
+
+task automatic wait_op_idle(input int slots);
+  logic [31:0] status;
+  longint limit;
+  limit = model.tick + longint'(slots) * SLOT_TICKS;
+  rd(A_OP_STATUS, status);
+  while (status[OP_BUSY] && model.tick < limit) begin
+    wait_ticks(20);
+    rd(A_OP_STATUS, status);
+  end
+  check(!status[OP_BUSY], $sformatf("operation done within %0d slots, OP_STATUS %h", slots, status));
+endtask
+
+// Every register class in both directions with each response, held over clk_sys resets
+task automatic test_cov_held();
+  held_case_t cases[$];
+  logic [31:0] data;
+  bit error;
+  int waits;
+  int held_waits[2];
+  reseed_from_plusarg();
+
+  // held in a clk_sys reset, one case of each class and response
+  cases = '{
+    '{A_COMMIT_TIMEOUT, 1'b0, 3'b001, 1'b0},
+    '{A_LOCK, 1'b1, 3'b001, 1'b0},
+    '{A_SYS_IRQ_EN, 1'b1, 3'b000, 1'b1},
+    '{A_PRI_INC_LO, 1'b0, 3'b001, 1'b0},
+    '{A_PRI_INC_LO, 1'b1, 3'b001, 1'b1},
+    '{A_GRACE + ACTIVE_OFFSET, 1'b0, 3'b001, 1'b0},
+    '{A_GRACE + LKG_OFFSET, 1'b1, 3'b001, 1'b1},
+    '{A_FRESH_STATUS, 1'b0, 3'b001, 1'b0},
+    '{A_FRESH_STATUS, 1'b1, 3'b001, 1'b1},
+    '{12'hC00, 1'b0, 3'b001, 1'b1},
+    '{12'hC00, 1'b1, 3'b001, 1'b1},
+    '{A_REF_SCRATCH, 1'b0, 3'b001, 1'b0},
+    '{A_REF_SCRATCH, 1'b1, 3'b000, 1'b1},
+    '{A_REF_SCRATCH, 1'b1, 3'b001, 1'b1}
+  };
+  held_waits = '{0, 0};
+  for (int n = 0; n < 2 * cases.size(); n++) begin
+    held_case_t c;
+    int setup_edge;
+    c = cases[n % cases.size()];
+    // setup phase before the release, or at the last edge of the reset
+    setup_edge = (n < cases.size()) ? 0 : 2;
+    held_transfer(c.address, c.write, UNLOCK_KEY1, 4'hF, c.prot, setup_edge, error, waits);
+    check(error == c.expect_error, $sformatf("held %s of 0x%03h: PSLVERR %0d", c.write ? "write" : "read",
+                                            c.address, error));
+    check(waits >= 1, $sformatf("held transfer of 0x%03h completed after %0d wait states", c.address, waits));
+    held_waits[(waits > 1) ? 1 : 0]++;
+  end
+  $display("cov held: %0d held transfers with one wait state, %0d with more", held_waits[0], held_waits[1]);
+
+  // a ref-window read held in a clk_sys reset while clk_ref is in reset too
+  rst_ref_n = 1'b0;
+  model.ref_reset_event();
+  held_transfer(A_REF_SCRATCH, 1'b0, 32'h0, 4'h0, 3'b001, 2, error, waits);
+  check(error, "ref-window read ends with PSLVERR while clk_ref is in reset");
+  #200;
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+  wait (tb_valid === 1'b1);
+  wait_ticks(40);
+  rd(A_REF_SCRATCH, data);
+endtask
+
+// The other register classes and responses, every fault_in confirmed, and the operation outcomes
+// that need a clk_ref reset, a clk_ref stop or a busy unit
+task automatic test_cov_bus();
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  cfg_write_t writes[$];
+  reseed_from_plusarg();
+  wait_slots(1);
+
+  // refused operations of either kind while clk_ref is in reset, and a ref-window read without
+  // a wait state
+  rst_ref_n = 1'b0;
+  model.ref_reset_event();
+  wait_ticks(4);
+  agent.unlock();
+  rd(A_REF_SCRATCH, data);
+  wr(A_OP_AMOUNT_LO, 32'd10);
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr_expect(A_OP_CTRL, 32'(OP_KIND_STEP), 1'b1, "step while clk_ref is in reset");
+  wr_expect(A_OP_CTRL, 32'(OP_KIND_SLEW), 1'b1, "slew while clk_ref is in reset");
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+  wait (tb_valid === 1'b1);
+  wait_ticks(40);
+
+  // no wait state: the clk_sys rules end a ref-window write at once
+  agent.unlock();
+  agent.write(A_REF_SCRATCH, 32'h1234, 4'hF, 3'b000);
+  agent.write(A_REF_SCRATCH, 32'h1234, 4'h3, 3'b001);
+  agent.write(A_GRACE + ACTIVE_OFFSET, 32'h1);
+  agent.write(A_FRESH_STATUS, 32'h1);
+  agent.write(12'hC04, 32'h1);
+  // answered with an error by clk_ref: an unmapped window offset and a read-only window register
+  agent.unlock();
+  rd(12'hAFC, data);
+  wr(12'hAFC, 32'h1);
+  wr(A_SERVO_STATUS, 32'h1);
+
+  // the commit right after a PRI_INC write takes a wait state, refused or accepted
+  agent.unlock();
+  wr(A_PRI_INC_LO, 32'h0);
+  wr(A_PRI_INC_HI, 32'h0);
+  wr_expect(A_CTRL, 32'h1, 1'b1, "commit of a zero PRI_INC refused");
+  agent.unlock();
+  wait_tick_phase(100);
+  wr(A_PRI_INC_HI, 32'(PRI_INC_RESET[39:32]));
+  wr(A_PRI_INC_LO, PRI_INC_RESET[31:0]);
+  wr_expect(A_CTRL, 32'h1, 1'b0, "commit right after a PRI_INC write");
+  wait_commit_done(2, done_tick);
+  rd(A_SYS_FAULT, data);
+  wr(A_SYS_FAULT, 32'hFFFF_FFFF);
+
+  // every fault_in at once: one log entry with all of them, and every status bit
+  for (int i = 0; i < 32; i++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * (32 + i)), 32'h001));
+  wait_tick_phase(100);
+  commit(writes, error);
+  check(!error, "fault_in configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(1);
+  agent.unlock();
+  clear_fault_status();
+  drain_log();
+  log_read.delete();
+  @(negedge clk_ref);
+  fault_in = '1;
+  wait_ticks(4);
+  @(negedge clk_ref);
+  fault_in = '0;
+  wait_ticks(10);
+  rd(A_FAULT_STATUS_HI, data);
+  check(data == 32'hFFFF_FFFF, $sformatf("FAULT_STATUS_HI %h after every fault_in", data));
+  drain_log();
+  begin
+    int entries;
+    entries = 0;
+    foreach (log_read[i]) if (log_read[i].vector[63:32] == 32'hFFFF_FFFF) entries++;
+    check(entries == 1, $sformatf("%0d log entries with every fault_in", entries));
+  end
+  log_read.delete();
+  clear_fault_status();
+
+  // operations meeting a busy unit: a step waits two ticks for its apply tick, and a short slew
+  // runs for some microseconds
+  for (int running = OP_KIND_STEP; running <= OP_KIND_SLEW; running++) begin
+    for (int second = OP_KIND_STEP; second <= OP_KIND_SLEW; second++) begin
+      agent.unlock();
+      wait_op_idle(4);
+      wr(A_OP_AMOUNT_LO, (running == OP_KIND_SLEW) ? 32'd40 : 32'd3);
+      wr(A_OP_AMOUNT_HI, 32'h0);
+      wr_expect(A_OP_CTRL, 32'(running), 1'b0, "operation accepted");
+      wr_expect(A_OP_CTRL, 32'(second), 1'b1, "operation while busy");
+    end
+  end
+  // a slew of zero and a slew backwards
+  for (int i = 0; i < 2; i++) begin
+    logic [31:0] amounts[2];
+    amounts = '{32'h0, 32'hFFFF_FFEC};
+    agent.unlock();
+    wait_op_idle(4);
+    wr(A_OP_AMOUNT_LO, amounts[i]);
+    wr(A_OP_AMOUNT_HI, amounts[i][31] ? 32'hFFFF_FFFF : 32'h0);
+    wr_expect(A_OP_CTRL, 32'(OP_KIND_SLEW), 1'b0, "slew accepted");
+  end
+  wr_expect(A_OP_CTRL, 32'h3, 1'b1, "operation kind 3 refused");
+  wr_expect(A_OP_CTRL, 32'h0, 1'b0, "operation kind 0 completes and does nothing");
+  wait_op_idle(4);
+
+  // a step dropped by a clk_ref reset before its apply tick, and one that waits for clk_ref to
+  // run again
+  agent.unlock();
+  wr(A_OP_AMOUNT_LO, 32'd7);
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr_expect(A_OP_CTRL, 32'(OP_KIND_STEP), 1'b0, "step accepted");
+  states_resets(1'b0, 1'b0);
+  wait_op_idle(1);
+  states_ref_stop();
+  agent.unlock();
+  wr_expect(A_OP_CTRL, 32'(OP_KIND_STEP), 1'b0, "step accepted while clk_ref is stopped");
+  states_ref_start();
+  wait_op_idle(1);
+  wait_slots(1);
+endtask
+
+// A step of zero, and slews ended early by a reset of either domain
+task automatic test_cov_op_resets();
+  reseed_from_plusarg();
+  wait_slots(1);
+  agent.unlock();
+  wr(A_OP_AMOUNT_LO, 32'd0);
+  wr(A_OP_AMOUNT_HI, 32'd0);
+  wr_expect(A_OP_CTRL, 32'(OP_KIND_STEP), 1'b0, "step of zero accepted");
+  wait_op_idle(1);
+  for (int sys_domain = 0; sys_domain < 2; sys_domain++) begin
+    agent.unlock();
+    wr(A_OP_AMOUNT_LO, 32'd300);
+    wr(A_OP_AMOUNT_HI, 32'd0);
+    wr_expect(A_OP_CTRL, 32'(OP_KIND_SLEW), 1'b0, "slew accepted");
+    wait_ticks(40);
+    states_resets(sys_domain, 1'b0);
+    wait_op_idle(20);
+  end
+  wait_slots(1);
+endtask
+
+// Output source as the coverage reads it from tb_status
+function automatic int source_of_status(logic [5:0] status);
+  if (!status[0]) return status[3] ? SOURCE_DECAYING : SOURCE_PRIMARY;
+  if (status[1]) return SOURCE_BOTH_BAD;
+  if (status[4]) return SOURCE_LOCKOUT;
+  if (status[5]) return SOURCE_HOLDOVER;
+  return SOURCE_READY;
+endfunction
+
+// The limit counts clk_sys cycles, 8 a tick, because clk_ref may be stopped
+task automatic wait_source(input int state, input int slots, output bit reached);
+  longint limit;
+  limit = longint'(slots) * SLOT_TICKS * 8;
+  reached = 1'b0;
+  while (!reached && limit > 0) begin
+    @(posedge clk_sys);
+    limit--;
+    reached = (state == SOURCE_PRIMARY) ? !tb_status[0] : (source_of_status(tb_status) == state);
+  end
+endtask
+
+// fault_in[0] (fault 32) with the failover reaction alone holds the controller in holdover, and a
+// lockout of three slots and a slow offset decay let the other states last long enough for an
+// event
+localparam int STATES_FAULT_INPUT = 0;
+
+bit states_manual = 1'b0;
+
+task automatic states_setup();
+  cfg_write_t writes[$];
+  bit error;
+  longint done_tick;
+  wait (tb_valid === 1'b1);
+  wait_slots(1);
+  wait_tick_phase(200);
+  writes.push_back(cw(A_FO_CTRL, 32'd3));
+  writes.push_back(cw(A_SLEW_RATE, 32'd16));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * (32 + STATES_FAULT_INPUT)), 32'h021));
+  commit(writes, error);
+  check(!error, "state configuration accepted");
+  wait_commit_done(2, done_tick);
+endtask
+
+task automatic states_switch(input bit to_secondary);
+  agent.unlock();
+  wr(A_CTRL, to_secondary ? 32'h2 : 32'h4);
+  states_manual = to_secondary;
+endtask
+
+task automatic states_fault(input bit level);
+  @(negedge clk_ref);
+  fault_in[STATES_FAULT_INPUT] = level;
+endtask
+
+// Drive a state by a manual switch: holdover, lockout and ready in turn, a failback for the
+// decay, and a clk_ref stop on the secondary for both distrusted
+task automatic states_reach(input int state, output bit reached);
+  reached = 1'b0;
+  $display("cov states: to state %0d from tb_status %h at %0t", state, tb_status, $realtime);
+  if (state == SOURCE_DECAYING || state == SOURCE_BOTH_BAD) begin
+    states_reach(SOURCE_READY, reached);
+    if (!reached) return;
+    if (state == SOURCE_DECAYING) begin
+      states_switch(1'b0);
+      wait_source(SOURCE_PRIMARY, 4, reached);
+      check(reached, "failback once the manual request is for the primary");
+      wait_sys(12);
+      reached = (source_of_status(tb_status) == SOURCE_DECAYING);
+    end else begin
+      states_ref_stop();
+      wait_source(SOURCE_BOTH_BAD, 1, reached);
+      check(reached, "both distrusted while clk_ref is stopped on the secondary");
+    end
+    return;
+  end
+  if (state == SOURCE_HOLDOVER) begin
+    states_fault(1'b1);
+    wait_source(state, 1, reached);
+    check(reached, $sformatf("holdover while fault_in[%0d] requests the failover, tb_status %h",
+                             STATES_FAULT_INPUT, tb_status));
+    return;
+  end
+  if (!states_manual) begin
+    states_switch(1'b1);
+    wait_sys(40);
+    check(tb_status[0], "manual switch to the secondary");
+  end
+  wait_source(state, 6, reached);
+  check(reached, $sformatf("state %0d reached after a manual switch, tb_status %h", state, tb_status));
+endtask
+
+task automatic states_sys_stall();
+  u_osc_sys.stop();
+  slot_disturbed = 1'b1;
+  #150;
+  u_osc_sys.start();
+  fork
+    wait (tb_valid === 1'b1);
+    wait_sys(1000);
+  join_any
+  disable fork;
+  wait_sys(20);
+  slot_disturbed = 1'b1;
+endtask
+
+bit states_ref_stopped = 1'b0;
+
+task automatic states_ref_stop();
+  states_ref_stopped = 1'b1;
+  u_osc_ref.stop();
+  model.ref_stop_event();
+  model.ref_state_unknown($realtime + 2us);
+  wait_sys(60);
+  model.ref_declared_event();
+  #300;
+endtask
+
+task automatic states_ref_start();
+  if (states_ref_stopped) begin
+    states_ref_stopped = 1'b0;
+    u_osc_ref.start();
+    model.ref_start_event();
+    slot_disturbed = 1'b1;
+  end
+  wait_ticks(20);
+  wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+endtask
+
+// clk_sys reset, and with both set a clk_ref reset that begins inside it
+task automatic states_resets(input bit sys_domain, input bit both);
+  if (sys_domain) begin
+    @(negedge clk_sys);
+    rst_sys_n = 1'b0;
+    model.sys_reset_event();
+    slot_disturbed = 1'b1;
+    #100;
+  end
+  if (both || !sys_domain) begin
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    #200;
+    if (states_ref_stopped) begin
+      states_ref_stopped = 1'b0;
+      u_osc_ref.start();
+      model.ref_start_event();
+    end
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+  end
+  if (sys_domain) begin
+    @(negedge clk_sys);
+    rst_sys_n = 1'b1;
+    states_manual = 1'b0;
+    wait_sys(4);
+    check(!tb_status[0], "the clk_sys reset returns the select to the primary");
+  end
+  if (rst_ref_n) begin
+    wait (tb_valid === 1'b1);
+    wait_ticks(40);
+  end
+endtask
+
+// Back on the primary with the decay done or cut short
+task automatic states_home();
+  bit reached;
+  states_fault(1'b0);
+  if (tb_status[0]) begin
+    states_switch(1'b0);
+    wait_source(SOURCE_PRIMARY, 10, reached);
+    check(reached, $sformatf("failback after the manual switch, tb_status %h", tb_status));
+  end
+  // the decay at the reset rate again
+  if (tb_status[3]) begin
+    cfg_write_t writes[$];
+    bit error;
+    longint done_tick;
+    writes.push_back(cw(A_SLEW_RATE, 32'h418));
+    wait_tick_phase(200);
+    commit(writes, error);
+    wait_commit_done(2, done_tick);
+  end
+  wait_ticks(20);
+endtask
+
+// Every clock and reset event in every output source state it can meet
+task automatic test_cov_states();
+  int targets[5];
+  int seen[string];
+  bit reached;
+  logic [31:0] data;
+  reseed_from_plusarg();
+  targets = '{SOURCE_HOLDOVER, SOURCE_LOCKOUT, SOURCE_READY, SOURCE_DECAYING, SOURCE_BOTH_BAD};
+  states_setup();
+
+  // clk_sys stalls on the secondary
+  for (int i = 0; i < 3; i++) begin
+    states_reach(targets[i], reached);
+    if (reached) begin
+      seen[$sformatf("sys stall in %0d", targets[i])]++;
+      states_sys_stall();
+    end
+    states_fault(1'b0);
+  end
+
+  // clk_ref stall, clk_ref reset, operations and a clk_sys stall while the offset decays
+  states_reach(SOURCE_DECAYING, reached);
+  if (reached) begin
+    seen["events while decaying"]++;
+    states_ref_stop();
+    states_ref_start();
+    states_resets(1'b0, 1'b0);
+    agent.unlock();
+    wr(A_OP_AMOUNT_LO, 32'd5);
+    wr(A_OP_AMOUNT_HI, 32'd0);
+    wr_expect(A_OP_CTRL, 32'(OP_KIND_STEP), 1'b0, "step while the offset decays");
+    wait_ticks(10);
+    wr_expect(A_OP_CTRL, 32'(OP_KIND_SLEW), 1'b0, "slew while the offset decays");
+    states_sys_stall();
+  end
+  states_home();
+
+  // clk_ref resets on the secondary. In holdover the request is dropped first, so that no
+  // request is held over the clk_ref outage, and the reset comes within the quiet slot.
+  for (int i = 0; i < 3; i++) begin
+    states_reach(targets[i], reached);
+    if (targets[i] == SOURCE_HOLDOVER) begin
+      states_fault(1'b0);
+      wait_ticks(20);
+      reached = reached && (source_of_status(tb_status) == SOURCE_HOLDOVER);
+    end
+    if (!reached) continue;
+    seen[$sformatf("ref reset in %0d", targets[i])]++;
+    states_resets(1'b0, 1'b0);
+  end
+
+  // both distrusted: a clk_sys stall and a clk_ref reset while clk_ref is stopped
+  states_reach(SOURCE_BOTH_BAD, reached);
+  if (reached) begin
+    seen["sys stall and ref reset in both distrusted"]++;
+    states_sys_stall();
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    states_ref_start();
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+    wait_ticks(40);
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+  end
+  states_resets(1'b1, 1'b0);
+  states_setup();
+
+  // a clk_sys reset in every state, with a clk_ref reset that begins inside it
+  foreach (targets[i]) begin
+    states_reach(targets[i], reached);
+    if (reached) begin
+      seen[$sformatf("sys and ref reset in %0d", targets[i])]++;
+      states_resets(1'b1, 1'b1);
+    end
+    states_fault(1'b0);
+    states_ref_start();
+    states_home();
+    states_setup();
+  end
+
+  // a clk_sys reset that meets both distrusted from a clk_ref reset
+  states_reach(SOURCE_READY, reached);
+  rst_ref_n = 1'b0;
+  model.ref_reset_event();
+  wait_source(SOURCE_BOTH_BAD, 1, reached);
+  check(reached, "both distrusted while clk_ref is in reset on the secondary");
+  states_resets(1'b1, 1'b0);
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+  wait (tb_valid === 1'b1);
+  wait_ticks(40);
+
+  foreach (seen[what]) $display("cov states: %0d x %s", seen[what], what);
+  rd(A_OUT_STATUS, data);
+endtask

@@ -83,6 +83,10 @@ $(eval $(call top_test,fresh_resets,207,400000))
 $(eval $(call top_test,fresh_failover,208,400000))
 $(eval $(call top_test,opt_minimal,211,1500000,$$(TOP_MINIMAL_VFLAGS)))
 $(eval $(call top_test,selftest_rule,216,400000))
+$(eval $(call top_test,cov_held,219,1000000))
+$(eval $(call top_test,cov_bus,217,3000000))
+$(eval $(call top_test,cov_op_resets,220,2000000))
+$(eval $(call top_test,cov_states,218,20000000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests

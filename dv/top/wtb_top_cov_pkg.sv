@@ -124,7 +124,8 @@ package wtb_top_cov_pkg;
     int          slow_window_last = -1;
     bit          fault_before[3];
 
-    // APB transfers
+    // APB transfers. The simulator takes no ignore_bins in a cross, so the unreachable crosses
+    // here and in cg_clock are listed with their reasons in cov_exclusions.tsv.
     covergroup cg_transfer with function sample (bit write, int group, bit error, int waits);
       cp_direction : coverpoint write {bins read = {0}; bins write = {1};}
       cp_group : coverpoint group {
