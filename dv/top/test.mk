@@ -129,12 +129,15 @@ top_commit_random_long:
 # part of the design's file list. The tests that force signals inside the design stay out,
 # because a forced net is covered by the force and not by the design's own inputs.
 #
-# The top-level tests reach the freshness monitors, the self-test, the lockstep copies and the
-# event crossing least, so the unit tests of those units are added. A known failing test runs,
-# but its data is not merged.
+# The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
+# event crossing, the register unit, the detector, the lost-clock check and the servo least, so
+# the unit tests of those units are added, except the register tests that force a net and the
+# one on the minimal build. A known failing test runs, but its data is not merged.
 COV_DIR        := $(BUILD_DIR)/coverage
 COV_FLAGS      := --coverage-line --coverage-user
-COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS))
+COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS)) \
+	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
+	lost_ref servo_%,$(TESTS)))
 COV_TESTS      ?= $(filter top_%,$(TESTS)) $(COV_UNIT_TESTS)
 
 # One coverage build per top-level flag set, and one per unit testbench, named after its first
