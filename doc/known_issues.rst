@@ -279,16 +279,21 @@ These behaviours are known and are not covered by a failing test.
        made it, and in seeds 301 and 303 (2.4% and 3% fast) it predicted none before the
        switch. The test does not check the confirmation time against the model.
    * - Coverage
-     - ``make coverage`` meets 90% of lines and branches overall (see the verification
-       plan), but these files stay below it: wtb_cfg_sets (70.0% of
-       branches), wtb_servo (85.7% of branches), wtb_lost_ref (78.9% of lines), wtb_detector
-       (87.2% of lines) and wtb_op_ctrl (88.5% of lines). 255 of 441 cover bins are hit. The misses are
-       mostly crosses: cg_transfer (APB kind by address class, response and wait states),
-       cg_fault (fault numbers and reactions), cg_clock (clock events by failover state) and
-       cg_op. cg_time_model hits 1 of its 64 bins, because the time model that feeds its new
-       bins was not merged into the run, and neither were the new rollback bins. The tests that
-       force signals inside the design and the known failing top_servo_model are not counted.
-       No exclusion is made besides the bound checkers of rtl/chk/.
+     - The figures of the verification plan were measured on the previous release's tree:
+       97.5% of lines and 95.7% of branches overall, with wtb_cfg_sets (70.0% of branches),
+       wtb_servo (85.7% of branches), wtb_lost_ref (78.9% of lines), wtb_detector (87.2% of
+       lines) and wtb_op_ctrl (88.5% of lines) below 90%, and 255 of 441 cover bins. That
+       count was low for two reasons found since. cg_time_model had 64 automatic bins over the
+       whole integer range, so every event fell into the first one (it now has one bin per
+       event). The crosses of cg_transfer and cg_clock held bins that no stimulus can reach,
+       which are now left out with their reasons. The tests top_cov_held, top_cov_bus,
+       top_cov_op_resets and top_cov_states were added for the reachable misses, and the unit
+       tests of the register unit, the detector, the lost-clock check and the servo joined the
+       run. ``make coverage`` was not completed on this tree, because the coverage builds and
+       112 runs did not finish within the session on the shared machine, so no figure of this
+       tree is given. A known failing test is run but not merged, so top_cov_held,
+       top_cov_op_resets and top_cov_states add nothing until they pass. The tests that force
+       signals inside the design are not counted.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000

@@ -622,11 +622,13 @@ design) and stays empty until then.
        clk_sys stall rolls back too (top_rollback_edges)
    * - 90% of lines and branches covered
      - the top-level tests except the force-point tests, and the unit tests of the freshness
-       monitors, the self-test, the lockstep copies and the event crossing
+       monitors, the self-test, the lockstep copies, the event crossing, the register unit
+       (without the tests that force a net), the detector, the lost-clock check and the servo
      - coverage
-     - 97.5% of lines and 95.7% of branches of rtl/ (rtl/chk excluded), 255 of 441 cover
-       bins, all 61 tests passing. A merge by hand of the top-level tests alone, without
-       top_minimal_holdover, gave 97.1% and 94.5%
+     - Not measured on this tree (see the known issues). On the previous release's tree,
+       with the top-level tests and the first four groups of unit tests only, 97.5% of lines
+       and 95.7% of branches of rtl/ (rtl/chk excluded) and 255 of 441 cover bins, all 61
+       tests passing
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
