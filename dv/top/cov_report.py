@@ -128,16 +128,19 @@ def main():
         sys.exit(f"ERROR: no line or branch point of {args.prefix} in {args.dat}")
     if not bins:
         sys.exit(f"ERROR: no cover point in {args.dat}")
+    # a wrong exclusion fails the report, but the figures are still printed, with the bin counted
+    errors = []
     excluded_bins = {}
     if args.exclusions:
         for matcher, pattern, reason in read_exclusions(args.exclusions):
             matched = [label for label in bins if matcher.fullmatch(label)]
             if not matched:
-                sys.exit(f"ERROR: exclusion matches no bin: {pattern}")
+                errors.append(f"exclusion matches no bin: {pattern}")
             for label in matched:
                 if bins[label]:
-                    sys.exit(f"ERROR: excluded bin hit {bins[label]} times, so its reason is wrong: {label}")
-                excluded_bins[label] = reason
+                    errors.append(f"excluded bin hit {bins[label]} times, so its reason is wrong: {label}")
+                else:
+                    excluded_bins[label] = reason
         for label in excluded_bins:
             del bins[label]
     present = {label.split(" ", 1)[0] for label in bins}
@@ -206,9 +209,11 @@ def main():
     if len(missed) > args.missed:
         print(f"  ... {len(missed) - args.missed} more")
 
+    for error in errors:
+        print(f"ERROR: {error}")
     met = percent(line_hit, len(line_hits)) >= TARGET_PERCENT and \
         percent(branch_hit, len(branch_hits)) >= TARGET_PERCENT
-    return 0 if met else 1
+    return 0 if met and not errors else 1
 
 
 if __name__ == "__main__":
