@@ -86,7 +86,7 @@ $(eval $(call top_test,selftest_rule,216,400000))
 $(eval $(call top_test,cov_held,219,1000000))
 $(eval $(call top_test,cov_bus,217,3000000))
 $(eval $(call top_test,cov_op_resets,220,2000000))
-$(eval $(call top_test,cov_states,218,20000000))
+$(eval $(call top_test,cov_states,218,2000000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
