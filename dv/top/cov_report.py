@@ -65,8 +65,10 @@ def read_exclusions(path):
     return exclusions
 
 
-def module_files(file_list):
-    """Files of a Verilator file list that declare a module, so that they must have lines."""
+def procedural_files(file_list):
+    """Files of a file list with an always block. The simulator gives a line point to every
+    always block but none to a continuous assignment or an instance, so only these files must
+    have lines in the data."""
     files = []
     with open(file_list, encoding="utf-8") as handle:
         for text in handle:
@@ -74,7 +76,7 @@ def module_files(file_list):
             if not name.endswith(".sv"):
                 continue
             with open(name, encoding="utf-8", errors="replace") as source:
-                if re.search(r"^\s*module\s", source.read(), re.MULTILINE):
+                if re.search(r"^\s*always(_ff|_comb|_latch)?\b", source.read(), re.MULTILINE):
                     files.append(name)
     return files
 
@@ -95,7 +97,7 @@ def main():
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--exclude", default="rtl/chk/", help="files listed but not counted")
     parser.add_argument("--missed", type=int, default=400, help="missed bins to list at most")
-    parser.add_argument("--file-list", help="file list whose module files must all appear")
+    parser.add_argument("--file-list", help="file list whose files with always blocks must appear")
     parser.add_argument("--exclusions", help="unreachable bins with their reasons")
     args = parser.parse_args()
 
@@ -149,7 +151,7 @@ def main():
         sys.exit(f"ERROR: covergroups missing from {args.dat}: {' '.join(absent)}")
     if args.file_list:
         seen = {key[0] for key in line_hits} | {key[0] for key in branch_hits}
-        unseen = [name for name in module_files(args.file_list) if name not in seen]
+        unseen = [name for name in procedural_files(args.file_list) if name not in seen]
         if unseen:
             sys.exit(f"ERROR: design files without coverage data: {' '.join(unseen)}")
 
