@@ -537,10 +537,14 @@ build except top_minimal.
      - One state bit of the failover controller (quiet-slot count) or the fault core (error pin counter), main or lagging copy, flipped between two edges while fault_in[3] keeps confirming as fault 35: the fault 24 or 25 level within 3 cycles of its clock, nmi for fault 24, and for fault 25 (disabled in the fault configuration) safe_state in the same cycle and error_out frozen over 200 clk_ref cycles at ERR_OUT period 50, the level sticky after a status clear
    * - top_opt_minimal
      - Minimal build: SELFTEST_CTRL and the freshness words read zero in all three sets before and after writes and a commit, the commit takes an invalid channel and a zero self-test period, events and heartbeats leave FRESH_STATUS, FRESH_LAST, SELFTEST_STATUS and faults 14 to 25 at zero
+   * - top_cov_held
+     - A transfer of every register class in both directions held over each of 28 clk_sys resets, with the setup phase in the reset or at its last edge: PSLVERR as the model expects and at least one wait state. Then a ref-window read held over a clk_sys reset that begins while clk_ref is in reset, which ends with PSLVERR (known failure, see the known issues)
    * - top_cov_bus
-     - Transfers of every register class held over 28 clk_sys resets, with the setup phase in the reset or at its last edge, against the model (PSLVERR as expected and at least one wait state), a ref-window read held while clk_ref is in reset too, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write, all 32 fault_in inputs confirmed in one cycle (one log entry with all of them), every pairing of a step or slew with a busy unit, steps and slews refused while clk_ref is in reset, a step dropped by a clk_ref reset before its apply tick, a step accepted while clk_ref is stopped, and slews ended by a reset of either domain
+     - Steps and slews refused while clk_ref is in reset, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write (refused and accepted), all 32 fault_in inputs confirmed in one cycle with one log entry holding all of them, every pairing of a step or slew with a busy unit, slews of zero and of a negative amount, kind 3 refused and kind 0 accepted while busy, a step dropped by a clk_ref reset before its apply tick, and a step accepted while clk_ref is stopped and applied once it runs
+   * - top_cov_op_resets
+     - A step of zero, and slews ended early by a clk_ref reset and by a clk_sys reset, each done within its limit (known failure of the time model, see the known issues)
    * - top_cov_states
-     - With a lockout of one slot and SLEW_RATE 16, so that the offset decays slowly: clk_sys stalls in holdover, lockout and ready after a manual switch, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after the failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. The select must be back on the primary after every clk_sys reset
+     - With a lockout of three slots, SLEW_RATE 16, so that the offset decays slowly, and fault_in[0] set to the failover reaction alone, which holds the controller in holdover while it is high: clk_sys stalls in holdover, lockout and ready, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after a failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. Holdover, lockout, ready and both distrusted must be reached whenever the test asks for them, and the select must be back on the primary after every clk_sys reset. The events while the offset decays are skipped when the failback leaves no offset (known failure, see the known issues)
 
 
 These top-level tests are planned and do not exist yet: top_detect_fast,
