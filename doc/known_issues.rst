@@ -69,15 +69,18 @@ CI.
        crossing or its checker is wrong across a clk_sys reset is open.
    * - top_cov_op_resets
      - The time model fails on a step of zero, which the specification accepts as a step that
-       changes nothing, and it keeps expecting a slew after a clk_ref reset or a clk_sys reset
-       has ended it (Timebase operations). The design ends both slews, as the specification
-       says. The model is wrong in both cases and has not been fixed yet.
+       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
+       output advances by PRI_INC alone, as the specification says, but the model keeps
+       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
+       end. Seen in the second simulator (seed 220). The model is wrong in the first two
+       points and has not been fixed yet.
    * - top_cov_states
      - In the second simulator (seed 218) the output steps by 234 ns at a failback that follows
        clk_sys stalls of 150 ns on the secondary, against the 40 ns bound of a switch. After a
        clk_sys reset alone on the secondary and a new commit, the checker finds a negative
-       output advance in the cycles around the next failover. The time model also rejects the output of some switch cycles,
-       as in top_failover_states. Whether the design or the checker is wrong is open.
+       output advance in the cycles around the next failover. The time model also rejects the
+       output of some switch cycles. Whether the design or the checker is wrong is open, and
+       the Verilator run was not finished within the session.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
