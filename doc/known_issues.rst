@@ -63,8 +63,9 @@ CI.
        the model or the design is wrong is open. They are listed in KNOWN_FAIL_ALT.
    * - top_cov_held
      - The test holds a transfer of each register class over 29 clk_sys resets about 1 us
-       apart. In the second simulator the bound checker of the snapshot crossing reports
-       snap_valid high for longer than one cycle at 2 of the resets (seed 219), while the
+       apart. In both simulators the bound checker of the snapshot crossing reports snap_valid
+       high for longer than one cycle at the reset near 11.2 us (seed 219). In the second
+       simulator, which runs on after it, the same comes at a second reset, and the
        scoreboard, the output checker and the time model agree with the design. Whether the
        crossing or its checker is wrong across a clk_sys reset is open.
    * - top_cov_op_resets
@@ -72,7 +73,7 @@ CI.
        changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
        output advances by PRI_INC alone, as the specification says, but the model keeps
        expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
-       end. Seen in the second simulator (seed 220). The model is wrong in the first two
+       end. Seen in both simulators (seed 220). The model is wrong in the first two
        points and has not been fixed yet.
    * - top_cov_states
      - In the second simulator (seed 218) the output steps by 234 ns at a failback that follows
