@@ -76,12 +76,11 @@ CI.
        end. Seen in both simulators (seed 220). The model is wrong in the first two
        points and has not been fixed yet.
    * - top_cov_states
-     - In the second simulator (seed 218) the output steps by 234 ns at a failback that follows
+     - In both simulators (seed 218) the output steps by 234 ns at a failback that follows
        clk_sys stalls of 150 ns on the secondary, against the 40 ns bound of a switch. After a
        clk_sys reset alone on the secondary and a new commit, the checker finds a negative
        output advance in the cycles around the next failover. The time model also rejects the
-       output of some switch cycles. Whether the design or the checker is wrong is open, and
-       the Verilator run was not finished within the session.
+       output of some switch cycles. Whether the design or the checker is wrong is open.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
