@@ -42,6 +42,26 @@ CI.
        (armed, last sequence 1) at cycle 69,860, and the design shows no alarm there for
        511 compares. Whether the model or the design is wrong is open. The other five
        freshness tests pass.
+   * - top_cov_held
+     - The test holds a transfer of each register class over 29 clk_sys resets about 1 us
+       apart. In both simulators the bound checker of the snapshot crossing reports snap_valid
+       high for longer than one cycle at the reset near 11.2 us (seed 219). In the second
+       simulator, which runs on after it, the same comes at a second reset, and the
+       scoreboard, the output checker and the time model agree with the design. Whether the
+       crossing or its checker is wrong across a clk_sys reset is open.
+   * - top_cov_op_resets
+     - The time model fails on a step of zero, which the specification accepts as a step that
+       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
+       output advances by PRI_INC alone, as the specification says, but the model keeps
+       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
+       end. Seen in both simulators (seed 220). The model is wrong in the first two
+       points and has not been fixed yet.
+   * - top_cov_states
+     - In both simulators (seed 218) the output steps by 234 ns at a failback that follows
+       clk_sys stalls of 150 ns on the secondary, against the 40 ns bound of a switch. After a
+       clk_sys reset alone on the secondary and a new commit, the checker finds a negative
+       output advance in the cycles around the next failover. The time model also rejects the
+       output of some switch cycles. Whether the design or the checker is wrong is open.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary
@@ -288,16 +308,21 @@ These behaviours are known and are not covered by a failing test.
        kept it, as the specification says for a fault whose level stays high. The commit
        therefore clears cfg_sensitive of faults 3 to 6.
    * - Coverage
-     - ``make coverage`` meets 90% of lines and branches overall (see the verification
-       plan), but these files stay below it: wtb_cfg_sets (70.0% of
-       branches), wtb_servo (85.7% of branches), wtb_lost_ref (78.9% of lines), wtb_detector
-       (87.2% of lines) and wtb_op_ctrl (88.5% of lines). 255 of 441 cover bins are hit. The misses are
-       mostly crosses: cg_transfer (APB kind by address class, response and wait states),
-       cg_fault (fault numbers and reactions), cg_clock (clock events by failover state) and
-       cg_op. cg_time_model hits 1 of its 64 bins, because the time model that feeds its new
-       bins was not merged into the run, and neither were the new rollback bins. The tests that
-       force signals inside the design and the known failing top_servo_model are not counted.
-       No exclusion is made besides the bound checkers of rtl/chk/.
+     - The figures of the verification plan were measured on the previous release's tree:
+       97.5% of lines and 95.7% of branches overall, with wtb_cfg_sets (70.0% of branches),
+       wtb_servo (85.7% of branches), wtb_lost_ref (78.9% of lines), wtb_detector (87.2% of
+       lines) and wtb_op_ctrl (88.5% of lines) below 90%, and 255 of 441 cover bins. That
+       count was low for two reasons found since. cg_time_model had 64 automatic bins over the
+       whole integer range, so every event fell into the first one (it now has one bin per
+       event). The crosses of cg_transfer and cg_clock held bins that no stimulus can reach,
+       which are now left out with their reasons. The tests top_cov_held, top_cov_bus,
+       top_cov_op_resets and top_cov_states were added for the reachable misses, and the unit
+       tests of the register unit, the detector, the lost-clock check and the servo joined the
+       run. ``make coverage`` was not completed on this tree, because the coverage builds and
+       112 runs did not finish within the session on the shared machine, so no figure of this
+       tree is given. A known failing test is run but not merged, so top_cov_held,
+       top_cov_op_resets and top_cov_states add nothing until they pass. The tests that force
+       signals inside the design are not counted.
        In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
        function counted no hit in the line coverage, even in regs_commit, which checks every
        refusal code. These functions now assign in each arm and return once. The lines missed
@@ -306,9 +331,7 @@ These behaviours are known and are not covered by a failing test.
        clamp of a slot deviation above 2^24 - 1 and the two saturations of the phase sum. The
        phase sum saturates only when a deviation far outside the clock range lasts much longer
        than any test runs. The count difference wraps across a clk_sys reset, which may reach
-       the deviation clamp in the top-level tests, but this was not checked. The figures of
-       this row were measured before these changes, and ``make coverage`` was not run again
-       on them.
+       the deviation clamp in the top-level tests, but this was not checked.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000

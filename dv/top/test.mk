@@ -84,6 +84,10 @@ $(eval $(call top_test,fresh_resets,207,400000))
 $(eval $(call top_test,fresh_failover,208,400000))
 $(eval $(call top_test,opt_minimal,211,1500000,$$(TOP_MINIMAL_VFLAGS)))
 $(eval $(call top_test,selftest_rule,216,400000))
+$(eval $(call top_test,cov_held,219,1000000))
+$(eval $(call top_test,cov_bus,217,3000000))
+$(eval $(call top_test,cov_op_resets,220,2000000))
+$(eval $(call top_test,cov_states,218,2000000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
@@ -126,12 +130,15 @@ top_commit_random_long:
 # part of the design's file list. The tests that force signals inside the design stay out,
 # because a forced net is covered by the force and not by the design's own inputs.
 #
-# The top-level tests reach the freshness monitors, the self-test, the lockstep copies and the
-# event crossing least, so the unit tests of those units are added. A known failing test runs,
-# but its data is not merged.
+# The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
+# event crossing, the register unit, the detector, the lost-clock check and the servo least, so
+# the unit tests of those units are added, except the register tests that force a net and the
+# one on the minimal build. A known failing test runs, but its data is not merged.
 COV_DIR        := $(BUILD_DIR)/coverage
 COV_FLAGS      := --coverage-line --coverage-user
-COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS))
+COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS)) \
+	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
+	lost_ref servo_%,$(TESTS)))
 COV_TESTS      ?= $(filter top_%,$(TESTS)) $(COV_UNIT_TESTS)
 
 # One coverage build per top-level flag set, and one per unit testbench, named after its first
@@ -196,7 +203,8 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; \
 	echo "coverage of $$(echo $$merged | wc -w) tests, merged in $(COV_DIR)/merged.dat"; \
-	dv/top/cov_report.py $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
+	dv/top/cov_report.py --file-list $(RTL_F) --exclusions dv/top/cov_exclusions.tsv \
+	  $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
 	exit $$status
 
