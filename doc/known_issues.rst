@@ -45,6 +45,16 @@ CI.
        switch cycle (a manual switch in top_fresh_timebase, a failback in top_failover_states).
        A model that follows the settled rule passes both tests but was written too late to run
        through every top-level test for this release.
+   * - top_fo_refreset, top_fo_both
+     - The failover model and the design disagree on two points, and the specification decides
+       for the model. The design drops tb_valid during a clk_ref reset while the output is on the
+       primary, where the specification says that a failed secondary changes nothing on the
+       output (top_fo_refreset, about 500 cycles in a reset of 1,516 ns). The design also moves
+       the controller from lockout or ready back to holdover when clk_ref is declared lost or is
+       reset, although the controller table leaves these states only on a failover request, a
+       clk_sys fault with failover, a band excursion or the gate. Both are with the designers.
+       In top_fo_refreset the time model also finds an output advance at a switch in a
+       clk_ref stall that no reading of the interpolator gives, as in top_failover_states.
    * - top_interp_clamp
      - With the output on the secondary and clk_sys 3% fast, the test raises PRI_INC by 3%.
        From then on the time model's interpolator tracker finds output advances of 2.8373 ns and
@@ -206,14 +216,24 @@ These behaviours are known and are not covered by a failing test.
        operation and a configuration change are checked only for a forward-moving output. The
        position of the tick load in the output (13 or 14 cycles after the clk_ref edge) was
        measured on the design. The failover states are checked for legal moves and the lockout
-       length, but not predicted from the fault levels, because the top-level model has no fault
-       unit. A slew that is running when the output returns to the primary is followed only
+       length here. The top_fo tests predict them from the fault levels with the failover model
+       (see Failover model at the top level). A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
        The servo's trim per slot, the holdover restore and the base correction are modelled
        only in the servo and holdover model tests (see Servo at the top level). As a
        probe, mutant row m017 (a deliberate test bug in the interpolator's distance flag) was
        applied to a copy of the design, and top_clamp_decay still passed on it, so the model
        does not yet catch that fault at the top level.
+   * - Failover model at the top level
+     - The failover model runs only in the four top_fo tests, which keep to nominal clocks and
+       have no detector, band or guard fault. It has no cross-check, so a band excursion and the
+       band fault are not predicted, and the request held over an outage is only ever a fault_in
+       request. Detector confirmations as a failover cause, clk_sys resets and clk_sys stalls are
+       not run with it. Its windows are one cycle wider on each side than the specification's
+       latencies. Where the specification leaves open whether the slot tick at which a held
+       request ends counts as low, and whether an outage breaks a low slot, the model accepts
+       either. The gate is taken to stay shut while clk_ref is away and to open during the hold
+       when the held request is low, which the specification does not state.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

@@ -250,6 +250,69 @@ clamp value is counted as a held clamp. While a configuration change, a step or
 a slew is in progress, the offset moves of both slew steps, a paused decay and a
 changed increment at every tick are accepted.
 
+Failover controller model
+-------------------------
+
+The class wtb_fo_model (package wtb_model_fo_pkg) predicts the failover
+controller's state from what the testbench drives, and compares it with
+tb_status in every clk_sys cycle of the top_fo tests. Its inputs are the
+fault_in levels as the reference model synchronizes them, the reaction words of
+the active set, the requested source that the reference model keeps from CTRL
+writes and from loads of FO_CTRL.sel_secondary, access violations (fault 11)
+that the test reports when their transfer ends, the clk_ref reset pin, and the
+clk_ref loss that the test declares.
+
+The fault unit's failover request is the OR of the enabled fault_in inputs with
+the failover reaction, two clk_ref edges after the synchronizer output, which is
+the bundle of the tick after the status edge. After a clk_ref reset the request
+stays low until clk_ref loads the active set at tick 1,024. At every tick the
+model steps the controller table. The holdover moves to re-phase once two
+observed slot ticks in a row had the request low with no request between them,
+the next tick with a valid bundle leads to settle and lockout, FO_CTRL.lockout
+slot ticks to ready, and the gate back to the primary. The low slots are
+followed in every state, as the design does, so a holdover that starts after a
+whole low slot (a manual switch in normal operation) goes on to the re-phase at
+the next tick. A request held over a clk_ref outage stays in force for
+``2^(W-10) + 2`` valid slot ticks after clk_ref returns.
+
+tb_status shows four groups of states (primary, holdover with re-phase and
+settle, lockout, ready). Each predicted move must show within a window of
+clk_sys cycles, counted as the testbench counts edges:
+
+=================================  ===========  =========================================
+Origin                             Window       Reason
+=================================  ===========  =========================================
+Tick with the request or slot      13 to 16     Observed at edge 3 or 4, status 10 later
+clk_sys fault or CTRL switch       11 to 13     Status 11 after the request
+Load of sel_secondary              14 to 17     Observed, then as a CTRL switch
+Re-phase tick to lockout           17 to 21     Tick window, settle of 4 cycles
+=================================  ===========  =========================================
+
+The edges are counted from the clk_ref edge or from the edge that ends the
+transfer, and tb_status is sampled one edge after it changes. A gate that opens
+gets one cycle more. Outside these windows the shown group must equal the
+prediction. The windows keep one cycle each side of the specification's figures
+for the sampling of the two clocks. The report gives the latencies that were
+seen for each origin.
+
+Where the specification leaves an order open, the model keeps one reading for
+each choice and drops those that the output contradicts. It fails only when no
+reading fits. These choices are:
+
+* whether the slot tick at which a held request ends counts as low
+* whether a clk_ref outage in the middle of a low slot breaks it.
+
+While the output is on the secondary and clk_ref has been away for more than 40
+cycles, both_bad must be set and tb_valid low. On the primary both_bad is never
+set, and tb_valid stays high while only clk_ref is away. Once clk_ref has run
+again for 44 ticks, both_bad must be clear.
+
+The tests keep clk_sys requests between slot positions 64 and 900, so that the
+model knows their order against the slot ticks, and run with nominal clocks. The
+detector, the band and the monotonic guard are causes of a failover that the
+model does not predict, so each test ends by checking that none of them was
+confirmed. The model's moves are sampled in its own covergroup (cg_fo_model).
+
 Scoreboard of the transfers
 ---------------------------
 
@@ -468,6 +531,14 @@ build except top_minimal.
      - clk_sys 3% fast on the secondary, then PRI_INC 3% up, so that seven cycles pass the next tick's value: the clamp held and loaded exactly at least 100 times, no guard hold, no fault 12 (a known failure, see the known issues)
    * - top_failover_states
      - Every move of the failover controller with an access violation (fault 11 with failover) as the cause: primary to holdover to lockout, lockout back to holdover on a new fault, failback, then a request for the secondary held in ready, ready back to holdover on a new fault, and failback on the request for the primary, each move counted by the time model. Holdover to ready needs a lockout of 0, which a commit refuses, so it is not run (a known failure, see the known issues)
+   * - top_fo_predict
+     - Six fault_in inputs with random reaction words, half with failover, driven with random pulses of 2 to 40 ticks and levels of 300 to 2,500 ticks, manual switches both ways, commits of FO_CTRL.sel_secondary with a new lockout, and access violations with the failover reaction, inside and outside the lockout: every state of the controller predicted by the failover model in every cycle
+   * - top_fo_flap
+     - One failover input high for 100 to 900 ticks and low for 600 to 1,600 ticks, 24 times: each rise logged exactly once, every failback at least one slot plus the lockout after the last fall, states predicted by the failover model
+   * - top_fo_both
+     - A clk_ref stall and a clk_ref reset of 2 to 6 us a few ticks after a failover request, and again after a manual switch: both_bad set, tb_valid low and tb_time frozen while clk_ref is away, the output resuming from the frozen value without the outage, the held request, states predicted by the failover model
+   * - top_fo_refreset
+     - A clk_ref reset and a stall in the primary, holdover (input high across the outage, and input falling in it), re-phase, lockout and ready states, with a ref-window read right after each reset: the held request, the hold of three slot ticks and the moves after it predicted by the failover model, tb_valid high on the primary throughout
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole

@@ -5,6 +5,8 @@
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
 KNOWN_FAIL += top_fresh_timebase  # the time model expects the new source's advance in the switch cycle, the specification the old one's
 KNOWN_FAIL += top_failover_states  # the time model expects the new source's advance in the failback cycle, the specification the old one's
+KNOWN_FAIL += top_fo_refreset  # the design drops tb_valid on the primary during a clk_ref reset and leaves the lockout at a clk_ref outage
+KNOWN_FAIL += top_fo_both  # the design leaves the lockout at a clk_ref outage after a manual switch
 KNOWN_FAIL += top_interp_clamp  # the time model loses the interpolator after PRI_INC rises by 3% on the secondary, cause open
 KNOWN_FAIL_ALT += top_holdover top_minimal_holdover top_holdover_model_slow  # time model: an output advance of 0.5555 ns fits no interpolator reading, cause open
 KNOWN_FAIL_ALT += top_ref_reset random_start.top_ref_reset top_ref_stall top_random_mix  # time model: as above, after a clk_ref reset or stall

@@ -6,6 +6,7 @@ module tb_top;
   import wtb_model_pkg::*;
   import wtb_model_time_pkg::*;
   import wtb_model_servo_pkg::*;
+  import wtb_model_fo_pkg::*;
   import wtb_top_tb_pkg::*;
   import wtb_top_cov_pkg::*;
   import wtb_top_rand_pkg::*;
@@ -114,6 +115,7 @@ module tb_top;
   // Testbench state
   wtb_model    model;
   wtb_time_scoreboard tsb;
+  wtb_fo_model fo;
   apb_agent    agent;
   top_coverage cov;
   int unsigned seed;
@@ -170,6 +172,7 @@ module tb_top;
         model.sample_pins({safe_state, reset_req, nmi, irq});
         model.ref_edge(fault_in);
         if (tsb != null) tsb.ref_tick(model.tick);
+        if (fo != null) fo.ref_edge(model.tick);
         if (cov != null) cov.model_edge_after();
         if (model.tick == confirm_tick_due) confirm_sys_cycle = dut.u_chk.sys_cycle;
         if (model.tick % SLOT_TICKS == 0) begin
@@ -232,6 +235,21 @@ module tb_top;
   always @(negedge rst_sys_n) if (tsb != null) tsb.sys_reset();
 
   always @(negedge rst_ref_n) if (tsb != null) tsb.ref_reset();
+
+  // Failover controller model, every clk_sys cycle
+  always @(posedge clk_sys) begin
+    if (fo != null && rst_sys_n) begin
+      if (model.ref_declared && !fo.ref_declared) fo.outage_begin(1'b0);
+      if (!model.ref_declared && fo.ref_declared) fo.outage_end(1'b0, model.tick);
+      fo.sys_edge(tb_status, tb_valid);
+    end
+  end
+
+  always @(negedge rst_sys_n) if (fo != null) fo.sys_reset();
+
+  always @(negedge rst_ref_n) if (fo != null) fo.outage_begin(1'b1);
+
+  always @(posedge rst_ref_n) if (fo != null) fo.outage_end(1'b1, 0);
 
   // Coverage sampling
   always @(posedge clk_sys)
@@ -469,6 +487,7 @@ module tb_top;
   `include "tb_top_commit_tests.svh"
   `include "tb_top_servo_tests.svh"
   `include "tb_top_time_tests.svh"
+  `include "tb_top_fo_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -479,6 +498,7 @@ module tb_top;
     process::self().srandom(seed);
     model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP);
     tsb = new(model);
+    fo = new(model);
     agent = new(apb, model, seed);
     cov = new(model);
     agent.board.cov = cov;
@@ -526,6 +546,10 @@ module tb_top;
       "grace_end": test_grace_end();
       "interp_clamp": test_interp_clamp();
       "failover_states": test_failover_states();
+      "fo_predict": test_fo_predict();
+      "fo_flap": test_fo_flap();
+      "fo_both": test_fo_both();
+      "fo_refreset": test_fo_refreset();
       default: begin
         bit known;
         run_optv_test(test_name, known);
@@ -539,11 +563,12 @@ module tb_top;
     int total_checks;
     int total_errors;
     optv_final_check();
-    total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks;
-    total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors;
+    total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks + (fo.enabled ? fo.checks : 0);
+    total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors + fo.errors;
     $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",
              checks, agent.board.checks, dut.u_chk.checks, agent.transfers);
     tsb.report();
+    if (fo.enabled) fo.report();
     $display("output: switches %0d, max discontinuity %.3f ns, rate bound against the crystal exceeded by at most %.3f ns",
              dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns, tsb.max_rate_error_ns);
     if (total_errors == 0 && total_checks > 0) $display("TEST PASSED: %s, %0d checks", test_name, total_checks);

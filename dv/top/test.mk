@@ -5,7 +5,7 @@
 # 64 disciplined slots and a detector confirmation. The others run under 90 s each. The runs below
 # TESTS are outside CI.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
-	dv/model/wtb_model_servo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
+	dv/model/wtb_model_servo_pkg.sv dv/model/wtb_model_fo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/model/wtb_fresh_model_pkg.sv \
 	dv/top/wtb_top_fresh_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
@@ -64,6 +64,10 @@ $(eval $(call top_test,holdover_model_fast,152,3000000,,holdover_model))
 top_holdover_model_fast_ARGS += +fault=fast
 $(eval $(call top_test,interp_clamp,137,4000000))
 $(eval $(call top_test,failover_states,138,8000000))
+$(eval $(call top_test,fo_predict,161,3000000))
+$(eval $(call top_test,fo_flap,162,3000000))
+$(eval $(call top_test,fo_both,163,2000000))
+$(eval $(call top_test,fo_refreset,164,4000000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))

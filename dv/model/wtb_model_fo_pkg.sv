@@ -1,0 +1,738 @@
+// Failover controller model and its scoreboard against tb_status
+package wtb_model_fo_pkg;
+  timeunit 1ns; timeprecision 1ps;
+
+  import wtb_model_pkg::*;
+  import wtb_model_time_pkg::*;
+
+  // Latency windows in clk_sys edges as the testbench counts them. The tick is observed at the
+  // third or fourth clk_sys edge after its clk_ref edge (2 to 3 cycles later), tb_status shows a
+  // move 10 cycles after the observing cycle or 11 after a clk_sys request, and the testbench
+  // samples tb_status one edge later. One cycle each side covers the sampling of the two clocks.
+  localparam int OBSERVE_FIRST = 3;
+  localparam int OBSERVE_LAST = 4;
+  localparam int SAMPLE_DELAY = 1;
+  localparam int SLACK = 1;
+  localparam int TICK_FIRST = OBSERVE_FIRST + 10 + SAMPLE_DELAY - SLACK;
+  localparam int TICK_LAST = OBSERVE_LAST + 10 + SAMPLE_DELAY + SLACK;
+  localparam int SYS_FIRST = 11 + SAMPLE_DELAY - SLACK;
+  localparam int SYS_LAST = 11 + SAMPLE_DELAY + SLACK;
+  // A request that clk_sys takes from a load is a clk_sys request in the cycle that observes the
+  // announcing tick.
+  localparam int LOAD_FIRST = OBSERVE_FIRST + SYS_FIRST;
+  localparam int LOAD_LAST = OBSERVE_LAST + SYS_LAST;
+  // the settle state adds 4 cycles and waits for the reloaded primary
+  localparam int SETTLE_FIRST = 4;
+  localparam int SETTLE_LAST = 5;
+  localparam int CANDIDATES_MAX = 32;
+  // After a clk_ref reset the first snapshot (tick 16) seeds the secondary, which is valid four
+  // cycles after it arrives. After a stall the next snapshot reseeds it.
+  localparam int RESEED_TICKS_MIN = 17;
+  localparam int RESEED_TICKS_MAX = 44;
+  localparam int STALL_RESEED_TICKS_MAX = 24;
+  // clk_sys cycles per tick at 3% between the clocks
+  localparam int TICK_CYCLES_MAX = 8;
+  // both_bad and tb_valid are checked only this far from the edges of a clk_ref outage
+  localparam int OUTAGE_SETTLE_CYCLES = 40;
+
+  typedef enum int {
+    CTL_PRIMARY,
+    CTL_HOLDOVER,
+    CTL_REPHASE,
+    CTL_SETTLE,
+    CTL_LOCKOUT,
+    CTL_READY
+  } ctl_state_e;
+
+  // Predicted moves and the controller state at a clk_ref outage, for coverage
+  typedef enum int {
+    MOVE_FAULT_TO_HOLDOVER,
+    MOVE_SYS_FAULT_TO_HOLDOVER,
+    MOVE_MANUAL_TO_HOLDOVER,
+    MOVE_LOAD_TO_HOLDOVER,
+    MOVE_HOLDOVER_TO_REPHASE,
+    MOVE_REPHASE_TO_SETTLE,
+    MOVE_SETTLE_TO_LOCKOUT,
+    MOVE_LOCKOUT_TO_READY,
+    MOVE_LOCKOUT_TO_HOLDOVER,
+    MOVE_READY_TO_HOLDOVER,
+    MOVE_READY_TO_PRIMARY,
+    MOVE_HELD_OVER_OUTAGE,
+    MOVE_RESET_IN_PRIMARY,
+    MOVE_RESET_IN_HOLDOVER,
+    MOVE_RESET_IN_REPHASE,
+    MOVE_RESET_IN_LOCKOUT,
+    MOVE_RESET_IN_READY,
+    MOVE_STALL_IN_PRIMARY,
+    MOVE_STALL_IN_HOLDOVER,
+    MOVE_STALL_IN_REPHASE,
+    MOVE_STALL_IN_LOCKOUT,
+    MOVE_STALL_IN_READY
+  } fo_move_e;
+
+  function automatic fo_state_e view_of_state(ctl_state_e state);
+    case (state)
+      CTL_PRIMARY: return FO_PRIMARY;
+      CTL_LOCKOUT: return FO_LOCKOUT;
+      CTL_READY: return FO_READY;
+      default: return FO_HOLDOVER;
+    endcase
+  endfunction
+
+  // What a move's window is counted from
+  typedef enum int {
+    FROM_TICK,
+    FROM_SYS,
+    FROM_LOAD,
+    FROM_SETTLE
+  } origin_e;
+
+  // A move the output must show within a window of clk_sys cycles
+  typedef struct {
+    fo_state_e   view;
+    origin_e origin;
+    longint  base;
+    longint  first;
+    longint  last;
+    string   cause;
+  } expect_t;
+
+  // One reading of the controller. Where the specification leaves an order open, the model keeps
+  // one candidate per reading and drops those that the output contradicts.
+  class wtb_fo_candidate;
+    ctl_state_e state;
+    // observed slot ticks in a row with the request low, and no request between them
+    int         low_slots;
+    int         lockout_count;
+    longint     rephase_tick;
+    bit         hold_active;
+    bit         held_request;
+    int         hold_left;
+    bit         end_low;
+    fo_state_e      shown;
+    fo_state_e      last_view;
+    expect_t    pending[$];
+    string      label;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      state = CTL_PRIMARY;
+      low_slots = 0;
+      lockout_count = 0;
+      rephase_tick = -1;
+      hold_active = 1'b0;
+      held_request = 1'b0;
+      hold_left = 0;
+      end_low = 1'b0;
+      shown = FO_PRIMARY;
+      last_view = FO_PRIMARY;
+      pending.delete();
+    endfunction
+
+    function wtb_fo_candidate copy(string suffix);
+      wtb_fo_candidate other;
+      other = new();
+      other.state = state;
+      other.low_slots = low_slots;
+      other.lockout_count = lockout_count;
+      other.rephase_tick = rephase_tick;
+      other.hold_active = hold_active;
+      other.held_request = held_request;
+      other.hold_left = hold_left;
+      other.end_low = end_low;
+      other.shown = shown;
+      other.last_view = last_view;
+      other.pending = pending;
+      other.label = {label, suffix};
+      return other;
+    endfunction
+
+    function bit same_as(wtb_fo_candidate other);
+      if (state != other.state || low_slots != other.low_slots || lockout_count != other.lockout_count ||
+          rephase_tick != other.rephase_tick || hold_active != other.hold_active ||
+          held_request != other.held_request || hold_left != other.hold_left || shown != other.shown ||
+          last_view != other.last_view || pending.size() != other.pending.size())
+        return 1'b0;
+      foreach (pending[i])
+        if (pending[i].view != other.pending[i].view || pending[i].first != other.pending[i].first ||
+            pending[i].last != other.pending[i].last)
+          return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Record a move and the window in which tb_status must show it
+    function void move_to(ctl_state_e next, origin_e origin, longint base, longint extra, string cause);
+      fo_state_e view;
+      expect_t item;
+      state = next;
+      view = view_of_state(next);
+      if (view == last_view) return;
+      last_view = view;
+      item.view = view;
+      item.origin = origin;
+      item.base = base;
+      item.cause = cause;
+      case (origin)
+        FROM_TICK: begin
+          item.first = base + TICK_FIRST;
+          item.last = base + TICK_LAST;
+        end
+        FROM_SYS: begin
+          item.first = base + SYS_FIRST;
+          item.last = base + SYS_LAST;
+        end
+        FROM_LOAD: begin
+          item.first = base + LOAD_FIRST;
+          item.last = base + LOAD_LAST;
+        end
+        default: begin
+          item.first = base + TICK_FIRST + SETTLE_FIRST;
+          item.last = base + TICK_LAST + SETTLE_LAST;
+        end
+      endcase
+      item.last += extra;
+      pending.push_back(item);
+    endfunction
+  endclass
+
+  class wtb_fo_model;
+    wtb_model model;
+    bit       enabled;
+    longint   cycle;
+    int       checks;
+    int       errors;
+    int       reported;
+    bit       trace;
+
+    wtb_fo_candidate candidates[$];
+
+    // what clk_sys sees of clk_ref
+    longint edge_cycle[longint];
+    longint last_edge_cycle;
+    longint last_tick;
+    bit     ref_in_reset;
+    bit     ref_declared;
+    longint outage_end_cycle;
+    longint outage_begin_cycle;
+    bit     outage_seen;
+    bit     ref_reset_config;
+    longint valid_min_tick;
+    longint valid_from_tick;
+    bit     requested_secondary;
+
+    // failover request of the fault unit, live inputs two edges back reach the bundle
+    bit     live_history[2];
+    bit     bundle_request;
+
+    // results
+    int     moves[fo_move_e];
+    // cycles from the origin of a move to the cycle that showed it, by origin
+    longint latency_min[origin_e];
+    longint latency_max[origin_e];
+    // the cycle from which the scoreboard judges again after a mismatch
+    longint quiet_until;
+    logic [5:0] previous_status;
+    int     forks;
+    int     dropped;
+    int     both_bad_checks;
+    int     outages;
+    longint mismatch_cycles;
+    longint mismatch_outage;
+
+    covergroup cg_fo_model with function sample (fo_move_e move);
+      cp_move : coverpoint move;
+    endgroup
+
+    function new(wtb_model handle);
+      wtb_fo_candidate first;
+      cg_fo_model = new();
+      model = handle;
+      enabled = 1'b0;
+      cycle = 0;
+      checks = 0;
+      errors = 0;
+      reported = 0;
+      forks = 0;
+      dropped = 0;
+      both_bad_checks = 0;
+      outages = 0;
+      mismatch_cycles = 0;
+      mismatch_outage = -2;
+      trace = $test$plusargs("fo_trace");
+      last_edge_cycle = -1;
+      last_tick = 0;
+      ref_in_reset = 1'b0;
+      ref_declared = 1'b0;
+      outage_begin_cycle = -1;
+      outage_end_cycle = -1;
+      outage_seen = 1'b0;
+      ref_reset_config = 1'b0;
+      valid_from_tick = RESEED_TICKS_MAX;
+      requested_secondary = 1'b0;
+      valid_min_tick = RESEED_TICKS_MIN;
+      quiet_until = -1;
+      previous_status = '0;
+      live_history = '{1'b0, 1'b0};
+      bundle_request = 1'b0;
+      first = new();
+      first.label = "main";
+      candidates.push_back(first);
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      reported++;
+      if (reported <= 20) $display("ASSERTION FAILED: failover model: %s at %0t", message, $realtime);
+    endfunction
+
+    function void note(string message);
+      if (trace) $display("fo model %0t cycle %0d: %s", $realtime, cycle, message);
+    endfunction
+
+    function void count_move(fo_move_e move);
+      if (!enabled) return;
+      note(move.name());
+      if (!moves.exists(move)) moves[move] = 0;
+      moves[move]++;
+      cg_fo_model.sample(move);
+    endfunction
+
+    // Faults whose confirmation in clk_ref raises the failover request, as clk_ref sees the set
+    function bit live_request();
+      logic [31:0] mask;
+      if (ref_reset_config) return 1'b0;
+      for (int i = 0; i < 32; i++) mask[i] = model.fault_cfg(32 + i)[0] && model.fault_cfg(32 + i)[5];
+      return |(model.fault_in_sync[1] & mask);
+    endfunction
+
+    // Observed slot ticks the controller keeps the held request for, from the slow window
+    function int hold_slots();
+      int window;
+      window = int'(model.active[cfg_index(A_DET_WIN)][12:8]);
+      if (window < 10 || window > 16) window = 16;
+      return (1 << (window - 10)) + 2;
+    endfunction
+
+    function int lockout_slots();
+      return int'(model.active[cfg_index(A_FO_CTRL)][15:0]);
+    endfunction
+
+    // Split every candidate in two where the specification leaves a choice open
+    function void fork_all(string what);
+      int count;
+      count = candidates.size();
+      if (count * 2 > CANDIDATES_MAX) begin
+        fail($sformatf("more than %0d readings of the controller at %s", CANDIDATES_MAX, what));
+        return;
+      end
+      forks++;
+      for (int i = 0; i < count; i++) candidates.push_back(candidates[i].copy({"/", what}));
+    endfunction
+
+    //
+    // Inputs from the testbench
+    //
+
+    // clk_ref edge with the logic running, after the reference model has taken it
+    function void ref_edge(longint tick);
+      bit request;
+      bit slot;
+      edge_cycle[tick] = cycle;
+      last_tick = tick;
+      edge_cycle.delete(tick - 64);
+      last_edge_cycle = cycle;
+      // clk_ref loads the clk_sys active set at its first slot boundary after a reset
+      if (tick == SLOT_TICKS) ref_reset_config = 1'b0;
+
+      // a load that changed the requested source was seen by clk_sys at the previous tick
+      if (model.requested_secondary != requested_secondary && tick >= 1) begin
+        requested_secondary = model.requested_secondary;
+        manual_request(requested_secondary, edge_reference(tick - 1), 1'b1, tick - 1);
+      end
+
+      request = live_history[1];
+      live_history[1] = live_history[0];
+      live_history[0] = live_request();
+      bundle_request = request;
+
+      // Where a held request ends at a slot tick in the holdover, that tick may still count as
+      // high or already as low, so both readings are kept.
+      slot = tick % SLOT_TICKS == 0;
+      if (slot && tick >= valid_from_tick && hold_ends_high(candidates[0])) begin
+        int count;
+        count = candidates.size();
+        fork_all($sformatf("hold end at tick %0d", tick));
+        for (int i = count; i < candidates.size(); i++) candidates[i].end_low = 1'b1;
+      end
+      foreach (candidates[i]) observe_tick(candidates[i], tick, request);
+      merge_candidates();
+    endfunction
+
+    // Readings that have come to the same state are one
+    function void merge_candidates();
+      wtb_fo_candidate kept[$];
+      foreach (candidates[i]) begin
+        bit found;
+        found = 1'b0;
+        foreach (kept[j]) if (kept[j].same_as(candidates[i])) found = 1'b1;
+        if (!found) kept.push_back(candidates[i]);
+      end
+      candidates = kept;
+    endfunction
+
+    function bit hold_ends_high(wtb_fo_candidate c);
+      return c.hold_active && c.held_request && c.hold_left == 1 && c.state == CTL_HOLDOVER;
+    endfunction
+
+    function longint edge_reference(longint tick);
+      return edge_cycle.exists(tick) ? edge_cycle[tick] : cycle;
+    endfunction
+
+    // One observed tick and its bundle
+    function void observe_tick(wtb_fo_candidate c, longint tick, bit live);
+      bit     request;
+      bit     slot;
+      bit     hold_ending;
+      longint edge_time;
+      edge_time = edge_reference(tick);
+      slot = tick % SLOT_TICKS == 0;
+      hold_ending = c.hold_active && slot && tick >= valid_from_tick && c.hold_left <= 1;
+      request = live || (c.hold_active && c.held_request && !(hold_ending && c.end_low));
+      c.end_low = 1'b0;
+      // the controller follows the low slots in every state, so a holdover entered after a whole
+      // low slot goes on to the re-phase at once
+      if (request) c.low_slots = 0;
+      else if (slot && c.low_slots < 2) c.low_slots++;
+
+      case (c.state)
+        CTL_PRIMARY: begin
+          if (request) begin
+            c.move_to(CTL_HOLDOVER, FROM_TICK, edge_time, 0, $sformatf("failover request at tick %0d", tick));
+            if (c == candidates[0]) count_move(MOVE_FAULT_TO_HOLDOVER);
+          end
+        end
+        CTL_HOLDOVER: begin
+          if (c.low_slots >= 2) begin
+            c.state = CTL_REPHASE;
+            c.rephase_tick = tick;
+            if (c == candidates[0]) count_move(MOVE_HOLDOVER_TO_REPHASE);
+          end
+        end
+        CTL_REPHASE: begin
+          // the first valid bundle after a clk_ref outage comes at a tick known only to a window
+          if (tick > c.rephase_tick && tick >= valid_min_tick) begin
+            longint late;
+            late = (tick < valid_from_tick) ? longint'(valid_from_tick - tick) * TICK_CYCLES_MAX : 0;
+            c.lockout_count = 0;
+            c.move_to(CTL_LOCKOUT, FROM_SETTLE, edge_time, late, $sformatf("re-phase at tick %0d and settle", tick));
+            if (c == candidates[0]) begin
+              count_move(MOVE_REPHASE_TO_SETTLE);
+              count_move(MOVE_SETTLE_TO_LOCKOUT);
+            end
+          end
+        end
+        CTL_LOCKOUT: begin
+          if (request) begin
+            back_to_holdover(c, edge_time, tick, MOVE_LOCKOUT_TO_HOLDOVER);
+          end else if (slot) begin
+            c.lockout_count++;
+            if (c.lockout_count >= lockout_slots()) begin
+              c.move_to(CTL_READY, FROM_TICK, edge_time, 0,
+                        $sformatf("lockout of %0d slots ends at tick %0d", lockout_slots(), tick));
+              if (c == candidates[0]) count_move(MOVE_LOCKOUT_TO_READY);
+              try_gate(c, FROM_TICK, edge_time, "gate open at the end of the lockout");
+            end
+          end
+        end
+        CTL_READY: begin
+          if (request) begin
+            back_to_holdover(c, edge_time, tick, MOVE_READY_TO_HOLDOVER);
+          end else begin
+            try_gate(c, FROM_TICK, edge_time, $sformatf("gate opens at tick %0d", tick));
+          end
+        end
+        default: ;
+      endcase
+
+      // the held request counts down at observed slot ticks with a valid bundle
+      if (hold_ending || (c.hold_active && slot && tick >= valid_from_tick)) begin
+        c.hold_left--;
+        if (c.hold_left <= 0) begin
+          c.hold_active = 1'b0;
+          c.held_request = 1'b0;
+        end
+      end
+    endfunction
+
+    function void back_to_holdover(wtb_fo_candidate c, longint edge_time, longint tick, fo_move_e move);
+      c.move_to(CTL_HOLDOVER, FROM_TICK, edge_time, 0,
+                $sformatf("failover request in %s at tick %0d", c.state.name(), tick));
+      if (c == candidates[0]) count_move(move);
+    endfunction
+
+    // The gate of the ready state. It opens one cycle after its conditions hold, which the
+    // window takes in.
+    function void try_gate(wtb_fo_candidate c, origin_e origin, longint base, string cause);
+      if (c.state != CTL_READY) return;
+      if (bundle_request || requested_secondary || (c.hold_active && c.held_request)) return;
+      if (ref_in_reset || ref_declared) return;
+      c.move_to(CTL_PRIMARY, origin, base, 1, cause);
+      if (c == candidates[0]) count_move(MOVE_READY_TO_PRIMARY);
+    endfunction
+
+    // A request for a source, from CTRL or from a load
+    function void manual_request(bit secondary, longint base, bit from_load, longint rephase_after);
+      origin_e origin;
+      origin = from_load ? FROM_LOAD : FROM_SYS;
+      note($sformatf("request for the %s%s", secondary ? "secondary" : "primary", from_load ? " by a load" : ""));
+      foreach (candidates[i]) begin
+        wtb_fo_candidate c;
+        c = candidates[i];
+        if (secondary && c.state == CTL_PRIMARY) begin
+          c.move_to(CTL_HOLDOVER, origin, base, 0, from_load ? "load of sel_secondary" : "switch to the secondary");
+          if (c.low_slots >= 2) begin
+            c.state = CTL_REPHASE;
+            c.rephase_tick = rephase_after;
+            if (i == 0) count_move(MOVE_HOLDOVER_TO_REPHASE);
+          end
+          if (i == 0) count_move(from_load ? MOVE_LOAD_TO_HOLDOVER : MOVE_MANUAL_TO_HOLDOVER);
+        end else if (!secondary) begin
+          try_gate(c, origin, base, from_load ? "load of sel_primary opens the gate" : "switch to the primary opens the gate");
+        end
+      end
+    endfunction
+
+    // A clk_sys fault with the failover reaction, whose level rose in this cycle
+    function void sys_fault_event(int fault);
+      if (!(model.fault_cfg(fault)[0] && model.fault_cfg(fault)[5])) return;
+      note($sformatf("clk_sys fault %0d", fault));
+      foreach (candidates[i]) begin
+        wtb_fo_candidate c;
+        c = candidates[i];
+        case (c.state)
+          CTL_PRIMARY, CTL_LOCKOUT, CTL_READY: begin
+            if (i == 0) begin
+              case (c.state)
+                CTL_PRIMARY: count_move(MOVE_SYS_FAULT_TO_HOLDOVER);
+                CTL_LOCKOUT: count_move(MOVE_LOCKOUT_TO_HOLDOVER);
+                default: count_move(MOVE_READY_TO_HOLDOVER);
+              endcase
+            end
+            c.move_to(CTL_HOLDOVER, FROM_SYS, cycle, 0, $sformatf("clk_sys fault %0d", fault));
+            c.low_slots = 0;
+          end
+          CTL_HOLDOVER: c.low_slots = 0;
+          default: fail($sformatf("clk_sys fault %0d in the re-phase, which the test must avoid", fault));
+        endcase
+      end
+    endfunction
+
+    // clk_ref outage: rst_ref_n fell, or clk_sys declared clk_ref lost
+    function void outage_begin(bit reset);
+      fo_move_e move;
+      if (reset) ref_in_reset = 1'b1;
+      else ref_declared = 1'b1;
+      if (outage_seen) return;
+      outage_seen = 1'b1;
+      outages++;
+      outage_begin_cycle = cycle;
+      case (candidates[0].state)
+        CTL_PRIMARY: move = reset ? MOVE_RESET_IN_PRIMARY : MOVE_STALL_IN_PRIMARY;
+        CTL_HOLDOVER: move = reset ? MOVE_RESET_IN_HOLDOVER : MOVE_STALL_IN_HOLDOVER;
+        CTL_LOCKOUT: move = reset ? MOVE_RESET_IN_LOCKOUT : MOVE_STALL_IN_LOCKOUT;
+        CTL_READY: move = reset ? MOVE_RESET_IN_READY : MOVE_STALL_IN_READY;
+        default: move = reset ? MOVE_RESET_IN_REPHASE : MOVE_STALL_IN_REPHASE;
+      endcase
+      count_move(move);
+      note($sformatf("clk_ref %s in state %s, request %0d", reset ? "reset" : "declared lost",
+                     candidates[0].state.name(), bundle_request));
+      // the request of the last observed bundle is kept over the outage
+      foreach (candidates[i]) begin
+        wtb_fo_candidate c;
+        c = candidates[i];
+        c.held_request = bundle_request || (c.hold_active && c.held_request);
+        c.hold_active = 1'b1;
+        c.hold_left = hold_slots();
+        if (c.held_request && i == 0) count_move(MOVE_HELD_OVER_OUTAGE);
+        // the tick count restarts after a reset, so any later valid tick ends the re-phase
+        if (reset && c.state == CTL_REPHASE) c.rephase_tick = -1;
+      end
+      // whether the slot in which clk_ref went away still counts toward a whole low slot is open
+      if (candidates[0].low_slots > 0) begin
+        int count;
+        count = candidates.size();
+        fork_all("outage in a low slot");
+        for (int i = count; i < candidates.size(); i++) candidates[i].low_slots = 0;
+      end
+    endfunction
+
+    // clk_ref runs again: after a reset the tick count restarts with the reset configuration
+    function void outage_end(bit reset, longint tick_now);
+      if (reset) begin
+        ref_in_reset = 1'b0;
+        ref_reset_config = 1'b1;
+        live_history = '{1'b0, 1'b0};
+        valid_min_tick = RESEED_TICKS_MIN;
+        valid_from_tick = RESEED_TICKS_MAX;
+      end else begin
+        ref_declared = 1'b0;
+        valid_min_tick = tick_now + 1;
+        valid_from_tick = tick_now + STALL_RESEED_TICKS_MAX;
+      end
+      if (!ref_in_reset && !ref_declared) begin
+        outage_seen = 1'b0;
+        outage_end_cycle = cycle;
+      end
+      foreach (candidates[i]) candidates[i].hold_left = hold_slots();
+    endfunction
+
+    function void sys_reset();
+      foreach (candidates[i]) candidates[i].reset();
+      while (candidates.size() > 1) void'(candidates.pop_back());
+      requested_secondary = 1'b0;
+    endfunction
+
+    //
+    // Scoreboard, every clk_sys cycle outside the clk_sys reset
+    //
+    function void sys_edge(logic [5:0] status, logic valid);
+      fo_state_e view;
+      string first_failure;
+      wtb_fo_candidate alive[$];
+      cycle++;
+      if (!enabled) return;
+
+      // a switch written on the bus
+      if (model.requested_secondary != requested_secondary) begin
+        requested_secondary = model.requested_secondary;
+        // the transfer completed at the previous edge
+        manual_request(requested_secondary, cycle - 1, 1'b0, last_tick);
+      end
+
+      view = fo_state_of(status);
+      if (trace && status != previous_status) note($sformatf("tb_status %b, tb_valid %0d", status, valid));
+      previous_status = status;
+      if (cycle < quiet_until) return;
+      if (cycle == quiet_until) begin
+        foreach (candidates[i]) begin
+          candidates[i].pending.delete();
+          candidates[i].shown = view_of_state(candidates[i].state);
+          candidates[i].last_view = candidates[i].shown;
+        end
+      end
+      checks++;
+      if (view == FO_ILLEGAL) begin
+        fail($sformatf("tb_status %b is no controller state", status));
+        return;
+      end
+      first_failure = "";
+      foreach (candidates[i]) begin
+        string message;
+        message = judge(candidates[i], view);
+        if (message == "") alive.push_back(candidates[i]);
+        else if (first_failure == "") first_failure = {candidates[i].label, ": ", message};
+      end
+      if (alive.size() == 0) begin
+        fail(first_failure);
+        // Carry on from the model's own state once the output has had time to reach it, so one
+        // mismatch is reported once.
+        while (candidates.size() > 1) void'(candidates.pop_back());
+        candidates[0].pending.delete();
+        candidates[0].shown = view_of_state(candidates[0].state);
+        candidates[0].last_view = candidates[0].shown;
+        quiet_until = cycle + 2 * SLOT_TICKS * TICK_CYCLES_MAX;
+      end else begin
+        if (alive.size() < candidates.size()) dropped += candidates.size() - alive.size();
+        candidates = alive;
+      end
+
+      check_both_bad(status, valid);
+    endfunction
+
+    function void note_latency(expect_t item, fo_state_e view);
+      longint latency;
+      if (view == FO_PRIMARY && item.origin == FROM_SETTLE) return;
+      latency = cycle - item.base;
+      if (!latency_min.exists(item.origin) || latency < latency_min[item.origin]) latency_min[item.origin] = latency;
+      if (!latency_max.exists(item.origin) || latency > latency_max[item.origin]) latency_max[item.origin] = latency;
+    endfunction
+
+    // The output against one reading; returns an empty string when they agree
+    function string judge(wtb_fo_candidate c, fo_state_e view);
+      if (view == c.shown) begin
+        if (c.pending.size() > 0 && cycle > c.pending[0].last)
+          return $sformatf("%s still shown in cycle %0d, expected %s by cycle %0d after %s", view.name(), cycle,
+                           c.pending[0].view.name(), c.pending[0].last, c.pending[0].cause);
+        return "";
+      end
+      foreach (c.pending[i]) begin
+        if (c.pending[i].view == view) begin
+          if (cycle < c.pending[i].first)
+            return $sformatf("%s shown in cycle %0d, not before cycle %0d after %s", view.name(), cycle,
+                             c.pending[i].first, c.pending[i].cause);
+          note_latency(c.pending[i], view);
+          for (int j = 0; j <= i; j++) void'(c.pending.pop_front());
+          c.shown = view;
+          return "";
+        end
+      end
+      return $sformatf("moved from %s to %s in cycle %0d, model in %s", c.shown.name(), view.name(), cycle,
+                       c.state.name());
+    endfunction
+
+    // both_bad and tb_valid where clk_ref is surely away or surely back. A mismatch is reported
+    // at its first cycle in each outage and counted in every cycle.
+    function void check_both_bad(logic [5:0] status, logic valid);
+      bit     surely_away;
+      bit     surely_back;
+      longint silent;
+      silent = (last_edge_cycle < 0) ? 0 : cycle - last_edge_cycle;
+      surely_away = (ref_in_reset || ref_declared) && outage_begin_cycle >= 0 &&
+          cycle - outage_begin_cycle > OUTAGE_SETTLE_CYCLES && silent > OUTAGE_SETTLE_CYCLES;
+      surely_back = !ref_in_reset && !ref_declared && silent < 10 &&
+          (outage_end_cycle < 0 || cycle - outage_end_cycle > OUTAGE_SETTLE_CYCLES +
+           RESEED_TICKS_MAX * TICK_CYCLES_MAX);
+      if (!status[ON_SECONDARY]) begin
+        both_bad_checks++;
+        if (status[BOTH_BAD]) output_mismatch("both_bad set on the primary");
+        if (surely_away && !valid)
+          output_mismatch($sformatf("tb_valid low on the primary %0d cycles into a clk_ref %s", cycle - outage_begin_cycle,
+                                    ref_in_reset ? "reset" : "loss"));
+      end else if (surely_away) begin
+        both_bad_checks++;
+        if (!status[BOTH_BAD]) output_mismatch("both_bad clear on the secondary while clk_ref is away");
+        if (valid) output_mismatch("tb_valid high on the secondary while clk_ref is away");
+      end else if (surely_back) begin
+        both_bad_checks++;
+        if (status[BOTH_BAD]) output_mismatch("both_bad set on the secondary while clk_ref runs");
+      end
+    endfunction
+
+    function void output_mismatch(string message);
+      mismatch_cycles++;
+      if (mismatch_outage != outage_begin_cycle) begin
+        mismatch_outage = outage_begin_cycle;
+        fail(message);
+      end else begin
+        errors++;
+      end
+    endfunction
+
+    function void report();
+      string line;
+      line = "";
+      foreach (moves[m]) line = {line, $sformatf(" %s %0d", m.name(), moves[m])};
+      $display("failover model: %0d checks, %0d errors, %0d forks, %0d readings dropped, %0d outages, %0d both_bad checks",
+               checks, errors, forks, dropped, outages, both_bad_checks);
+      $display("failover model moves:%s", line);
+      if (mismatch_cycles > 0) $display("failover model: both_bad or tb_valid wrong in %0d cycles", mismatch_cycles);
+      foreach (latency_min[o])
+        $display("failover model: moves from %s shown %0d to %0d cycles after their origin", o.name(),
+                 latency_min[o], latency_max[o]);
+    endfunction
+  endclass
+
+endpackage
