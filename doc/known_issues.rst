@@ -54,7 +54,9 @@ CI.
        reset, although the controller table leaves these states only on a failover request, a
        clk_sys fault with failover, a band excursion or the gate. Both are with the designers.
        In top_fo_refreset the time model also finds an output advance at a switch in a
-       clk_ref stall that no reading of the interpolator gives, as in top_failover_states.
+       clk_ref stall that no reading of the interpolator gives, as in top_failover_states. After
+       the first disagreement in a round the failover model waits two slots and carries on from
+       its own state, so the rounds that follow can report further moves that stem from it.
    * - top_interp_clamp
      - With the output on the secondary and clk_sys 3% fast, the test raises PRI_INC by 3%.
        From then on the time model's interpolator tracker finds output advances of 2.8373 ns and

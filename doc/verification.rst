@@ -313,6 +313,13 @@ detector, the band and the monotonic guard are causes of a failover that the
 model does not predict, so each test ends by checking that none of them was
 confirmed. The model's moves are sampled in its own covergroup (cg_fo_model).
 
+On this tree top_fo_predict and top_fo_flap pass in both simulators, with every
+move shown 14 or 15 edges after its tick, 12 after a clk_sys request, 16 after
+a load and 19 after a re-phase tick. top_fo_both and top_fo_refreset fail in
+both simulators on the two disagreements listed in the known issues. In
+top_fo_both the freeze, tb_valid and resume checks pass in the two rounds with a
+fault input.
+
 Scoreboard of the transfers
 ---------------------------
 
