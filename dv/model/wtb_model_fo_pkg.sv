@@ -347,8 +347,10 @@ package wtb_model_fo_pkg;
       // clk_ref loads the clk_sys active set at its first slot boundary after a reset
       if (tick == SLOT_TICKS) ref_reset_config = 1'b0;
 
-      // a load that changed the requested source was seen by clk_sys at the previous tick
-      if (model.requested_secondary != requested_secondary && tick >= 1) begin
+      // A load that changed the requested source was seen by clk_sys at the previous tick, which
+      // is a slot boundary. A CTRL write that the reference model took since the last clk_sys
+      // edge is left to the clk_sys side.
+      if (model.requested_secondary != requested_secondary && tick >= 1 && (tick - 1) % SLOT_TICKS == 0) begin
         requested_secondary = model.requested_secondary;
         manual_request(requested_secondary, edge_reference(tick - 1), 1'b1, tick - 1);
       end
