@@ -1,4 +1,4 @@
-// Top-level test of the synthesized netlist, in plain Verilog
+// Top-level test of a synthesized or routed netlist, in plain Verilog
 `timescale 1ns / 1ps
 
 module tb_gate;
@@ -11,14 +11,18 @@ module tb_gate;
   localparam [11:0] R_LOCK = 12'h008;
   localparam [11:0] R_CTRL = 12'h00C;
   localparam [11:0] R_STATUS = 12'h010;
+  localparam [11:0] R_SYS_IRQ_EN = 12'h018;
   localparam [11:0] R_FAULT_CFG_32 = 12'h280;
   localparam [11:0] ACTIVE_OFS = 12'h300;
+  localparam [11:0] R_FAULT_STATUS_LO = 12'hA00;
   localparam [11:0] R_FAULT_STATUS_HI = 12'hA04;
+  localparam [11:0] R_REF_SCRATCH = 12'hAF0;
   localparam [31:0] ID_VALUE = 32'h5754_4231;
   localparam [31:0] KEY1 = 32'hA5C3_0F96;
   localparam [31:0] KEY2 = 32'h5A3C_F069;
   localparam [31:0] STATUS_PENDING = 32'h10;
   localparam [31:0] STATUS_CODE = 32'hF;
+  localparam [31:0] SYS_IRQ_EN_RESET = 32'h1;
   localparam [95:0] PRI_INC = 96'h02_C71C_71C7;
 
   // fault_in[0] is fault 32: enabled, severity 0, reaction reset_req only
@@ -29,6 +33,16 @@ module tb_gate;
   localparam integer COMMIT_WAIT_POLLS = 400;
   localparam integer RATE_CYCLES = 2000;
   localparam integer WATCHDOG_NS = 400000;
+  localparam integer RESET_REF_CYCLES = 8;
+  localparam integer REF_RETRY_LIMIT = 20;
+  localparam integer REF_TIMEOUT_RESET = 64;
+  localparam integer REF_RESET_SEEN_CYCLES = 8;
+  localparam integer ERROR_LINES = 20;
+
+  // Values written before a reset, told apart from the reset values
+  localparam [31:0] SYS_IRQ_EN_TEST = 32'h7E;
+  localparam [31:0] SCRATCH_BEFORE = 32'h0BAD_CAFE;
+  localparam [31:0] SCRATCH_KEPT = 32'h1234_5678;
 
   reg clk_sys = 1'b0;
   reg clk_ref = 1'b0;
@@ -90,14 +104,22 @@ module tb_gate;
       .tb_status(tb_status)
   );
 
-  task fail(input [8*64-1:0] what);
+  task fail(input [8*72-1:0] what);
     begin
-      $display("ERROR at %t: %0s", $realtime, what);
+      if (errors < ERROR_LINES) $display("ERROR at %t: %0s", $realtime, what);
       errors = errors + 1;
     end
   endtask
 
-  // APB transfer, driven just after the clk_sys edge
+  // APB transfer
+  //
+  // Inputs change 0.2 ns after a clk_sys edge and the completer's outputs are sampled at the
+  // falling edge, half a cycle before the edge that ends the transfer, so that no sample races
+  // the flip-flops of the netlist.
+  integer last_waits = 0;
+  reg saw_reset = 1'b0;
+  reg sampled_after_reset;
+
   task apb(input write, input [11:0] address, input [31:0] data, output [31:0] read_data,
            output error);
     begin
@@ -113,10 +135,16 @@ module tb_gate;
       @(posedge clk_sys);
       #0.2;
       penable = 1'b1;
-      @(posedge clk_sys);
-      while (pready !== 1'b1) @(posedge clk_sys);
+      last_waits = 0;
+      @(negedge clk_sys);
+      while (pready !== 1'b1) begin
+        @(negedge clk_sys);
+        last_waits = last_waits + 1;
+      end
       read_data = prdata;
       error = pslverr;
+      sampled_after_reset = saw_reset;
+      @(posedge clk_sys);
       #0.2;
       psel = 1'b0;
       penable = 1'b0;
@@ -141,6 +169,13 @@ module tb_gate;
     end
   endtask
 
+  task unlock;
+    begin
+      write_ok(R_LOCK, KEY1);
+      write_ok(R_LOCK, KEY2);
+    end
+  endtask
+
   // Control outputs known
   task check_known(input [8*16-1:0] when);
     begin
@@ -159,6 +194,42 @@ module tb_gate;
     end
   endtask
 
+  // Reset values
+  //
+  // A domain's outputs hold their reset values from the first edge of its clock at which the
+  // reset pin is low up to the first edge after the pin rises. The domain leaves reset at the
+  // second edge. These edges also mark a transfer of the traffic below as one that met a reset.
+  integer sys_release_edges = 0;
+  integer ref_release_edges = 0;
+  integer sys_reset_edges = 0;
+  integer ref_reset_edges = 0;
+
+  always @(posedge clk_sys) begin
+    if (!rst_sys_n) sys_release_edges = 0;
+    else if (sys_release_edges < 2) sys_release_edges = sys_release_edges + 1;
+    if (sys_release_edges < 2) begin
+      sys_reset_edges = sys_reset_edges + 1;
+      saw_reset = 1'b1;
+      #0.5;
+      if ({prdata, pready, pslverr, sys_irq} !== 35'h0)
+        fail("APB or sys_irq not at reset value in reset");
+      if ({tb_time, tb_valid, tb_status} !== 103'h0)
+        fail("timebase outputs not at reset value in reset");
+    end
+  end
+
+  always @(posedge clk_ref) begin
+    if (!rst_ref_n) ref_release_edges = 0;
+    else if (ref_release_edges < 2) ref_release_edges = ref_release_edges + 1;
+    if (ref_release_edges < 2) begin
+      ref_reset_edges = ref_reset_edges + 1;
+      saw_reset = 1'b1;
+      #1;
+      if ({irq, nmi, reset_req, safe_state, error_out} !== 5'h0)
+        fail("reaction outputs not at reset value in the clk_ref reset");
+    end
+  end
+
   // Output monitor: never decreases while valid, PRI_INC per cycle on the primary
   reg [95:0] last_time;
   reg last_valid = 1'b0;
@@ -175,28 +246,268 @@ module tb_gate;
         rate_cycles = rate_cycles + 1;
       end
     end
-    last_time = tb_time;
-    last_valid = (tb_valid === 1'b1);
+    last_time   = tb_time;
+    last_valid  = (tb_valid === 1'b1);
     last_status = tb_status;
   end
 
   integer count;
   integer edges;
   reg [31:0] data;
+  reg error;
   reg [95:0] start_time;
+
+  task wait_valid;
+    begin
+      count = 0;
+      while (tb_valid !== 1'b1 && count < VALID_WAIT_CYCLES) begin
+        @(posedge clk_sys);
+        count = count + 1;
+      end
+      if (tb_valid !== 1'b1) fail("tb_valid did not rise");
+      $display("tb_valid high after %0d clk_sys cycles", count);
+    end
+  endtask
+
+  // fault_in[0]: reset_req rises at the third clk_ref edge that samples the pin high
+  task fault_pulse;
+    begin
+      if (reset_req !== 1'b0) fail("reset_req high before the fault");
+      @(posedge clk_ref);
+      #5;
+      fault_in[0] = 1'b1;
+      for (edges = 1; edges <= 3; edges = edges + 1) begin
+        @(posedge clk_ref);
+        #1;
+        if (edges < 3 && reset_req !== 1'b0) fail("reset_req rose early");
+      end
+      if (reset_req !== 1'b1) fail("reset_req not high at the third clk_ref edge");
+      repeat (2) @(posedge clk_ref);
+      #5;
+      fault_in[0] = 1'b0;
+      read_ok(R_FAULT_STATUS_HI, data);
+      if (data[0] !== 1'b1) fail("FAULT_STATUS_HI bit 0 not set");
+      repeat (4) @(posedge clk_ref);
+      if (reset_req !== 1'b1) fail("reset_req not held by the status bit");
+    end
+  endtask
+
+  // Traffic during a reset of one domain
+  //
+  // Reads go on until traffic_on falls. Every read is checked against the values that the
+  // specification allows for it. A read whose completer outputs were sampled after a reset edge
+  // of either domain counts as one that met the reset.
+  reg traffic_on = 1'b0;
+  integer reads_in_reset;
+  integer errors_in_reset;
+  integer held_waits;
+  integer ref_low_cycles = 0;
+  reg ref_seen_low;
+
+  // clk_sys edges since rst_ref_n fell
+  always @(posedge clk_sys) begin
+    if (rst_ref_n) ref_low_cycles = 0;
+    else ref_low_cycles = ref_low_cycles + 1;
+  end
+
+  task traffic_read(input [11:0] address);
+    begin
+      saw_reset = 1'b0;
+      ref_seen_low = ref_low_cycles >= REF_RESET_SEEN_CYCLES;
+      apb(1'b0, address, 32'h0, data, error);
+      if (sampled_after_reset) reads_in_reset = reads_in_reset + 1;
+      if (error === 1'b1) errors_in_reset = errors_in_reset + 1;
+      if (sampled_after_reset && last_waits > held_waits) held_waits = last_waits;
+    end
+  endtask
+
+  task traffic_expect(input [11:0] address, input [31:0] expected);
+    begin
+      traffic_read(address);
+      if (error !== 1'b0 || data !== expected) begin
+        $display("read of %h gave %h with PSLVERR %b", address, data, error);
+        fail("read of a register the reset must not touch failed");
+      end
+    end
+  endtask
+
+  // clk_ref in reset: ref-window reads end OKAY with the value clk_ref held, or with PSLVERR
+  // and zero, and without a wait state once clk_sys has had time to see the reset. clk_sys
+  // registers work normally.
+  task ref_reset_traffic;
+    begin
+      while (traffic_on) begin
+        traffic_read(R_REF_SCRATCH);
+        if (error === 1'b1 && data !== 32'h0) fail("ref-window PSLVERR with read data not zero");
+        if (error === 1'b1 && last_waits >= REF_TIMEOUT_RESET)
+          fail("ref-window read timed out instead of ending at the clk_ref reset");
+        if (error === 1'b0 && data !== SCRATCH_BEFORE)
+          fail("ref-window read OKAY with a value clk_ref did not hold");
+        if (ref_seen_low && (error !== 1'b1 || last_waits != 0))
+          fail("ref-window read in the clk_ref reset did not end at once with PSLVERR");
+        traffic_expect(R_SYS_IRQ_EN, SYS_IRQ_EN_TEST);
+        traffic_expect(R_ID, ID_VALUE);
+      end
+    end
+  endtask
+
+  // clk_sys in reset: a transfer that meets the reset is held and completes after it, with
+  // the reset values. clk_ref keeps its registers.
+  task sys_reset_traffic;
+    begin
+      while (traffic_on) begin
+        traffic_read(R_SYS_IRQ_EN);
+        if (error !== 1'b0) fail("SYS_IRQ_EN read ended with PSLVERR");
+        if (data !== (sampled_after_reset ? SYS_IRQ_EN_RESET : SYS_IRQ_EN_TEST))
+          fail("SYS_IRQ_EN read a value other than the one in force");
+        traffic_expect(R_REF_SCRATCH, SCRATCH_KEPT);
+        traffic_expect(R_ID, ID_VALUE);
+      end
+    end
+  endtask
+
+  task start_traffic;
+    begin
+      reads_in_reset = 0;
+      errors_in_reset = 0;
+      held_waits = 0;
+      traffic_on = 1'b1;
+    end
+  endtask
+
+  // Scenario of the default run: commit, output rate and the fault_in reaction
+  task fault_scenario;
+    begin
+      start_time = tb_time;
+      repeat (RATE_CYCLES) @(posedge clk_sys);
+      if (rate_cycles < RATE_CYCLES) fail("too few cycles with the rate checked");
+      $display("rate checked over %0d cycles, tb_time %0d ns", rate_cycles, tb_time[95:32]);
+      fault_pulse;
+    end
+  endtask
+
+  // Scenario of +resets: each domain reset alone in mid-traffic, and an access in the first
+  // cycle after each reset ends
+  task resets_scenario;
+    begin
+      unlock;
+      write_ok(R_SYS_IRQ_EN, SYS_IRQ_EN_TEST);
+      write_ok(R_REF_SCRATCH, SCRATCH_BEFORE);
+      fault_pulse;
+
+      // clk_ref reset alone
+      ref_reset_edges = 0;
+      start_traffic;
+      fork
+        ref_reset_traffic;
+        begin
+          repeat (10) @(posedge clk_ref);
+          #7.3;
+          rst_ref_n = 1'b0;
+          repeat (RESET_REF_CYCLES) @(posedge clk_ref);
+          traffic_on = 1'b0;
+        end
+      join
+      $display("clk_ref reset: %0d reads met it, %0d ended with PSLVERR", reads_in_reset,
+               errors_in_reset);
+      if (errors_in_reset == 0) fail("no ref-window read ended with PSLVERR in the clk_ref reset");
+      @(negedge clk_ref);
+      rst_ref_n = 1'b1;
+      repeat (2) @(posedge clk_ref);
+
+      // first cycle after the clk_ref reset: PSLVERR or the reset value, until clk_ref answers
+      count = 0;
+      error = 1'b1;
+      while (error === 1'b1 && count < REF_RETRY_LIMIT) begin
+        apb(1'b0, R_REF_SCRATCH, 32'h0, data, error);
+        if (data !== 32'h0) fail("REF_SCRATCH not zero after the clk_ref reset");
+        if (count == 0)
+          $display(
+              "first ref-window read after the clk_ref reset: %0s after %0d wait states",
+              error ? "PSLVERR" : "OKAY",
+              last_waits
+          );
+        count = count + 1;
+      end
+      if (error !== 1'b0) fail("ref-window reads still fail after the clk_ref reset");
+      if (ref_reset_edges < RESET_REF_CYCLES + 1) fail("clk_ref reset window shorter than the pin");
+      read_ok(R_FAULT_STATUS_HI, data);
+      if (data !== 32'h0) fail("FAULT_STATUS_HI not cleared by the clk_ref reset");
+      if ({irq, nmi, reset_req, safe_state} !== 4'h0)
+        fail("reaction outputs set after the clk_ref reset");
+      if (tb_status[0] !== 1'b0) fail("output left the primary at the clk_ref reset");
+      write_ok(R_REF_SCRATCH, SCRATCH_KEPT);
+
+      // clk_sys reset alone, in mid-traffic
+      read_ok(R_FAULT_STATUS_LO, data);
+      if (data !== 32'h0 || irq !== 1'b0) begin
+        $display("FAULT_STATUS_LO %h before the clk_sys reset", data);
+        fail("irq or a fault status bit set before the clk_sys reset");
+      end
+      sys_reset_edges = 0;
+      start_traffic;
+      fork
+        sys_reset_traffic;
+        begin
+          repeat (40) @(posedge clk_sys);
+          #0.9;
+          rst_sys_n = 1'b0;
+          repeat (RESET_REF_CYCLES) @(posedge clk_ref);
+          #1;
+          if (irq !== 1'b1) fail("fault 2 did not raise irq during the clk_sys reset");
+          traffic_on = 1'b0;
+          @(negedge clk_sys);
+          rst_sys_n = 1'b1;
+        end
+      join
+      $display("clk_sys reset: %0d reads met it, the longest held for %0d wait states",
+               reads_in_reset, held_waits);
+      if (reads_in_reset == 0 || held_waits == 0)
+        fail("no transfer was held over the clk_sys reset");
+      if (sys_reset_edges < 2 * RESET_REF_CYCLES) fail("clk_sys reset window shorter than the pin");
+
+      // clk_sys reset alone, setup phase in the first cycle after it
+      unlock;
+      write_ok(R_SYS_IRQ_EN, SYS_IRQ_EN_TEST);
+      repeat (20) @(posedge clk_sys);
+      #0.9;
+      rst_sys_n = 1'b0;
+      repeat (RESET_REF_CYCLES) @(posedge clk_ref);
+      @(negedge clk_sys);
+      rst_sys_n = 1'b1;
+      @(posedge clk_sys);
+      apb(1'b0, R_SYS_IRQ_EN, 32'h0, data, error);
+      if (error !== 1'b0 || last_waits != 0)
+        fail("first-cycle read after the clk_sys reset waited or failed");
+      if (data !== SYS_IRQ_EN_RESET)
+        fail("SYS_IRQ_EN not at its reset value after the clk_sys reset");
+      read_ok(R_REF_SCRATCH, data);
+      if (data !== SCRATCH_KEPT) fail("REF_SCRATCH not kept across the second clk_sys reset");
+      read_ok(R_FAULT_STATUS_LO, data);
+      if (data[2] !== 1'b1) fail("fault 2 not set by the clk_sys reset");
+
+      // the output runs again on the primary
+      wait_valid;
+      repeat (16) @(posedge clk_sys);
+      count = rate_cycles;
+      repeat (RATE_CYCLES) @(posedge clk_sys);
+      if (rate_cycles - count < RATE_CYCLES)
+        fail("too few cycles with the rate checked after the resets");
+      $display("rate checked over %0d cycles in all", rate_cycles);
+    end
+  endtask
 
   initial begin
     $timeformat(-9, 1, " ns", 0);
-    $display("gate-level test: reset, unlock, commit, timebase and fault_in reaction");
+    if ($test$plusargs("resets"))
+      $display(
+          "gate-level test: each domain reset alone in mid-traffic, first accesses after them"
+      );
+    else $display("gate-level test: reset, unlock, commit, timebase and fault_in reaction");
 
-    // Both domains in reset for five clk_ref cycles, every output at its reset value
-    // from the first edge of its clock on
+    // Both domains in reset for five clk_ref cycles
     #80;
     check_known("in reset");
-    if ({prdata, pready, pslverr} !== 34'h0) fail("APB outputs not at their reset values");
-    if ({irq, nmi, reset_req, safe_state, error_out, sys_irq} !== 6'h0)
-      fail("reaction outputs not at their reset values");
-    if ({tb_time, tb_valid, tb_status} !== 103'h0) fail("timebase outputs not at their reset values");
     #20.3;
     rst_ref_n = 1'b1;
     #3.1;
@@ -211,23 +522,16 @@ module tb_gate;
     if (data !== ID_VALUE) fail("ID does not read its value");
 
     // Wait for the primary load
-    count = 0;
-    while (tb_valid !== 1'b1 && count < VALID_WAIT_CYCLES) begin
-      @(posedge clk_sys);
-      count = count + 1;
-    end
-    if (tb_valid !== 1'b1) fail("tb_valid did not rise");
-    $display("tb_valid high after %0d clk_sys cycles", count);
+    wait_valid;
     repeat (16) @(posedge clk_sys);
     rate_check = 1'b1;
 
     // Unlock, enable fault 32 with reset_req, commit
-    write_ok(R_LOCK, KEY1);
-    write_ok(R_LOCK, KEY2);
+    unlock;
     write_ok(R_FAULT_CFG_32, FAULT_CFG_RESET_REQ);
     write_ok(R_CTRL, 32'h1);
     count = 0;
-    data = STATUS_PENDING;
+    data  = STATUS_PENDING;
     while ((data & STATUS_PENDING) != 0 && count < COMMIT_WAIT_POLLS) begin
       repeat (64) @(posedge clk_sys);
       read_ok(R_STATUS, data);
@@ -239,30 +543,8 @@ module tb_gate;
     if (data !== FAULT_CFG_RESET_REQ) fail("active FAULT_CFG[32] does not hold the commit");
     $display("commit applied after %0d polls", count);
 
-    // The output rate over a stretch on the primary
-    start_time = tb_time;
-    repeat (RATE_CYCLES) @(posedge clk_sys);
-    if (rate_cycles < RATE_CYCLES) fail("too few cycles with the rate checked");
-    $display("rate checked over %0d cycles, tb_time %0d ns", rate_cycles, tb_time[95:32]);
-
-    // fault_in[0]: reset_req rises at the third clk_ref edge that samples the pin high
-    if (reset_req !== 1'b0) fail("reset_req high before the fault");
-    @(posedge clk_ref);
-    #5;
-    fault_in[0] = 1'b1;
-    for (edges = 1; edges <= 3; edges = edges + 1) begin
-      @(posedge clk_ref);
-      #1;
-      if (edges < 3 && reset_req !== 1'b0) fail("reset_req rose early");
-    end
-    if (reset_req !== 1'b1) fail("reset_req not high at the third clk_ref edge");
-    repeat (2) @(posedge clk_ref);
-    #5;
-    fault_in[0] = 1'b0;
-    read_ok(R_FAULT_STATUS_HI, data);
-    if (data[0] !== 1'b1) fail("FAULT_STATUS_HI bit 0 not set");
-    repeat (4) @(posedge clk_ref);
-    if (reset_req !== 1'b1) fail("reset_req not held by the status bit");
+    if ($test$plusargs("resets")) resets_scenario;
+    else fault_scenario;
     check_known("at the end");
 
     if (errors == 0) $display("TEST PASSED");
