@@ -69,16 +69,26 @@ CI.
    * - Check
      - State
    * - Layout and equivalence
-     - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand. Both were run on both
-       builds, laid out whole (figures in README.md). The only rule check is the router's own:
-       the flow has no sign-off DRC or LVS deck for ASAP7, and neither was run. The equivalence
+     - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand, on builds laid out
+       whole (figures in README.md). On the final tree only the default build was laid out. The
+       synthesis of the minimal build was stopped four times by the machine running out of
+       memory, so its layout and equivalence figures come from the earlier tree. The
+       equivalence check of the default build's routed netlist had no result yet after 36
+       minutes of its one-hour limit, and an unfinished check counts as not passed. The only
+       rule check is the router's own: the flow has no sign-off DRC or LVS deck for ASAP7, and
+       neither was run. The equivalence
        check runs with free registers in the one-way mode, so it assumes the RTL may power up in
        whatever state serves, and with the pulse rule off, so it does not look for glitches on
        clocks and resets or check the crossings between the two clocks.
    * - Gate-level simulation
-     - ``make gate-sim`` and ``make gate-x`` pass on the synthesized netlists of both
-       builds. No routed netlist has been simulated, and the gate-level test covers one
-       scenario with no reset of one domain alone.
+     - ``make gate-sim`` and ``make gate-x`` run two scenarios, the second with a reset of
+       each domain alone in mid-traffic. On the final tree both scenarios pass on the
+       synthesized netlist of the default build in both simulators and on its routed netlist in
+       the second simulator, and the resets scenario passes on the routed netlist in Icarus
+       Verilog. The basic scenario on the routed netlist in Icarus Verilog and every run of
+       the minimal build were not made on this tree. The runs are zero-delay (no delays
+       back-annotated from the layout), so they check function and reset behaviour, not
+       timing.
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout, so every proof but
        commit_timeout (a 4-bit timeout) runs at the design's widths. Three proofs of
@@ -121,22 +131,21 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met after layout at both corners, with the 10% setup uncertainty of the constraints still
-       applied (``make pnr``, figures in README.md). That layout was run before the last two
-       changes to the RTL of this release (the slew-step products written as products, and the
-       monotonic guard holding across invalid intervals), so it times a slightly older design.
-       The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and slow
-       library descriptions differ, were not examined. The synthesis estimate is close to the
-       margin. On the laid-out tree ``make synth-minimal`` fails its 10% rule by 5 ps, leaving
-       273 ps of the 2,778 ps period on the path from u_failover.u_out.ip1_q into high_add_q of
-       the output stage, while ``make synth-default`` leaves 282 ps. Runs of ``make synth`` on
-       trees with the products change gave 286 ps (default) and 298 ps (minimal), and with
-       ideal clocks 57 ps and 151 ps, and one run with the guard change gave -288 ps with ideal
-       clocks in the default build, so the figure moves by more than the margin from run to
-       run. The latest paths of both builds run through the output stage of the failover unit,
-       from the interpolated value into the low and high halves of the output sum. The
-       monotonic guard, the interpolator's load equality and the offset decay were not
-       pipelined. The secondary's final stage leaves more than 8 ns of its 20 ns.
+     - Met after layout at both corners in the default build of the final tree, with the 10%
+       setup uncertainty of the constraints still applied: 323.2 ps beyond it at WC and 871.3 ps
+       at BC (``make pnr-default``). The minimal build was last laid out on the earlier tree
+       (208.4 ps at WC). The fast-corner delays of a few XOR, XNOR and half adder arcs, whose
+       fast and slow library descriptions differ, were not examined. The synthesis estimate is
+       close to the margin. On the final tree ``make synth-default`` leaves 284 ps (10.2%) of the
+       2,778 ps period by the layout estimate, on the path from u_failover.u_out.pi1_q into
+       low_q, and 62 ps (2.2%) with ideal clocks before buffering, on the path from source2_q
+       into out2_q. Earlier runs gave between -288 ps and 191 ps with ideal clocks, so the
+       figure moves by more than the margin from tree to tree. On the earlier tree ``make
+       synth-minimal`` failed its 10% rule by 5 ps. The latest paths of both builds run through
+       the output stage of the failover unit, from the interpolated value into the low and high
+       halves of the output sum. A re-timed output stage was not synthesized or laid out for
+       these figures. The secondary's final stage leaves 8.6 ns of
+       its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and

@@ -924,16 +924,46 @@ Gate-level runs
 ===============
 
 dv/gate/tb_gate.v is a plain Verilog test of the netlist. Both clocks run at
-their nominal periods and both resets are held for five clk_ref cycles. During
-reset every output must be known and at its reset value. The test then reads
-ID, waits for tb_valid, unlocks, enables fault 32 (fault_in[0]) with the
-reset_req reaction and commits. It polls STATUS until the commit is applied and
-reads the active FAULT_CFG word back. While tb_valid is high tb_time must never
-decrease, and on the primary with no status bit set it must advance by exactly
-PRI_INC per clk_sys cycle, over at least 2,000 cycles. fault_in[0] is then
-raised, and reset_req must be low after the second clk_ref edge and high after
-the third, where the first edge is the one that samples the pin. The status bit
-is read back through the ref window, and reset_req must stay high.
+their nominal periods and both resets are held for five clk_ref cycles. The
+test reads ID, waits for tb_valid, unlocks, enables fault 32 (fault_in[0]) with
+the reset_req reaction and commits. It polls STATUS until the commit is applied
+and reads the active FAULT_CFG word back. Throughout the run, while tb_valid is
+high, tb_time must never decrease, and on the primary with no status bit set it
+must advance by exactly PRI_INC per clk_sys cycle. The outputs of a domain must
+be at their reset values after every edge of its clock from the first one at
+which its reset pin is low up to the first one after the pin rises. APB outputs
+are sampled at the falling edge of clk_sys, so that no sample races the
+flip-flops of the netlist.
+
+The test has two scenarios. The basic one (no plusarg) checks the rate over at
+least 2,000 cycles and then raises fault_in[0]. reset_req must be low after the
+second clk_ref edge and high after the third, where the first edge is the one
+that samples the pin. The status bit is read back through the ref window, and
+reset_req must stay high.
+
+The resets scenario (``+resets``) starts the same way and raises fault_in[0] as
+above, then resets each domain alone while reads run back to back:
+
+* clk_ref is reset for eight cycles while REF_SCRATCH, SYS_IRQ_EN and ID are
+  read in turn. A ref-window read must end OKAY with the value written before,
+  or with PSLVERR and zero, never by the timeout, and without a wait state once
+  rst_ref_n has been low for eight clk_sys cycles. At least one must end with
+  PSLVERR. The clk_sys reads must be unaffected. The ref-window read whose setup
+  phase falls in the first clk_sys cycle after the clk_ref reset ends may end
+  with PSLVERR, and is repeated until it ends OKAY. Every read must return zero,
+  the reset value. FAULT_STATUS_HI must then read zero, irq, nmi, reset_req and
+  safe_state must be low and the output must still be on the primary.
+* clk_sys is reset for eight clk_ref cycles while SYS_IRQ_EN, REF_SCRATCH and ID
+  are read in turn. The read that meets the reset must be held with PREADY low
+  and complete with wait states after it, returning the reset value of
+  SYS_IRQ_EN. REF_SCRATCH must keep its value, and fault 2 must have raised irq
+  by the end of the reset.
+* clk_sys is reset again with the bus idle, and a read of SYS_IRQ_EN whose setup
+  phase falls in the first cycle after the reset must complete without a wait
+  state and return the reset value. FAULT_STATUS_LO must show fault 2, tb_valid
+  must rise again and the rate is checked over another 2,000 cycles.
+
+Each run ends with every control output known.
 
 .. list-table::
    :header-rows: 1
@@ -942,25 +972,34 @@ is read back through the ref window, and reset_req must stay high.
    * - Make target
      - What it runs
    * - gate-sim
-     - tb_gate on the netlist in Icarus Verilog 13 with the ASAP7 cell models.
-       It passed on the synthesized default build in 10.5 minutes and on the
-       minimal build in 8 minutes. Icarus notes that it does not support the ifnone paths in
-       the timing blocks of three sequential cells, which a run without
-       specify delays does not use.
+     - Both scenarios in Icarus Verilog 13 with the ASAP7 cell models, on the
+       synthesized and on the routed netlist of GATE_BUILD (default
+       ``default``). Icarus notes that it does not support the ifnone paths in
+       the timing blocks of three sequential cells, which a run without specify
+       delays does not use.
    * - gate-x
-     - tb_gate in the second simulator from unknown values, with the cells'
-       timing paths off. It passed on both synthesized builds, in about ten
-       seconds each once compiled.
+     - Both scenarios in the second simulator from unknown values, with the
+       cells' timing paths off, on the same two netlists.
 
-In both simulators both netlists gave tb_valid high 169 clk_sys cycles after
-reset, the commit applied at the 107th poll of STATUS and the rate checked over
-9,184 cycles, the same figures as the test on the RTL.
+Every run of the default build gave the same figures as the test on the RTL
+in Verilator. In the basic scenario tb_valid rose 169 clk_sys cycles after
+reset, the commit applied at the 107th poll of STATUS and the rate was checked
+over 9,184 cycles. In the resets scenario 9 reads met the clk_ref reset and 7 of
+them ended with PSLVERR, the first ref-window read after it ended OKAY after 31
+wait states, and the read held over the clk_sys reset took 59 wait states. The
+runs made on the final tree are listed under Gate-level simulation in Known
+issues. In Icarus Verilog a run on the synthesized default build took about 25
+minutes on a loaded machine, and in the second simulator under three minutes.
 
-Both take $(BUILD_DIR)/synth/<build>/netlist.v (GATE_BUILD, default
-``default``) and synthesize it first when it is missing. GATE_NETLIST names
-another netlist, such as a routed one. Neither target is in CI. A run from
-X of the netlist with rst_sys_n never asserted showed the test reporting the
-unknown outputs.
+The runs take $(BUILD_DIR)/synth/<build>/netlist.v and the routed
+6_final.v of ``make pnr-<build>``, and make a missing netlist first. A routed
+netlist older than the synthesized one stops the run, because it would belong
+to an earlier synthesis. Neither target is in CI. A run from X of the netlist
+with rst_sys_n never asserted showed the test reporting the unknown outputs. Two
+deliberate faults in copies of the RTL, run through the resets scenario in
+Verilator, were caught: REF_SCRATCH left out of the clk_ref reset, and
+ref-window accesses in the clk_ref reset sent to clk_ref instead of ending at
+once.
 
 Not yet built
 =============

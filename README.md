@@ -68,7 +68,7 @@ make ci          # all of the above and the top-level tests in the second simula
 make synth       # synthesis of both builds with the netlist check of the redundant registers
 make pnr         # synthesis and layout of the builds of PNR_BUILDS at both corners (outside CI)
 make eq-pnr-minimal     # equivalence of the routed netlist with the RTL (outside CI)
-make gate-sim           # the synthesized netlist runs the gate-level test (outside CI)
+make gate-sim           # the synthesized and routed netlists run the gate-level tests (outside CI)
 make coverage           # line, branch and cover-point figures (outside CI)
 make detector-targets   # detection targets measured at unit level
 ```
@@ -123,8 +123,8 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 | --- | --- | --- |
 | Line and branch coverage of rtl/ (target 90%) | 97.5% of lines, 95.7% of branches, 255 of 441 cover bins, 61 tests | `make coverage` |
 | Proofs | 8 of 8 pass, 5 full and 3 bounded (commit_timeout and event_bridge at depth 40, cfg_sets at depth 6) | `make formal` |
-| Synthesized netlist in the gate-level test (Icarus Verilog, cell models) | passes on both builds | `make gate-sim` |
-| Synthesized netlist from unknown values in the second simulator | every control output known after reset, both builds | `make gate-x` |
+| Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized netlist of the default build, and the resets scenario on its routed netlist | `make gate-sim` |
+| Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of the default build, every control output known | `make gate-x` |
 
 The coverage run was made before the time model's and the rollback model's cover points were
 merged, so those points have no figure yet (see doc/known_issues.rst).
@@ -137,56 +137,57 @@ a lockstep copy listed in syn/redundant.txt is missing from the netlist (tools/R
 constraints hold back 10% of each period as setup uncertainty, because synthesis spends any
 slack it is given on area. The spare time below is the slack plus that uncertainty.
 
-| Figure (`make synth`) | Default build | Minimal build |
+| Figure (`make synth`) | Default build | Minimal build, earlier tree |
 | --- | --- | --- |
-| Flip-flops | 43,521 | 34,096 |
-| Cells and area (library units) | 189,329 and 26,882 | 152,373 and 21,524 |
+| Flip-flops | 43,534 | 34,096 |
+| Cells and area (library units) | 187,692 and 26,849 | 152,373 and 21,524 |
 | Register bits turned into constants | 183 | 153 |
-| Register bits of the source without a flip-flop | 1,643 | 785 |
-| clk_sys spare time by the layout estimate (target 10%) | 282 ps (10.2%) | 273 ps (9.8%) |
-| clk_sys spare time, ideal clocks before buffering | 191 ps (6.9%) | 158 ps (5.7%) |
-| clk_ref spare time, ideal clocks before buffering | 9,544 ps (47.7%) | 8,622 ps (43.1%) |
+| Register bits of the source without a flip-flop | 1,642 | 785 |
+| clk_sys spare time by the layout estimate (target 10%) | 284 ps (10.2%) | 273 ps (9.8%) |
+| clk_sys spare time, ideal clocks before buffering | 62 ps (2.2%) | 158 ps (5.7%) |
+| clk_ref spare time, ideal clocks before buffering | 8,587 ps (42.9%) | 8,622 ps (43.1%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-The latest clk_sys path of both builds runs in the output stage of the failover multiplexer
-(u_failover.u_out), from pri_time into pri_advance_q in the default build and from ip1_q into
-high_add_q in the minimal build. The minimal build misses the 10% target of the layout estimate
-by 5 ps, so `make synth-minimal` fails its margin rule (see doc/known_issues.rst). The netlist
-check of syn/redundant.txt, which that failure skips, was run on the same netlist by hand. The
-layout estimate counts wires, the clock tree and buffers at the ports, and names only the latest
-clock, so clk_ref is given by the ideal-clock timing alone.
+The default build was synthesized on the final tree of this release, before the output stage
+was re-timed. The synthesis of the minimal build was stopped four times on this tree by the
+machine running out of memory, so its column keeps the figures of the earlier tree, before the
+slew-step products and the monotonic guard change. The latest clk_sys path of both builds runs in
+the output stage of the failover multiplexer (u_failover.u_out). In the default build the layout
+estimate ends it in low_q, from pi1_q, and the ideal-clock timing in out2_q, from source2_q. On
+the earlier tree the minimal build missed the 10% target of the layout estimate by 5 ps, so
+`make synth-minimal` failed its margin rule there (see doc/known_issues.rst). The layout
+estimate counts wires, the clock tree and buffers at the ports, and names only the latest clock,
+so clk_ref is given by the ideal-clock timing alone.
 
 ### Layout and equivalence
 
 `make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
 scripts, from pnr/config.mk and the same syn/wtb.sdc as synthesis, and times it at the slow (WC)
 and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block: the
-flow took about 8 minutes for each build on three cores, so nothing is gained by splitting
-them into units. The figures are read back from the final layout by
-pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port without
+flow took about 8 minutes for each build on three cores of an idle machine (20 minutes for the
+default build on a loaded one), so nothing is gained by splitting them into units. The figures
+are read back from the final layout by pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port without
 delays or a negative slack. The constraints keep their 10% setup uncertainty (278 ps on
 clk_sys) in the layout, so the setup slack below is what remains beyond it.
 `make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build
-(tools/README.rst describes both runs, doc/verification.rst what they check). The layout
-below was run on the tree before the last two RTL changes of this release (the slew-step
-products of the shadow set and the monotonic guard across invalid intervals), and the
-synthesis figures above come from the same tree.
+(tools/README.rst describes both runs, doc/verification.rst what they check). The default
+build below was laid out from the synthesis above. The minimal build's column comes from the
+earlier tree, because its synthesis did not finish on this one.
 
-| Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
+| Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build, earlier tree |
 | --- | --- | --- |
-| Die at 50% utilization | 235.9 by 235.9 um | 211.5 by 211.5 um |
-| Cells after layout, without fill and tap cells | 202,122 | 157,700 |
-| Flip-flops | 43,521 | 34,096 |
-| Signal nets routed | 207,048 of 207,048 | 162,100 of 162,100 |
+| Die at 50% utilization | 235.7 by 235.7 um | 211.5 by 211.5 um |
+| Cells after layout, without fill and tap cells | 197,701 | 157,700 |
+| Flip-flops | 43,534 | 34,096 |
+| Signal nets routed | 202,559 of 202,559 | 162,100 of 162,100 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, WC and BC | 269.4 ps and 873.6 ps | 208.4 ps and 817.1 ps |
-| Worst hold slack, WC and BC | 54.9 ps and 21.6 ps | 52.4 ps and 20.7 ps |
-| Routed netlist against the RTL | equivalent | equivalent |
+| Worst setup slack, WC and BC | 323.2 ps and 871.3 ps | 208.4 ps and 817.1 ps |
+| Worst hold slack, WC and BC | 54.8 ps and 19.7 ps | 52.4 ps and 20.7 ps |
+| Routed netlist against the RTL | no result yet, see doc/known_issues.rst | equivalent |
 
-At the slow corner the latest clk_sys path of both builds runs in the output stage of the
-failover multiplexer (u_failover.u_out, into pri_advance_q in the default build and into
-high_add_q in the minimal build). The worst hold paths are short register-to-register paths,
-which the flow padded with hold buffers. On this tree `make synth-minimal` fails its own 10%
-margin rule by 5 ps (273 ps by the layout estimate), while the layout of the same netlist meets
-the clock with 208.4 ps beyond the 278 ps uncertainty (see doc/known_issues.rst).
+At the slow corner the latest clk_sys path of the default build runs in the output stage of the
+failover multiplexer, from u_failover.u_out.pi1_q into high_add_q. At the fast corner the
+latest path is the output pslverr against its port budget. The worst hold paths are short
+register-to-register paths in the lockstep comparator of the fault unit, which the flow padded
+with hold buffers.
