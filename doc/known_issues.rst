@@ -144,8 +144,9 @@ These behaviours are known and are not covered by a failing test.
        figure moves by more than the margin from tree to tree. On the earlier tree ``make
        synth-minimal`` failed its 10% rule by 5 ps. The latest paths of both builds run through
        the output stage of the failover unit, from the interpolated value into the low and high
-       halves of the output sum. A re-timed output stage was not synthesized or laid out for
-       these figures. The secondary's final stage leaves 8.6 ns of
+       halves of the output sum. With the re-timed output stage merged, ``make
+       synth-default`` leaves 296 ps (10.7%) by the layout estimate and 222 ps (8.0%) with ideal
+       clocks, but that tree was not laid out, and its minimal build was not synthesized. The secondary's final stage leaves 8.6 ns of
        its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in

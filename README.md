@@ -160,6 +160,13 @@ the earlier tree the minimal build missed the 10% target of the layout estimate 
 estimate counts wires, the clock tree and buffers at the ports, and names only the latest clock,
 so clk_ref is given by the ideal-clock timing alone.
 
+With the re-timed output stage, interpolator value and slew step merged, `make synth-default`
+passes with 187,085 cells, 43,460 flip-flops and 296 ps (10.7%) of clk_sys spare by the layout
+estimate, on a path inside the output stage (u_failover.u_out.out_time). With ideal clocks it
+leaves 222 ps (8.0%), from u_primary.slew_run_q into delta_frac_q, and 8,601 ps (43.0%) of
+clk_ref. All 23 rules of syn/redundant.txt are met. That netlist was not laid out, checked for
+equivalence or simulated, so the layout figures below belong to the tree before the merge.
+
 ### Layout and equivalence
 
 `make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
