@@ -82,11 +82,10 @@ CI.
        clocks and resets or check the crossings between the two clocks.
    * - Gate-level simulation
      - ``make gate-sim`` and ``make gate-x`` run two scenarios, the second with a reset of
-       each domain alone in mid-traffic. On the final tree both scenarios pass on the
-       synthesized netlist of the default build in both simulators and on its routed netlist in
-       the second simulator, and the resets scenario passes on the routed netlist in Icarus
-       Verilog. The basic scenario on the routed netlist in Icarus Verilog and every run of
-       the minimal build were not made on this tree. The runs are zero-delay (no delays
+       each domain alone in mid-traffic. On the final tree before the re-timed output stage was
+       merged, both scenarios pass on the synthesized and the routed netlist of the default
+       build in both simulators. No netlist of the minimal build, and none of the merged tree,
+       was simulated. The runs are zero-delay (no delays
        back-annotated from the layout), so they check function and reset behaviour, not
        timing.
    * - Formal proofs at reduced widths

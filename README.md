@@ -123,7 +123,7 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 | --- | --- | --- |
 | Line and branch coverage of rtl/ (target 90%) | 97.5% of lines, 95.7% of branches, 255 of 441 cover bins, 61 tests | `make coverage` |
 | Proofs | 8 of 8 pass, 5 full and 3 bounded (commit_timeout and event_bridge at depth 40, cfg_sets at depth 6) | `make formal` |
-| Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized netlist of the default build, and the resets scenario on its routed netlist | `make gate-sim` |
+| Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of the default build | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of the default build, every control output known | `make gate-x` |
 
 The coverage run was made before the time model's and the rollback model's cover points were
