@@ -73,8 +73,9 @@ CI.
        whole (figures in README.md). On the final tree only the default build was laid out. The
        synthesis of the minimal build was stopped four times by the machine running out of
        memory, so its layout and equivalence figures come from the earlier tree. The
-       equivalence check of the default build's routed netlist had no result yet after 36
-       minutes of its one-hour limit, and an unfinished check counts as not passed. The only
+       equivalence check of the default build's routed netlist on the final tree ended
+       inconclusive at its one-hour limit (exit 2, no relation found between the registers),
+       so it failed and the routed netlist is not proved equal to the RTL. The only
        rule check is the router's own: the flow has no sign-off DRC or LVS deck for ASAP7, and
        neither was run. The equivalence
        check runs with free registers in the one-way mode, so it assumes the RTL may power up in

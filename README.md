@@ -191,7 +191,7 @@ earlier tree, because its synthesis did not finish on this one.
 | Router DRC violations | 0 | 0 |
 | Worst setup slack, WC and BC | 323.2 ps and 871.3 ps | 208.4 ps and 817.1 ps |
 | Worst hold slack, WC and BC | 54.8 ps and 19.7 ps | 52.4 ps and 20.7 ps |
-| Routed netlist against the RTL | no result yet, see doc/known_issues.rst | equivalent |
+| Routed netlist against the RTL | not proved, the check ran out of its one-hour limit (see doc/known_issues.rst) | equivalent |
 
 At the slow corner the latest clk_sys path of the default build runs in the output stage of the
 failover multiplexer, from u_failover.u_out.pi1_q into high_add_q. At the fast corner the
