@@ -90,16 +90,26 @@ Checks not run
    * - Check
      - State
    * - Layout and equivalence
-     - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand. Both were run on both
-       builds, laid out whole (figures in README.md). The only rule check is the router's own:
-       the flow has no sign-off DRC or LVS deck for ASAP7, and neither was run. The equivalence
+     - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand, on builds laid out
+       whole (figures in README.md). On the final tree only the default build was laid out. The
+       synthesis of the minimal build was stopped four times by the machine running out of
+       memory, so its layout and equivalence figures come from the earlier tree. The
+       equivalence check of the default build's routed netlist on the final tree ended
+       inconclusive at its one-hour limit (exit 2, no relation found between the registers),
+       so it failed and the routed netlist is not proved equal to the RTL. The only
+       rule check is the router's own: the flow has no sign-off DRC or LVS deck for ASAP7, and
+       neither was run. The equivalence
        check runs with free registers in the one-way mode, so it assumes the RTL may power up in
        whatever state serves, and with the pulse rule off, so it does not look for glitches on
        clocks and resets or check the crossings between the two clocks.
    * - Gate-level simulation
-     - ``make gate-sim`` and ``make gate-x`` pass on the synthesized netlists of both
-       builds. No routed netlist has been simulated, and the gate-level test covers one
-       scenario with no reset of one domain alone.
+     - ``make gate-sim`` and ``make gate-x`` run two scenarios, the second with a reset of
+       each domain alone in mid-traffic. On the final tree before the re-timed output stage was
+       merged, both scenarios pass on the synthesized and the routed netlist of the default
+       build in both simulators. No netlist of the minimal build, and none of the merged tree,
+       was simulated. The runs are zero-delay (no delays
+       back-annotated from the layout), so they check function and reset behaviour, not
+       timing.
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout and the complement
        register, so every proof but commit_timeout (a 4-bit timeout) and cpl_reg (12 bits)
@@ -147,38 +157,28 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - Met after layout at both corners, with the 10% setup uncertainty of the constraints still
-       applied (``make pnr``, figures in README.md). That layout was run before the last two
-       changes to the RTL of this release (the slew-step products written as products, and the
-       monotonic guard holding across invalid intervals), so it times a slightly older design.
-       The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and slow
-       library descriptions differ, were not examined. The synthesis estimate is close to the
-       margin. On the laid-out tree ``make synth-minimal`` failed its 10% rule by 5 ps, leaving
-       273 ps of the 2,778 ps period on the path from u_failover.u_out.ip1_q into high_add_q of
-       the output stage, while ``make synth-default`` left 282 ps. Synthesis spends any slack it
-       is given on area, so a path that is deep enough to need fast cells sets the figure, and
-       the figure moved by more than the margin from run to run (one run gave -288 ps with
-       ideal clocks in the default build). The output stage, the interpolator's value and the
-       slew step have since been re-timed without changing any latency. The offset step now
-       starts its adders from flops (its operand selects, event and decay decision are decoded
-       a cycle ahead), the clip of a switch gap compares a top-segment difference formed a
-       cycle early, the top output segment picks a neighbour formed a cycle early, the
-       interpolator registers only the carry of its low 40 bits, and the slew step registers
-       its next addend. On the tree with the output stage and slew step re-timed, but not yet
-       the interpolator, ``make synth-minimal`` left 291 ps (10.5%) by the layout estimate and
-       133 ps with ideal clocks, with the latest ideal path from u_failover.u_interp.delta_q into
-       value_q, which the next change re-timed. On the final tree ``make synth-minimal`` leaves
-       280 ps (10.1%) by the layout estimate, whose latest path runs from the clk_sys reset
-       synchronizer to the pslverr port, and 255 ps (9.2%) with ideal clocks, whose latest path
-       is u_failover.u_interp.probe_q into itself. The latest estimate paths of the failover and
-       primary units leave 63 ps (u_primary.slew_run_q into delta_frac_q) and 77 ps (the
-       monotonic guard, out_time into itself) beyond the uncertainty. ``make synth-default``
-       leaves 296 ps (10.7%) by the layout estimate, whose latest path is the monotonic guard
-       (out_time into itself), and 222 ps (8.0%) with ideal clocks, whose latest path is
-       u_primary.slew_run_q into delta_frac_q. Both builds pass the 10% rule, but with margins
-       of 2 ps and 18 ps, and the layout was not rerun on this tree. The monotonic guard and
-       the interpolator's load equality were not pipelined. The secondary's final stage leaves
-       more than 8 ns of its 20 ns.
+     - The layout of the default build meets timing at both corners, with the 10% setup
+       uncertainty of the constraints still applied: 323.2 ps beyond it at WC and 871.3 ps at
+       BC (``make pnr-default``). That layout was made on the tree before the output stage was
+       re-timed, and the minimal build was last laid out on the previous release's tree
+       (208.4 ps at WC). The re-timed tree of this release was synthesized but not laid out.
+       The re-timing changed no latency. The offset step now starts its adders from flops (its
+       operand selects, event and decay decision are decoded a cycle ahead), the clip of a
+       switch gap compares a top-segment difference formed a cycle early, the top output
+       segment picks a neighbour formed a cycle early, the interpolator registers only the
+       carry of its low 40 bits, and the slew step registers its next addend. On the re-timed
+       tree ``make synth-minimal`` leaves 280 ps (10.1%) of the 2,778 ps period by the layout
+       estimate, on the path from the clk_sys reset synchronizer to the pslverr port, and 255 ps
+       (9.2%) with ideal clocks (u_failover.u_interp.probe_q into itself). ``make
+       synth-default`` leaves 296 ps (10.7%) by the layout estimate, on the monotonic guard
+       (out_time into itself), and 222 ps (8.0%) with ideal clocks (u_primary.slew_run_q into
+       delta_frac_q). Both builds pass the 10% rule, by 2 ps and 18 ps. Synthesis spends any
+       slack it is given on area, so these figures move from run to run (earlier trees gave
+       between -288 ps and 191 ps with ideal clocks). Before the re-timing, ``make
+       synth-minimal`` failed its 10% rule by 5 ps on the output stage. The monotonic guard and
+       the interpolator's load equality were not pipelined. The fast-corner delays of a few
+       XOR, XNOR and half adder arcs, whose fast and slow library descriptions differ, were not
+       examined. The secondary's final stage leaves 8.6 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and
