@@ -61,11 +61,6 @@ CI.
        with the output on the secondary and its offset decaying. Like top_interp_clamp this
        appeared only after the time model was merged with the output stage changes, and whether
        the model or the design is wrong is open. They are listed in KNOWN_FAIL_ALT.
-   * - Second simulator: top_minimal_rollback
-     - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
-       rollback model predicts good, right after the rollback of commit 11 at slot boundary
-       2048. The model and the design disagree on a commit that meets the slot boundary of
-       another commit's rollback. The cause is open.
    * - Check
      - State
    * - Layout and equivalence
@@ -296,9 +291,14 @@ These behaviours are known and are not covered by a failing test.
        counts of the testbench, which can differ from the design's by one count at each end of
        a window, so a set whose window value lies within two counts of a threshold could be
        mispredicted. The too-tight sets of top_rollback keep at least one count of margin on
-       their first evaluation. The deferral of a load while clk_sys has not taken the previous
-       one, a commit pending across a clk_ref reset and the one-cycle order of a commit timeout
-       and a rollback load are not modelled.
+       their first evaluation. A load that waits because clk_sys has not taken the previous one
+       is modelled only for a clk_sys stall that the testbench announces to the model, not for a
+       clk_sys reset, and the model places the return of the generation 5 ticks after the
+       restart, so a boundary within a tick or two of that point could be mispredicted. The order
+       of a commit timeout and a rollback load in one clk_sys cycle cannot be seen at the ports.
+       top_timeout_rollback resets clk_ref 0.5 ns to 11 ns after the edge of a rollback boundary
+       with a timeout of 1 and 2 cycles and checks that the timeout's copy stands in every case,
+       but whether one of those resets made the two meet in one cycle was not observed.
    * - Proof assumptions
      - The switch bound of fo_ctrl is proved for the select, not for
        tb_status.on_secondary, so the output stage's delay is not part of it. It counts

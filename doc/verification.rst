@@ -476,6 +476,12 @@ build except top_minimal.
      - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, fault 9 logged once per rollback, then a commit written in a clk_ref reset: applied by the commit timeout, pending until clk_ref loads it after the reset, and the LKG set after its grace period
    * - top_grace_end
      - A sensitive fault_in confirmation 2 and 1 edges before the end of grace periods of 1 and 2 slots, at the end and 1 and 2 edges after it, STATUS polled every 2 ticks: a rollback at the end of the grace period from its last cycle too, none from the edge of the end on, each against the model with every LKG word read
+   * - top_load_deferred
+     - clk_sys stopped from 300 ticks before a commit load to 400 ticks after the end of its grace period of one slot: the load taken at the restart, the LKG set unchanged until the next slot boundary, where the LKG update comes one slot late. In a second round a sensitive fault_in confirmation in that extra slot rolls back at its end instead, with CS_ROLLED_BACK and SYS_FAULT bit 7, each against the model with every LKG word read
+   * - top_commit_ref_reset
+     - A commit pending when clk_ref is reset for 400 ns before its slot boundary, and for 1.5 us across it, with a commit timeout of 4,000 cycles: still pending without the timeout after the reset, loaded at tick 1,024 after it with CS_OK, and the LKG set after its grace period of one slot
+   * - top_timeout_rollback
+     - A rollback due at a slot boundary with a commit pending behind it, and a clk_ref reset 0.5 ns to 11 ns after the edge of that boundary in steps of 1.5 ns, with a commit timeout of 1 and 2 cycles: the timeout applied, its copy of the shadow set active afterwards whether or not the rollback was taken, the commit pending with CS_PENDING until it loads after the reset
    * - top_flapping_primary
      - DR-3: clk_sys 0.8% fast for 3 slots and then nominal, four times, faults 3 to 5 logged exactly as often as the detector model confirms them
    * - top_manual_switch

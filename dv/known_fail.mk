@@ -8,4 +8,3 @@ KNOWN_FAIL += top_failover_states  # the time model expects the new source's adv
 KNOWN_FAIL += top_interp_clamp  # the time model loses the interpolator after PRI_INC rises by 3% on the secondary, cause open
 KNOWN_FAIL_ALT += top_holdover top_minimal_holdover top_holdover_model_slow  # time model: an output advance of 0.5555 ns fits no interpolator reading, cause open
 KNOWN_FAIL_ALT += top_ref_reset random_start.top_ref_reset top_ref_stall top_random_mix  # time model: as above, after a clk_ref reset or stall
-KNOWN_FAIL_ALT += top_minimal_rollback  # the design rolls back a commit that the rollback model predicts good, cause open

@@ -533,6 +533,17 @@ package wtb_model_pkg;
       slots_evaluated++;
     endfunction
 
+    // Any over evaluation among the newest entries of a confirmation history. These histories
+    // survive a load, so a set with a larger M still counts the overs of the set before it.
+    function bit over_within(int depth);
+      for (int i = 0; i < depth; i++) begin
+        if (i < fast_history.size() && fast_history[fast_history.size()-1-i]) return 1'b1;
+        if (i < slow_history.size() && slow_history[slow_history.size()-1-i]) return 1'b1;
+        if (i < phase_history.size() && phase_history[phase_history.size()-1-i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void check_margin(int value, int on_threshold, int off_threshold, int tolerance);
       int magnitude;
       magnitude = abs_of(value);
@@ -610,9 +621,21 @@ package wtb_model_pkg;
     int          rollback_requests;
     int          rollbacks;
     int          lkg_updates;
+    int          commit_loads;
     judgement_e  last_judgement;
     int          judgements;
     bit          last_rollback_met_commit;
+    // +rollback_trace prints every commit, load and judgement of the grace period
+    bit          trace;
+
+    // Loads announced while clk_sys is stopped. Later loads wait for a slot boundary after
+    // clk_sys has taken them and returned the generation.
+    bit          sys_stopped;
+    bit          load_untaken;
+    longint      load_taken_tick;
+    int          deferred_loads;
+    // a rollback announced at the edge just before a clk_ref reset, which clk_sys may miss
+    bit          rollback_at_reset;
 
     // Confirmations the model predicts, by the clk_ref tick of their status edge
     logic [63:0] confirm_due[longint];
@@ -666,6 +689,7 @@ package wtb_model_pkg;
       en_fresh = fresh;
       en_selftest = selftest;
       en_lockstep = lockstep;
+      trace = $test$plusargs("rollback_trace");
       det = new();
       step_total_ns = 0;
       op_serial = 0;
@@ -677,6 +701,7 @@ package wtb_model_pkg;
       rollback_requests = 0;
       rollbacks = 0;
       lkg_updates = 0;
+      commit_loads = 0;
       judgements = 0;
       unexplained_rises = 0;
       ambiguous_rises = 0;
@@ -685,6 +710,9 @@ package wtb_model_pkg;
       last_rollback_tick = -100;
       confirmed_tick = -1;
       confirmed_now = '0;
+      sys_stopped = 1'b0;
+      deferred_loads = 0;
+      rollback_at_reset = 1'b0;
       reset_sys();
       reset_ref();
       sys_in_reset = 1'b0;
@@ -736,6 +764,8 @@ package wtb_model_pkg;
       rollback_unknown = 1'b0;
       // the clk_ref lost flag lives in clk_sys
       ref_lost = 1'b0;
+      // both load generations return to zero
+      load_untaken = 1'b0;
       value_unknown.delete();
       det.load_config(active);
     endfunction
@@ -755,6 +785,8 @@ package wtb_model_pkg;
       log_sequence = 8'h0;
       log_exact = 1'b0;
       confirm_due.delete();
+      // clk_sys takes the zero generation of clk_ref without a load
+      load_untaken = 1'b0;
       det.reset();
       det.load_config(active);
     endfunction
@@ -970,10 +1002,23 @@ package wtb_model_pkg;
     endfunction
 
     function void ref_reset_event();
+      bit rollback_announced;
+      // clk_sys observes a tick 2 to 3 cycles after its edge, so a rollback announced at the last
+      // edge may still load when the reset follows within that time. Its active set is known again
+      // once the commit timeout has copied the shadow set over it.
+      rollback_announced = rollback_pending && rollback_tick == tick;
+      if (rollback_announced) begin
+        note("rollback announced at the edge before the clk_ref reset");
+        apply_rollback();
+        rollback_at_reset = 1'b1;
+        sys_fault_known[SF_ROLLBACK] = 1'b0;
+      end
       reset_ref();
       ref_in_reset = 1'b1;
       grace_running = 1'b0;
       rollback_pending = 1'b0;
+      // a pending commit loads at the first slot boundary after the reset
+      if (commit_pending) commit_boundary = SLOT_TICKS;
       ref_unknown_until = $realtime + 200.0;
       timeout_condition();
       // an operation waiting for its apply tick is dropped, a running slew ends
@@ -1004,6 +1049,36 @@ package wtb_model_pkg;
       sys_fault_known[SF_REF_LOST] = 1'b1;
     endfunction
 
+    // clk_sys stopped and started again without a reset. It takes a load that it missed at the first
+    // tick it observes, and clk_ref sees the returned generation about 3 clk_ref cycles later.
+    function void sys_stop_event();
+      sys_stopped = 1'b1;
+    endfunction
+
+    function void sys_start_event();
+      sys_stopped = 1'b0;
+      if (load_untaken) load_taken_tick = tick + 5;
+    endfunction
+
+    // A load due at this boundary waits one slot, and a grace period whose end waits stays open
+    function void defer_loads(longint boundary);
+      if (grace_running && grace_end_tick == boundary) begin
+        grace_end_tick += SLOT_TICKS;
+        deferred_loads++;
+        note("end of the grace period waits for clk_sys");
+      end
+      if (rollback_pending && rollback_tick == boundary) begin
+        rollback_tick += SLOT_TICKS;
+        deferred_loads++;
+        note("rollback waits for clk_sys");
+      end
+      if (commit_pending && commit_boundary == boundary) begin
+        commit_boundary += SLOT_TICKS;
+        deferred_loads++;
+        note("commit load waits for clk_sys");
+      end
+    endfunction
+
     function void ref_start_event();
       ref_stopped = 1'b0;
       ref_declared = 1'b0;
@@ -1015,6 +1090,14 @@ package wtb_model_pkg;
     function void timeout_condition();
       bit condition;
       condition = commit_pending && (ref_declared || ref_in_reset);
+      // a condition that ends after the count has run out leaves the timeout applied
+      if (!condition && timeout_counting) begin
+        update_commit_timeout();
+        if (timeout_near()) begin
+          timeout_applied_known = 1'b0;
+          sys_fault_known[SF_TIMEOUT_APPLIED] = 1'b0;
+        end
+      end
       if (condition && !timeout_counting) begin
         timeout_counting = 1'b1;
         timeout_due = $realtime + real'(commit_timeout) * SYS_PERIOD_NS;
@@ -1039,6 +1122,8 @@ package wtb_model_pkg;
       active = shadow;
       timeout_applied = 1'b1;
       sys_fault[SF_TIMEOUT_APPLIED] = 1'b1;
+      rollback_at_reset = 1'b0;
+      note("commit timeout");
     endfunction
 
     // Called at every clk_ref rising edge outside the clk_ref reset, after the edge
@@ -1047,7 +1132,11 @@ package wtb_model_pkg;
       logic [63:0] live_before;
       logic [63:0] rise;
       logic [63:0] enable;
+      int          loads_before;
       tick++;
+      if (load_untaken && !sys_stopped && tick - 1 >= load_taken_tick) load_untaken = 1'b0;
+      if (load_untaken && (tick - 1) % SLOT_TICKS == 0) defer_loads(tick - 1);
+      loads_before = lkg_updates + rollbacks + commit_loads;
 
       // Loads announced at the previous tick, which clk_sys has taken by now. A rollback that
       // meets the end of the grace period wins over the LKG update, and a grace period that ends
@@ -1057,10 +1146,12 @@ package wtb_model_pkg;
         if (!rollback_pending) begin
           lkg = active;
           lkg_updates++;
+          note("LKG update");
         end
       end
       if (rollback_pending && tick == rollback_tick + 1) apply_rollback();
       if (commit_pending && tick == commit_boundary + 1) apply_commit();
+      if (sys_stopped && lkg_updates + rollbacks + commit_loads != loads_before) load_untaken = 1'b1;
 
       live_before = {fault_in_sync[1], 32'h0};
       // two-stage synchronizer, the fault unit registers the edge one cycle later
@@ -1098,6 +1189,11 @@ package wtb_model_pkg;
     function void note_judgement(judgement_e kind);
       last_judgement = kind;
       judgements++;
+      note($sformatf("judged %s", kind.name()));
+    endfunction
+
+    function void note(string text);
+      if (trace) $display("model: tick %0d: %s", tick, text);
     endfunction
 
     function void schedule_confirmation(logic [63:0] vector, longint at_tick);
@@ -1113,7 +1209,12 @@ package wtb_model_pkg;
       det.evaluate(measured, excluded, slot_number);
       vector = '0;
       for (int i = 0; i < 3; i++) if (det.confirmations[i] != previous[i]) vector[3+i] = 1'b1;
-      if (vector != '0) schedule_confirmation(vector, tick + 17);
+      if (vector != '0) begin
+        schedule_confirmation(vector, tick + 17);
+        note($sformatf("detector confirms %h at %0d, fast %0d (%0d/%0d), slow %0d (%0d/%0d), phase %0d (%0d/%0d)",
+                       vector, tick + 17, det.fast_value, det.fast_on, det.fast_off, det.slow_value, det.slow_on,
+                       det.slow_off, det.phase_sum >>> 8, det.phase_on, det.phase_off));
+      end
     endfunction
 
     // Rule of the grace period: a sensitive confirmation after the load edge S and before the edge
@@ -1134,6 +1235,8 @@ package wtb_model_pkg;
           note_judgement(JUDGE_AFTER_GRACE);
         return;
       end
+      note($sformatf("confirmation %h at %0d in the grace period %0d to %0d", vector, at_tick, grace_start_tick,
+                     grace_end_tick));
       if (sensitive_faults == '0) begin
         note_judgement(JUDGE_NOT_SENSITIVE);
         return;
@@ -1170,6 +1273,7 @@ package wtb_model_pkg;
         for (int p = 0; p < 4; p++)
           if (rose[p] && told_causes[f] && fault_cfg(f)[REACTION_BIT[p]]) candidates[f] = 1'b1;
       end
+      note($sformatf("pins %b rose, candidates %h", rose, candidates));
       if (candidates == '0) begin
         unexplained_rises++;
         return;
@@ -1207,12 +1311,14 @@ package wtb_model_pkg;
       sys_fault[SF_ROLLBACK] = 1'b1;
       sys_fault_known[SF_ROLLBACK] = 1'b1;
       last_rollback_met_commit = commit_pending;
+      note($sformatf("rollback load of boundary %0d", rollback_tick));
       if (!commit_pending) commit_status = CS_ROLLED_BACK;
     endfunction
 
     function void apply_commit();
       longint grace_slots;
       load_active(shadow);
+      commit_loads++;
       commit_pending = 1'b0;
       timeout_counting = 1'b0;
       commit_status = CS_OK;
@@ -1222,11 +1328,12 @@ package wtb_model_pkg;
       if (grace_slots == 0) grace_slots = 1;
       grace_start_tick = commit_boundary;
       grace_end_tick = commit_boundary + longint'(SLOT_TICKS) * grace_slots;
+      note($sformatf("commit load of boundary %0d, grace period to %0d", commit_boundary, grace_end_tick));
     endfunction
 
     // Is a rollback load too close to be placed against a read
     function bit rollback_near();
-      if (rollback_unknown) return 1'b1;
+      if (rollback_unknown || rollback_at_reset || load_pending_in_sys()) return 1'b1;
       if (rollback_pending && tick >= rollback_tick - 2) return 1'b1;
       return tick >= last_rollback_tick - 2 && tick <= last_rollback_tick + 2;
     endfunction
@@ -1346,12 +1453,13 @@ package wtb_model_pkg;
         REG_SHADOW: expect_out.data = shadow[info.set_index];
         REG_ACTIVE: begin
           expect_out.data = active[info.set_index];
-          if (commit_uncertain() || near_grace_edge() || rollback_near() || timeout_near())
+          if (commit_uncertain() || near_grace_edge() || rollback_near() || timeout_near() ||
+              load_pending_in_sys())
             expect_out.care = 32'h0;
         end
         REG_LKG: begin
           expect_out.data = lkg[info.set_index];
-          if (near_grace_edge() || rollback_unknown) expect_out.care = 32'h0;
+          if (near_grace_edge() || rollback_unknown || load_pending_in_sys()) expect_out.care = 32'h0;
         end
         REG_REF: read_ref(offset, expect_out, ref_unknown);
         REG_FRESH: begin
@@ -1362,6 +1470,11 @@ package wtb_model_pkg;
         default: read_sys(offset, info, expect_out);
       endcase
       return expect_out;
+    endfunction
+
+    // clk_sys has restarted but may not have taken the load it missed
+    function bit load_pending_in_sys();
+      return load_untaken && !sys_stopped;
     endfunction
 
     function bit near_grace_edge();
@@ -1462,11 +1575,14 @@ package wtb_model_pkg;
       end
       commit_status = CS_PENDING;
       commit_pending = 1'b1;
+      // STATUS bit 5 describes the last commit, so a new one clears it
+      timeout_applied = 1'b0;
       commit_tick = tick;
       // clk_ref sees the toggle two or three ticks later
       commit_boundary = ((tick + 3) / SLOT_TICKS + 1) * SLOT_TICKS;
       if (rollback_pending && commit_boundary <= rollback_tick)
         commit_boundary = rollback_tick + SLOT_TICKS;
+      note($sformatf("commit accepted, loads at %0d", commit_boundary));
       timeout_condition();
       unlocked = 1'b0;
       key1_seen = 1'b0;
@@ -1554,7 +1670,7 @@ package wtb_model_pkg;
           if ($realtime >= ref_unknown_until && !(ref_stopped && !ref_lost))
             expect_out.care |= 32'h0C0;
           if (timeout_applied_known && !timeout_near()) expect_out.care |= 32'h020;
-          if (commit_uncertain()) expect_out.care &= ~32'h1F;
+          if (commit_uncertain() || load_pending_in_sys()) expect_out.care &= ~32'h1F;
           if (rollback_near()) expect_out.care &= ~32'h0F;
           if (lock_known) expect_out.care |= 32'h100;
         end

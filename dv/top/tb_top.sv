@@ -524,6 +524,9 @@ module tb_top;
       "commit_whole": test_commit_whole();
       "rollback_edges": test_rollback_edges();
       "grace_end": test_grace_end();
+      "load_deferred": test_load_deferred();
+      "commit_ref_reset": test_commit_ref_reset();
+      "timeout_rollback": test_timeout_rollback();
       "interp_clamp": test_interp_clamp();
       "failover_states": test_failover_states();
       default: begin

@@ -480,3 +480,233 @@ task automatic test_rollback_edges();
   end
   $display("edges: %0d rollbacks, %0d LKG updates", model.rollbacks, model.lkg_updates);
 endtask
+
+// Loads missed by clk_sys: the slots of a long clk_sys stall stay excluded from the detector,
+// and so do the two slots after it
+task automatic mark_disturbed_until(longint until_tick);
+  fork
+    while (model.tick < until_tick) begin
+      @(negedge clk_ref);
+      slot_disturbed = 1'b1;
+    end
+  join_none
+endtask
+
+task automatic stall_sys_until(longint restart_tick);
+  u_osc_sys.stop();
+  model.sys_stop_event();
+  do @(negedge clk_ref); while (model.tick < restart_tick);
+  u_osc_sys.start();
+  model.sys_start_event();
+endtask
+
+// clk_sys stopped over a commit load and over the end of its grace period of one slot. clk_sys
+// takes the load at its restart, so the end of the grace period waits one slot. In the second
+// round a sensitive fault in that extra slot rolls back at its end instead of the LKG update.
+task automatic test_load_deferred();
+  logic [31:0] data;
+  logic [31:0] old_kp;
+  logic [31:0] new_kp;
+  int serial;
+  int deferred_before;
+  longint boundary;
+  longint restart;
+  setup_edge_faults();
+  // the stall confirms faults 0 and 7, which are not sensitive
+  model.told_causes = 64'h81;
+  serial = 1;
+  for (int roll = 0; roll < 2; roll++) begin
+    rd(A_SERVO_KP + ACTIVE_OFFSET, old_kp);
+    commit_grace(serial, 1, boundary);
+    new_kp = 32'h000A_4000 + 32'(serial);
+    serial++;
+    deferred_before = model.deferred_loads;
+
+    // stopped from 300 ticks before the load to 400 ticks after the end of the grace period
+    wait_tick_phase(724);
+    restart = boundary + SLOT_TICKS + 400;
+    mark_disturbed_until(restart + 3 * SLOT_TICKS);
+    stall_sys_until(restart);
+    $display("deferred: round %0d, clk_sys stopped over the load at %0d and restarted at %0d", roll, boundary,
+             restart);
+    wait_ticks(20);
+    check(model.deferred_loads == deferred_before + 1, "model defers the end of the grace period");
+    rd(A_STATUS, data);
+    check(!data[STATUS_PENDING] && data[3:0] == 4'(CS_OK), $sformatf("STATUS %h: the load taken at the restart",
+                                                                        data));
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == new_kp, $sformatf("active SERVO_KP %h after the restart, expected %h", data, new_kp));
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == old_kp, $sformatf("LKG SERVO_KP %h in the extra slot, expected %h", data, old_kp));
+    if (roll == 1) begin
+      pulse_fault_in(0, boundary + SLOT_TICKS + 700);
+      wait_ticks(4);
+      check(model.rollback_pending && model.rollback_tick == boundary + 2 * SLOT_TICKS,
+            "model rolls back at the deferred end of the grace period");
+    end
+
+    // past the deferred end
+    while (model.tick < boundary + 2 * SLOT_TICKS - 30) begin
+      rd(A_SERVO_KP + LKG_OFFSET, data);
+      wait_ticks(8);
+    end
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == old_kp, $sformatf("LKG SERVO_KP %h before the deferred end, expected %h", data, old_kp));
+    while (model.tick < boundary + 2 * SLOT_TICKS + 30) wait_ticks(4);
+    rd(A_STATUS, data);
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == ((roll == 1) ? old_kp : new_kp), $sformatf("round %0d: active SERVO_KP %h after the deferred end",
+                                                             roll, data));
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == ((roll == 1) ? old_kp : new_kp), $sformatf("round %0d: LKG SERVO_KP %h after the deferred end",
+                                                             roll, data));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_ROLLBACK] == (roll == 1), $sformatf("round %0d: SYS_FAULT %h", roll, data));
+    read_set_words(LKG_OFFSET);
+    wait_slots(3);
+    drain_edge_log();
+    wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
+    clear_fault_status();
+  end
+  check_rollbacks_logged();
+  check(model.ambiguous_rises == 0, "every rise of a reaction pin attributed");
+  model.told_causes = UNMODELLED_FAULTS;
+endtask
+
+// A commit pending when clk_ref is reset, for less than the commit timeout. The commit waits
+// through the reset and loads at the first slot boundary after it, where its grace period starts.
+// The reset comes before the commit's boundary in the first round and spans it in the second.
+task automatic ref_reset_for(realtime length_ns);
+  rst_ref_n = 1'b0;
+  model.ref_reset_event();
+  #(length_ns);
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+endtask
+
+task automatic test_commit_ref_reset();
+  cfg_write_t writes[$];
+  logic [31:0] data;
+  logic [31:0] old_kp;
+  logic [31:0] new_kp;
+  bit error;
+  longint boundary;
+  setup_edge_faults();
+  for (int round = 0; round < 2; round++) begin
+    rd(A_SERVO_KP + ACTIVE_OFFSET, old_kp);
+    new_kp = 32'h000A_4100 + 32'(round);
+    wait_tick_phase(300);
+    writes.delete();
+    // about 11 us, longer than either reset
+    writes.push_back(cw(A_COMMIT_TIMEOUT, 32'd4000));
+    writes.push_back(cw(A_SERVO_KP, new_kp));
+    writes.push_back(cw(A_GRACE, 32'd1));
+    commit(writes, error);
+    check(!error, $sformatf("round %0d: commit accepted", round));
+    boundary = model.commit_boundary;
+    wait_tick_phase((round == 0) ? 500 : 1000);
+    ref_reset_for((round == 0) ? 400.0 : 1500.0);
+    $display("ref reset: round %0d, commit due at %0d, clk_ref reset %s it", round, boundary,
+             (round == 0) ? "before" : "across");
+    wait_ticks(20);
+    rd(A_STATUS, data);
+    check(data[STATUS_PENDING] && data[3:0] == 4'(CS_PENDING) && !data[5],
+          $sformatf("round %0d: STATUS %h after the reset, pending without the timeout", round, data));
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == old_kp, $sformatf("round %0d: active SERVO_KP %h before the load", round, data));
+    while (model.tick < SLOT_TICKS - 30) begin
+      rd(A_STATUS, data);
+      wait_ticks(8);
+    end
+    while (model.tick < SLOT_TICKS + 30) wait_ticks(4);
+    rd(A_STATUS, data);
+    check(!data[STATUS_PENDING] && data[3:0] == 4'(CS_OK), $sformatf("round %0d: STATUS %h after tick 1024",
+                                                                        round, data));
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == new_kp, $sformatf("round %0d: active SERVO_KP %h after tick 1024", round, data));
+    check(model.grace_running && model.grace_start_tick == SLOT_TICKS, "model starts the grace period at 1024");
+    // the grace period of one slot ends with the LKG update
+    while (model.tick < 2 * SLOT_TICKS + 30) wait_ticks(4);
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == new_kp, $sformatf("round %0d: LKG SERVO_KP %h after the grace period", round, data));
+    read_set_words(ACTIVE_OFFSET);
+    read_set_words(LKG_OFFSET);
+    wait_slots(2);
+    drain_edge_log();
+    clear_fault_status();
+  end
+endtask
+
+// A rollback load and a clk_ref reset that follows its boundary edge by 0.5 ns to 11 ns, with a
+// commit pending and a commit timeout of 1 or 2 cycles. clk_sys may miss the announced rollback,
+// but where it takes it and the timeout in one cycle the rollback goes first. In every case the
+// timeout's copy of the shadow set must be the active set afterwards.
+task automatic test_timeout_rollback();
+  cfg_write_t writes[$];
+  logic [31:0] data;
+  logic [31:0] commit_kp;
+  bit error;
+  int serial;
+  int seen;
+  int missed;
+  longint boundary;
+  longint rollback;
+  longint done_tick;
+  setup_edge_faults();
+  serial = 1;
+  seen = 0;
+  missed = 0;
+  for (int timeout = 1; timeout <= 2; timeout++) begin
+    for (int step = 0; step < 8; step++) begin
+      realtime delay_ns;
+      delay_ns = 0.5 + 1.5 * real'(step);
+      commit_grace(serial++, 2, boundary);
+      wait_commit_done(2, done_tick);
+      pulse_fault_in(0, boundary + 200);
+      wait_ticks(8);
+      check(model.rollback_pending, "model expects a rollback");
+      rollback = model.rollback_tick;
+      commit_kp = 32'h000A_4000 + 32'(serial);
+      serial++;
+      writes.delete();
+      writes.push_back(cw(A_COMMIT_TIMEOUT, 32'(timeout)));
+      writes.push_back(cw(A_SERVO_KP, commit_kp));
+      writes.push_back(cw(A_GRACE, 32'd1));
+      commit(writes, error);
+      check(!error, "commit before the rollback accepted");
+
+      // the reset follows the edge of the rollback boundary
+      do @(negedge clk_ref); while (model.tick < rollback - 1);
+      @(posedge clk_ref);
+      #(delay_ns);
+      check(model.tick == rollback, $sformatf("reset after the edge of tick %0d, model at %0d", rollback,
+                                              model.tick));
+      ref_reset_for(200.0);
+      wait_ticks(10);
+      rd(A_SYS_FAULT, data);
+      check(data[SF_TIMEOUT_APPLIED], $sformatf("timeout %0d, reset %.1f ns after the edge: SYS_FAULT %h",
+                                                timeout, delay_ns, data));
+      if (data[SF_ROLLBACK]) seen++;
+      else missed++;
+      $display("timeout rollback: timeout %0d, reset %.1f ns after the edge, rollback %s", timeout, delay_ns,
+               data[SF_ROLLBACK] ? "taken" : "missed");
+      rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+      check(data == commit_kp, $sformatf("timeout %0d, reset %.1f ns after the edge: active SERVO_KP %h, expected %h",
+                                         timeout, delay_ns, data, commit_kp));
+      rd(A_STATUS, data);
+      check(data[STATUS_PENDING] && data[3:0] == 4'(CS_PENDING) && data[5],
+            $sformatf("timeout %0d: STATUS %h after the reset", timeout, data));
+      wait_commit_done(2, done_tick);
+      rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+      agent.unlock();
+      wr(A_SYS_FAULT, (32'h1 << SF_ROLLBACK) | (32'h1 << SF_TIMEOUT_APPLIED));
+      wait_slots(1);
+      clear_fault_status();
+    end
+  end
+  $display("timeout rollback: the rollback taken in %0d resets and missed in %0d", seen, missed);
+  check(seen > 0, "the sweep reaches the rollback load");
+endtask

@@ -157,6 +157,10 @@ task automatic test_rollback();
     int rollbacks_before;
     bit sensitive;
     roll_cause_e cause;
+    // A good set with M up to 8 would still count the overs of a too-tight set before it, so
+    // those must have left the newest 8 evaluations first
+    for (int slot = 0; slot < 10 && model.det.over_within(8); slot++) wait_slots(1);
+    check(!model.det.over_within(8), $sformatf("commit %0d: no over evaluation left in the detector histories", n));
     slow_level = model.det.window_value(16);
     if (slow_level < 0) slow_level = -slow_level;
     set.slow_level = slow_level;
