@@ -298,11 +298,7 @@ These behaviours are known and are not covered by a failing test.
        of a commit timeout and a rollback load in one clk_sys cycle cannot be seen at the ports.
        top_timeout_rollback resets clk_ref 0.5 ns to 11 ns after the edge of a rollback boundary
        with a timeout of 1 and 2 cycles and checks that the timeout's copy stands in every case,
-       but whether one of those resets made the two meet in one cycle was not observed. Two
-       rules that the model follows come from the design, because the specification does not
-       state them: a commit pending across a clk_ref reset shorter than the commit timeout loads
-       at tick 1,024 after the reset and starts its grace period there, and STATUS bit 5 clears
-       when the next commit is accepted.
+       but whether one of those resets made the two meet in one cycle was not observed.
    * - Proof assumptions
      - The switch bound of fo_ctrl is proved for the select, not for
        tb_status.on_secondary, so the output stage's delay is not part of it. It counts
