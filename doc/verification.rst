@@ -505,7 +505,7 @@ build except top_minimal.
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
    * - top_rollback
-     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter. A sensitive set is too tight through one of five causes: the band, the slow check, the fast check (DET_EXPECT 8 counts high with a one-slot window), the phase check (DET_EXPECT 8 counts high without leak) or servo saturation (a clamp of 1,000 to 10,000 LSB). Every rollback predicted by the model and seen by the design, at a slot boundary no later than the end of its grace period, STATUS and SYS_FAULT bit 7 against the model, fault 9 logged once and the cause logged, every active and LKG word against the model and the active set against the last good set the test recorded, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
+     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter. A sensitive set is too tight through one of five causes: the band, the slow check, the fast check (DET_EXPECT 8 counts high with a one-slot window), the phase check (DET_EXPECT 8 counts high without leak) or servo saturation (a clamp of 1,000 to 10,000 LSB). Before each commit the test waits until the newest 8 evaluations of the detector model hold no over, because the confirmation histories survive a load and a good set with a larger M would still count them. Every rollback predicted by the model and seen by the design, at a slot boundary no later than the end of its grace period, STATUS and SYS_FAULT bit 7 against the model, fault 9 logged once and the cause logged, every active and LKG word against the model and the active set against the last good set the test recorded, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
    * - top_servo_phase
      - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim equal to the exact loop model and against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
    * - top_holdover_model_slow, top_holdover_model_fast
@@ -617,9 +617,9 @@ design) and stays empty until then.
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback, top_rollback_edges
      - test-top_rollback
-     - 6 of 6 sets too tight for the clocks rolled back, through each of the
+     - 7 of 7 sets too tight for the clocks rolled back, through each of the
        five causes, the latest 5 ticks before the end of its grace period,
-       and none of 10 good sets (top_rollback). On the minimal build 9 of 9
+       and none of 9 good sets (top_rollback). On the minimal build 9 of 9
        and none of 7 (test-top_minimal_rollback). The missing pair of a
        clk_sys stall rolls back too (top_rollback_edges)
    * - 90% of lines and branches covered
