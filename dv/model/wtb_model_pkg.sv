@@ -219,6 +219,13 @@ package wtb_model_pkg;
     JUDGE_NOT_SENSITIVE
   } judgement_e;
 
+  // Kind of a load that waited for clk_sys, for coverage
+  typedef enum int {
+    WAIT_GRACE_END,
+    WAIT_ROLLBACK,
+    WAIT_COMMIT
+  } load_wait_e;
+
   // Reaction bits of a FAULT_CFG word, in the order of the pins irq, nmi, reset_req, safe_state
   localparam int REACTION_BIT[4] = '{3, 4, 6, 7};
 
@@ -634,6 +641,7 @@ package wtb_model_pkg;
     bit          load_untaken;
     longint      load_taken_tick;
     int          deferred_loads;
+    load_wait_e  last_wait;
     // a rollback announced at the edge just before a clk_ref reset, which clk_sys may miss
     bit          rollback_at_reset;
 
@@ -1065,16 +1073,19 @@ package wtb_model_pkg;
       if (grace_running && grace_end_tick == boundary) begin
         grace_end_tick += SLOT_TICKS;
         deferred_loads++;
+        last_wait = WAIT_GRACE_END;
         note("end of the grace period waits for clk_sys");
       end
       if (rollback_pending && rollback_tick == boundary) begin
         rollback_tick += SLOT_TICKS;
         deferred_loads++;
+        last_wait = WAIT_ROLLBACK;
         note("rollback waits for clk_sys");
       end
       if (commit_pending && commit_boundary == boundary) begin
         commit_boundary += SLOT_TICKS;
         deferred_loads++;
+        last_wait = WAIT_COMMIT;
         note("commit load waits for clk_sys");
       end
     endfunction

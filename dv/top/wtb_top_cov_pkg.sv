@@ -119,6 +119,7 @@ package wtb_top_cov_pkg;
     int          judgements_before_edge;
     int          rollbacks_before_edge;
     int          lkg_updates_before_edge;
+    int          deferred_before_edge;
     int          log_size_before_edge;
     int          fast_window_last = -1;
     int          slow_window_last = -1;
@@ -236,6 +237,15 @@ package wtb_top_cov_pkg;
       }
       cp_met_commit : coverpoint met_commit iff (kind == JUDGE_ROLLBACK || kind == JUDGE_ROLLBACK_AT_END) {
         bins pending_commit = {1};
+      }
+    endgroup
+
+    // Loads that waited a slot because clk_sys had not taken the previous one
+    covergroup cg_load_wait with function sample (load_wait_e kind);
+      cp_kind : coverpoint kind {
+        bins grace_end = {WAIT_GRACE_END};
+        bins rollback = {WAIT_ROLLBACK};
+        bins commit = {WAIT_COMMIT};
       }
     endgroup
 
@@ -400,6 +410,7 @@ package wtb_top_cov_pkg;
       cg_commit_status = new();
       cg_commit_load = new();
       cg_rollback = new();
+      cg_load_wait = new();
       cg_op = new();
       cg_op_busy = new();
       cg_source = new();
@@ -623,6 +634,7 @@ package wtb_top_cov_pkg;
       judgements_before_edge = model.judgements;
       rollbacks_before_edge = model.rollbacks;
       lkg_updates_before_edge = model.lkg_updates;
+      deferred_before_edge = model.deferred_loads;
       log_size_before_edge = model.log_entries.size();
     endfunction
 
@@ -638,6 +650,7 @@ package wtb_top_cov_pkg;
                                                 model.tick == model.grace_end_tick + 1);
       if (model.judgements != judgements_before_edge)
         cg_rollback.sample(model.last_judgement, int'((model.tick - model.grace_start_tick) / SLOT_TICKS), 1'b0);
+      if (model.deferred_loads != deferred_before_edge) cg_load_wait.sample(model.last_wait);
       // the load itself, with no slot
       if (model.rollbacks != rollbacks_before_edge)
         cg_rollback.sample(JUDGE_ROLLBACK, -1, model.last_rollback_met_commit);
