@@ -574,6 +574,12 @@ build except top_minimal.
      - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, fault 9 logged once per rollback, then a commit written in a clk_ref reset: applied by the commit timeout, pending until clk_ref loads it after the reset, and the LKG set after its grace period
    * - top_grace_end
      - A sensitive fault_in confirmation 2 and 1 edges before the end of grace periods of 1 and 2 slots, at the end and 1 and 2 edges after it, STATUS polled every 2 ticks: a rollback at the end of the grace period from its last cycle too, none from the edge of the end on, each against the model with every LKG word read
+   * - top_load_deferred
+     - clk_sys stopped from 300 ticks before a commit load to 400 ticks after the end of its grace period of one slot: the load taken at the restart, the LKG set unchanged until the next slot boundary, where the LKG update comes one slot late. In a second round a sensitive fault_in confirmation in that extra slot rolls back at its end instead, with CS_ROLLED_BACK and SYS_FAULT bit 7, each against the model with every LKG word read
+   * - top_commit_ref_reset
+     - A commit pending when clk_ref is reset for 400 ns before its slot boundary, and for 1.5 us across it, with a commit timeout of 4,000 cycles: still pending without the timeout after the reset, loaded at tick 1,024 after it with CS_OK, and the LKG set after its grace period of one slot
+   * - top_timeout_rollback
+     - A rollback due at a slot boundary with a commit pending behind it, and a clk_ref reset 0.5 ns to 11 ns after the edge of that boundary in steps of 1.5 ns, with a commit timeout of 1 and 2 cycles: the timeout applied, its copy of the shadow set active afterwards whether or not the rollback was taken, the commit pending with CS_PENDING until it loads after the reset
    * - top_flapping_primary
      - DR-3: clk_sys 0.8% fast for 3 slots and then nominal, four times, faults 3 to 5 logged exactly as often as the detector model confirms them
    * - top_manual_switch
@@ -597,7 +603,7 @@ build except top_minimal.
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
    * - top_rollback
-     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter. A sensitive set is too tight through one of five causes: the band, the slow check, the fast check (DET_EXPECT 8 counts high with a one-slot window), the phase check (DET_EXPECT 8 counts high without leak) or servo saturation (a clamp of 1,000 to 10,000 LSB). Every rollback predicted by the model and seen by the design, at a slot boundary no later than the end of its grace period, STATUS and SYS_FAULT bit 7 against the model, fault 9 logged once and the cause logged, every active and LKG word against the model and the active set against the last good set the test recorded, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
+     - Random nominal and sensitive sets committed under traffic, clock offset of 60 to 90 ppm with jitter. A sensitive set is too tight through one of five causes: the band, the slow check, the fast check (DET_EXPECT 8 counts high with a one-slot window), the phase check (DET_EXPECT 8 counts high without leak) or servo saturation (a clamp of 1,000 to 10,000 LSB). Before each commit the test waits until the newest 8 evaluations of the detector model hold no over, because the confirmation histories survive a load and a good set with a larger M would still count them. Every rollback predicted by the model and seen by the design, at a slot boundary no later than the end of its grace period, STATUS and SYS_FAULT bit 7 against the model, fault 9 logged once and the cause logged, every active and LKG word against the model and the active set against the last good set the test recorded, no good set rolled back, every other logged fault against the detector model, exact PRI_INC advance and no switch throughout
    * - top_servo_phase
      - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim equal to the exact loop model and against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
    * - top_holdover_model_slow, top_holdover_model_fast
@@ -717,9 +723,9 @@ design) and stays empty until then.
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback, top_rollback_edges
      - test-top_rollback
-     - 6 of 6 sets too tight for the clocks rolled back, through each of the
+     - 7 of 7 sets too tight for the clocks rolled back, through each of the
        five causes, the latest 5 ticks before the end of its grace period,
-       and none of 10 good sets (top_rollback). On the minimal build 9 of 9
+       and none of 9 good sets (top_rollback). On the minimal build 9 of 9
        and none of 7 (test-top_minimal_rollback). The missing pair of a
        clk_sys stall rolls back too (top_rollback_edges)
    * - 90% of lines and branches covered
