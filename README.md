@@ -96,7 +96,7 @@ each step, with their versions, are listed in tools/README.rst.
 | Trim within 2 LSB of a real-valued model (top level, 84 slots) | 0.489 LSB worst | `make test-top_servo_model` |
 | Servo phase at the top level, 50 ppm with jitter on both clocks | 1.523 ns | `make test-top_servo_phase` |
 | Trim at the top level against a real-valued model | 0.000 LSB over 72 updates | `make test-top_servo_phase` |
-| Every invalid commit rolled back within one grace period | 6 of 6 too-tight sets (band, slow, fast and phase checks, servo saturation), none of 10 good ones, each as the model predicts | `make test-top_rollback` |
+| Every invalid commit rolled back within one grace period | 7 of 7 too-tight sets (band, slow, fast and phase checks, servo saturation), none of 9 good ones, each as the model predicts (minimal build: 9 of 9, none of 7) | `make test-top_rollback` |
 | At most 1 false fault per 1,000 random commits under traffic, every fault source counted | 0 in 1,000 commits, output exact on the primary over 7.4 million clk_sys cycles | `make top_commit_random_long` |
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
