@@ -37,11 +37,16 @@ CI.
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
    * - fresh_random
-     - The test draws other traffic since every process of the unit testbenches is seeded
-       from ``+seed``. On its seed 36 the channel model raises a late alarm on channel 5
-       (armed, last sequence 1) at cycle 69,860, and the design shows no alarm there for
-       511 compares. Whether the model or the design is wrong is open. The other five
-       freshness tests pass.
+     - On its seed 36 an open interval of channel 5 (max 955 ns) goes late in cycle 69,855, and
+       a load in the next cycle raises FRESH_MAX to 1519 ns. The specification makes the
+       interval late in that cycle, against the largest FRESH_MAX so far, and asks for the
+       alarm 4 to 7 cycles later. The design shows no alarm. As fresh_late_loosen shows, it
+       decides lateness only at the channel's rotation visit, against the limit of that cycle.
+       The channel model follows the specification. The other freshness tests pass.
+   * - fresh_late_loosen
+     - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
+       four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
+       four and three cycles on two. A delay of four cycles loses none.
    * - Second simulator: top_minimal_rollback
      - Passes in Verilator. In the second simulator the design rolls back commit 12, which the
        rollback model predicts good, right after the rollback of commit 11 at slot boundary

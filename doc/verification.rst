@@ -442,6 +442,8 @@ fresh_overrun            Heartbeats and toggles faster than the port rule on two
                          channels, the other six checked throughout
 fresh_random             Random sources, commits, suspensions and jumps on all
                          eight channels
+fresh_late_loosen        A looser FRESH_MAX loaded one to four cycles after an open
+                         interval goes late, on every rotation phase
 =======================  =============================================================
 
 Top-level tests

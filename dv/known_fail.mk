@@ -3,5 +3,6 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += fresh_random  # with every process seeded from +seed, channel 5 shows no late alarm where the channel model raises one, cause open
+KNOWN_FAIL += fresh_random  # channel 5 goes late one cycle before a looser maximum is loaded, and the design drops the late alarm
+KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles after an interval goes late cancels the late alarm
 KNOWN_FAIL_ALT += top_minimal_rollback  # the design rolls back a commit that the rollback model predicts good, cause open

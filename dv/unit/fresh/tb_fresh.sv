@@ -397,13 +397,14 @@ module tb_fresh;
     foreach (cause_count[b]) cause_count[b] = 0;
     reset_dut(4);
     case (test)
-      "limits":    test_limits();
-      "reconfig":  test_reconfig();
-      "timebase":  test_timebase();
-      "resets":    test_resets();
-      "overrun":   test_overrun();
-      "random":    test_random();
-      default: check(0, $sformatf("unknown test %s", test));
+      "limits":      test_limits();
+      "reconfig":    test_reconfig();
+      "timebase":    test_timebase();
+      "resets":      test_resets();
+      "overrun":     test_overrun();
+      "random":      test_random();
+      "late_loosen": test_late_loosen();
+      default:       check(0, $sformatf("unknown test %s", test));
     endcase
     run(HISTORY + 4);
     check(compares > 1000, $sformatf("only %0d compares", compares));

@@ -333,3 +333,26 @@ task automatic test_random();
   run(1000);
   for (int b = 0; b < 4; b++) expect_cause(b, "random");
 endtask
+
+// Every channel goes late, and a looser maximum is loaded one to four cycles after the first
+// late cycle. The channels differ in their rotation phase, so each delay meets some channels
+// before their next visit.
+task automatic test_late_loosen();
+  for (int delay = 1; delay <= 4; delay++) begin
+    for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 300, 5);
+    run(30, 1);
+    for (int c = 0; c < FRESH_N; c++) hb_next[c] = 1;
+    run(1, 1);
+    while (!models[0].alarm) run(1, 1);
+    repeat (delay - 1) run(1, 1);
+    for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 3000, 5);
+    run(20, 1);
+    for (int c = 0; c < FRESH_N; c++) begin
+      check(alarm[c], $sformatf("ch%0d late alarm lost to a looser maximum %0d cycles later", c,
+                                delay));
+      set_chan(c, 0, 1, 0, 0, 300, 5);
+    end
+    run(300, 1);
+  end
+  expect_cause(1, "late");
+endtask

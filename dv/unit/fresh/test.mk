@@ -4,7 +4,8 @@ FRESH_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_fresh_pkg.sv rtl/wtb_sync.
 	rtl/chk/wtb_fresh_lane_chk.sv
 FRESH_SRCS := dv/common/wtb_seed_pkg.sv dv/unit/fresh/fresh_model_pkg.sv dv/unit/fresh/tb_fresh.sv
 
-FRESH_TESTS := fresh_limits fresh_reconfig fresh_timebase fresh_resets fresh_overrun fresh_random
+FRESH_TESTS := fresh_limits fresh_reconfig fresh_timebase fresh_resets fresh_overrun fresh_random \
+	fresh_late_loosen
 TESTS += $(FRESH_TESTS)
 
 $(foreach t,$(FRESH_TESTS),$(eval $(t)_TOP := tb_fresh))
@@ -18,3 +19,4 @@ fresh_timebase_ARGS := +seed=33 +test=timebase
 fresh_resets_ARGS   := +seed=34 +test=resets
 fresh_overrun_ARGS  := +seed=35 +test=overrun
 fresh_random_ARGS   := +seed=36 +test=random
+fresh_late_loosen_ARGS := +seed=37 +test=late_loosen
