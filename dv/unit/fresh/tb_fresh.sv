@@ -32,6 +32,7 @@ module tb_fresh;
   logic                          step_next = 1'b0;
   logic [     FRESH_N-1:0]       alarm_prev = '0;
   logic [            63:0]       now = '0;
+  logic [            63:0]       now_jump = '0;
   logic                          tb_valid = 1'b1;
   logic                          step_apply = 1'b0;
   logic [     FRESH_N-1:0]       heartbeat = '0;
@@ -253,7 +254,11 @@ module tb_fresh;
       hb_next[c] = 0;
       tgl_next[c] = 0;
     end
+    // Jumps are added here, ahead of the model, because the model has already taken the time
+    // of the cycle when a test writes one
     if (tb_valid) now = now + 64'(ns_advance);
+    now = now + now_jump;
+    now_jump = '0;
     if (rst_n) begin
       model_cycle();
     end else begin

@@ -174,7 +174,7 @@ task automatic test_timebase();
     step_next = 1'b1;
     run(1);
     run($urandom_range(30, 2));
-    now = now + 64'd1_000_000;
+    now_jump = 64'd1_000_000;
     run($urandom_range(300, 10));
   end
   check(cause_count[0] + cause_count[1] == 0, "a step raised an alarm");
@@ -182,7 +182,7 @@ task automatic test_timebase();
   // Failover jumps of up to 40 ns inside intervals, with limits leaving that margin
   repeat (20) begin
     run($urandom_range(200, 20));
-    now = now + 64'($urandom_range(40, 1));
+    now_jump = 64'($urandom_range(40, 1));
   end
   check(cause_count[0] + cause_count[1] == 0, "a failover jump raised an alarm");
 
@@ -319,14 +319,14 @@ task automatic test_random();
       0: begin
         step_next = 1'b1;
         run($urandom_range(40, 2));
-        now = now + 64'($urandom_range(100000, 0));
+        now_jump = 64'($urandom_range(100000, 0));
       end
       1: begin
         valid_next = 1'b0;
         run($urandom_range(600, 1));
         valid_next = 1'b1;
       end
-      2: now = now + 64'($urandom_range(40, 0));
+      2: now_jump = 64'($urandom_range(40, 0));
       default: ;
     endcase
   end
