@@ -42,7 +42,11 @@ CI.
        interval late in that cycle, against the largest FRESH_MAX so far, and asks for the
        alarm 4 to 7 cycles later. The design shows no alarm. As fresh_late_loosen shows, it
        decides lateness only at the channel's rotation visit, against the limit of that cycle.
-       The channel model follows the specification. The other freshness tests pass.
+       The channel model follows the specification. Seed 5 shows the same fault with a
+       suspension that starts in the cycle after the first late cycle. Seeds 6 and 7 fail in
+       other ways that are not analysed yet (a too-late cause missing from the collected causes,
+       and for two cycles an alarm that has ended while FRESH_LAST still shows the previous
+       event). Seeds 1 to 4 pass. The other freshness tests pass.
    * - fresh_late_loosen
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
