@@ -174,7 +174,7 @@ task automatic test_timebase();
     step_next = 1'b1;
     run(1);
     run($urandom_range(30, 2));
-    now = now + 64'd1_000_000;
+    now_jump = 64'd1_000_000;
     run($urandom_range(300, 10));
   end
   check(cause_count[0] + cause_count[1] == 0, "a step raised an alarm");
@@ -182,7 +182,7 @@ task automatic test_timebase();
   // Failover jumps of up to 40 ns inside intervals, with limits leaving that margin
   repeat (20) begin
     run($urandom_range(200, 20));
-    now = now + 64'($urandom_range(40, 1));
+    now_jump = 64'($urandom_range(40, 1));
   end
   check(cause_count[0] + cause_count[1] == 0, "a failover jump raised an alarm");
 
@@ -319,17 +319,40 @@ task automatic test_random();
       0: begin
         step_next = 1'b1;
         run($urandom_range(40, 2));
-        now = now + 64'($urandom_range(100000, 0));
+        now_jump = 64'($urandom_range(100000, 0));
       end
       1: begin
         valid_next = 1'b0;
         run($urandom_range(600, 1));
         valid_next = 1'b1;
       end
-      2: now = now + 64'($urandom_range(40, 0));
+      2: now_jump = 64'($urandom_range(40, 0));
       default: ;
     endcase
   end
   run(1000);
   for (int b = 0; b < 4; b++) expect_cause(b, "random");
+endtask
+
+// Every channel goes late, and a looser maximum is loaded one to four cycles after the first
+// late cycle. The channels differ in their rotation phase, so each delay meets some channels
+// before their next visit.
+task automatic test_late_loosen();
+  for (int delay = 1; delay <= 4; delay++) begin
+    for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 300, 5);
+    run(30, 1);
+    for (int c = 0; c < FRESH_N; c++) hb_next[c] = 1;
+    run(1, 1);
+    while (!models[0].alarm) run(1, 1);
+    repeat (delay - 1) run(1, 1);
+    for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 3000, 5);
+    run(20, 1);
+    for (int c = 0; c < FRESH_N; c++) begin
+      check(alarm[c], $sformatf("ch%0d late alarm lost to a looser maximum %0d cycles later", c,
+                                delay));
+      set_chan(c, 0, 1, 0, 0, 300, 5);
+    end
+    run(300, 1);
+  end
+  expect_cause(1, "late");
 endtask
