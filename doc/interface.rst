@@ -331,7 +331,9 @@ tb_valid is high while the output runs on a valid source. It is low:
   episode is done, or until eight more ticks without sys_reload have been
   observed. A skipped tick is one at which clk_sys sees the Gray count move by
   more than one step, which happens when clk_sys was stopped or too slow, and at
-  the first tick after a clk_sys reset. A new skipped tick restarts the count
+  the first tick after a clk_sys reset. A new skipped tick restarts the count.
+  The return of the count to zero at a clk_ref reset is observed as a tick but
+  is not a skipped tick, so a clk_ref reset leaves tb_valid high on the primary
 * on the secondary, while clk_ref is declared lost or in reset, while the last
   bundle reported the secondary as not valid, and until the interpolator has been
   loaded once.
@@ -442,6 +444,14 @@ so the lockout restarts after a new re-phase. The band fault alone neither
 blocks the re-phase nor restarts the lockout, because it is what the re-phase
 repairs.
 
+The controller keeps the low-slot history in every state, and every observed
+slot tick counts for it, whether or not its bundle is valid. The whole low slot
+may therefore lie before the controller enters holdover. A request for the
+secondary after a quiet slot moves on to re-phase in the next cycle, and the
+primary is re-phased at the next observed tick with a valid bundle. A failover
+request other than the band fault, or a clk_sys fault with failover, clears the
+history, so a real failover always waits for a new low slot.
+
 Switch to the secondary
 -----------------------
 
@@ -475,7 +485,10 @@ The requested source is the primary after reset. CTRL.switch_secondary and a
 configuration load that changes FO_CTRL.sel_secondary from 0 to 1 request the
 secondary. CTRL.switch_primary and a load that changes it from 1 to 0 request
 the primary. The last command wins, and a load that leaves FO_CTRL.sel_secondary
-unchanged does not change the requested source.
+unchanged does not change the requested source. A load acts as a manual switch
+in the cycle after the one that observes its tick, when the new active set is
+first seen. After a load that requests the secondary, tb_status.on_secondary
+therefore rises 12 cycles after the observing cycle.
 
 A request for the secondary takes effect at once, through the holdover state.
 The primary is then re-phased and the lockout runs as after a failover. A
@@ -491,6 +504,29 @@ with the reset value, 16 when W is out of range), the controller keeps the
 failover requests it saw before clk_ref went away. The select and the offset are
 kept through a clk_ref reset. A clk_ref reset clears the fault unit, so without
 this hold the output could fail back onto a primary that is still bad.
+
+The held requests take the place of the live ones in every rule of the
+controller. The requests held are those of the last cycle before the outage is
+seen in clk_sys (the lost declaration or the synchronized reset). The slot tick
+at which the hold ends still counts with the held value, so a high held request
+needs two more low slot ticks after it before the holdover ends. An outage with
+low held requests does not break a low slot, and the slot ticks on both sides of
+it count toward the same whole low slot.
+
+An outage alone does not move the controller. In lockout the count of observed
+slot ticks (which need a valid bundle) resumes when clk_ref returns, and in
+ready the controller keeps waiting for the gate. An outage on the secondary
+usually does move it, through the cross-check. The secondary is seeded from the
+frozen output (see `Both sources distrusted`_), so it now lags the primary by
+about the length of the outage. When that lag exceeds the band, the first usable
+pair after the outage is a band excursion, and the controller returns from
+lockout or ready to holdover. The re-phase that follows reloads the primary from
+the secondary, so the failback again finds both sources together. For example,
+with a band of 500 ns a clk_ref stall of 1,300 ns in lockout restarts the
+lockout, while a stall of 300 ns does not. The gate stays shut while clk_ref
+is declared lost or in reset and for the whole hold after it, even when the held
+requests are low, because the fault unit has not judged a full slow window
+since clk_ref returned.
 
 Both sources distrusted
 -----------------------

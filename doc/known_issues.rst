@@ -63,17 +63,18 @@ CI.
        output advance in the cycles around the next failover. The time model also rejects the
        output of some switch cycles. Whether the design or the checker is wrong is open.
    * - top_fo_refreset, top_fo_both
-     - The failover model and the design disagree on two points, and the specification decides
-       for the model. The design drops tb_valid during a clk_ref reset while the output is on the
-       primary, where the specification says that a failed secondary changes nothing on the
-       output (top_fo_refreset, about 500 cycles in a reset of 1,516 ns). The design also moves
-       the controller from lockout or ready back to holdover when clk_ref is declared lost or is
-       reset, although the controller table leaves these states only on a failover request, a
-       clk_sys fault with failover, a band excursion or the gate. Both are with the designers.
-       In top_fo_refreset the time model also finds an output advance at a switch in a
-       clk_ref stall that no reading of the interpolator gives, as in top_failover_states. After
-       the first disagreement in a round the failover model waits two slots and carries on from
+     - The failover model and the design still disagree on the controller after a clk_ref
+       outage on the secondary. The design returns from lockout or ready to holdover at the
+       band excursion of the first usable pair after the outage, because the secondary now
+       lags the primary by about the outage. The specification now gives this rule (Failover,
+       clk_ref outages), and the model does not follow it yet. In top_fo_both (seed 163, band
+       20 us) a clk_ref reset of 3,058 ns in lockout also returns the controller to holdover,
+       which that rule does not explain, and the cause has not been traced. In
+       top_fo_refreset the time model also finds an output advance at a switch in a clk_ref
+       stall that no reading of the interpolator gives, as in top_failover_states. After the
+       first disagreement in a round the failover model waits two slots and carries on from
        its own state, so the rounds that follow can report further moves that stem from it.
+
 
 Checks not run
 ==============

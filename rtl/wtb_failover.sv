@@ -108,11 +108,31 @@ module wtb_failover
   assign secondary_valid = int_loaded && tick_in.bundle.valid;
   assign snap_tick       = tick_in.tick && (tick_in.tick_num[SNAP_TICKS_LOG2-1:0] == '0);
 
+  // A clk_ref reset returns the tick count to zero, and clk_sys observes that as a tick
+  // that jumped. The primary has lost nothing there, so we do not pass it on as skipped.
+  // A short reset can end before its zero count arrives, hence the flag up to the first
+  // tick after the reset.
+  logic ref_restart_q;
+  logic tick_skipped;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_n) begin
+      ref_restart_q <= 1'b0;
+    end else if (tick_in.ref_in_reset) begin
+      ref_restart_q <= 1'b1;
+    end else if (tick_in.tick) begin
+      ref_restart_q <= 1'b0;
+    end
+  end
+
+  assign tick_skipped = tick_in.skipped &&
+      !((tick_in.ref_in_reset || ref_restart_q) && (tick_in.tick_num == '0));
+
   wtb_fo_ctrl u_ctrl (
       .clk                (clk_sys),
       .rst_n              (rst_n),
       .tick               (tick_in.tick),
-      .tick_skipped       (tick_in.skipped),
+      .tick_skipped       (tick_skipped),
       .snap_tick          (snap_tick),
       .tick_valid         (tick_in.bundle.valid),
       .tick_slot          (tick_in.bundle.slot),
@@ -151,7 +171,7 @@ module wtb_failover
         .clk                     (clk_sys),
         .rst_n                   (rst_n),
         .tick                    (tick_in.tick),
-        .tick_skipped            (tick_in.skipped),
+        .tick_skipped            (tick_skipped),
         .snap_tick               (snap_tick),
         .tick_valid              (tick_in.bundle.valid),
         .tick_slot               (tick_in.bundle.slot),

@@ -130,12 +130,20 @@ module wtb_fo_ctrl
   // fresh slots after it returns, we keep the request it last sent, so a ref reset can
   // neither drop a failover nor let a bad primary back in.
   logic hold_active;
+  logic hold_start;
+  logic held_any;
+  logic held_other;
   logic request_any;
   logic request_other;
 
+  // The held pair still belongs to the previous outage in the first cycle of a new one, so
+  // that cycle takes the live request instead.
   assign hold_active   = ref_down || (state.hold_count != '0);
-  assign request_any   = (failover_req && !ref_down) || (hold_active && state.held_any);
-  assign request_other = (failover_req_other && !ref_down) || (hold_active && state.held_other);
+  assign hold_start    = ref_down && !state.ref_down;
+  assign held_any      = hold_start ? failover_req : state.held_any;
+  assign held_other    = hold_start ? failover_req_other : state.held_other;
+  assign request_any   = (failover_req && !ref_down) || (hold_active && held_any);
+  assign request_other = (failover_req_other && !ref_down) || (hold_active && held_other);
 
   // Requests that block the re-phase: anything but the band fault
   logic blocking;
@@ -193,10 +201,8 @@ module wtb_fo_ctrl
 
     // Request hold
     next.ref_down = ref_down;
-    if (ref_down && !state.ref_down) begin
-      next.held_any   = failover_req;
-      next.held_other = failover_req_other;
-    end
+    next.held_any   = held_any;
+    next.held_other = held_other;
     if (ref_down) begin
       next.hold_count = hold_slots;
     end else if (tick && tick_valid && tick_slot && (state.hold_count != '0)) begin
