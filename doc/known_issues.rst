@@ -68,8 +68,10 @@ CI.
        band excursion of the first usable pair after the outage, because the secondary now
        lags the primary by about the outage. The specification now gives this rule (Failover,
        clk_ref outages), and the model does not follow it yet. In top_fo_both (seed 163, band
-       20 us) a clk_ref reset of 3,058 ns in lockout also returns the controller to holdover,
-       which that rule does not explain, and the cause has not been traced. In
+       20 us) a clk_ref reset of 3,058 ns in lockout also returns the controller to holdover
+       at a band excursion of the first usable pair after the reset. A lag of about 3 us does
+       not explain a pair outside a 20 us band, and the offset of that pair has not been
+       traced, so it is open whether the design or the rule is wrong for a reset. In
        top_fo_refreset the time model also finds an output advance at a switch in a clk_ref
        stall that no reading of the interpolator gives, as in top_failover_states. After the
        first disagreement in a round the failover model waits two slots and carries on from
