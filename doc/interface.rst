@@ -520,7 +520,9 @@ usually does move it, through the cross-check. The secondary is seeded from the
 frozen output (see `Both sources distrusted`_), so it now lags the primary by
 about the length of the outage. When that lag exceeds the band, the first usable
 pair after the outage is a band excursion, and the controller returns from
-lockout or ready to holdover. The re-phase that follows reloads the primary from
+lockout or ready to holdover. After a clk_ref reset the band in force is the
+reset value of XC_BAND (500 ns) until the first slot boundary, as for the rest
+of the configuration (see `clk_ref reset alone`_). The re-phase that follows reloads the primary from
 the secondary, so the failback again finds both sources together. For example,
 with a band of 500 ns a clk_ref stall of 1,300 ns in lockout restarts the
 lockout, while a stall of 300 ns does not. The gate stays shut while clk_ref

@@ -67,11 +67,9 @@ CI.
        outage on the secondary. The design returns from lockout or ready to holdover at the
        band excursion of the first usable pair after the outage, because the secondary now
        lags the primary by about the outage. The specification now gives this rule (Failover,
-       clk_ref outages), and the model does not follow it yet. In top_fo_both (seed 163, band
-       20 us) a clk_ref reset of 3,058 ns in lockout also returns the controller to holdover
-       at a band excursion of the first usable pair after the reset. A lag of about 3 us does
-       not explain a pair outside a 20 us band, and the offset of that pair has not been
-       traced, so it is open whether the design or the rule is wrong for a reset. In
+       clk_ref outages), and the model does not follow it yet. The same holds in top_fo_both
+       (seed 163) for a clk_ref reset of 3,058 ns in lockout, because after the reset the
+       pairs are judged by the reset band of 500 ns until the first slot boundary. In
        top_fo_refreset the time model also finds an output advance at a switch in a clk_ref
        stall that no reading of the interpolator gives, as in top_failover_states. After the
        first disagreement in a round the failover model waits two slots and carries on from

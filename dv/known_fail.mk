@@ -5,7 +5,7 @@
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
 KNOWN_FAIL += fresh_random  # with every process seeded from +seed, channel 5 shows no late alarm where the channel model raises one, cause open
 KNOWN_FAIL += top_fo_refreset  # the model does not yet return the controller to holdover at the band excursion after a clk_ref outage
-KNOWN_FAIL += top_fo_both  # a clk_ref reset in lockout returns the controller to holdover at a band excursion not yet traced
+KNOWN_FAIL += top_fo_both  # the model does not yet return the controller to holdover at the band excursion after a clk_ref reset
 KNOWN_FAIL += top_cov_held  # the snapshot crossing's checker flags snap_valid longer than one cycle across rapid clk_sys resets
 KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
 KNOWN_FAIL += top_cov_states  # a 234 ns step at a failback after a clk_sys stall on the secondary, and the time model's switch cycle
