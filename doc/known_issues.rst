@@ -72,17 +72,18 @@ CI.
        output advance in the cycles around the next failover. The time model also rejects the
        output of some switch cycles. Whether the design or the checker is wrong is open.
    * - top_fo_refreset, top_fo_both
-     - The failover model and the design disagree on two points, and the specification decides
-       for the model. The design drops tb_valid during a clk_ref reset while the output is on the
-       primary, where the specification says that a failed secondary changes nothing on the
-       output (top_fo_refreset, about 500 cycles in a reset of 1,516 ns). The design also moves
-       the controller from lockout or ready back to holdover when clk_ref is declared lost or is
-       reset, although the controller table leaves these states only on a failover request, a
-       clk_sys fault with failover, a band excursion or the gate. Both are with the designers.
-       In top_fo_refreset the time model also finds an output advance at a switch in a
-       clk_ref stall that no reading of the interpolator gives, as in top_failover_states. After
-       the first disagreement in a round the failover model waits two slots and carries on from
+     - The failover model and the design still disagree on the controller after a clk_ref
+       outage on the secondary. The design returns from lockout or ready to holdover at the
+       band excursion of the first usable pair after the outage, because the secondary now
+       lags the primary by about the outage. The specification now gives this rule (Failover,
+       clk_ref outages), and the model does not follow it yet. The same holds in top_fo_both
+       (seed 163) for a clk_ref reset of 3,058 ns in lockout, because after the reset the
+       pairs are judged by the reset band of 500 ns until the first slot boundary. In
+       top_fo_refreset the time model also finds an output advance at a switch in a clk_ref
+       stall that no reading of the interpolator gives, as in top_failover_states. After the
+       first disagreement in a round the failover model waits two slots and carries on from
        its own state, so the rounds that follow can report further moves that stem from it.
+
 
 Checks not run
 ==============
@@ -214,6 +215,9 @@ These behaviours are known and are not covered by a failing test.
        test failover_skipped covers stalls of 45 to 100 ns, and no top-level test covers a
        stall shorter than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also
        drops for about 8 clk_sys cycles.
+       A clk_sys stall that ends while clk_ref is in reset is not seen at all, because the
+       skipped tick is then taken for the return of the tick count to zero, so the primary lags
+       by the stall with tb_valid high. No test runs this case.
    * - clk_ref-only reset
      - On the secondary the output holds while clk_ref is away, and the secondary is reseeded
        from that held value, so the timebase loses the time clk_ref was in reset (about 500 ns
