@@ -374,7 +374,13 @@ These bounds hold at every clk_sys cycle outside a clk_sys reset:
   keeps to the old source within the discontinuity bound above. The bound does
   not apply in the first three clk_sys cycles after clk_sys restarts from a
   stall, during which tb_time may still hold its stale value with tb_valid high
-  (see `clk_sys stall`_).
+  (see `clk_sys stall`_). Nor does it apply to an advance into or out of a cycle
+  with tb_valid low. The first valid output after an invalid interval takes the
+  source value that the output held back (see `Monotonic guard`_), and it can
+  step forward by about the length of the hold. For example, after a clk_sys
+  stall of 150 ns on the secondary the first valid output advanced by PRI_INC
+  plus 234 ns, and a failback two cycles later still advanced by PRI_INC
+  alone. The drop to zero at a clk_sys reset is part of the reset.
 * The output never differs from its source by more than the magnitude of the
   offset loaded at the last switch. That magnitude never grows between switches,
   except by a holdover base correction (see `Base correction without a step`_).

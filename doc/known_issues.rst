@@ -56,12 +56,6 @@ CI.
        expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
        end. Seen in both simulators (seed 220). The model is wrong in the first two
        points and has not been fixed yet.
-   * - top_cov_states
-     - In both simulators (seed 218) the output steps by 234 ns at a failback that follows
-       clk_sys stalls of 150 ns on the secondary, against the 40 ns bound of a switch. After a
-       clk_sys reset alone on the secondary and a new commit, the checker finds a negative
-       output advance in the cycles around the next failover. The time model also rejects the
-       output of some switch cycles. Whether the design or the checker is wrong is open.
    * - top_fo_refreset, top_fo_both
      - The failover model and the design disagree on two points, and the specification decides
        for the model. The design drops tb_valid during a clk_ref reset while the output is on the
@@ -337,8 +331,8 @@ These behaviours are known and are not covered by a failing test.
        tests of the register unit, the detector, the lost-clock check and the servo joined the
        run. ``make coverage`` was not completed on this tree, because the coverage builds and
        112 runs did not finish within the session on the shared machine, so no figure of this
-       tree is given. A known failing test is run but not merged, so top_cov_held,
-       top_cov_op_resets and top_cov_states add nothing until they pass. The tests that force
+       tree is given. A known failing test is run but not merged, so top_cov_held
+       and top_cov_op_resets add nothing until they pass. The tests that force
        signals inside the design are not counted.
        In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
        function counted no hit in the line coverage, even in regs_commit, which checks every

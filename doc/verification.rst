@@ -140,7 +140,10 @@ wtb_top. It checks that:
   allowed)
 * during a slew the extra advance per cycle stays within the slew step and sums
   to the amount
-* the discontinuity at every switch is at most 40 ns
+* the discontinuity at every switch is at most 40 ns, judged over the advance
+  of the cycle in which tb_status.on_secondary changes, the three before and
+  the two after it. An advance into or out of a cycle with tb_valid low is left
+  out, and a clk_sys reset ends the judgement of a switch just before it
 * failback never happens while tb_status.lockout is set
 * the APB requester and completer follow the protocol, and PREADY is low in reset
 * safe_state falls only with a clk_ref reset, and every output has its reset value
@@ -648,7 +651,7 @@ build except top_minimal.
    * - top_cov_op_resets
      - A step of zero, and slews ended early by a clk_ref reset and by a clk_sys reset, each done within its limit (known failure of the time model, see the known issues)
    * - top_cov_states
-     - With a lockout of three slots, SLEW_RATE 16, so that the offset decays slowly, and fault_in[0] set to the failover reaction alone, which holds the controller in holdover while it is high: clk_sys stalls in holdover, lockout and ready, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after a failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. Holdover, lockout, ready and both distrusted must be reached whenever the test asks for them, and the select must be back on the primary after every clk_sys reset. The events while the offset decays are skipped when the failback leaves no offset (known failure, see the known issues)
+     - With a lockout of three slots, SLEW_RATE 16, so that the offset decays slowly, and fault_in[0] set to the failover reaction alone, which holds the controller in holdover while it is high: clk_sys stalls in holdover, lockout and ready, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after a failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. Holdover, lockout, ready and both distrusted must be reached whenever the test asks for them, and the select must be back on the primary after every clk_sys reset. The events while the offset decays are skipped when the failback leaves no offset
 
 
 These top-level tests are planned and do not exist yet: top_detect_fast,

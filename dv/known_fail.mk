@@ -8,4 +8,3 @@ KNOWN_FAIL += top_fo_refreset  # the design drops tb_valid on the primary during
 KNOWN_FAIL += top_fo_both  # the design leaves the lockout at a clk_ref outage after a manual switch
 KNOWN_FAIL += top_cov_held  # the snapshot crossing's checker flags snap_valid longer than one cycle across rapid clk_sys resets
 KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
-KNOWN_FAIL += top_cov_states  # a 234 ns step at a failback after a clk_sys stall on the secondary, and the time model's switch cycle

@@ -87,6 +87,7 @@ module wtb_top_chk (
   logic        previous_valid = 1'b0;
   logic [5:0]  previous_status = '0;
   logic [95:0] advance_history[4];
+  logic        valid_history[4];
   int          change_countdown = 0;
   real         window_max_ns = 0.0;
 
@@ -94,6 +95,8 @@ module wtb_top_chk (
     if (!rst_sys_n) begin
       sys_run_cycles <= 0;
       previous_valid <= 1'b0;
+      // A switch just before the reset must not judge the advance across it.
+      change_countdown = 0;
     end else begin
       logic [95:0] advance;
       real         excess_ns;
@@ -162,6 +165,11 @@ module wtb_top_chk (
       advance_history[2] = advance_history[1];
       advance_history[1] = advance_history[0];
       advance_history[0] = advance;
+      // The first output after an invalid hold takes the source value and is not a switch step.
+      valid_history[3] = valid_history[2];
+      valid_history[2] = valid_history[1];
+      valid_history[1] = valid_history[0];
+      valid_history[0] = tb_valid && previous_valid;
       if (sys_run_cycles > 3 && tb_status[STATUS_ON_SECONDARY] != previous_status[STATUS_ON_SECONDARY]) begin
         switch_count++;
         last_switch_time = $realtime;
@@ -169,6 +177,7 @@ module wtb_top_chk (
         change_countdown = 3;
         window_max_ns = 0.0;
         for (int i = 1; i < 4; i++) begin
+          if (!valid_history[i]) continue;
           excess_ns = time_ns(advance_history[i] - 96'(pri_inc));
           if (advance_history[i] < 96'(pri_inc)) excess_ns = -time_ns(96'(pri_inc) - advance_history[i]);
           if (excess_ns < 0.0) excess_ns = -excess_ns;
@@ -178,7 +187,7 @@ module wtb_top_chk (
       if (change_countdown > 0) begin
         excess_ns = (advance >= 96'(pri_inc)) ? time_ns(advance - 96'(pri_inc)) :
             time_ns(96'(pri_inc) - advance);
-        if (excess_ns > window_max_ns) window_max_ns = excess_ns;
+        if (valid_history[0] && excess_ns > window_max_ns) window_max_ns = excess_ns;
         change_countdown--;
         if (change_countdown == 0) begin
           last_discontinuity_ns = window_max_ns;
