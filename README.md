@@ -112,8 +112,8 @@ each step, with their versions, are listed in tools/README.rst.
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 The detector figures are unit-level, the servo figures come from both levels and the failover
-figures from the top-level testbench. The detector statistics were measured on an earlier tree
-of this release (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
+figures from the top-level testbench. The detector statistics were measured again in this
+release and gave the same figures (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
@@ -164,8 +164,11 @@ With the re-timed output stage, interpolator value and slew step merged, `make s
 passes with 187,085 cells, 43,460 flip-flops and 296 ps (10.7%) of clk_sys spare by the layout
 estimate, on a path inside the output stage (u_failover.u_out.out_time). With ideal clocks it
 leaves 222 ps (8.0%), from u_primary.slew_run_q into delta_frac_q, and 8,601 ps (43.0%) of
-clk_ref. All 23 rules of syn/redundant.txt are met. That netlist was not laid out, checked for
-equivalence or simulated, so the layout figures below belong to the tree before the merge.
+clk_ref. All 23 rules of syn/redundant.txt are met. On the same tree `make synth-minimal` passes
+with 280 ps (10.1%) by the layout estimate, from the clk_sys reset synchronizer to the pslverr
+port, and 255 ps (9.2%) with ideal clocks, inside the interpolator (u_failover.u_interp.probe_q).
+Neither netlist was laid out, checked for equivalence or simulated, so the layout figures below
+belong to the tree before the merge.
 
 ### Layout and equivalence
 
