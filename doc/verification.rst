@@ -280,10 +280,13 @@ model steps the controller table. The holdover moves to re-phase once two
 observed slot ticks in a row had the request low with no request between them,
 the next tick with a valid bundle leads to settle and lockout, FO_CTRL.lockout
 slot ticks to ready, and the gate back to the primary. The low slots are
-followed in every state, as the design does, so a holdover that starts after a
-whole low slot (a manual switch in normal operation) goes on to the re-phase at
-the next tick. A request held over a clk_ref outage stays in force for
-``2^(W-10) + 2`` valid slot ticks after clk_ref returns.
+followed at every observed slot tick in every state, so a holdover that starts
+after a whole low slot (a manual switch in normal operation) goes on to the
+re-phase at the next tick. A request held over a clk_ref outage stays in force
+for ``2^(W-10) + 2`` valid slot ticks after clk_ref returns and still counts at
+the tick at which the hold ends. An outage with a low held request does not
+break a low slot. The lockout counts only slot ticks with a valid bundle, and
+the gate stays shut while clk_ref is away and for the whole hold after it.
 
 tb_status shows four groups of states (primary, holdover with re-phase and
 settle, lockout, ready). Each predicted move must show within a window of
@@ -294,7 +297,7 @@ Origin                             Window       Reason
 =================================  ===========  =========================================
 Tick with the request or slot      13 to 16     Observed at edge 3 or 4, status 10 later
 clk_sys fault or CTRL switch       11 to 13     Status 11 after the request
-Load of sel_secondary              14 to 17     Observed, then as a CTRL switch
+Load of sel_secondary              15 to 18     Observed, 12 cycles to the status
 Re-phase tick to lockout           17 to 21     Tick window, settle of 4 cycles
 =================================  ===========  =========================================
 
@@ -305,12 +308,14 @@ prediction. The windows keep one cycle each side of the specification's figures
 for the sampling of the two clocks. The report gives the latencies that were
 seen for each origin.
 
-Where the specification leaves an order open, the model keeps one reading for
-each choice and drops those that the output contradicts. It fails only when no
+Where the model cannot place an event exactly, it keeps one reading for each
+choice and drops those that the output contradicts. It fails only when no
 reading fits. These choices are:
 
-* whether the slot tick at which a held request ends counts as low
-* whether a clk_ref outage in the middle of a low slot breaks it.
+* whether a slot tick in the first ticks after a clk_ref stall already has a
+  valid bundle, which decides whether it counts for the lockout and the hold
+* whether the return of the count to zero at a clk_ref reset counts as a low
+  slot tick, which the specification leaves open.
 
 While the output is on the secondary and clk_ref has been away for more than 40
 cycles, both_bad must be set and tb_valid low. On the primary both_bad is never

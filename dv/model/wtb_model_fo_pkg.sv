@@ -17,10 +17,10 @@ package wtb_model_fo_pkg;
   localparam int TICK_LAST = OBSERVE_LAST + 10 + SAMPLE_DELAY + SLACK;
   localparam int SYS_FIRST = 11 + SAMPLE_DELAY - SLACK;
   localparam int SYS_LAST = 11 + SAMPLE_DELAY + SLACK;
-  // A request that clk_sys takes from a load is a clk_sys request in the cycle that observes the
-  // announcing tick.
-  localparam int LOAD_FIRST = OBSERVE_FIRST + SYS_FIRST;
-  localparam int LOAD_LAST = OBSERVE_LAST + SYS_LAST;
+  // A load acts as a manual switch in the cycle after the one that observes its tick, so tb_status
+  // shows it 12 cycles after the observing cycle.
+  localparam int LOAD_FIRST = OBSERVE_FIRST + 12 + SAMPLE_DELAY - SLACK;
+  localparam int LOAD_LAST = OBSERVE_LAST + 12 + SAMPLE_DELAY + SLACK;
   // the settle state adds 4 cycles and waits for the reloaded primary
   localparam int SETTLE_FIRST = 4;
   localparam int SETTLE_LAST = 5;
@@ -108,7 +108,8 @@ package wtb_model_fo_pkg;
     bit         hold_active;
     bit         held_request;
     int         hold_left;
-    bit         end_low;
+    // this reading takes the bundle of the current slot tick as not yet valid
+    bit         bundle_invalid;
     fo_state_e      shown;
     fo_state_e      last_view;
     expect_t    pending[$];
@@ -126,7 +127,7 @@ package wtb_model_fo_pkg;
       hold_active = 1'b0;
       held_request = 1'b0;
       hold_left = 0;
-      end_low = 1'b0;
+      bundle_invalid = 1'b0;
       shown = FO_PRIMARY;
       last_view = FO_PRIMARY;
       pending.delete();
@@ -142,7 +143,7 @@ package wtb_model_fo_pkg;
       other.hold_active = hold_active;
       other.held_request = held_request;
       other.hold_left = hold_left;
-      other.end_low = end_low;
+      other.bundle_invalid = bundle_invalid;
       other.shown = shown;
       other.last_view = last_view;
       other.pending = pending;
@@ -360,14 +361,15 @@ package wtb_model_fo_pkg;
       live_history[0] = live_request();
       bundle_request = request;
 
-      // Where a held request ends at a slot tick in the holdover, that tick may still count as
-      // high or already as low, so both readings are kept.
+      // Right after a clk_ref outage the first valid bundle is known only to a window of ticks. A
+      // slot tick in that window counts for the lockout and the hold in one reading and not in
+      // the other.
       slot = tick % SLOT_TICKS == 0;
-      if (slot && tick >= valid_from_tick && hold_ends_high(candidates[0])) begin
+      if (slot && tick >= valid_min_tick && tick < valid_from_tick && counts_valid_slots()) begin
         int count;
         count = candidates.size();
-        fork_all($sformatf("hold end at tick %0d", tick));
-        for (int i = count; i < candidates.size(); i++) candidates[i].end_low = 1'b1;
+        fork_all($sformatf("bundle valid at tick %0d", tick));
+        for (int i = count; i < candidates.size(); i++) candidates[i].bundle_invalid = 1'b1;
       end
       foreach (candidates[i]) observe_tick(candidates[i], tick, request);
       merge_candidates();
@@ -385,8 +387,9 @@ package wtb_model_fo_pkg;
       candidates = kept;
     endfunction
 
-    function bit hold_ends_high(wtb_fo_candidate c);
-      return c.hold_active && c.held_request && c.hold_left == 1 && c.state == CTL_HOLDOVER;
+    function bit counts_valid_slots();
+      foreach (candidates[i]) if (candidates[i].hold_active || candidates[i].state == CTL_LOCKOUT) return 1'b1;
+      return 1'b0;
     endfunction
 
     function longint edge_reference(longint tick);
@@ -397,15 +400,16 @@ package wtb_model_fo_pkg;
     function void observe_tick(wtb_fo_candidate c, longint tick, bit live);
       bit     request;
       bit     slot;
-      bit     hold_ending;
+      bit     valid_slot;
       longint edge_time;
       edge_time = edge_reference(tick);
       slot = tick % SLOT_TICKS == 0;
-      hold_ending = c.hold_active && slot && tick >= valid_from_tick && c.hold_left <= 1;
-      request = live || (c.hold_active && c.held_request && !(hold_ending && c.end_low));
-      c.end_low = 1'b0;
-      // the controller follows the low slots in every state, so a holdover entered after a whole
-      // low slot goes on to the re-phase at once
+      valid_slot = slot && tick >= valid_min_tick && !c.bundle_invalid;
+      c.bundle_invalid = 1'b0;
+      // the held request counts with its value also at the slot tick at which the hold ends
+      request = live || (c.hold_active && c.held_request);
+      // the controller follows the low slots at every observed slot tick in every state, so a
+      // holdover entered after a whole low slot goes on to the re-phase at once
       if (request) c.low_slots = 0;
       else if (slot && c.low_slots < 2) c.low_slots++;
 
@@ -439,7 +443,7 @@ package wtb_model_fo_pkg;
         CTL_LOCKOUT: begin
           if (request) begin
             back_to_holdover(c, edge_time, tick, MOVE_LOCKOUT_TO_HOLDOVER);
-          end else if (slot) begin
+          end else if (valid_slot) begin
             c.lockout_count++;
             if (c.lockout_count >= lockout_slots()) begin
               c.move_to(CTL_READY, FROM_TICK, edge_time, 0,
@@ -459,12 +463,14 @@ package wtb_model_fo_pkg;
         default: ;
       endcase
 
-      // the held request counts down at observed slot ticks with a valid bundle
-      if (hold_ending || (c.hold_active && slot && tick >= valid_from_tick)) begin
+      // the held request counts down at observed slot ticks with a valid bundle, and the gate
+      // can open once it has ended
+      if (c.hold_active && valid_slot) begin
         c.hold_left--;
         if (c.hold_left <= 0) begin
           c.hold_active = 1'b0;
           c.held_request = 1'b0;
+          if (!request) try_gate(c, FROM_TICK, edge_time, $sformatf("gate opens at the end of the hold at tick %0d", tick));
         end
       end
     endfunction
@@ -479,7 +485,8 @@ package wtb_model_fo_pkg;
     // window takes in.
     function void try_gate(wtb_fo_candidate c, origin_e origin, longint base, string cause);
       if (c.state != CTL_READY) return;
-      if (bundle_request || requested_secondary || (c.hold_active && c.held_request)) return;
+      // the gate stays shut for the whole hold after an outage, also with low held requests
+      if (bundle_request || requested_secondary || c.hold_active) return;
       if (ref_in_reset || ref_declared) return;
       c.move_to(CTL_PRIMARY, origin, base, 1, cause);
       if (c == candidates[0]) count_move(MOVE_READY_TO_PRIMARY);
@@ -562,12 +569,27 @@ package wtb_model_fo_pkg;
         // the tick count restarts after a reset, so any later valid tick ends the re-phase
         if (reset && c.state == CTL_REPHASE) c.rephase_tick = -1;
       end
-      // whether the slot in which clk_ref went away still counts toward a whole low slot is open
-      if (candidates[0].low_slots > 0) begin
+      // clk_sys observes the return of the count to zero as a tick. Whether it counts as a low
+      // slot tick is open, so a reading that counts it is kept where it completes a low slot.
+      if (reset && zero_tick_matters()) begin
         int count;
         count = candidates.size();
-        fork_all("outage in a low slot");
-        for (int i = count; i < candidates.size(); i++) candidates[i].low_slots = 0;
+        fork_all("count back at zero");
+        for (int i = count; i < candidates.size(); i++) zero_slot_tick(candidates[i]);
+      end
+    endfunction
+
+    function bit zero_tick_matters();
+      foreach (candidates[i]) if (candidates[i].low_slots == 1 && !candidates[i].held_request) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void zero_slot_tick(wtb_fo_candidate c);
+      if (c.held_request || c.low_slots >= 2) return;
+      c.low_slots++;
+      if (c.state == CTL_HOLDOVER && c.low_slots >= 2) begin
+        c.state = CTL_REPHASE;
+        c.rephase_tick = -1;
       end
     endfunction
 
