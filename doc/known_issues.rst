@@ -62,19 +62,18 @@ CI.
        clk_sys reset alone on the secondary and a new commit, the checker finds a negative
        output advance in the cycles around the next failover. The time model also rejects the
        output of some switch cycles. Whether the design or the checker is wrong is open.
-   * - top_fo_refreset, top_fo_both
-     - The failover model and the design still disagree on the controller after a clk_ref
-       outage on the secondary. The design returns from lockout or ready to holdover at the
-       band excursion of the first usable pair after the outage, because the secondary now
-       lags the primary by about the outage. The specification now gives this rule (Failover,
-       clk_ref outages), and the model does not follow it yet. In top_fo_both (seed 163, band
-       20 us) a clk_ref reset of 3,058 ns in lockout also returns the controller to holdover,
-       which that rule does not explain, and the cause has not been traced. In
-       top_fo_refreset the time model also finds an output advance at a switch in a clk_ref
-       stall that no reading of the interpolator gives, as in top_failover_states. After the
-       first disagreement in a round the failover model waits two slots and carries on from
-       its own state, so the rounds that follow can report further moves that stem from it.
-
+   * - top_fo_refreset
+     - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
+       the frozen output and lags the primary by about the outage. Where that lag exceeds the
+       band (500 ns here), the first usable pair is a band excursion and the controller returns
+       to holdover, as the specification now states. The failover model has no cross-check and
+       does not predict this move, so it fails in the rounds with an outage in re-phase,
+       lockout and ready. The model needs the excursion added before the test can pass.
+   * - top_fo_both
+     - In round 3 (seed 163, a clk_ref reset of 3,058 ns in lockout after a manual switch, band
+       of 20 us) the design returns from lockout to holdover after the reset, where neither a
+       request nor a band excursion explains the move. The cause is open with the designers.
+       The other rounds pass.
 
 Checks not run
 ==============
@@ -266,10 +265,9 @@ These behaviours are known and are not covered by a failing test.
        band fault are not predicted, and the request held over an outage is only ever a fault_in
        request. Detector confirmations as a failover cause, clk_sys resets and clk_sys stalls are
        not run with it. Its windows are one cycle wider on each side than the specification's
-       latencies. Where the specification leaves open whether the slot tick at which a held
-       request ends counts as low, and whether an outage breaks a low slot, the model accepts
-       either. The gate is taken to stay shut while clk_ref is away and to open during the hold
-       when the held request is low, which the specification does not state.
+       latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
+       slot tick is left open by the specification, and the model accepts either. A band
+       excursion after a clk_ref outage on the secondary is not predicted.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

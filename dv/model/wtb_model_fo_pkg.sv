@@ -223,6 +223,8 @@ package wtb_model_fo_pkg;
     longint valid_min_tick;
     longint valid_from_tick;
     bit     requested_secondary;
+    // clk_sys is in reset, where a clk_ref outage leaves no held request
+    bit     sys_in_reset;
 
     // failover request of the fault unit, live inputs two edges back reach the bundle
     bit     live_history[2];
@@ -273,6 +275,7 @@ package wtb_model_fo_pkg;
       ref_reset_config = 1'b0;
       valid_from_tick = RESEED_TICKS_MAX;
       requested_secondary = 1'b0;
+      sys_in_reset = 1'b0;
       valid_min_tick = RESEED_TICKS_MIN;
       quiet_until = -1;
       previous_status = '0;
@@ -544,7 +547,7 @@ package wtb_model_fo_pkg;
       fo_move_e move;
       if (reset) ref_in_reset = 1'b1;
       else ref_declared = 1'b1;
-      if (outage_seen) return;
+      if (outage_seen || sys_in_reset) return;
       outage_seen = 1'b1;
       outages++;
       outage_begin_cycle = cycle;
@@ -617,6 +620,7 @@ package wtb_model_fo_pkg;
       foreach (candidates[i]) candidates[i].reset();
       while (candidates.size() > 1) void'(candidates.pop_back());
       requested_secondary = 1'b0;
+      sys_in_reset = 1'b1;
     endfunction
 
     //
@@ -627,6 +631,7 @@ package wtb_model_fo_pkg;
       string first_failure;
       wtb_fo_candidate alive[$];
       cycle++;
+      sys_in_reset = 1'b0;
       if (!enabled) return;
 
       // a switch written on the bus
