@@ -69,6 +69,8 @@ CI.
        to holdover, as the specification now states. The failover model has no cross-check and
        does not predict this move, so it fails in the rounds with an outage in re-phase,
        lockout and ready. The model needs the excursion added before the test can pass.
+       The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
+       later rounds, after the model had carried on from its own state.
    * - top_fo_both
      - In round 3 (seed 163, a clk_ref reset of 3,058 ns in lockout after a manual switch, band
        of 20 us) the design returns from lockout to holdover after the reset, where neither a

@@ -329,11 +329,13 @@ model does not predict, so each test ends by checking that none of them was
 confirmed. The model's moves are sampled in its own covergroup (cg_fo_model).
 
 On this tree top_fo_predict and top_fo_flap pass in both simulators, with every
-move shown 14 or 15 edges after its tick, 12 after a clk_sys request, 16 after
-a load and 19 after a re-phase tick. top_fo_both and top_fo_refreset fail in
-both simulators on the two disagreements listed in the known issues. In
-top_fo_both the freeze, tb_valid and resume checks pass in the two rounds with a
-fault input.
+move shown 14 or 15 edges after its tick, 12 after a clk_sys request, 19 after a
+re-phase tick and 16 after a load (one run showed a move from a load).
+top_fo_refreset fails in both simulators in the rounds with a clk_ref outage in
+re-phase, lockout and ready, where the design takes the band excursion after the
+outage that the model does not predict. top_fo_both passes its rounds except
+round 3 (a clk_ref reset in lockout with a wide band), whose move back to
+holdover is open. Both are listed in the known issues.
 
 Scoreboard of the transfers
 ---------------------------
