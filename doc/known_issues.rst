@@ -65,18 +65,25 @@ CI.
        expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
        end. Seen in both simulators (seed 220). The model is wrong in the first two
        points and has not been fixed yet.
-   * - top_fo_refreset, top_fo_both
-     - The failover model and the design still disagree on the controller after a clk_ref
-       outage on the secondary. The design returns from lockout or ready to holdover at the
-       band excursion of the first usable pair after the outage, because the secondary now
-       lags the primary by about the outage. The specification now gives this rule (Failover,
-       clk_ref outages), and the model does not follow it yet. The same holds in top_fo_both
-       (seed 163) for a clk_ref reset of 3,058 ns in lockout, because after the reset the
-       pairs are judged by the reset band of 500 ns until the first slot boundary. In
-       top_fo_refreset the time model also finds an output advance at a switch in a clk_ref
-       stall that no reading of the interpolator gives, as in top_failover_states. After the
-       first disagreement in a round the failover model waits two slots and carries on from
-       its own state, so the rounds that follow can report further moves that stem from it.
+   * - top_fo_refreset
+     - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
+       the frozen output and lags the primary by about the outage. Where that lag exceeds the
+       band (500 ns here), the first usable pair is a band excursion and the controller returns
+       to holdover, as the specification now states. The failover model has no cross-check and
+       does not predict this move, so it fails in the rounds with an outage in re-phase,
+       lockout and ready. The model needs the excursion added before the test can pass.
+       The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
+       later rounds, after the model had carried on from its own state.
+   * - top_fo_both
+     - In round 3 (seed 163, a clk_ref reset of 3,058 ns in lockout after a manual switch, band
+       of 20 us) the design returns from lockout to holdover after the reset. A probe on a copy
+       of the design showed a band excursion of the first usable pair, about 5.2 us, judged
+       against the reset band of 500 ns, because clk_ref keeps its reset set until the first
+       slot boundary after the reset. The specification now states this (Failover, clk_ref
+       outages), and the failover model does not follow it yet. The other rounds pass. Note
+       that our plan had clk_ref reload the active set before its first evaluation, so the
+       band of the reset set judging pairs after a clk_ref reset is itself listed under the
+       weaknesses below.
 
 
 Checks not run
@@ -221,6 +228,15 @@ These behaviours are known and are not covered by a failing test.
        nothing can check it. The loss equals the length of the reset, tb_valid is low
        throughout, and the output neither steps back nor jumps. On the primary the output
        runs on and nothing is lost.
+   * - Band after a clk_ref reset
+     - After a clk_ref reset the cross-check judges pairs against the band of the reset set
+       until clk_ref loads the active set at its first slot boundary, where our plan had
+       clk_ref reload the active set before its first evaluation. With the output on the
+       secondary, the secondary is reseeded from the held output and lags the primary by
+       about the reset, so a lag above the reset band (500 ns) is a band excursion that
+       restarts the lockout even where the committed band is wider (top_fo_both). This errs
+       on the side of staying on the secondary. It was found at the end of this release and
+       not changed.
    * - Short resets
      - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
        keeps the old committed set while clk_sys returns to the reset set. The specification
@@ -273,10 +289,9 @@ These behaviours are known and are not covered by a failing test.
        band fault are not predicted, and the request held over an outage is only ever a fault_in
        request. Detector confirmations as a failover cause, clk_sys resets and clk_sys stalls are
        not run with it. Its windows are one cycle wider on each side than the specification's
-       latencies. Where the specification leaves open whether the slot tick at which a held
-       request ends counts as low, and whether an outage breaks a low slot, the model accepts
-       either. The gate is taken to stay shut while clk_ref is away and to open during the hold
-       when the held request is low, which the specification does not state.
+       latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
+       slot tick is left open by the specification, and the model accepts either. A band
+       excursion after a clk_ref outage on the secondary is not predicted.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

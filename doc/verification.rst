@@ -283,10 +283,13 @@ model steps the controller table. The holdover moves to re-phase once two
 observed slot ticks in a row had the request low with no request between them,
 the next tick with a valid bundle leads to settle and lockout, FO_CTRL.lockout
 slot ticks to ready, and the gate back to the primary. The low slots are
-followed in every state, as the design does, so a holdover that starts after a
-whole low slot (a manual switch in normal operation) goes on to the re-phase at
-the next tick. A request held over a clk_ref outage stays in force for
-``2^(W-10) + 2`` valid slot ticks after clk_ref returns.
+followed at every observed slot tick in every state, so a holdover that starts
+after a whole low slot (a manual switch in normal operation) goes on to the
+re-phase at the next tick. A request held over a clk_ref outage stays in force
+for ``2^(W-10) + 2`` valid slot ticks after clk_ref returns and still counts at
+the tick at which the hold ends. An outage with a low held request does not
+break a low slot. The lockout counts only slot ticks with a valid bundle, and
+the gate stays shut while clk_ref is away and for the whole hold after it.
 
 tb_status shows four groups of states (primary, holdover with re-phase and
 settle, lockout, ready). Each predicted move must show within a window of
@@ -297,7 +300,7 @@ Origin                             Window       Reason
 =================================  ===========  =========================================
 Tick with the request or slot      13 to 16     Observed at edge 3 or 4, status 10 later
 clk_sys fault or CTRL switch       11 to 13     Status 11 after the request
-Load of sel_secondary              14 to 17     Observed, then as a CTRL switch
+Load of sel_secondary              15 to 18     Observed, 12 cycles to the status
 Re-phase tick to lockout           17 to 21     Tick window, settle of 4 cycles
 =================================  ===========  =========================================
 
@@ -308,12 +311,14 @@ prediction. The windows keep one cycle each side of the specification's figures
 for the sampling of the two clocks. The report gives the latencies that were
 seen for each origin.
 
-Where the specification leaves an order open, the model keeps one reading for
-each choice and drops those that the output contradicts. It fails only when no
+Where the model cannot place an event exactly, it keeps one reading for each
+choice and drops those that the output contradicts. It fails only when no
 reading fits. These choices are:
 
-* whether the slot tick at which a held request ends counts as low
-* whether a clk_ref outage in the middle of a low slot breaks it.
+* whether a slot tick in the first ticks after a clk_ref stall already has a
+  valid bundle, which decides whether it counts for the lockout and the hold
+* whether the return of the count to zero at a clk_ref reset counts as a low
+  slot tick, which the specification leaves open.
 
 While the output is on the secondary and clk_ref has been away for more than 40
 cycles, both_bad must be set and tb_valid low. On the primary both_bad is never
@@ -327,11 +332,13 @@ model does not predict, so each test ends by checking that none of them was
 confirmed. The model's moves are sampled in its own covergroup (cg_fo_model).
 
 On this tree top_fo_predict and top_fo_flap pass in both simulators, with every
-move shown 14 or 15 edges after its tick, 12 after a clk_sys request, 16 after
-a load and 19 after a re-phase tick. top_fo_both and top_fo_refreset fail in
-both simulators on the two disagreements listed in the known issues. In
-top_fo_both the freeze, tb_valid and resume checks pass in the two rounds with a
-fault input.
+move shown 14 or 15 edges after its tick, 12 after a clk_sys request, 19 after a
+re-phase tick and 16 after a load (one run showed a move from a load).
+top_fo_refreset fails in both simulators in the rounds with a clk_ref outage in
+re-phase, lockout and ready, where the design takes the band excursion after the
+outage that the model does not predict. top_fo_both passes its rounds except
+round 3 (a clk_ref reset in lockout with a wide band), whose move back to
+holdover is open. Both are listed in the known issues.
 
 Scoreboard of the transfers
 ---------------------------
