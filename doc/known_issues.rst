@@ -129,6 +129,12 @@ Checks not run
        are proved, so no proof shows that the lagging copy of the fault core and its
        comparator stay quiet without a flipped bit. The event crossing
        is proved only until the first reset after power-up.
+   * - Coverage in CI
+     - The requirements put coverage into CI once every unit runs at the top level. ``make
+       ci`` does not run ``make coverage`` yet. The coverage build instruments every test
+       build again, and on this tree its builds and runs did not finish within the session on
+       the shared machine, so neither a CI step nor a figure of this tree exists. The last
+       figure is from the previous release (see the Coverage row below).
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
        Only seven of them also run from a random two-state start of the design in the second
