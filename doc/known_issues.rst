@@ -65,6 +65,13 @@ CI.
        expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
        end. Seen in both simulators (seed 220). The model is wrong in the first two
        points and has not been fixed yet.
+   * - Second simulator: top_cov_bus
+     - Passed in both simulators before the fix that keeps tb_valid high on the primary through
+       a clk_ref reset. On the final tree the second simulator (seed 217) reports that the time
+       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
+       where one step is dropped by a clk_ref reset before its apply tick and the next is
+       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
+       reset. Whether the model or the design is wrong is open.
    * - top_fo_refreset
      - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
        the frozen output and lags the primary by about the outage. Where that lag exceeds the

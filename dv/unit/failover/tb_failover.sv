@@ -16,10 +16,10 @@ module tb_failover;
   localparam real REF_PERIOD_NS = 20.0;
   localparam time_t NS = time_t'(1) << FRAC_W;
   localparam time_t TICK_STEP = 20 * NS;
-  localparam longint unsigned WATCHDOG_CYCLES = 64'd4_000_000;
 
   string test_name;
   longint unsigned cycle = 0;
+  longint unsigned watchdog_cycles = 64'd4_000_000;
   time_t corr_amount_list[2];
   logic [2:0] trace_state;
   int    checks = 0;
@@ -589,7 +589,7 @@ module tb_failover;
 
   // Watchdog
   always @(posedge clk_sys) begin
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_cycles) begin
       $display("TEST FAILED: watchdog");
       $fatal(1, "watchdog");
     end
@@ -1205,6 +1205,7 @@ module tb_failover;
     corr_amount_list[0] = 100 * NS;
     corr_amount_list[1] = -(time_t'(60) * NS);
     if (!$value$plusargs("test=%s", test_name)) test_name = "interp";
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
     if ($test$plusargs("sys_fast")) sys_period = SYS_PERIOD_NS * 0.97;
     if ($test$plusargs("sys_slow")) sys_period = SYS_PERIOD_NS * 1.03;
     // after the oscillator has taken its own defaults at time 0

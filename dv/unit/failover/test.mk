@@ -10,11 +10,13 @@ $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_RTL := $(FAILOVER_RTL)))
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_VFLAGS := --timescale 1ns/1ps))
 
 TESTS += $(FAILOVER_TESTS)
+# decay_clamp ends near 750,000 cycles and rephase near 240,000, so a planted fault that stalls
+# either one hits the cycle watchdog well within the mutant run's time limit
 failover_interp_fast_ARGS := +seed=1 +test=interp +sys_fast
 failover_interp_slow_ARGS := +seed=1 +test=interp +sys_slow
 failover_switch_ARGS      := +seed=1 +test=switch
-failover_decay_clamp_ARGS := +seed=1 +test=decay_clamp +sys_fast
-failover_rephase_ARGS     := +seed=1 +test=rephase
+failover_decay_clamp_ARGS := +seed=1 +test=decay_clamp +sys_fast +watchdog=1500000
+failover_rephase_ARGS     := +seed=1 +test=rephase +watchdog=600000
 failover_refreset_ARGS    := +seed=1 +test=refreset
 failover_skipped_ARGS     := +seed=1 +test=skipped
 failover_switch_phase_ARGS := +seed=1 +test=switch_phase +sys_slow
