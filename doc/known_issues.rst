@@ -51,13 +51,6 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
-   * - top_cov_held
-     - The test holds a transfer of each register class over 29 clk_sys resets about 1 us
-       apart. In both simulators the bound checker of the snapshot crossing reports snap_valid
-       high for longer than one cycle at the reset near 11.2 us (seed 219). In the second
-       simulator, which runs on after it, the same comes at a second reset, and the
-       scoreboard, the output checker and the time model agree with the design. Whether the
-       crossing or its checker is wrong across a clk_sys reset is open.
    * - top_cov_op_resets
      - The time model fails on a step of zero, which the specification accepts as a step that
        changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
@@ -65,9 +58,9 @@ CI.
        expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
        end. Seen in both simulators (seed 220). The model is wrong in the first two
        points and has not been fixed yet.
-   * - Second simulator: top_cov_bus
-     - Passed in both simulators before the fix that keeps tb_valid high on the primary through
-       a clk_ref reset. On the final tree the second simulator (seed 217) reports that the time
+   * - top_cov_bus
+     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
+       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
        model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
        where one step is dropped by a clk_ref reset before its apply tick and the next is
        accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
@@ -373,7 +366,7 @@ These behaviours are known and are not covered by a failing test.
        tests of the register unit, the detector, the lost-clock check and the servo joined the
        run. ``make coverage`` was not completed on this tree, because the coverage builds and
        112 runs did not finish within the session on the shared machine, so no figure of this
-       tree is given. A known failing test is run but not merged, so top_cov_held
+       tree is given. A known failing test is run but not merged, so top_cov_bus
        and top_cov_op_resets add nothing until they pass. The tests that force
        signals inside the design are not counted.
        In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
