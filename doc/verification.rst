@@ -656,7 +656,7 @@ build except top_minimal.
    * - top_cov_held
      - A transfer of every register class in both directions held over each of 28 clk_sys resets, with the setup phase in the reset or at its last edge: PSLVERR as the model expects and at least one wait state. Then a ref-window read held over a clk_sys reset that begins while clk_ref is in reset, which ends with PSLVERR
    * - top_cov_bus
-     - Steps and slews refused while clk_ref is in reset, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write (refused and accepted), all 32 fault_in inputs confirmed in one cycle with one log entry holding all of them, every pairing of a step or slew with a busy unit, slews of zero and of a negative amount, kind 3 refused and kind 0 accepted while busy, a step dropped by a clk_ref reset before its apply tick, and a step accepted while clk_ref is stopped and applied once it runs
+     - Steps and slews refused while clk_ref is in reset, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write (refused and accepted), all 32 fault_in inputs confirmed in one cycle with one log entry holding all of them, every pairing of a step or slew with a busy unit, slews of zero and of a negative amount, kind 3 refused and kind 0 accepted while busy, a step dropped by a clk_ref reset before its apply tick, and a step accepted while clk_ref is stopped and applied once it runs (a known failure, see the known issues)
    * - top_cov_op_resets
      - A step of zero, and slews ended early by a clk_ref reset and by a clk_sys reset, each done within its limit (known failure of the time model, see the known issues)
    * - top_cov_states
