@@ -51,20 +51,6 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
-   * - top_cov_op_resets
-     - The time model fails on a step of zero, which the specification accepts as a step that
-       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
-       output advances by PRI_INC alone, as the specification says, but the model keeps
-       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
-       end. Seen in both simulators (seed 220). The model is wrong in the first two
-       points and has not been fixed yet.
-   * - top_cov_bus
-     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
-       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
-       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
-       where one step is dropped by a clk_ref reset before its apply tick and the next is
-       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
-       reset. Whether the model or the design is wrong is open.
    * - top_fo_refreset
      - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
        the frozen output and lags the primary by about the outage. Where that lag exceeds the
@@ -279,6 +265,10 @@ These behaviours are known and are not covered by a failing test.
        length here. The top_fo tests predict them from the fault levels with the failover model
        (see Failover model at the top level). A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
+       A clk_ref reset that meets an operation 16 or more cycles after its acceptance may come
+       before or after the apply tick, so the model then allows the step, or the first addends
+       of the slew, without requiring them, and the register scoreboard does not compare
+       OP_STATUS again until the next accepted operation.
        The servo's trim per slot, the holdover restore and the base correction are modelled
        only in the servo and holdover model tests (see Servo at the top level). The quick
        check and the clamp at the distance modulo 256 ns after a step that wraps the distance
@@ -366,8 +356,7 @@ These behaviours are known and are not covered by a failing test.
        tests of the register unit, the detector, the lost-clock check and the servo joined the
        run. ``make coverage`` was not completed on this tree, because the coverage builds and
        112 runs did not finish within the session on the shared machine, so no figure of this
-       tree is given. A known failing test is run but not merged, so top_cov_bus
-       and top_cov_op_resets add nothing until they pass. The tests that force
+       tree is given. A known failing test is run but not merged. The tests that force
        signals inside the design are not counted.
        In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
        function counted no hit in the line coverage, even in regs_commit, which checks every

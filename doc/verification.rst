@@ -166,10 +166,17 @@ advance as the sum of these terms, each of which must match to the LSB:
 
 * PRI_INC of the active set. After a load that changes it, the new value must
   appear within 40 clk_sys cycles, once, and never before the load.
-* A step, exactly once, within 96 clk_sys cycles of its acceptance.
+* A step, exactly once, within 96 clk_sys cycles of its acceptance, not counting
+  the cycles in which clk_ref is stopped. A step of zero is not expected at all.
+  A clk_ref reset within 16 cycles of the acceptance drops the step, because
+  clk_ref cannot have reached its apply tick by then. After a later reset the
+  step may show once or not at all.
 * A slew addend of exactly the slew step with the sign of the amount in every
   cycle from its start, and the exact remainder last, so that the whole amount is
-  absorbed. A change of the slew step may take effect within 70 cycles.
+  absorbed. A change of the slew step may take effect within 70 cycles. A clk_ref
+  reset ends the slew: the output may show addends for 24 more cycles, until the
+  primary has seen the reset through its synchronizer and the output pipeline,
+  and none after. A slew accepted within 16 cycles before the reset never starts.
 * An offset decay move of exactly the slew step toward zero, or none, while
   tb_status.decaying is set, and the remainder in the cycle where it clears. All
   moves of one decay have the same sign.
@@ -656,9 +663,9 @@ build except top_minimal.
    * - top_cov_held
      - A transfer of every register class in both directions held over each of 28 clk_sys resets, with the setup phase in the reset or at its last edge: PSLVERR as the model expects and at least one wait state. Then a ref-window read held over a clk_sys reset that begins while clk_ref is in reset, which ends with PSLVERR
    * - top_cov_bus
-     - Steps and slews refused while clk_ref is in reset, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write (refused and accepted), all 32 fault_in inputs confirmed in one cycle with one log entry holding all of them, every pairing of a step or slew with a busy unit, slews of zero and of a negative amount, kind 3 refused and kind 0 accepted while busy, a step dropped by a clk_ref reset before its apply tick, and a step accepted while clk_ref is stopped and applied once it runs (a known failure, see the known issues)
+     - Steps and slews refused while clk_ref is in reset, ref-window writes ended at once by the clk_sys rules, clk_ref answering an unmapped window offset and a read-only window register with an error, a commit right after a PRI_INC write (refused and accepted), all 32 fault_in inputs confirmed in one cycle with one log entry holding all of them, every pairing of a step or slew with a busy unit, slews of zero and of a negative amount, kind 3 refused and kind 0 accepted while busy, a step dropped by a clk_ref reset before its apply tick, and a step accepted while clk_ref is stopped and applied once it runs
    * - top_cov_op_resets
-     - A step of zero, and slews ended early by a clk_ref reset and by a clk_sys reset, each done within its limit (known failure of the time model, see the known issues)
+     - A step of zero, and slews ended early by a clk_ref reset and by a clk_sys reset, each done within its limit
    * - top_cov_states
      - With a lockout of three slots, SLEW_RATE 16, so that the offset decays slowly, and fault_in[0] set to the failover reaction alone, which holds the controller in holdover while it is high: clk_sys stalls in holdover, lockout and ready, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after a failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. Holdover, lockout, ready and both distrusted must be reached whenever the test asks for them, and the select must be back on the primary after every clk_sys reset. The events while the offset decays are skipped when the failback leaves no offset
 

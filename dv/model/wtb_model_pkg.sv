@@ -1029,8 +1029,13 @@ package wtb_model_pkg;
       if (commit_pending) commit_boundary = SLOT_TICKS;
       ref_unknown_until = $realtime + 200.0;
       timeout_condition();
-      // an operation waiting for its apply tick is dropped, a running slew ends
-      if (op_busy) op_known = 4'h0;
+      // An operation waiting for its apply tick is dropped and a running slew ends, so busy
+      // clears either way. Whether the operation was applied or aborted depends on where the reset
+      // met it.
+      if (op_busy) begin
+        op_busy = 1'b0;
+        op_known = 4'h0;
+      end
     endfunction
 
     function void ref_release_event();

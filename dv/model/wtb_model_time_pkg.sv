@@ -16,6 +16,12 @@ package wtb_model_time_pkg;
   localparam int INC_WINDOW = 40;
   localparam int SLEW_STEP_WINDOW = 70;
   localparam int OP_WINDOW = 96;
+  // An operation reaches clk_ref through a synchronizer and is applied two ticks after that, so
+  // a clk_ref reset within two ticks of its acceptance always drops it. A later reset may meet it
+  // after its apply tick.
+  localparam int OP_DROP_CYCLES = 16;
+  // clk_sys sees the clk_ref reset through its synchronizer, and the output pipeline adds 9
+  localparam int SLEW_STOP_CYCLES = 24;
   localparam int RESTART_CYCLES = 16;
   // the interpolator reaches its clamp at most 8 cycles after a tick (21 ns of secondary increment
   // over the smallest valid PRI_INC), and the output pipeline adds 9
@@ -36,7 +42,8 @@ package wtb_model_time_pkg;
     SLEW_NONE,
     SLEW_PENDING,
     SLEW_RUNNING,
-    SLEW_ENDING
+    SLEW_ENDING,
+    SLEW_STOPPING
   } slew_state_e;
 
   // Cover points of the time model
@@ -75,6 +82,14 @@ package wtb_model_time_pkg;
     bit          slewing;
     bit          on_secondary;
   } interval_t;
+
+  // Output phase against the crystal across a clk_sys stall, and where tb_valid fell after it
+  typedef struct {
+    bit     open;
+    real    phase_ns;
+    longint restart_cycle;
+    longint drop_cycle;
+  } stall_episode_t;
 
   // Failover controller states as tb_status shows them
   typedef enum int {
@@ -589,9 +604,13 @@ package wtb_model_time_pkg;
     logic [95:0] slew_step_next;
     longint      slew_step_deadline;
     logic [95:0] model_slew_step;
+    // a slew ended by a clk_ref reset: addends until the primary sees the reset, none after
+    longint      slew_stop_deadline;
+    bit          slew_stop_seen;
 
     // step waiting for its apply tick
     bit          step_pending;
+    bit          step_optional;
     logic [95:0] step_amount;
     longint      step_deadline;
     int          op_serial;
@@ -625,6 +644,11 @@ package wtb_model_time_pkg;
     bit          frozen;
     int          frozen_cycles;
     int          freezes;
+
+    // phase across a clk_sys stall
+    stall_episode_t episode;
+    int        episodes_judged;
+    real       max_episode_lag_ns;
 
     // rate against the crystal
     interval_t interval;
@@ -677,6 +701,9 @@ package wtb_model_time_pkg;
       trims_seen = 0;
       secondary_trim = 0;
       freezes = 0;
+      episode.open = 1'b0;
+      episodes_judged = 0;
+      max_episode_lag_ns = 0.0;
       slot_ns = real'(SLOT_TICKS) * REF_PERIOD_NS;
       op_serial = handle.op_serial;
       sys_reset();
@@ -704,6 +731,7 @@ package wtb_model_time_pkg;
       slew_step_deadline = -1;
       slew_state = SLEW_NONE;
       step_pending = 1'b0;
+      step_optional = 1'b0;
       decay_sign = 0;
       decay_sum = '0;
       restart_countdown = 0;
@@ -737,11 +765,22 @@ package wtb_model_time_pkg;
       pending_times.delete();
     endfunction
 
-    // clk_sys sees clk_ref in reset: the primary ends its slew and a slew not yet started is dropped
+    // clk_sys sees clk_ref in reset: the primary ends its slew, and an operation still waiting for
+    // its apply tick is dropped
     function void ref_reset();
-      if (slew_state == SLEW_PENDING) slew_state = SLEW_NONE;
-      if (slew_state == SLEW_RUNNING) slew_state = SLEW_ENDING;
-      step_pending = 1'b0;
+      // an operation accepted in the last cycle is not yet known here
+      follow_model();
+      if (step_pending) begin
+        if (cycle - (step_deadline - OP_WINDOW) < OP_DROP_CYCLES) step_pending = 1'b0;
+        else step_optional = 1'b1;
+      end
+      if (slew_state == SLEW_PENDING && cycle - (slew_deadline - OP_WINDOW) < OP_DROP_CYCLES)
+        slew_state = SLEW_NONE;
+      if (slew_state == SLEW_PENDING || slew_state == SLEW_RUNNING || slew_state == SLEW_ENDING) begin
+        slew_stop_seen = slew_state != SLEW_PENDING;
+        slew_stop_deadline = cycle + SLEW_STOP_CYCLES;
+        slew_state = SLEW_STOPPING;
+      end
       // the tick count restarts, so a running lockout is not timed
       lockout_start_tick = -1;
       // clk_ref runs on the reset configuration until its first slot boundary
@@ -750,6 +789,7 @@ package wtb_model_time_pkg;
 
     // clk_sys stopped and restarted: the output may hold its stale value for a while
     function void sys_restart();
+      if (episode.open && episode.restart_cycle < 0) episode.restart_cycle = cycle + 1;
       restart_countdown = RESTART_CYCLES;
       anchored = 1'b0;
       interval.open = 1'b0;
@@ -783,12 +823,13 @@ package wtb_model_time_pkg;
         if (model.op_last_kind == OP_KIND_SLEW && model.pri_slew_step() != '0)
           relax_until += longint'((model.op_last_amount < 0 ? -model.op_last_amount : model.op_last_amount) *
                                   (longint'(1) << 32) / longint'(model.pri_slew_step()));
-        if (model.op_last_kind == OP_KIND_STEP) begin
+        if (model.op_last_kind == OP_KIND_STEP && model.op_last_amount != 0) begin
           step_pending = 1'b1;
+          step_optional = 1'b0;
           step_amount = 96'(model.op_last_amount) << 32;
           step_deadline = cycle + OP_WINDOW;
           interval.open = 1'b0;
-        end else if (model.op_last_amount != 0) begin
+        end else if (model.op_last_kind == OP_KIND_SLEW && model.op_last_amount != 0) begin
           slew_state = SLEW_PENDING;
           slew_negative = model.op_last_amount < 0;
           slew_remaining = slew_negative ? -(96'(model.op_last_amount) << 32) : 96'(model.op_last_amount) << 32;
@@ -797,8 +838,12 @@ package wtb_model_time_pkg;
       end
     endfunction
 
-    // Deadlines of the pending events
+    // Deadlines of the pending events. An operation accepted while clk_ref is stopped waits for it.
     function void expire();
+      if (model.ref_stopped) begin
+        if (step_pending) step_deadline++;
+        if (slew_state == SLEW_PENDING) slew_deadline++;
+      end
       if (increment_deadline >= 0 && cycle > increment_deadline) begin
         if (anchored) fail($sformatf("PRI_INC change to %h not seen at the output", increment_next));
         increment = increment_next;
@@ -809,13 +854,14 @@ package wtb_model_time_pkg;
         slew_step_deadline = -1;
       end
       if (step_pending && cycle > step_deadline) begin
-        if (anchored) fail($sformatf("step of %0d ns not seen at the output", step_amount[95:32]));
+        if (anchored && !step_optional) fail($sformatf("step of %0d ns not seen at the output", step_amount[95:32]));
         step_pending = 1'b0;
       end
       if (slew_state == SLEW_PENDING && cycle > slew_deadline) begin
         if (anchored) fail("slew did not start at the output");
         slew_state = SLEW_NONE;
       end
+      if (slew_state == SLEW_STOPPING && cycle > slew_stop_deadline) slew_state = SLEW_NONE;
     endfunction
 
     // One slew addend, at most the step, the exact remainder last
@@ -846,7 +892,7 @@ package wtb_model_time_pkg;
       slew_count = 1;
       slews[0] = '0;
       case (slew_state)
-        SLEW_PENDING, SLEW_ENDING: begin
+        SLEW_PENDING, SLEW_ENDING, SLEW_STOPPING: begin
           slews[1] = slew_addend(slew_step);
           slew_count = 2;
           if (slew_step_deadline >= 0) begin
@@ -905,6 +951,7 @@ package wtb_model_time_pkg;
       expire();
       if (restart_countdown > 0) restart_countdown--;
       valid_cycles = time_valid ? valid_cycles + 1 : 0;
+      if (episode.open && episode.restart_cycle >= 0 && episode.drop_cycle < 0 && !time_valid) episode.drop_cycle = cycle;
       on_primary = time_valid && !status[ON_SECONDARY] && !status[BOTH_BAD];
 
       if (!on_primary || restart_countdown > 0 || !previous_valid) begin
@@ -1055,14 +1102,15 @@ package wtb_model_time_pkg;
         if (taken) begin
           magnitude = slew_negative ? -addend : addend;
           slew_remaining = slew_remaining - magnitude;
-          slew_state = SLEW_RUNNING;
+          if (slew_state == SLEW_STOPPING) slew_stop_seen = 1'b1;
+          else slew_state = SLEW_RUNNING;
           interval.slewing = 1'b1;
           if (slew_remaining == '0) begin
             slew_state = SLEW_NONE;
             slews_done++;
             cg_time_model.sample(decaying_now ? EV_SLEW_IN_DECAY : EV_SLEW_DONE);
           end
-        end else if (slew_state == SLEW_ENDING) begin
+        end else if (slew_state == SLEW_ENDING || (slew_state == SLEW_STOPPING && slew_stop_seen)) begin
           slew_state = SLEW_NONE;
         end
       end
@@ -1253,6 +1301,46 @@ package wtb_model_time_pkg;
                        advance_ns, t, interval.on_secondary ? "secondary" : "primary", low_ns, high_ns));
     endfunction
 
+    // Phase of the output against the crystal before a clk_sys stall, sampled at a clk_sys edge
+    function void episode_begin(logic [95:0] time_value, real crystal_ns);
+      episode.open = 1'b1;
+      episode.phase_ns = time_to_ns(time_value) - crystal_ns;
+      episode.restart_cycle = -1;
+      episode.drop_cycle = -1;
+    endfunction
+
+    // After the stall the output keeps its phase within two increments of its source, or tb_valid
+    // has fallen by the third clk_sys edge after the restart, as after a declared stall. Returns
+    // the lag of the output, positive when it fell behind the crystal.
+    function real episode_end(logic [95:0] time_value, logic [5:0] status, real crystal_ns, string what);
+      real lag_ns;
+      real bound_ns;
+      longint stale;
+      episode.open = 1'b0;
+      lag_ns = episode.phase_ns - (time_to_ns(time_value) - crystal_ns);
+      if (status[ON_SECONDARY]) begin
+        logic [31:0] clamp;
+        clamp = model.active[cfg_index(A_SERVO_CLAMP)];
+        if (clamp > 32'h7FFF_FFFF) clamp = 32'h7FFF_FFFF;
+        bound_ns = 2.0 * time_to_ns(96'({model.active[cfg_index(A_SEC_INC_HI)][7:0],
+                                          model.active[cfg_index(A_SEC_INC_LO)]}) + 96'(clamp));
+      end else begin
+        bound_ns = 2.0 * time_to_ns(increment);
+      end
+      stale = (episode.drop_cycle < 0) ? -1 : episode.drop_cycle - episode.restart_cycle;
+      checks++;
+      episodes_judged++;
+      if ((lag_ns < 0.0 ? -lag_ns : lag_ns) > max_episode_lag_ns) max_episode_lag_ns = lag_ns < 0.0 ? -lag_ns : lag_ns;
+      $display("time model: %s, output lag %.3f ns (bound %.3f ns), tb_valid %s", what, lag_ns, bound_ns,
+               episode.restart_cycle < 0 ? "high, no restart seen" :
+               stale < 0 ? "high throughout" : $sformatf("low from restart cycle %0d", stale + 1));
+      if (episode.restart_cycle < 0) fail($sformatf("%s: no clk_sys restart seen", what));
+      else if ((lag_ns < 0.0 ? -lag_ns : lag_ns) > bound_ns && (stale < 0 || stale > 2))
+        fail($sformatf("%s: output off the crystal by %.3f ns with tb_valid high %s", what, lag_ns,
+                       stale < 0 ? "throughout" : $sformatf("for %0d cycles after the restart", stale)));
+      return lag_ns;
+    endfunction
+
     function void report();
       $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals, %0d lockouts timed, %0d freezes",
                exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks, lockouts_timed, freezes);
@@ -1261,6 +1349,9 @@ package wtb_model_time_pkg;
                interp.anchors, interp.mismatches);
       $display("time model: %0d switches to the secondary and %0d failbacks judged against the old source's advance",
                interp.switches_judged, failbacks_judged);
+      if (episodes_judged > 0)
+        $display("time model: %0d clk_sys stalls judged against the crystal, largest lag %.3f ns", episodes_judged,
+                 max_episode_lag_ns);
       $display("time model: %0d controller moves timed to the cycle, trim known in %0d cycles (last %0d), %0d readings dropped for a trim beyond the clamp",
                moves_timed, trims_seen, secondary_trim, interp.out_of_clamp);
     endfunction
