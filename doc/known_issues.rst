@@ -51,6 +51,16 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
+   * - top_sys_stall_ref_reset
+     - On the primary at nominal clock rates (seed 221), clk_sys is stopped for 100 ns to
+       10 us, and clk_ref is reset from 20 to 300 ns before the stop or from a point inside
+       the stall, and released 40 to 400 ns after clk_sys restarts. The specification (clk_sys
+       stall, Bounds of the output) expects either an output that keeps its phase against the
+       crystal within two increments, or tb_valid low from the fourth clk_sys edge after the
+       restart until the primary is reloaded, as for a stall that clk_ref declares. In all eight
+       stalls, in both simulators, tb_valid stays high throughout and the output lags the
+       crystal by the stall (99.6 ns after 100 ns, 9,998.6 ns after 10 us). The stall on the
+       secondary passes, because tb_valid is low there for the whole clk_ref reset.
    * - top_fo_refreset
      - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
        the frozen output and lags the primary by about the outage. Where that lag exceeds the
@@ -210,7 +220,8 @@ These behaviours are known and are not covered by a failing test.
        drops for about 8 clk_sys cycles.
        A clk_sys stall that ends while clk_ref is in reset is not seen at all, because the
        skipped tick is then taken for the return of the tick count to zero, so the primary lags
-       by the stall with tb_valid high. No test runs this case.
+       by the stall with tb_valid high. top_sys_stall_ref_reset runs this case and fails (see
+       the known failing tests).
    * - clk_ref-only reset
      - On the secondary the output holds while clk_ref is away, and the secondary is reseeded
        from that held value, so the timebase loses the time clk_ref was in reset (about 500 ns

@@ -194,6 +194,17 @@ interval when a slew or decay ran, plus two PRI_INC. On the secondary the advanc
 must lie within SEC_INC plus or minus the servo clamp per 20 ns of crystal time,
 with the same slew term, plus two times SEC_INC and the clamp.
 
+Around a clk_sys stall a test can also have the model judge the output's phase
+against the crystal, that is tb_time minus crystal time. The phase is sampled
+before the stall and again once the output has settled after it. The lag between
+the two must stay within two increments of the source, the two increments of the
+rate bound. A larger lag passes only where the output was flagged the way the
+specification asks for a stall that ends in a clk_ref reset. tb_valid must then
+be low from the fourth clk_sys edge after the restart at the latest, stay low
+past the first snapshot tick after the reset (tick 16), which seeds the
+secondary that the primary is reloaded from, and rise exactly once after that.
+top_sys_stall_ref_reset uses this check.
+
 The failover controller's states are taken from tb_status (primary, holdover,
 lockout, ready). Only the moves of the controller table are legal, and a lockout
 that runs to ready must end at the FO_CTRL.lockout-th slot tick after it started,
@@ -565,6 +576,8 @@ build except top_minimal.
      - SR-1: clk_sys stopped for 1 us, at most 3 cycles of stale output with tb_valid high, tb_valid returns after the reload, fault 0 logged within 4 clk_ref cycles of the stop, no frequency fault, no failover
    * - top_sys_stall_valid
      - RR-4: ten clk_sys stalls of 120 ns to 3 us at random phases, tb_valid low after the third edge of each restart, one rise of tb_valid after it, at most 3 cycles of stale output, no frequency fault
+   * - top_sys_stall_ref_reset
+     - Eight clk_sys stalls on the primary that end inside a clk_ref reset, 100 ns, 10 us and six draws between them on a logarithmic scale, with the reset starting before the stall or inside it in turn, then one stall of 2 us on the secondary inside a clk_ref reset. After each, the time model judges the output's phase against the crystal (a known failure, see the known issues)
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset

@@ -83,12 +83,16 @@ package wtb_model_time_pkg;
     bit          on_secondary;
   } interval_t;
 
-  // Output phase against the crystal across a clk_sys stall, and where tb_valid fell after it
+  // Output phase against the crystal across a clk_sys stall, where tb_valid fell after the restart
+  // and where it rose again
   typedef struct {
     bit     open;
     real    phase_ns;
     longint restart_cycle;
     longint drop_cycle;
+    longint seed_cycle;
+    longint rise_cycle;
+    int     rises;
   } stall_episode_t;
 
   // Failover controller states as tb_status shows them
@@ -749,6 +753,9 @@ package wtb_model_time_pkg;
     // always blocks of the testbench run in either order at such a time, so a tick is placed
     // only once that clk_sys edge has been counted.
     function void ref_tick(longint tick);
+      // the first snapshot after a clk_ref reset that follows the restart seeds the secondary
+      if (episode.open && episode.restart_cycle >= 0 && episode.seed_cycle < 0 && tick == SNAP_TICKS)
+        episode.seed_cycle = cycle;
       if (sys_edge_time == $realtime) begin
         interp.ref_tick(tick, cycle);
       end else begin
@@ -951,7 +958,13 @@ package wtb_model_time_pkg;
       expire();
       if (restart_countdown > 0) restart_countdown--;
       valid_cycles = time_valid ? valid_cycles + 1 : 0;
-      if (episode.open && episode.restart_cycle >= 0 && episode.drop_cycle < 0 && !time_valid) episode.drop_cycle = cycle;
+      if (episode.open && episode.restart_cycle >= 0) begin
+        if (episode.drop_cycle < 0 && !time_valid) episode.drop_cycle = cycle;
+        if (episode.drop_cycle >= 0 && time_valid && !previous_valid) begin
+          episode.rises++;
+          if (episode.rise_cycle < 0) episode.rise_cycle = cycle;
+        end
+      end
       on_primary = time_valid && !status[ON_SECONDARY] && !status[BOTH_BAD];
 
       if (!on_primary || restart_countdown > 0 || !previous_valid) begin
@@ -1307,11 +1320,16 @@ package wtb_model_time_pkg;
       episode.phase_ns = time_to_ns(time_value) - crystal_ns;
       episode.restart_cycle = -1;
       episode.drop_cycle = -1;
+      episode.seed_cycle = -1;
+      episode.rise_cycle = -1;
+      episode.rises = 0;
     endfunction
 
-    // After the stall the output keeps its phase within two increments of its source, or tb_valid
-    // has fallen by the third clk_sys edge after the restart, as after a declared stall. Returns
-    // the lag of the output, positive when it fell behind the crystal.
+    // After a stall that ends in a clk_ref reset the output keeps its phase within two increments of
+    // its source. Otherwise tb_valid shows the old output for at most three cycles after the
+    // restart, then stays low until the primary load from the reseeded secondary, which cannot
+    // come before the first snapshot after the reset, and rises once. Returns the lag of the
+    // output, positive when it fell behind the crystal.
     function real episode_end(logic [95:0] time_value, logic [5:0] status, real crystal_ns, string what);
       real lag_ns;
       real bound_ns;
@@ -1332,12 +1350,19 @@ package wtb_model_time_pkg;
       episodes_judged++;
       if ((lag_ns < 0.0 ? -lag_ns : lag_ns) > max_episode_lag_ns) max_episode_lag_ns = lag_ns < 0.0 ? -lag_ns : lag_ns;
       $display("time model: %s, output lag %.3f ns (bound %.3f ns), tb_valid %s", what, lag_ns, bound_ns,
-               episode.restart_cycle < 0 ? "high, no restart seen" :
-               stale < 0 ? "high throughout" : $sformatf("low from restart cycle %0d", stale + 1));
-      if (episode.restart_cycle < 0) fail($sformatf("%s: no clk_sys restart seen", what));
-      else if ((lag_ns < 0.0 ? -lag_ns : lag_ns) > bound_ns && (stale < 0 || stale > 2))
-        fail($sformatf("%s: output off the crystal by %.3f ns with tb_valid high %s", what, lag_ns,
-                       stale < 0 ? "throughout" : $sformatf("for %0d cycles after the restart", stale)));
+               episode.restart_cycle < 0 ? "high, no restart seen" : stale < 0 ? "high throughout" :
+               $sformatf("low from restart cycle %0d, back %0d cycles after the first snapshot", stale + 1,
+                         episode.rise_cycle - episode.seed_cycle));
+      if (episode.restart_cycle < 0) begin
+        fail($sformatf("%s: no clk_sys restart seen", what));
+      end else if ((lag_ns < 0.0 ? -lag_ns : lag_ns) > bound_ns) begin
+        if (stale < 0 || stale > 3)
+          fail($sformatf("%s: output off the crystal by %.3f ns with tb_valid high %s", what, lag_ns,
+                         stale < 0 ? "throughout" : $sformatf("for %0d cycles after the restart", stale)));
+        else if (episode.rises != 1 || episode.seed_cycle < 0 || episode.rise_cycle <= episode.seed_cycle)
+          fail($sformatf("%s: tb_valid rose %0d times after the restart, first %0d cycles after the first snapshot",
+                         what, episode.rises, episode.rise_cycle - episode.seed_cycle));
+      end
       return lag_ns;
     endfunction
 

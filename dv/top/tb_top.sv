@@ -516,6 +516,7 @@ module tb_top;
       "ref_stall": test_ref_stall();
       "sys_stall": test_sys_stall();
       "sys_stall_valid": test_sys_stall_valid();
+      "sys_stall_ref_reset": test_sys_stall_ref_reset();
       "sys_fault_events": test_sys_fault_events();
       "sys_reset": test_sys_reset();
       "ref_reset": test_ref_reset();

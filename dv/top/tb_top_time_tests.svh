@@ -192,3 +192,97 @@ task automatic test_interp_wrap();
     check(times[i] == times[i-1], $sformatf("held at the clamp in recorded cycle %0d", i));
   check(tsb.interp.mismatches == 0, "interpolator readings fit the output");
 endtask
+
+// clk_sys stalls of 100 ns to 10 us that end inside a clk_ref reset
+localparam real STALL_SHORTEST_NS = 100.0;
+localparam real STALL_LONGEST_NS = 10000.0;
+localparam int STALL_DRAWS = 8;
+
+// One stall, with the clk_ref reset starting lead_ns before the stall or, for a negative lead,
+// inside it, and released tail_ns after clk_sys restarts
+task automatic stall_in_ref_reset(input real stall_ns, input real lead_ns, input real tail_ns, input string what);
+  bit returned;
+  wait (tb_valid === 1'b1);
+  wait_ticks(20);
+  @(posedge clk_sys);
+  tsb.episode_begin(tb_time, crystal_ns());
+
+  if (lead_ns >= 0.0) begin
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    #(lead_ns * 1ns);
+  end
+  u_osc_sys.stop();
+  model.sys_stop_event();
+  slot_disturbed = 1'b1;
+  if (lead_ns < 0.0) begin
+    #(-lead_ns * 1ns);
+    rst_ref_n = 1'b0;
+    model.ref_reset_event();
+    #((stall_ns + lead_ns) * 1ns);
+  end else begin
+    #(stall_ns * 1ns);
+  end
+  u_osc_sys.start();
+  model.sys_start_event();
+  #(tail_ns * 1ns);
+  @(negedge clk_ref);
+  rst_ref_n = 1'b1;
+  model.ref_release_event();
+  slots_since_reset = 0;
+  have_boundary = 1'b0;
+
+  // the secondary is seeded from the first snapshot after the reset, and any reload follows it
+  wait_ticks(100);
+  returned = 1'b0;
+  fork
+    begin
+      wait (tb_valid === 1'b1);
+      returned = 1'b1;
+    end
+    wait_ticks(200);
+  join_any
+  disable fork;
+  check(returned, $sformatf("%s: tb_valid back after the clk_ref reset", what));
+  wait_ticks(20);
+  @(posedge clk_sys);
+  void'(tsb.episode_end(tb_time, tb_status, crystal_ns(), what));
+endtask
+
+task automatic test_sys_stall_ref_reset();
+  real stalls[$];
+  reseed_from_plusarg();
+  agent.unlock();
+  wait_slots(3);
+  clear_fault_status();
+
+  // strata of a logarithmic scale, with both ends of the range
+  stalls.push_back(STALL_SHORTEST_NS);
+  for (int i = 0; i < STALL_DRAWS - 2; i++)
+    stalls.push_back(STALL_SHORTEST_NS * (STALL_LONGEST_NS / STALL_SHORTEST_NS) **
+                     ((real'(i) + real'($urandom_range(0, 999)) / 1000.0) / real'(STALL_DRAWS - 2)));
+  stalls.push_back(STALL_LONGEST_NS);
+
+  // on the primary, the reset starting before the stall or inside it in turn
+  foreach (stalls[i]) begin
+    real lead_ns;
+    real tail_ns;
+    string start;
+    if (i % 2 == 0) lead_ns = real'($urandom_range(20, 300));
+    else lead_ns = -real'($urandom_range(0, int'(stalls[i]) - 20));
+    tail_ns = real'($urandom_range(40, 400));
+    if (lead_ns >= 0.0) start = $sformatf("reset leading by %.0f ns", lead_ns);
+    else start = $sformatf("reset from %.0f ns into it", -lead_ns);
+    stall_in_ref_reset(stalls[i], lead_ns, tail_ns,
+                       $sformatf("stall %0d of %.0f ns on the primary, %s, released %.0f ns after it", i, stalls[i],
+                                 start, tail_ns));
+    check(!tb_status[0], "still on the primary");
+  end
+
+  // on the secondary, where clk_sys has seen the reset before it stops, so tb_valid is low
+  wr(A_CTRL, 32'h2);
+  wait_sys(40);
+  check(tb_status[0], "manual switch to the secondary");
+  wait_slots(1);
+  stall_in_ref_reset(2000.0, 200.0, 300.0, "stall of 2000 ns on the secondary, reset leading by 200 ns");
+endtask
