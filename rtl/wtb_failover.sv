@@ -32,6 +32,8 @@ module wtb_failover
 
   localparam int unsigned SEL_SECONDARY = 1;
   localparam int unsigned STEP_W = 32;
+  localparam int unsigned RESTART_HOLD = 16;
+  localparam int unsigned RESTART_HOLD_W = $clog2(RESTART_HOLD + 1);
 
   // Sys-side faults that fail over without the round trip through clk_ref
   fault_vec_t failover_mask;
@@ -113,6 +115,7 @@ module wtb_failover
   // A short reset can end before its zero count arrives, hence the flag up to the first
   // tick after the reset.
   logic ref_restart_q;
+  logic ref_restarting;
   logic tick_skipped;
 
   always_ff @(posedge clk_sys) begin
@@ -125,14 +128,16 @@ module wtb_failover
     end
   end
 
-  assign tick_skipped = tick_in.skipped &&
-      !((tick_in.ref_in_reset || ref_restart_q) && (tick_in.tick_num == '0));
+  assign ref_restarting = tick_in.ref_in_reset || ref_restart_q;
+  assign tick_skipped   = tick_in.skipped && !(ref_restarting && (tick_in.tick_num == '0));
 
   wtb_fo_ctrl u_ctrl (
       .clk                (clk_sys),
       .rst_n              (rst_n),
       .tick               (tick_in.tick),
       .tick_skipped       (tick_skipped),
+      .sys_stall          (tick_in.stall),
+      .ref_restarting     (ref_restarting),
       .snap_tick          (snap_tick),
       .tick_valid         (tick_in.bundle.valid),
       .tick_slot          (tick_in.bundle.slot),
@@ -172,6 +177,8 @@ module wtb_failover
         .rst_n                   (rst_n),
         .tick                    (tick_in.tick),
         .tick_skipped            (tick_skipped),
+        .sys_stall               (tick_in.stall),
+        .ref_restarting          (ref_restarting),
         .snap_tick               (snap_tick),
         .tick_valid              (tick_in.bundle.valid),
         .tick_slot               (tick_in.bundle.slot),
@@ -241,7 +248,21 @@ module wtb_failover
       .monotonic_fault       (monotonic_fault)
   );
 
-  // clk_ref saw clk_sys stopped, so the output may still be stale
-  assign tb_valid = out_valid && !sys_lost;
+  // After a restart the output pipeline still carries valid samples from before the stop,
+  // so we hold tb_valid low across it until the stale source has reached the output.
+  logic [RESTART_HOLD_W-1:0] restart_hold_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_n) begin
+      restart_hold_q <= '0;
+    end else if (tick_in.stall) begin
+      restart_hold_q <= RESTART_HOLD_W'(RESTART_HOLD);
+    end else if (restart_hold_q != '0) begin
+      restart_hold_q <= restart_hold_q - 1'b1;
+    end
+  end
+
+  // clk_ref saw clk_sys stopped, or clk_sys saw that it missed clk_ref edges
+  assign tb_valid = out_valid && !sys_lost && !tick_in.stall && (restart_hold_q == '0);
 
 endmodule

@@ -5,8 +5,10 @@
 // count the lockout in slots. Failback, a manual switch back and a commit that selects
 // the primary all pass the same gate: lockout over, no request, no manual hold. The
 // primary is reloaded once per sys_reload episode, and after a skipped tick the output
-// stays invalid until that reload is done or eight ticks pass without one. All state
-// sits in one register that a lockstep copy stores inverted.
+// stays invalid until that reload is done or eight ticks pass without one. A stall that
+// ends while clk_ref restarts from a reset cannot be declared by clk_ref, so we reload
+// the primary ourselves at the first tick with a valid secondary. All state sits in one
+// register that a lockstep copy stores inverted.
 module wtb_fo_ctrl
   import wtb_pkg::*;
 #(
@@ -30,6 +32,8 @@ module wtb_fo_ctrl
     input  logic                  rst_n,
     input  logic                  tick,
     input  logic                  tick_skipped,
+    input  logic                  sys_stall,
+    input  logic                  ref_restarting,
     input  logic                  snap_tick,
     input  logic                  tick_valid,
     input  logic                  tick_slot,
@@ -68,7 +72,8 @@ module wtb_fo_ctrl
   typedef enum logic [SKIP_W-1:0] {
     SKIP_IDLE   = 2'd0,
     SKIP_WAIT   = 2'd1,
-    SKIP_RELOAD = 2'd2
+    SKIP_RELOAD = 2'd2,
+    SKIP_SEED   = 2'd3
   } skip_state_e;
 
   typedef enum logic [MODE_W-1:0] {
@@ -162,7 +167,13 @@ module wtb_fo_ctrl
   // may have ended one episode and started the next.
   logic reload_tick;
 
-  assign reload_tick = tick && tick_sys_reload && (!state.last_reload || tick_skipped);
+  logic seed_stall;
+  logic seed_reload;
+
+  assign seed_stall  = sys_stall && ref_restarting;
+  assign seed_reload = (state.skip == SKIP_SEED) && tick_valid;
+  assign reload_tick = tick && ((tick_sys_reload && (!state.last_reload || tick_skipped)) ||
+      seed_reload);
   assign reloading   = (state.reload_settle != '0) || !pri_valid;
 
   // Controller decisions
@@ -238,15 +249,19 @@ module wtb_fo_ctrl
       next.reload_settle = state.reload_settle - 1'b1;
     end
 
-    // Stale time after a skipped tick
-    if (reload_tick) begin
+    // Stale time after a skipped tick or a stall
+    if (seed_stall) begin
+      next.skip = SKIP_SEED;
+    end else if (reload_tick) begin
       next.skip = (state.skip == SKIP_IDLE && !tick_skipped) ? SKIP_IDLE : SKIP_RELOAD;
-    end else if (tick && tick_skipped) begin
+    end else if ((tick && tick_skipped && (state.skip != SKIP_SEED)) ||
+                 (sys_stall && (state.skip == SKIP_IDLE))) begin
       next.skip       = SKIP_WAIT;
       next.skip_count = '0;
     end else begin
       unique case (state.skip)
         SKIP_IDLE: ;
+        SKIP_SEED: ;
         SKIP_WAIT: begin
           if (tick && !tick_sys_reload) begin
             next.skip_count = state.skip_count + 1'b1;
@@ -260,7 +275,7 @@ module wtb_fo_ctrl
             next.skip = SKIP_IDLE;
           end
         end
-        default:   next.skip = SKIP_WAIT;
+        default: ;
       endcase
     end
 
@@ -344,8 +359,8 @@ module wtb_fo_ctrl
   assign state = state_q ^ STATE_MASK;
 
   // Outputs
-  assign stale = (tick && tick_skipped) || (state.skip == SKIP_WAIT) ||
-      ((state.skip == SKIP_RELOAD) && reloading);
+  assign stale = (tick && tick_skipped) || sys_stall || (state.skip == SKIP_WAIT) ||
+      (state.skip == SKIP_SEED) || ((state.skip == SKIP_RELOAD) && reloading);
   assign select = state.select;
   assign switch_to_secondary = state.switch_to_secondary;
   assign switch_to_primary = state.switch_to_primary;

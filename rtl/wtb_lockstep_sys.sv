@@ -12,6 +12,8 @@ module wtb_lockstep_sys
     input  logic                    rst_n,
     input  logic                    tick,
     input  logic                    tick_skipped,
+    input  logic                    sys_stall,
+    input  logic                    ref_restarting,
     input  logic                    snap_tick,
     input  logic                    tick_valid,
     input  logic                    tick_slot,
@@ -48,6 +50,8 @@ module wtb_lockstep_sys
   typedef struct packed {
     logic tick;
     logic tick_skipped;
+    logic sys_stall;
+    logic ref_restarting;
     logic snap_tick;
     logic tick_valid;
     logic tick_slot;
@@ -108,6 +112,8 @@ module wtb_lockstep_sys
   always_comb begin
     inputs.tick                = tick;
     inputs.tick_skipped        = tick_skipped;
+    inputs.sys_stall           = sys_stall;
+    inputs.ref_restarting      = ref_restarting;
     inputs.snap_tick           = snap_tick;
     inputs.tick_valid          = tick_valid;
     inputs.tick_slot           = tick_slot;
@@ -135,6 +141,8 @@ module wtb_lockstep_sys
       .rst_n              (copy_rst_n),
       .tick               (late.tick),
       .tick_skipped       (late.tick_skipped),
+      .sys_stall          (late.sys_stall),
+      .ref_restarting     (late.ref_restarting),
       .snap_tick          (late.snap_tick),
       .tick_valid         (late.tick_valid),
       .tick_slot          (late.tick_slot),

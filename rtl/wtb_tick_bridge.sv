@@ -4,6 +4,8 @@
 // is never rewritten for two ticks, so a late first look after a clk_sys stall or reset
 // still finds it whole. A bank also holds its tick number, and a sample whose number
 // disagrees with the count is skipped, which drops stale counts left in the synchronizer.
+// A second Gray count of clk_ref cycles runs through clk_ref resets, so clk_sys can tell
+// that it missed clk_ref edges even when the tick count has meanwhile returned to zero.
 module wtb_tick_bridge
   import wtb_pkg::*;
 (
@@ -11,6 +13,7 @@ module wtb_tick_bridge
     input logic              rst_ref_n,
     input logic              clk_sys,
     input logic              rst_sys_n,
+    input logic              rst_sys_pin_n,
     input logic              rst_ref_pin_n,
     input tick_bundle_t      bundle_next,
     input tick_num_t         tick_num_next,
@@ -19,6 +22,9 @@ module wtb_tick_bridge
 );
 
   localparam int unsigned BANKS = 2;
+  localparam int unsigned CYCLE_W = 10;
+
+  typedef logic [CYCLE_W-1:0] cycle_t;
 
   function automatic tick_num_t to_gray(tick_num_t value);
     return value ^ (value >> 1);
@@ -31,6 +37,16 @@ module wtb_tick_bridge
       value[i] = value[i+1] ^ code[i];
     end
     return value;
+  endfunction
+
+  function automatic cycle_t cycle_gray_next(cycle_t code);
+    cycle_t value;
+    value[CYCLE_W-1] = code[CYCLE_W-1];
+    for (int i = CYCLE_W - 2; i >= 0; i--) begin
+      value[i] = value[i+1] ^ code[i];
+    end
+    value = value + 1'b1;
+    return value ^ (value >> 1);
   endfunction
 
   // Ref side banks and Gray count. The parity of a tick number is its bank, so a bank keeps
@@ -150,5 +166,65 @@ module wtb_tick_bridge
   );
 
   assign tick_out.sys_lost = sys_lost_sync;
+
+  // Ref cycle count. It is cleared by the clk_sys reset and not by the clk_ref reset,
+  // because the crystal keeps running while its domain is held in reset.
+  logic   rst_cycle_n;
+  cycle_t cycle_gray_q;
+
+  wtb_reset_sync u_cycle_reset_sync (
+      .clk      (clk_ref),
+      .rst_pin_n(rst_sys_pin_n),
+      .rst_n    (rst_cycle_n)
+  );
+
+  always_ff @(posedge clk_ref) begin
+    if (!rst_cycle_n) begin
+      cycle_gray_q <= '0;
+    end else begin
+      cycle_gray_q <= cycle_gray_next(cycle_gray_q);
+    end
+  end
+
+  // Missed clk_ref edges. Between two clk_sys cycles the count moves by at most one
+  // step, so any other move means clk_sys stopped. We compare against the last value
+  // and its successor, both registered, and arm only after the first single step, so
+  // a count left over from before a clk_sys reset is not taken for a stall.
+  cycle_t cycle_sync;
+  cycle_t cycle_last_q;
+  cycle_t cycle_next_q;
+  logic   cycle_armed_q;
+  logic   cycle_moved;
+  logic   cycle_stepped;
+  logic   stall_q;
+
+  wtb_sync #(
+      .WIDTH      (CYCLE_W),
+      .RESET_VALUE('0)
+  ) u_cycle_sync (
+      .clk  (clk_sys),
+      .rst_n(rst_sys_n),
+      .d    (cycle_gray_q),
+      .q    (cycle_sync)
+  );
+
+  assign cycle_moved   = cycle_sync != cycle_last_q;
+  assign cycle_stepped = cycle_sync == cycle_next_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      cycle_last_q  <= '0;
+      cycle_next_q  <= cycle_gray_next('0);
+      cycle_armed_q <= 1'b0;
+      stall_q       <= 1'b0;
+    end else begin
+      cycle_last_q  <= cycle_sync;
+      cycle_next_q  <= cycle_gray_next(cycle_sync);
+      cycle_armed_q <= cycle_armed_q || (cycle_moved && cycle_stepped);
+      stall_q       <= cycle_armed_q && cycle_moved && !cycle_stepped;
+    end
+  end
+
+  assign tick_out.stall = stall_q;
 
 endmodule

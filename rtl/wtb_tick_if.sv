@@ -8,6 +8,7 @@ interface wtb_tick_if;
   tick_bundle_t bundle;
   logic         ref_in_reset;
   logic         sys_lost;
+  logic         stall;
 
   modport bridge(
       output tick,
@@ -15,7 +16,8 @@ interface wtb_tick_if;
       output tick_num,
       output bundle,
       output ref_in_reset,
-      output sys_lost
+      output sys_lost,
+      output stall
   );
 
   modport sink(
@@ -24,6 +26,7 @@ interface wtb_tick_if;
       input tick_num,
       input bundle,
       input ref_in_reset,
-      input sys_lost
+      input sys_lost,
+      input stall
   );
 endinterface

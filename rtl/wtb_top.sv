@@ -395,6 +395,7 @@ module wtb_top
       .rst_ref_n    (rst_ref_sync_n),
       .clk_sys      (clk_sys),
       .rst_sys_n    (rst_sys_sync_n),
+      .rst_sys_pin_n(rst_sys_n),
       .rst_ref_pin_n(rst_ref_n),
       .bundle_next  (bundle_next),
       .tick_num_next(tick_num_next),

@@ -11,6 +11,8 @@ module tb_failover;
   localparam int unsigned NEXT_READY_CYCLES = 5;
   localparam int unsigned RELOAD_SETTLE = 4;
   localparam int unsigned STALE_TICKS = 8;
+  localparam int unsigned RESTART_HOLD = 16;
+  localparam int unsigned CYCLE_MOD = 1024;
   localparam int unsigned HIST = 64;
   localparam real SYS_PERIOD_NS = 1000.0 / 360.0;
   localparam real REF_PERIOD_NS = 20.0;
@@ -119,6 +121,9 @@ module tb_failover;
 
   // Secondary timer model on clk_ref
   logic         ref_in_reset = 1'b0;
+  // The bridge returns the count to zero with an empty bundle in a clk_ref reset. The
+  // scenarios written before the stall detection run without that return.
+  bit           reset_to_zero = 1'b0;
   longint       ref_k = 0;
   logic         sec_seeded = 1'b1;
   time_t        sec_base = time_t'(64'd1_000_000) * NS;
@@ -153,6 +158,10 @@ module tb_failover;
   always @(posedge clk_ref) begin
     if (ref_in_reset) begin
       ref_k <= 0;
+      if (reset_to_zero) begin
+        gray_ref   <= '0;
+        bundle_ref <= '0;
+      end
     end else begin
       tick_bundle_t b;
       b = '0;
@@ -195,7 +204,32 @@ module tb_failover;
     tick_if.ref_in_reset <= ref_in_reset;
   end
 
+  // Ref cycle count, which runs on through clk_ref resets, and its crossing. A move by
+  // other than one step between two clk_sys cycles is a stall.
+  int ref_cycles = 0;
+  int cycles_meta = 0;
+  int cycles_sync = 0;
+  int cycles_last = 0;
+  bit cycles_armed = 1'b0;
+
+  always @(posedge clk_ref) ref_cycles <= (ref_cycles + 1) % CYCLE_MOD;
+
+  always @(posedge clk_sys) begin
+    cycles_meta <= ref_cycles;
+    cycles_sync <= cycles_meta;
+    cycles_last <= cycles_sync;
+    if (!rst_n) begin
+      cycles_armed <= 1'b0;
+      tick_if.stall <= 1'b0;
+    end else begin
+      if (cycles_sync == (cycles_last + 1) % CYCLE_MOD) cycles_armed <= 1'b1;
+      tick_if.stall <= cycles_armed && cycles_sync != cycles_last &&
+          cycles_sync != (cycles_last + 1) % CYCLE_MOD;
+    end
+  end
+
   initial begin
+    tick_if.stall = 1'b0;
     tick_if.tick = 1'b0;
     tick_if.skipped = 1'b0;
     tick_if.tick_num = '0;
@@ -217,7 +251,7 @@ module tb_failover;
     end else if (reload_req || (tick_if.tick && tick_if.bundle.valid && !pri_loaded)) begin
       pri_model  <= tick_if.bundle.sec_time + latency_wide + time_t'(inc);
       pri_loaded <= 1'b1;
-      if (tick_if.bundle.sys_reload) pri_invalid_cycles <= 3;
+      if (reload_req) pri_invalid_cycles <= 3;
     end else begin
       pri_model <= pri_model + time_t'(inc) + time_t'(pri_drift);
       if (pri_invalid_cycles > 0) pri_invalid_cycles <= pri_invalid_cycles - 1;
@@ -311,8 +345,14 @@ module tb_failover;
   // Reload and primary validity model. The primary is reloaded on the first tick of a
   // sys_reload episode, or on a skipped tick with sys_reload. A skipped tick makes the
   // output invalid until the next reload is done, or until eight more ticks without
-  // sys_reload have been observed.
+  // sys_reload have been observed. A stall seen while clk_ref is in reset, or before the
+  // first tick after it, makes it invalid until the primary has been reloaded at the first
+  // tick with a valid secondary. A stall seen otherwise counts as a skipped tick.
   logic            rule_last_reload = 1'b0;
+  bit              rule_wait_seed = 1'b0;
+  bit              rule_ref_restart = 1'b0;
+  int              seed_reloads = 0;
+  int              stalls_seen = 0;
   bit              rule_wait_episode = 1'b0;
   bit              rule_wait_reload = 1'b0;
   int              rule_quiet_ticks = 0;
@@ -327,19 +367,31 @@ module tb_failover;
 
   always @(posedge clk_sys) begin
     bit first;
+    bit seed_first;
     bit busy;
     bit stale;
+    bit restarting;
+    bit skipped;
+    bit idle;
     if (!rst_n) begin
       rule_last_reload = 1'b0;
+      rule_wait_seed = 1'b0;
+      rule_ref_restart = 1'b0;
       rule_wait_episode = 1'b0;
       rule_wait_reload = 1'b0;
       rule_since_reset = 0;
       rule_known_hist[cycle%HIST] = 1'b0;
     end else begin
-      first = tick_if.tick && tick_if.bundle.sys_reload && (!rule_last_reload || tick_if.skipped);
+      restarting = tick_if.ref_in_reset || rule_ref_restart;
+      skipped = tick_if.skipped && !(restarting && tick_if.tick_num == 0);
+      seed_first = tick_if.tick && rule_wait_seed && tick_if.bundle.valid;
+      first = (tick_if.tick && tick_if.bundle.sys_reload && (!rule_last_reload || skipped)) ||
+          seed_first;
       busy = (longint'(cycle) > rule_reload_at && longint'(cycle) <= rule_reload_at + longint'(RELOAD_SETTLE)) ||
           !pri_valid;
-      stale = (tick_if.tick && tick_if.skipped) || rule_wait_episode || (rule_wait_reload && busy);
+      idle = !rule_wait_seed && !rule_wait_episode && !rule_wait_reload;
+      stale = (tick_if.tick && skipped) || tick_if.stall || rule_wait_seed || rule_wait_episode ||
+          (rule_wait_reload && busy);
       rule_valid_hist[cycle%HIST] = !stale && !busy;
       rule_stale_hist[cycle%HIST] = stale;
       rule_known_hist[cycle%HIST] = rule_since_reset > 2;
@@ -351,16 +403,26 @@ module tb_failover;
               "reload_req %b on a sys_reload tick, rule says %b", reload_req, first));
       end
       if (!tick_if.tick) check(!reload_req, "reload_req outside a tick");
+      if (seed_first) begin
+        check(reload_req, "reload at the first tick with a valid secondary after the stall");
+        if (reload_req) seed_reloads++;
+      end
       if (first) rule_reloads++;
       if (reload_req && tick_if.tick && tick_if.bundle.sys_reload) dut_reloads++;
       if (tick_if.tick && tick_if.skipped) skipped_ticks++;
+      if (tick_if.stall) stalls_seen++;
 
       // state for the next cycle
-      if (first) begin
-        rule_wait_reload  = rule_wait_episode || tick_if.skipped || rule_wait_reload;
+      if (tick_if.stall && restarting) begin
+        rule_wait_seed    = 1'b1;
+        rule_wait_episode = 1'b0;
+        rule_wait_reload  = 1'b0;
+      end else if (first) begin
+        rule_wait_reload  = rule_wait_seed || rule_wait_episode || skipped || rule_wait_reload;
+        rule_wait_seed    = 1'b0;
         rule_wait_episode = 1'b0;
         rule_reload_at    = longint'(cycle);
-      end else if (tick_if.tick && tick_if.skipped) begin
+      end else if ((tick_if.tick && skipped && !rule_wait_seed) || (tick_if.stall && idle)) begin
         rule_wait_episode = 1'b1;
         rule_wait_reload  = 1'b0;
         rule_quiet_ticks  = 0;
@@ -372,19 +434,29 @@ module tb_failover;
         if (rule_wait_reload && !busy) rule_wait_reload = 1'b0;
       end
       if (tick_if.tick) rule_last_reload = tick_if.bundle.sys_reload;
+      if (tick_if.ref_in_reset) rule_ref_restart = 1'b1;
+      else if (tick_if.tick) rule_ref_restart = 1'b0;
     end
   end
 
-  // tb_valid against the model: exact on the primary, and low whenever the time is stale
+  // tb_valid against the model: exact on the primary, and low whenever the time is stale.
+  // A stall also holds tb_valid low in its own cycle and the RESTART_HOLD cycles after it.
   int stale_outputs = 0;
+  int restart_left = 0;
 
   always @(posedge clk_sys) begin
     int back;
+    bit held;
     back = (cycle + HIST - OUT_LATENCY) % HIST;
+    if (!rst_n) restart_left = 0;
+    else if (tick_if.stall) restart_left = RESTART_HOLD + 1;
+    held = restart_left > 0;
+    if (restart_left > 0) restart_left--;
+    if (rst_n && held) check(!tb_valid, "tb_valid high in the hold after a stall");
     if (rst_n && rule_since_reset > OUT_LATENCY + 2 && rule_known_hist[back]) begin
       if (!tb_status.on_secondary) begin
-        check(tb_valid == rule_valid_hist[back], $sformatf(
-              "tb_valid %b on the primary, model says %b", tb_valid, rule_valid_hist[back]));
+        check(tb_valid == (rule_valid_hist[back] && !held), $sformatf(
+              "tb_valid %b on the primary, model says %b", tb_valid, rule_valid_hist[back] && !held));
       end
       if (rule_stale_hist[back]) begin
         check(!tb_valid, "tb_valid high while the time is stale");
@@ -1195,10 +1267,142 @@ module tb_failover;
         ns_of(offset_before), ns_of(offset_after), gap_ns);
     check(abs_t(offset_after - offset_before) <= time_t'(4096) * slew_step,
           "offset kept, not counted twice");
-    check(abs_t(snap_out - snap_src - offset_before) <= time_t'(4096) * slew_step,
-          "src_time is the output minus the offset");
+    check(abs_t(snap_out - snap_src - offset_before) <= time_t'(4096) * slew_step, $sformatf(
+          "src_time is the output minus the offset, off by %0.3f ns",
+          ns_of(snap_out - snap_src - offset_before)));
     check(gap_ns < 40.0, "output gains nothing across the reset");
     wait_decay_done(400_000);
+  endtask
+
+  // clk_ref reset of reset_ns from now. The secondary is then reseeded from the first
+  // snapshot tick that clk_sys observes after the reset, as the secondary timer does.
+  task automatic ref_reset_reseed(input real reset_ns);
+    time_t  src;
+    longint k;
+    ref_in_reset = 1'b1;
+    sec_seeded   = 1'b0;
+    #(reset_ns);
+    ref_in_reset = 1'b0;
+    @(posedge clk_sys);
+    while (!(tick_if.tick && tick_if.tick_num != 0 && tick_if.tick_num[3:0] == 0)) begin
+      @(posedge clk_sys);
+    end
+    src = src_time;
+    k   = longint'(tick_if.tick_num);
+    @(posedge clk_ref);
+    #1ps;
+    sec_base   = src - latency_wide;
+    sec_base_k = k;
+    corr_total = '0;
+    sec_seeded = 1'b1;
+  endtask
+
+  // A clk_sys stall of stall_ns against a clk_ref reset of reset_ns that starts reset_at
+  // after the start of the stall (before it if negative). With seed set the stall ends
+  // while clk_ref is in reset, or before clk_sys has seen a tick after it: tb_valid is low
+  // from the third edge after the restart until the primary has been reloaded at the first
+  // tick with a valid secondary. Otherwise clk_sys never saw the reset, and the stall counts
+  // as a skipped tick: low for eight ticks and no reload.
+  task automatic stall_against_reset(input real stall_ns, input real reset_at,
+                                     input real reset_ns, input bit seed);
+    int              stalls_before;
+    int              seeds_before;
+    int              sys_reloads_before;
+    int              ticks_low;
+    bit              low_throughout;
+    bit              reload_seen;
+    bit              returned;
+    longint unsigned reload_at;
+    longint unsigned rise_at;
+    time_t           out_before;
+    realtime         stop_at;
+    real             lost_ns;
+
+    wait_ticks(40);
+    check(tb_valid && !on_secondary, "valid on the primary before the stall");
+    stalls_before      = stalls_seen;
+    seeds_before       = seed_reloads;
+    sys_reloads_before = dut_reloads;
+    low_throughout     = 1'b1;
+    reload_seen        = 1'b0;
+    returned           = 1'b0;
+    ticks_low          = 0;
+    reload_at          = 0;
+    rise_at            = 0;
+    fork
+      begin
+        if (reset_at > 0.0) #(reset_at);
+        ref_reset_reseed(reset_ns);
+      end
+      begin
+        if (reset_at < 0.0) #(-reset_at);
+        out_before = tb_time;
+        stop_at    = $realtime;
+        stall_sys(stall_ns);
+        repeat (3) @(posedge clk_sys);
+        for (int n = 0; n < 4000 && !returned; n++) begin
+          #1ps;
+          if (reload_req) begin
+            reload_seen = 1'b1;
+            reload_at   = cycle;
+          end
+          if (tb_valid && n == 0) low_throughout = 1'b0;
+          if (tb_valid) begin
+            returned = 1'b1;
+            rise_at  = cycle;
+          end else begin
+            if (tick_if.tick) ticks_low++;
+          end
+          if (!returned) @(posedge clk_sys);
+        end
+      end
+    join
+    check(low_throughout, "tb_valid low from the third edge after the restart");
+    check(returned, "tb_valid returns after the stall");
+    check(stalls_seen - stalls_before == 1, $sformatf(
+          "one stall seen, saw %0d", stalls_seen - stalls_before));
+    check(dut_reloads == sys_reloads_before, "no sys_reload reload");
+    if (seed) begin
+      check(reload_seen && seed_reloads - seeds_before == 1, "one reload from the reseeded secondary");
+      check(rise_at >= reload_at + RELOAD_SETTLE &&
+            rise_at <= reload_at + RELOAD_SETTLE + OUT_LATENCY + 2, $sformatf(
+            "tb_valid back %0d cycles after the reload", rise_at - reload_at));
+    end else begin
+      check(!reload_seen, "no reload after a reset that clk_sys never saw");
+      check(ticks_low >= int'(STALE_TICKS), $sformatf(
+            "tb_valid low for eight ticks, %0d seen", ticks_low));
+    end
+
+    // one rise, and the output follows the primary again
+    for (int n = 0; n < 200; n++) begin
+      @(posedge clk_sys);
+      #1ps;
+      if (!tb_valid) low_throughout = 1'b0;
+    end
+    check(low_throughout, "tb_valid stays high after its return");
+    check(tb_time == pri_hist[(cycle-OUT_LATENCY)%HIST], "output equals the primary");
+    lost_ns = ($realtime - stop_at) - ns_of(tb_time - out_before);
+    $display("stall %0.0f ns, reset %0.0f ns from %0.0f ns: low for %0d ticks, %s, time lost %0.1f ns",
+             stall_ns, reset_ns, reset_at, ticks_low, reload_seen ? "reloaded" : "not reloaded",
+             lost_ns);
+  endtask
+
+  task automatic run_stall_reset();
+    real lengths[5] = '{100.0, 300.0, 1000.0, 3000.0, 10000.0};
+    reset_to_zero = 1'b1;
+    foreach (lengths[i]) begin
+      // the reset starts in the stall and the stall ends inside it
+      stall_against_reset(lengths[i], lengths[i] / 2.0, lengths[i] / 2.0 + 150.0, 1'b1);
+      // the reset starts before the stall and the stall ends inside it
+      stall_against_reset(lengths[i], -40.0, lengths[i] + 140.0, 1'b1);
+      // the reset starts before the stall and the stall ends 30 ns after it
+      stall_against_reset(lengths[i], -40.0, lengths[i] + 10.0, 1'b1);
+      // the reset lies inside the stall, which ends 30 ns after it
+      stall_against_reset(lengths[i], 10.0, lengths[i] - 40.0, 1'b0);
+    end
+    $display("%0d stalls seen, %0d reloads from the reseeded secondary, %0d guard holds",
+             stalls_seen, seed_reloads, guard_holds);
+    check(mono_faults == 0, "no monotonic fault");
   endtask
 
   initial begin
@@ -1222,6 +1426,7 @@ module tb_failover;
       "rephase": run_rephase();
       "refreset": run_refreset();
       "skipped": run_skipped();
+      "stall_reset": run_stall_reset();
       "switch_phase": run_switch_phase();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);

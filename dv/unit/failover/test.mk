@@ -2,7 +2,8 @@ FAILOVER_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_slew
 	rtl/wtb_interp.sv rtl/wtb_fo_ctrl.sv rtl/wtb_out_stage.sv rtl/wtb_failover.sv rtl/chk/wtb_failover_chk.sv
 FAILOVER_SRCS := dv/common/wtb_osc.sv dv/unit/failover/tb_failover.sv
 FAILOVER_TESTS := failover_interp_fast failover_interp_slow failover_switch failover_decay_clamp \
-	failover_rephase failover_refreset failover_skipped failover_switch_phase
+	failover_rephase failover_refreset failover_skipped failover_switch_phase \
+	failover_stall_reset
 
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_TOP := tb_failover))
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_SRCS := $(FAILOVER_SRCS)))
@@ -19,4 +20,5 @@ failover_decay_clamp_ARGS := +seed=1 +test=decay_clamp +sys_fast +watchdog=15000
 failover_rephase_ARGS     := +seed=1 +test=rephase +watchdog=600000
 failover_refreset_ARGS    := +seed=1 +test=refreset
 failover_skipped_ARGS     := +seed=1 +test=skipped
+failover_stall_reset_ARGS := +seed=1 +test=stall_reset
 failover_switch_phase_ARGS := +seed=1 +test=switch_phase +sys_slow
