@@ -468,6 +468,49 @@ module tb_bridges;
     end
   end
 
+  // Stall pulse. The clk_ref cycle count runs through clk_ref resets, and clk_sys samples it
+  // at each edge, so a restart edge that follows more than one clk_ref edge since the edge
+  // before it shows missed edges. The pulse is read at the third edge after that one. A
+  // clk_sys reset restarts the count, so the check waits for a single step after it.
+  localparam int unsigned CYCLE_MOD = 1024;
+  localparam int unsigned STALL_READ_EDGES = 3;
+
+  int unsigned ref_edges_since = 0;
+  int unsigned edges_per_sys[STALL_READ_EDGES + 1];
+  int unsigned sys_run_edges = 0;
+  bit          single_step_seen = 1'b0;
+  int unsigned stall_pulses = 0;
+  int unsigned stalls_expected = 0;
+  int unsigned stall_checks = 0;
+
+  always @(posedge clk_ref) ref_edges_since++;
+
+  always @(posedge clk_sys) begin
+    bit expected;
+    for (int i = STALL_READ_EDGES; i > 0; i--) edges_per_sys[i] = edges_per_sys[i-1];
+    edges_per_sys[0] = ref_edges_since;
+    ref_edges_since  = 0;
+    if (!rst_sys_n) begin
+      sys_run_edges    = 0;
+      single_step_seen = 1'b0;
+    end else begin
+      sys_run_edges++;
+      expected = single_step_seen && sys_run_edges > STALL_READ_EDGES + 2 &&
+          (edges_per_sys[STALL_READ_EDGES] % CYCLE_MOD) > 1;
+      if (sys_run_edges > STALL_READ_EDGES + 2) begin
+        check(tick_if.stall == expected, $sformatf(
+              "stall pulse %0b, %0d clk_ref edges before the restart edge", tick_if.stall,
+              edges_per_sys[STALL_READ_EDGES]));
+        stall_checks++;
+      end
+      if (tick_if.stall) stall_pulses++;
+      if (expected) stalls_expected++;
+      if (sys_run_edges > STALL_READ_EDGES + 2 && edges_per_sys[STALL_READ_EDGES] == 1) begin
+        single_step_seen = 1'b1;
+      end
+    end
+  end
+
   // Scenario steps
   task automatic run_ns(input real duration_ns);
     #(duration_ns);
@@ -697,6 +740,7 @@ module tb_bridges;
   initial begin
     string scenario;
     int unsigned seed;
+    real stall_lengths[5] = '{100.0, 300.0, 1_000.0, 3_000.0, 10_000.0};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "nominal";
     rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
@@ -807,6 +851,50 @@ module tb_bridges;
         end
         run_ns(3_000.0);
       end
+      "stall_reset": begin
+        check_latency_mean = 1'b0;
+        foreach (stall_lengths[i]) begin
+          // the reset starts in the stall and the stall ends inside it
+          run_ns(2_000.0);
+          fork
+            sys_stall(stall_lengths[i]);
+            begin
+              run_ns(stall_lengths[i] / 2.0);
+              ref_reset_pulse(stall_lengths[i] / 2.0 + 150.0);
+            end
+          join
+          // the reset starts before the stall and the stall ends inside it
+          run_ns(2_000.0);
+          fork
+            ref_reset_pulse(stall_lengths[i] + 140.0);
+            begin
+              run_ns(40.0);
+              sys_stall(stall_lengths[i]);
+            end
+          join
+          // the stall ends 30 ns after the reset
+          run_ns(2_000.0);
+          fork
+            ref_reset_pulse(stall_lengths[i] + 10.0);
+            begin
+              run_ns(40.0);
+              sys_stall(stall_lengths[i]);
+            end
+          join
+          // the reset lies inside the stall
+          run_ns(2_000.0);
+          fork
+            sys_stall(stall_lengths[i]);
+            begin
+              run_ns(10.0);
+              ref_reset_pulse(stall_lengths[i] - 40.0);
+            end
+          join
+        end
+        run_ns(3_000.0);
+        check(stall_pulses == 4 * $size(stall_lengths), $sformatf(
+              "%0d stall pulses for %0d stalls", stall_pulses, 4 * $size(stall_lengths)));
+      end
       "events": begin
         check_latency_mean = 1'b0;
         run_ns(20_000.0);
@@ -854,6 +942,9 @@ module tb_bridges;
     end
     $display("snapshots checked %0d, level checks %0d, activity checks %0d, checks %0d",
              snaps_checked, levels_checked, act_checked, checks);
+    $display("stall pulses %0d, expected %0d, stall checks %0d", stall_pulses, stalls_expected,
+             stall_checks);
+    check(stall_checks > 1000, "too few stall pulse checks");
     check(ticks_checked > 1000, "too few ticks observed");
     check(snaps_checked > 50, "too few snapshots delivered");
     check(act_checked > 100, "too few activity code checks");
