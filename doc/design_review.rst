@@ -268,3 +268,21 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        computing them behind it, and the setup-phase read path lost the set
        choice (RR-7). No stated latency changed.
      - ``make synth`` (both builds), figures in the README
+   * - RR-9
+     - A clk_sys stall that ends while clk_ref is in reset. The reset clears the
+       lost clk_sys declaration and the count of ticks, and clk_sys takes the
+       jump of the tick count for its return to zero, so no skipped tick and no
+       reload follow. The output lags the crystal by the stall with tb_valid
+       high (1 us for a 1 us stall).
+     - Medium
+     - A 10-bit Gray count of clk_ref cycles, cleared only by the clk_sys reset,
+       crosses into clk_sys. A move by more than one step between two clk_sys
+       cycles drops tb_valid from the third edge after the restart. If clk_ref
+       is in reset then, or clk_sys has seen no tick since its reset, the
+       primary is reloaded at the first tick with a valid secondary and
+       tb_valid returns 4 cycles later. Otherwise the stall counts as a skipped
+       tick. The stall itself stays lost, because nothing measured it across
+       the clk_ref reset (known issues, clk_sys restart).
+     - bridges_stall_reset and failover_stall_reset (unit); the top-level test
+       top_sys_stall_ref_reset is written from the specification and does not
+       exist yet in this branch

@@ -185,7 +185,9 @@ reports a valid secondary, in these cases:
   without it, as the first tick after the clk_sys reset, or as a skipped tick
   (see `Output status`_), because the ticks it jumped over may have ended one
   episode and started the next
-* at the re-phase (see `Re-phase, lockout and failback`_).
+* at the re-phase (see `Re-phase, lockout and failback`_)
+* after a clk_sys stall that ended while clk_ref was in reset, at the first
+  observed tick whose bundle reports a valid secondary (see `clk_sys stall`_).
 
 Later ticks of the same sys_reload episode do not load the primary again. The
 first load after a clk_sys reset skips a tick whose bundle carries op_apply,
@@ -340,6 +342,10 @@ tb_valid is high while the output runs on a valid source. It is low:
 * on either source, while the lost clk_sys declaration of clk_ref (the level of
   fault 0), synchronized into clk_sys by two stages, is high (see `clk_sys
   stall`_).
+* on either source, in the cycle in which clk_sys sees that it missed clk_ref
+  edges and the 16 cycles after it, and after a stall that ended while clk_ref
+  was in reset until 4 cycles after the primary load that follows it (see
+  `clk_sys stall`_). Missed edges seen otherwise count as a skipped tick.
 
 ===  ============  ===========================================================
 Bit  Name          Set for the output of the same cycle when
@@ -1867,10 +1873,46 @@ if the output is on the primary, clears the output offset. tb_valid returns 4
 cycles after the load. On the secondary the offset is kept, because the
 interpolator runs on across the stall.
 
-A stall shorter than the declaration (4 clk_ref cycles) is seen only through the
-skipped tick, up to 16 clk_sys cycles after the restart, and the output is then
-behind by less than the stall. The one-cycle fault 0 pulse that can follow a
-clk_ref stall (see `Lost clocks`_) lowers tb_valid for about 8 clk_sys cycles.
+clk_sys also sees its stall on its own, from a count of clk_ref cycles. A
+10-bit Gray count of clk_ref cycles crosses into clk_sys beside the tick count.
+The clk_sys reset clears it and the clk_ref reset does not, because the crystal
+runs on while its domain is held in reset. Between two clk_sys cycles the count
+moves by at most one step, so any other move means that clk_sys missed clk_ref
+edges. clk_sys sees this in the cycle after the third clk_sys edge after the
+restart, for every stall across which the count moved by 2 to 1,023 modulo
+1,024. After a clk_sys reset the check starts at the first single step of the
+count. tb_valid is low in the cycle in which the missed edges are seen and in
+the 16 cycles after it, which covers the output pipeline. So after every stall
+that spans two clk_ref edges or more, tb_time shows its stale value with
+tb_valid high in the first three cycles after the restart at most, whether
+clk_ref declares the stall or not.
+
+What follows depends on whether clk_ref can know of the stall. If clk_sys sees
+clk_ref in reset in the cycle in which it sees the missed edges, or it has seen
+clk_ref in reset and observed no tick since, the stall ended while clk_ref was
+in reset, or before clk_sys saw the first tick after the reset. The clk_ref
+reset clears the declaration, so no sys_reload follows, and clk_sys takes the
+stall on itself. tb_valid stays low until the primary has been loaded at the
+first observed tick whose bundle reports a valid secondary, and it returns 4
+cycles after that load. The secondary is seeded after the reset from the
+snapshot of the selected source (see `Secondary timer`_), which already lags by
+the stall, so the load brings both timers together but cannot win the stall
+back. Nothing in the block measured it across the clk_ref reset. In every other
+case the missed edges count as a skipped tick, and the rules above apply.
+
+For example, take a 1 us clk_sys stall that starts 500 ns before a 650 ns
+clk_ref reset, so that clk_sys restarts 150 ns before the reset ends. tb_valid
+falls at the third edge after the restart and stays low through the reset, the
+seed from the first snapshot after it and the load at the first tick with a
+valid secondary, about 20 observed ticks in all (``make test-failover_stall_reset``). The
+output then runs 1 us behind the crystal with tb_valid high.
+
+A stall shorter than the declaration (4 clk_ref cycles) with clk_ref running is
+seen through the missed edges and the skipped tick, but no reload follows, so
+the output is then behind by less than the stall. A stall that spans at most
+one clk_ref edge is not seen at all. The one-cycle fault 0 pulse
+that can follow a clk_ref stall (see `Lost clocks`_) lowers tb_valid for about 8
+clk_sys cycles.
 
 After either reset
 ------------------

@@ -212,19 +212,26 @@ These behaviours are known and are not covered by a failing test.
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
        requested for such a single sample, but the fault is logged.
    * - clk_sys restart
-     - tb_valid falls within three clk_sys cycles of a restart only after a stall that clk_ref
-       has declared (4 clk_ref cycles or longer). After a shorter stall tb_time can hold its
-       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles.
-       No reload follows such a stall, so the primary, and with it the output, stays behind
-       by the stall (less than 80 ns), and a stall that spans at most one clk_ref edge skips no
-       tick and is not seen at all. We keep this for the release because clk_sys cannot see its own stall
-       and clk_ref needs those 4 cycles to declare it. The output never decreases. The unit
-       test failover_skipped covers stalls of 45 to 100 ns, and no top-level test covers a
-       stall shorter than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also
-       drops for about 8 clk_sys cycles.
-       A clk_sys stall that ends while clk_ref is in reset is not seen at all, because the
-       skipped tick is then taken for the return of the tick count to zero, so the primary lags
-       by the stall with tb_valid high. No test runs this case.
+     - tb_valid falls within three clk_sys cycles of a restart after every stall that
+       spans two clk_ref edges or more, because clk_sys sees the missed edges in its own
+       count of clk_ref cycles. A stall across which that count moves by 0 or 1 modulo
+       1,024 (at most one clk_ref edge, or about 20.5 us or a multiple of it) is not seen
+       at all. Only a stall that
+       clk_ref declares (4 clk_ref cycles or longer) is followed by a reload that wins the
+       stall back. After a shorter one the primary, and with it the output, stays behind
+       by the stall (less than 80 ns). After a stall that ends while clk_ref is in reset,
+       or before clk_sys has observed a tick after the reset, the primary is reloaded from
+       the reseeded secondary, but that secondary was seeded from the lagging output, so
+       the output stays behind by the whole stall (1 us in ``make
+       test-failover_stall_reset`` for a 1 us stall). A clk_ref reset that begins and ends
+       within the stall is never seen in clk_sys, so the stall counts as a skipped tick,
+       tb_valid is low for eight ticks and the output stays behind by the stall as well.
+       We keep this for the release because clk_sys cannot see its own stall and a clk_ref
+       reset clears everything in clk_ref that measured it. The output never decreases.
+       The unit tests failover_skipped, failover_stall_reset and bridges_stall_reset cover
+       stalls of 45 ns to 10 us, and no top-level test covers a stall shorter than 120 ns.
+       When fault 0 pulses after a clk_ref stall, tb_valid also drops for about 8 clk_sys
+       cycles.
    * - clk_ref-only reset
      - On the secondary the output holds while clk_ref is away, and the secondary is reseeded
        from that held value, so the timebase loses the time clk_ref was in reset (about 500 ns

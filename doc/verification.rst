@@ -407,6 +407,11 @@ bridges_events           Sys-side fault events: one-cycle, back-to-back and spac
                          of every sys-side fault, a burst, an event in the cycle in which
                          a waiting event is sent and one cycle later, events across a
                          clk_ref reset and stall, a clk_sys reset without events (RR-5)
+bridges_stall_reset      clk_sys stalls of 100 ns to 10 us ending inside a clk_ref reset,
+                         30 ns after it, and around a whole reset: one stall pulse each,
+                         read at the third edge after the restart, and in every run a
+                         pulse exactly where the clk_ref edges counted before a clk_sys
+                         edge are 2 or more (RR-9)
 timers_pri_carry         Primary segment carries against a 96-bit model
 timers_pri_inc           Primary increment changes
 timers_pri_slew          Primary slew steps and exact remainder
@@ -444,6 +449,12 @@ failover_switch_phase    Manual switches at 16 phases against the ticks with clk
                          of every failover test)
 failover_rephase         Re-phase, lockout, excursion, failback, manual switch back
 failover_refreset        clk_ref reset during a decay (SR-5, DR-7)
+failover_stall_reset     The same stalls against a clk_ref reset on the primary: tb_valid
+                         low from the third edge after the restart, one reload at the
+                         first tick with a reseeded secondary and tb_valid back 4 to 15
+                         cycles later, or, for a reset that clk_sys never saw, no reload
+                         and eight stale ticks, then one rise of tb_valid and the output
+                         on the primary (RR-9)
 fault_simultaneous       Several confirmations in one cycle share one entry
 fault_flapping           Every confirmation of a flapping input is logged (DR-3)
 fault_w1c                W1C rules, and a W1C meeting a new confirmation
