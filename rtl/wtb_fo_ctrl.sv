@@ -170,11 +170,11 @@ module wtb_fo_ctrl
   logic seed_stall;
   logic seed_reload;
 
-  assign seed_stall  = sys_stall && ref_restarting;
+  assign seed_stall = sys_stall && ref_restarting;
   assign seed_reload = (state.skip == SKIP_SEED) && tick_valid;
   assign reload_tick = tick && ((tick_sys_reload && (!state.last_reload || tick_skipped)) ||
       seed_reload);
-  assign reloading   = (state.reload_settle != '0) || !pri_valid;
+  assign reloading = (state.reload_settle != '0) || !pri_valid;
 
   // Controller decisions
   logic rephase_now;
@@ -212,7 +212,7 @@ module wtb_fo_ctrl
 
     // Request hold
     next.ref_down = ref_down;
-    next.held_any   = held_any;
+    next.held_any = held_any;
     next.held_other = held_other;
     if (ref_down) begin
       next.hold_count = hold_slots;
@@ -275,7 +275,7 @@ module wtb_fo_ctrl
             next.skip = SKIP_IDLE;
           end
         end
-        default: ;
+        default:   ;
       endcase
     end
 
