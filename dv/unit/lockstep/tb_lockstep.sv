@@ -41,6 +41,8 @@ module tb_lockstep;
 
   logic                    tick = 1'b0;
   logic                    tick_skipped = 1'b0;
+  logic                    sys_stall = 1'b0;
+  logic                    ref_restarting = 1'b0;
   logic                    snap_tick = 1'b0;
   logic                    tick_valid = 1'b1;
   logic                    tick_slot = 1'b0;
@@ -79,6 +81,8 @@ module tb_lockstep;
       .rst_n              (rst_sys_n),
       .tick               (tick),
       .tick_skipped       (tick_skipped),
+      .sys_stall          (sys_stall),
+      .ref_restarting     (ref_restarting),
       .snap_tick          (snap_tick),
       .tick_valid         (tick_valid),
       .tick_slot          (tick_slot),
@@ -116,6 +120,8 @@ module tb_lockstep;
       .rst_n                   (rst_sys_n),
       .tick                    (tick),
       .tick_skipped            (tick_skipped),
+      .sys_stall               (sys_stall),
+      .ref_restarting          (ref_restarting),
       .snap_tick               (snap_tick),
       .tick_valid              (tick_valid),
       .tick_slot               (tick_slot),
@@ -158,6 +164,7 @@ module tb_lockstep;
   task automatic drive_sys();
     tick                = chance(7);
     tick_skipped        = tick && chance(40);
+    sys_stall           = chance(2000);
     snap_tick           = tick && chance(4);
     tick_slot           = tick && chance(6);
     manual_to_secondary = chance(3000);
@@ -170,6 +177,7 @@ module tb_lockstep;
     if (chance(700)) excursion_tgl = !excursion_tgl;
     if (chance(800)) sys_failover = !sys_failover && chance(2);
     if (chance(1500)) ref_down = !ref_down && chance(2);
+    if (chance(1500)) ref_restarting = !ref_restarting && chance(2);
     if (chance(4000)) cfg_sel_secondary = !cfg_sel_secondary;
     if (chance(3000)) lockout_slots = FO_LOCKOUT_W'($urandom_range(0, 3));
     if (chance(3000)) slow_win = SLOW_WIN_W'($urandom_range(8, 18));

@@ -40,7 +40,7 @@ TESTS += timers_align
 timers_align_TOP    := tb_timers_align
 timers_align_SRCS   := dv/unit/timers/tb_timers_align.sv
 timers_align_RTL    := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv \
-	rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_tick_bridge.sv rtl/wtb_primary_timer.sv \
+	rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_reset_sync.sv rtl/wtb_tick_bridge.sv rtl/wtb_primary_timer.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_primary_timer_chk.sv \
 	rtl/chk/wtb_secondary_timer_chk.sv
 timers_align_ARGS   := +seed=31
