@@ -51,20 +51,16 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
-   * - top_cov_op_resets
-     - The time model fails on a step of zero, which the specification accepts as a step that
-       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
-       output advances by PRI_INC alone, as the specification says, but the model keeps
-       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
-       end. Seen in both simulators (seed 220). The model is wrong in the first two
-       points and has not been fixed yet.
-   * - top_cov_bus
-     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
-       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
-       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
-       where one step is dropped by a clk_ref reset before its apply tick and the next is
-       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
-       reset. Whether the model or the design is wrong is open.
+   * - top_sys_stall_ref_reset
+     - On the primary at nominal clock rates (seed 221), clk_sys is stopped for 100 ns to
+       10 us, and clk_ref is reset from 20 to 300 ns before the stop or from a point inside
+       the stall, and released 40 to 400 ns after clk_sys restarts. The specification (clk_sys
+       stall, Bounds of the output) expects either an output that keeps its phase against the
+       crystal within two increments, or tb_valid low from the fourth clk_sys edge after the
+       restart until the primary is reloaded, as for a stall that clk_ref declares. In all eight
+       stalls, in both simulators, tb_valid stays high throughout and the output lags the
+       crystal by the stall (99.6 ns after 100 ns, 9,998.6 ns after 10 us). The stall on the
+       secondary passes, because tb_valid is low there for the whole clk_ref reset.
    * - top_fo_refreset
      - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
        the frozen output and lags the primary by about the outage. Where that lag exceeds the
@@ -212,6 +208,20 @@ These behaviours are known and are not covered by a failing test.
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
        requested for such a single sample, but the fault is logged.
    * - clk_sys restart
+     - tb_valid falls within three clk_sys cycles of a restart only after a stall that clk_ref
+       has declared (4 clk_ref cycles or longer). After a shorter stall tb_time can hold its
+       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles.
+       No reload follows such a stall, so the primary, and with it the output, stays behind
+       by the stall (less than 80 ns), and a stall that spans at most one clk_ref edge skips no
+       tick and is not seen at all. We keep this for the release because clk_sys cannot see its own stall
+       and clk_ref needs those 4 cycles to declare it. The output never decreases. The unit
+       test failover_skipped covers stalls of 45 to 100 ns, and no top-level test covers a
+       stall shorter than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also
+       drops for about 8 clk_sys cycles.
+       A clk_sys stall that ends while clk_ref is in reset is not seen at all, because the
+       skipped tick is then taken for the return of the tick count to zero, so the primary lags
+       by the stall with tb_valid high. top_sys_stall_ref_reset runs this case and fails (see
+       the known failing tests).
      - tb_valid falls within three clk_sys cycles of a restart after every stall that
        spans two clk_ref edges or more, because clk_sys sees the missed edges in its own
        count of clk_ref cycles. A stall across which that count moves by 0 or 1 modulo
@@ -286,6 +296,10 @@ These behaviours are known and are not covered by a failing test.
        length here. The top_fo tests predict them from the fault levels with the failover model
        (see Failover model at the top level). A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
+       A clk_ref reset that meets an operation 16 or more cycles after its acceptance may come
+       before or after the apply tick, so the model then allows the step, or the first addends
+       of the slew, without requiring them, and the register scoreboard does not compare
+       OP_STATUS again until the next accepted operation.
        The servo's trim per slot, the holdover restore and the base correction are modelled
        only in the servo and holdover model tests (see Servo at the top level). The quick
        check and the clamp at the distance modulo 256 ns after a step that wraps the distance
@@ -373,8 +387,7 @@ These behaviours are known and are not covered by a failing test.
        tests of the register unit, the detector, the lost-clock check and the servo joined the
        run. ``make coverage`` was not completed on this tree, because the coverage builds and
        112 runs did not finish within the session on the shared machine, so no figure of this
-       tree is given. A known failing test is run but not merged, so top_cov_bus
-       and top_cov_op_resets add nothing until they pass. The tests that force
+       tree is given. A known failing test is run but not merged. The tests that force
        signals inside the design are not counted.
        In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
        function counted no hit in the line coverage, even in regs_commit, which checks every
