@@ -51,16 +51,6 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
-   * - top_sys_stall_ref_reset
-     - On the primary at nominal clock rates (seed 221), clk_sys is stopped for 100 ns to
-       10 us, and clk_ref is reset from 20 to 300 ns before the stop or from a point inside
-       the stall, and released 40 to 400 ns after clk_sys restarts. The specification (clk_sys
-       stall, Bounds of the output) expects either an output that keeps its phase against the
-       crystal within two increments, or tb_valid low from the fourth clk_sys edge after the
-       restart until the primary is reloaded, as for a stall that clk_ref declares. In all eight
-       stalls, in both simulators, tb_valid stays high throughout and the output lags the
-       crystal by the stall (99.6 ns after 100 ns, 9,998.6 ns after 10 us). The stall on the
-       secondary passes, because tb_valid is low there for the whole clk_ref reset.
    * - top_fo_refreset
      - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
        the frozen output and lags the primary by about the outage. Where that lag exceeds the
@@ -208,20 +198,6 @@ These behaviours are known and are not covered by a failing test.
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
        requested for such a single sample, but the fault is logged.
    * - clk_sys restart
-     - tb_valid falls within three clk_sys cycles of a restart only after a stall that clk_ref
-       has declared (4 clk_ref cycles or longer). After a shorter stall tb_time can hold its
-       stale value with tb_valid high until clk_sys observes a skipped tick, up to 16 cycles.
-       No reload follows such a stall, so the primary, and with it the output, stays behind
-       by the stall (less than 80 ns), and a stall that spans at most one clk_ref edge skips no
-       tick and is not seen at all. We keep this for the release because clk_sys cannot see its own stall
-       and clk_ref needs those 4 cycles to declare it. The output never decreases. The unit
-       test failover_skipped covers stalls of 45 to 100 ns, and no top-level test covers a
-       stall shorter than 120 ns. When fault 0 pulses after a clk_ref stall, tb_valid also
-       drops for about 8 clk_sys cycles.
-       A clk_sys stall that ends while clk_ref is in reset is not seen at all, because the
-       skipped tick is then taken for the return of the tick count to zero, so the primary lags
-       by the stall with tb_valid high. top_sys_stall_ref_reset runs this case and fails (see
-       the known failing tests).
      - tb_valid falls within three clk_sys cycles of a restart after every stall that
        spans two clk_ref edges or more, because clk_sys sees the missed edges in its own
        count of clk_ref cycles. A stall across which that count moves by 0 or 1 modulo
@@ -239,7 +215,9 @@ These behaviours are known and are not covered by a failing test.
        We keep this for the release because clk_sys cannot see its own stall and a clk_ref
        reset clears everything in clk_ref that measured it. The output never decreases.
        The unit tests failover_skipped, failover_stall_reset and bridges_stall_reset cover
-       stalls of 45 ns to 10 us, and no top-level test covers a stall shorter than 120 ns.
+       stalls of 45 ns to 10 us, top_sys_stall_ref_reset covers stalls of 100 ns to 10 us
+       that end inside a clk_ref reset, and no top-level test covers a stall shorter than
+       100 ns.
        When fault 0 pulses after a clk_ref stall, tb_valid also drops for about 8 clk_sys
        cycles.
    * - clk_ref-only reset

@@ -7,4 +7,3 @@ KNOWN_FAIL += fresh_random  # channel 5 goes late one cycle before a looser maxi
 KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles after an interval goes late cancels the late alarm
 KNOWN_FAIL += top_fo_refreset  # the model does not yet return the controller to holdover at the band excursion after a clk_ref outage
 KNOWN_FAIL += top_fo_both  # the model does not yet return the controller to holdover at the band excursion after a clk_ref reset
-KNOWN_FAIL += top_sys_stall_ref_reset  # a clk_sys stall that ends inside a clk_ref reset leaves the output behind by the stall with tb_valid high
