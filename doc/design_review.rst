@@ -285,3 +285,5 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        the clk_ref reset (known issues, clk_sys restart).
      - bridges_stall_reset and failover_stall_reset (unit), top_sys_stall_ref_reset
        (top level)
+     - bridges_stall_reset and failover_stall_reset (unit),
+       top_sys_stall_ref_reset
