@@ -283,7 +283,5 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        tb_valid returns 4 cycles later. Otherwise the stall counts as a skipped
        tick. The stall itself stays lost, because nothing measured it across
        the clk_ref reset (known issues, clk_sys restart).
-     - bridges_stall_reset and failover_stall_reset (unit), top_sys_stall_ref_reset
-       (top level)
      - bridges_stall_reset and failover_stall_reset (unit),
        top_sys_stall_ref_reset

@@ -222,9 +222,6 @@ These behaviours are known and are not covered by a failing test.
        after the restart until the reload and the output then lags the crystal by the stall
        (10,000.3 ns in Verilator and 9,997.5 ns in the second simulator after the stall of
        10 us).
-       stalls of 45 ns to 10 us, top_sys_stall_ref_reset covers stalls of 100 ns to 10 us
-       that end inside a clk_ref reset, and no top-level test covers a stall shorter than
-       100 ns.
        When fault 0 pulses after a clk_ref stall, tb_valid also drops for about 8 clk_sys
        cycles.
    * - clk_ref-only reset

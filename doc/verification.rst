@@ -589,7 +589,6 @@ build except top_minimal.
      - RR-4: ten clk_sys stalls of 120 ns to 3 us at random phases, tb_valid low after the third edge of each restart, one rise of tb_valid after it, at most 3 cycles of stale output, no frequency fault
    * - top_sys_stall_ref_reset
      - Eight clk_sys stalls on the primary that end inside a clk_ref reset, 100 ns, 10 us and six draws between them on a logarithmic scale, with the reset starting before the stall or inside it in turn, then one stall of 2 us on the secondary inside a clk_ref reset. After each, the time model judges the output's phase against the crystal and where tb_valid falls and rises
-     - Eight clk_sys stalls on the primary that end inside a clk_ref reset, 100 ns, 10 us and six draws between them on a logarithmic scale, with the reset starting before the stall or inside it in turn, then one stall of 2 us on the secondary inside a clk_ref reset. After each, the time model judges the output's phase against the crystal
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
