@@ -33,7 +33,8 @@ module wtb_detector
     input  logic                                inj_negative,
     output logic                                inj_done,
     output logic                                inj_over,
-    output logic                                inj_under
+    output logic                                inj_under,
+    output logic                                inj_off_zero
 );
 
   // Timing within a slot and episode handling
@@ -524,6 +525,19 @@ module wtb_detector
       .selftest_over (st_over[2]),
       .selftest_under(st_under[2])
   );
+
+  // Zero OFF of the answered injection, where no value is calm
+  logic inj_off_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inj_off_zero_q <= 1'b0;
+    end else begin
+      inj_off_zero_q <= inj_off == '0;
+    end
+  end
+
+  assign inj_off_zero = inj_off_zero_q;
 
   // Evaluation pulse and self-test result; a select of 3 reaches no check and reads as zero
   logic eval_q;

@@ -2,7 +2,8 @@
 // Every SELFTEST_CTRL period slots, at slot position 512, we run a round: six tagged
 // injections into the detector checks (above and below, fast, slow, phase) and two into the
 // cross-check band compare. The targets form the values from their own thresholds and answer one
-// cycle after taking an injection. A wrong answer sets the unit's fault level until a round passes.
+// cycle after taking an injection. A wrong or untimely answer, or a round still open at position
+// 527, sets the unit's fault level until a round passes.
 module wtb_selftest
   import wtb_pkg::*;
 (
@@ -18,6 +19,7 @@ module wtb_selftest
     input  logic                                          det_done,
     input  logic                                          det_over,
     input  logic                                          det_under,
+    input  logic                                          det_off_zero,
     output logic                                          xc_valid,
     input  logic                                          xc_ready,
     output logic                                          xc_above,
@@ -30,6 +32,7 @@ module wtb_selftest
 );
 
   localparam logic [SLOT_TICKS_LOG2-1:0] ROUND_POSITION = SLOT_TICKS_LOG2'(512);
+  localparam logic [SLOT_TICKS_LOG2-1:0] DEADLINE_POSITION = SLOT_TICKS_LOG2'(527);
   localparam int unsigned PERIOD_W = 16;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned DET_STEP_W = 3;
@@ -39,11 +42,13 @@ module wtb_selftest
   logic                round_due;
   logic                decide;
   logic                round_start;
+  logic                deadline;
   logic [PERIOD_W-1:0] slot_count_q;
   logic                negative_q;
   logic                parity_q;
 
   assign decide = slot_position == ROUND_POSITION;
+  assign deadline = slot_position == DEADLINE_POSITION;
   assign round_due = (PERIOD_W + 1)'(slot_count_q) + (PERIOD_W + 1)'(1) >=
       (PERIOD_W + 1)'(cfg.active.selftest_period);
   assign round_start = decide && cfg.active.selftest_en && round_due;
@@ -80,6 +85,8 @@ module wtb_selftest
     end else if (round_start) begin
       det_busy_q <= 1'b1;
       det_step_q <= '0;
+    end else if (deadline) begin
+      det_busy_q <= 1'b0;
     end else if (det_take) begin
       det_busy_q <= det_step_q != DET_STEP_LAST;
       det_step_q <= det_step_q + DET_STEP_W'(1);
@@ -105,6 +112,8 @@ module wtb_selftest
     end else if (round_start) begin
       xc_busy_q  <= 1'b1;
       xc_below_q <= 1'b0;
+    end else if (deadline) begin
+      xc_busy_q <= 1'b0;
     end else if (xc_take) begin
       xc_busy_q  <= !xc_below_q;
       xc_below_q <= 1'b1;
@@ -115,21 +124,29 @@ module wtb_selftest
   assign xc_above    = !xc_below_q;
   assign xc_negative = negative_q;
 
-  // Answers come back one cycle after the take
+  // Answers come back one cycle after the take, and an answer in any other cycle is wrong
+  logic det_pending_q;
   logic det_sent_above_q;
   logic det_sent_last_q;
+  logic xc_pending_q;
   logic xc_sent_above_q;
   logic xc_sent_last_q;
+  logic det_answer;
+  logic xc_answer;
   logic det_wrong;
   logic xc_wrong;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      det_pending_q    <= 1'b0;
       det_sent_above_q <= 1'b0;
       det_sent_last_q  <= 1'b0;
+      xc_pending_q     <= 1'b0;
       xc_sent_above_q  <= 1'b0;
       xc_sent_last_q   <= 1'b0;
     end else begin
+      det_pending_q <= det_take;
+      xc_pending_q  <= xc_take;
       if (det_take) begin
         det_sent_above_q <= det_above;
         det_sent_last_q  <= det_step_q == DET_STEP_LAST;
@@ -141,10 +158,19 @@ module wtb_selftest
     end
   end
 
-  assign det_wrong = det_sent_above_q ? !(det_over && !det_under) : det_over;
-  assign xc_wrong  = xc_sent_above_q ? !xc_over : xc_over;
+  assign det_answer = det_pending_q && det_done;
+  assign xc_answer = xc_pending_q && xc_done;
 
-  // Round results
+  // A below injection is calm unless its OFF is zero, where no value is
+  assign det_wrong = det_sent_above_q ? !(det_over && !det_under) :
+      det_over || (det_under == det_off_zero);
+  assign xc_wrong = xc_sent_above_q ? !xc_over : xc_over;
+
+  // Round results: the last answer closes a round, the deadline closes one still open as failed
+  logic               det_open_q;
+  logic               xc_open_q;
+  logic               det_expired;
+  logic               xc_expired;
   logic               det_failed_q;
   logic               xc_failed_q;
   logic               fault_det_q;
@@ -152,39 +178,58 @@ module wtb_selftest
   logic [COUNT_W-1:0] det_rounds_q;
   logic [COUNT_W-1:0] xc_rounds_q;
 
+  assign det_expired = det_open_q && deadline && !(det_answer && det_sent_last_q);
+  assign xc_expired  = xc_open_q && deadline && !(xc_answer && xc_sent_last_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      det_open_q   <= 1'b0;
       det_failed_q <= 1'b0;
       fault_det_q  <= 1'b0;
       det_rounds_q <= '0;
     end else if (round_start) begin
+      det_open_q   <= 1'b1;
       det_failed_q <= 1'b0;
     end else if (decide && !cfg.active.selftest_en) begin
       fault_det_q <= 1'b0;
-    end else if (det_done) begin
+    end else if (det_expired) begin
+      det_open_q  <= 1'b0;
+      fault_det_q <= 1'b1;
+    end else if (det_open_q && det_answer) begin
       det_failed_q <= det_failed_q || det_wrong;
       if (det_sent_last_q) begin
+        det_open_q   <= 1'b0;
         fault_det_q  <= det_failed_q || det_wrong;
         det_rounds_q <= det_rounds_q + COUNT_W'(1);
       end
+    end else if (det_open_q && (det_pending_q || det_done)) begin
+      det_failed_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      xc_open_q   <= 1'b0;
       xc_failed_q <= 1'b0;
       fault_xc_q  <= 1'b0;
       xc_rounds_q <= '0;
     end else if (round_start) begin
+      xc_open_q   <= 1'b1;
       xc_failed_q <= 1'b0;
     end else if (decide && !cfg.active.selftest_en) begin
       fault_xc_q <= 1'b0;
-    end else if (xc_done) begin
+    end else if (xc_expired) begin
+      xc_open_q  <= 1'b0;
+      fault_xc_q <= 1'b1;
+    end else if (xc_open_q && xc_answer) begin
       xc_failed_q <= xc_failed_q || xc_wrong;
       if (xc_sent_last_q) begin
+        xc_open_q   <= 1'b0;
         fault_xc_q  <= xc_failed_q || xc_wrong;
         xc_rounds_q <= xc_rounds_q + COUNT_W'(1);
       end
+    end else if (xc_open_q && (xc_pending_q || xc_done)) begin
+      xc_failed_q <= 1'b1;
     end
   end
 

@@ -196,6 +196,7 @@ module wtb_top
   logic st_det_done;
   logic st_det_over;
   logic st_det_under;
+  logic st_det_off_zero;
 
   wtb_detector u_detector (
       .clk             (clk_ref),
@@ -221,7 +222,8 @@ module wtb_top
       .inj_negative    (st_det_negative),
       .inj_done        (st_det_done),
       .inj_over        (st_det_over),
-      .inj_under       (st_det_under)
+      .inj_under       (st_det_under),
+      .inj_off_zero    (st_det_off_zero)
   );
 
   // Self-test of the detector and cross-check comparators
@@ -242,6 +244,7 @@ module wtb_top
         .det_done     (st_det_done),
         .det_over     (st_det_over),
         .det_under    (st_det_under),
+        .det_off_zero (st_det_off_zero),
         .xc_valid     (st_xc_valid),
         .xc_ready     (st_xc_ready),
         .xc_above     (st_xc_above),
@@ -265,8 +268,8 @@ module wtb_top
     assign st_fault_det = 1'b0;
     assign st_fault_xc = 1'b0;
     assign stat_if.selftest_status = '0;
-    assign unused_selftest = ^{st_det_ready, st_det_done, st_det_over, st_det_under, st_xc_ready,
-                               st_xc_done, st_xc_over};
+    assign unused_selftest = ^{st_det_ready, st_det_done, st_det_over, st_det_under,
+                               st_det_off_zero, st_xc_ready, st_xc_done, st_xc_over};
   end
 
   // Discipline servo

@@ -5,6 +5,7 @@ module wtb_selftest_chk (
     input logic       enable,
     input logic       decide,
     input logic       round_start,
+    input logic       deadline,
     input logic       det_valid,
     input logic       det_ready,
     input logic [1:0] det_check,
@@ -12,12 +13,14 @@ module wtb_selftest_chk (
     input logic       det_negative,
     input logic       det_done,
     input logic       det_last,
+    input logic       det_open,
     input logic       xc_valid,
     input logic       xc_ready,
     input logic       xc_above,
     input logic       xc_negative,
     input logic       xc_done,
     input logic       xc_last,
+    input logic       xc_open,
     input logic       fault_det,
     input logic       fault_xc
 );
@@ -59,8 +62,15 @@ module wtb_selftest_chk (
 
   // Rounds never overlap and end well before the next decision
   a_round_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) round_start |-> !det_valid && !xc_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) round_start |->
+      !det_valid && !xc_valid && !det_open && !xc_open)
   else $error("ASSERTION FAILED: a round started while the last one ran");
+
+  // Nothing of a round is left after its deadline
+  a_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) deadline |=>
+      !det_valid && !xc_valid && !det_open && !xc_open)
+  else $error("ASSERTION FAILED: a round still open after its deadline");
 
   a_det_round_length :
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> ##7 !det_valid)
@@ -75,12 +85,15 @@ module wtb_selftest_chk (
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> enable)
   else $error("ASSERTION FAILED: round while the self-test is disabled");
 
-  // Fault levels move only at the end of a round or when the decision finds the enable clear
+  // Fault levels move only at the end of a round, at its deadline or when the decision finds the
+  // enable clear
   a_det_level :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       fault_det
   ) |-> $past(
       det_done && det_last
+  ) || $past(
+      deadline
   ) || $past(
       decide && !enable
   ))
@@ -91,6 +104,8 @@ module wtb_selftest_chk (
       fault_xc
   ) |-> $past(
       xc_done && xc_last
+  ) || $past(
+      deadline
   ) || $past(
       decide && !enable
   ))
@@ -104,6 +119,7 @@ bind wtb_selftest wtb_selftest_chk u_selftest_chk (
     .enable      (cfg.active.selftest_en),
     .decide      (decide),
     .round_start (round_start),
+    .deadline    (deadline),
     .det_valid   (det_valid),
     .det_ready   (det_ready),
     .det_check   (det_check),
@@ -111,12 +127,14 @@ bind wtb_selftest wtb_selftest_chk u_selftest_chk (
     .det_negative(det_negative),
     .det_done    (det_done),
     .det_last    (det_sent_last_q),
+    .det_open    (det_open_q),
     .xc_valid    (xc_valid),
     .xc_ready    (xc_ready),
     .xc_above    (xc_above),
     .xc_negative (xc_negative),
     .xc_done     (xc_done),
     .xc_last     (xc_sent_last_q),
+    .xc_open     (xc_open_q),
     .fault_det   (fault_det),
     .fault_xc    (fault_xc)
 );

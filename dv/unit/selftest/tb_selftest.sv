@@ -8,6 +8,7 @@ module tb_selftest;
   localparam int SLOT = 1024;
   localparam int ROUND_POSITION = 512;
   localparam int DET_RESULT_POSITION = 520;
+  localparam int DEADLINE_POSITION = 527;
   localparam int TICK_LOW_W = SLOT_TICKS_LOG2 + SLOT_IDX_W;
   localparam time_t NS = time_t'(1) << FRAC_W;
 
@@ -59,6 +60,7 @@ module tb_selftest;
   logic det_done;
   logic det_over;
   logic det_under;
+  logic det_off_zero;
 
   wtb_detector u_detector (
       .clk             (clk),
@@ -84,7 +86,8 @@ module tb_selftest;
       .inj_negative    (det_negative),
       .inj_done        (det_done),
       .inj_over        (det_over),
-      .inj_under       (det_under)
+      .inj_under       (det_under),
+      .inj_off_zero    (det_off_zero)
   );
 
   // Cross-check, fed with pairs at zero offset
@@ -140,6 +143,7 @@ module tb_selftest;
       .det_done     (det_done),
       .det_over     (det_over),
       .det_under    (det_under),
+      .det_off_zero (det_off_zero),
       .xc_valid     (xc_valid),
       .xc_ready     (xc_ready),
       .xc_above     (xc_above),
@@ -180,8 +184,8 @@ module tb_selftest;
     end
   end
 
-  // Stuck compares, applied by force to the real comparators; the model below predicts the
-  // verdict from them on its own
+  // Stuck compares and answers, applied by force to the real comparators or to the self-test's
+  // inputs; the model below predicts the verdict from them on its own
   typedef enum int {
     STUCK_NONE,
     STUCK_FAST_OVER_0,
@@ -189,17 +193,33 @@ module tb_selftest;
     STUCK_PHASE_UNDER_1,
     STUCK_PHASE_UNDER_0,
     STUCK_BAND_0,
-    STUCK_BAND_1
+    STUCK_BAND_1,
+    STUCK_CALM_0,
+    STUCK_DET_READY_0,
+    STUCK_DET_DONE_0,
+    STUCK_XC_READY_0,
+    STUCK_XC_DONE_0,
+    STUCK_DET_DONE_1,
+    STUCK_XC_DONE_1
   } stuck_e;
 
   stuck_e stuck = STUCK_NONE;
 
-  // A forced compare breaks what the compare checkers expect, for example a slow fault confirmed
-  // by forced over answers at evaluations, so their assertions are off while the force is on.
-  // The scope is ignored in Verilator, which turns every assertion off.
+  function automatic bit det_answer_missing(stuck_e s);
+    return s == STUCK_DET_READY_0 || s == STUCK_DET_DONE_0;
+  endfunction
+
+  function automatic bit xc_answer_missing(stuck_e s);
+    return s == STUCK_XC_READY_0 || s == STUCK_XC_DONE_0;
+  endfunction
+
+  // A forced compare or handshake breaks what the checkers of the targets and of the self-test
+  // expect, for example a slow fault confirmed by forced over answers at evaluations, so their
+  // assertions are off while the force is on. The scope is ignored in Verilator, which turns
+  // every assertion off.
   task automatic apply_stuck(stuck_e which);
     $assertoff(0, u_detector.u_fast.u_det_check_chk, u_detector.u_slow.u_det_check_chk,
-               u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk);
+               u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk, dut.u_selftest_chk);
     case (which)
       STUCK_FAST_OVER_0: force u_detector.u_fast.over = 1'b0;
       STUCK_SLOW_OVER_1: force u_detector.u_slow.over = 1'b1;
@@ -207,6 +227,13 @@ module tb_selftest;
       STUCK_PHASE_UNDER_0: force u_detector.u_phase.under = 1'b0;
       STUCK_BAND_0: force u_xcheck.over_band = 1'b0;
       STUCK_BAND_1: force u_xcheck.over_band = 1'b1;
+      STUCK_CALM_0: force det_under = 1'b0;
+      STUCK_DET_READY_0: force det_ready = 1'b0;
+      STUCK_DET_DONE_0: force det_done = 1'b0;
+      STUCK_XC_READY_0: force xc_ready = 1'b0;
+      STUCK_XC_DONE_0: force xc_done = 1'b0;
+      STUCK_DET_DONE_1: force det_done = 1'b1;
+      STUCK_XC_DONE_1: force xc_done = 1'b1;
       default: ;
     endcase
     stuck = which;
@@ -217,42 +244,58 @@ module tb_selftest;
     release u_detector.u_slow.over;
     release u_detector.u_phase.under;
     release u_xcheck.over_band;
+    release det_under;
+    release det_ready;
+    release det_done;
+    release xc_ready;
+    release xc_done;
+    // A released flop output keeps the forced value until its next edge
+    repeat (2) @(negedge clk);
     $asserton(0, u_detector.u_fast.u_det_check_chk, u_detector.u_slow.u_det_check_chk,
-              u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk);
+              u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk, dut.u_selftest_chk);
     stuck = STUCK_NONE;
   endtask
 
-  // Answer of a correct comparator, changed by the stuck signal
-  function automatic bit det_round_fails(stuck_e s);
+  // Answer of a correct comparator, changed by the stuck signal. A below value is OFF - 1, so it
+  // is calm unless OFF is zero.
+  function automatic bit det_round_fails(stuck_e s, cfg_t c);
     bit fails;
     bit over;
     bit under;
+    bit calm_due;
+    logic [THR_W-1:0] off[3];
+    off = '{c.det_fast_off, c.det_slow_off, c.det_phase_off};
     fails = 1'b0;
-    for (int c = 0; c < 3; c++) begin
+    for (int check = 0; check < 3; check++) begin
+      calm_due = off[check] != '0;
       for (int above = 0; above < 2; above++) begin
         over  = above == 1;
-        under = 1'b0;
-        if (above == 0) under = 1'b1;
-        if (c == 0 && s == STUCK_FAST_OVER_0) over = 1'b0;
-        if (c == 1 && s == STUCK_SLOW_OVER_1) over = 1'b1;
-        if (c == 2 && s == STUCK_PHASE_UNDER_1) under = 1'b1;
-        if (c == 2 && s == STUCK_PHASE_UNDER_0) under = 1'b0;
+        under = above == 0 && calm_due;
+        if (check == 0 && s == STUCK_FAST_OVER_0) over = 1'b0;
+        if (check == 1 && s == STUCK_SLOW_OVER_1) over = 1'b1;
+        if (check == 2 && s == STUCK_PHASE_UNDER_1) under = 1'b1;
+        if (check == 2 && s == STUCK_PHASE_UNDER_0) under = 1'b0;
+        if (s == STUCK_CALM_0) under = 1'b0;
         if (above == 1) fails |= !(over && !under);
-        else fails |= over;
+        else fails |= over || under != calm_due;
       end
     end
-    return fails;
+    // An answer without an injection, in the first cycle of the round
+    return fails || s == STUCK_DET_DONE_1;
   endfunction
 
   function automatic bit xc_round_fails(stuck_e s);
-    return s == STUCK_BAND_0 || s == STUCK_BAND_1;
+    return s inside {STUCK_BAND_0, STUCK_BAND_1, STUCK_XC_DONE_1};
   endfunction
 
   // Reference model of the rounds
   int m_count;
   bit m_parity;
   bit m_sign;
-  bit m_round;
+  bit m_det_round;
+  bit m_xc_round;
+  bit m_det_missing;
+  bit m_xc_missing;
   bit m_fault_det;
   bit m_fault_xc;
   bit m_det_fails;
@@ -269,7 +312,8 @@ module tb_selftest;
     m_count = 0;
     m_parity = 0;
     m_sign = 0;
-    m_round = 0;
+    m_det_round = 0;
+    m_xc_round = 0;
     m_fault_det = 0;
     m_fault_xc = 0;
     m_det_rounds = 0;
@@ -311,11 +355,13 @@ module tb_selftest;
 
       // Levels change only where the specification puts them
       if (fault_det != prev_fault_det) begin
-        check(position == DET_RESULT_POSITION || position == ROUND_POSITION + 1, $sformatf(
+        check(position == DET_RESULT_POSITION || position == ROUND_POSITION + 1 ||
+                  position == DEADLINE_POSITION + 1, $sformatf(
               "fault 14 level changed at position %0d", position));
       end
       if (fault_xc != prev_fault_xc) begin
-        check(position == 516 || position == 517 || position == ROUND_POSITION + 1, $sformatf(
+        check(position == 516 || position == 517 || position == ROUND_POSITION + 1 ||
+                  position == DEADLINE_POSITION + 1, $sformatf(
               "fault 15 level changed at position %0d", position));
         if (position == 517) xc_late++;
       end
@@ -337,18 +383,31 @@ module tb_selftest;
         check(xc_above == (xc_index == 0) && xc_negative == m_sign, "cross-check injection");
         xc_index++;
       end
-      check(!(det_valid && !det_ready), "the detector is always ready for a round");
+      if (stuck != STUCK_DET_READY_0) begin
+        check(!(det_valid && !det_ready), "the detector is always ready for a round");
+      end
 
-      // Round results, at the positions the status check leaves out
-      if (position == DET_RESULT_POSITION - 1 && m_round) begin
+      // Round results, at the positions the status check leaves out. A round with a missing
+      // answer fails at its deadline and is not counted.
+      if (position == DET_RESULT_POSITION - 1 && m_det_round && !m_det_missing) begin
+        check(det_index == 6, "every detector injection of the round was sent");
         m_fault_det = m_det_fails;
         m_det_rounds++;
+        m_det_round = 0;
       end
-      if (position == 519 && m_round) begin
-        check(det_index == 6 && xc_index == 2, "every injection of the round was sent");
+      if (position == 519 && m_xc_round && !m_xc_missing) begin
+        check(xc_index == 2, "every cross-check injection of the round was sent");
         m_fault_xc = m_xc_fails;
         m_xc_rounds++;
-        m_round = 0;
+        m_xc_round = 0;
+      end
+      if (position == DEADLINE_POSITION) begin
+        check(!det_valid && !xc_valid || m_det_missing || m_xc_missing,
+              "no injection waiting at the deadline");
+        if (m_det_round) m_fault_det = 1'b1;
+        if (m_xc_round) m_fault_xc = 1'b1;
+        m_det_round = 0;
+        m_xc_round = 0;
       end
 
       // Decision at position 512 with the set in force
@@ -359,11 +418,14 @@ module tb_selftest;
           m_fault_xc = 0;
         end else if (m_count + 1 >= int'(cfg_if.active.selftest_period)) begin
           m_count = 0;
-          m_round = 1;
+          m_det_round = 1;
+          m_xc_round = 1;
           m_sign = m_parity;
           m_parity = !m_parity;
-          m_det_fails = det_round_fails(stuck);
+          m_det_fails = det_round_fails(stuck, cfg_if.active);
           m_xc_fails = xc_round_fails(stuck);
+          m_det_missing = det_answer_missing(stuck);
+          m_xc_missing = xc_answer_missing(stuck);
           det_index = 0;
           xc_index = 0;
           rounds_seen++;
@@ -400,6 +462,10 @@ module tb_selftest;
     c.det_phase_off = THR_W'($urandom_range(0, int'(c.det_phase_on) - 1));
     c.xc_band = $urandom_range(1, 3) == 1 ? 32'd1 : $urandom();
     if (c.xc_band == 0) c.xc_band = 32'd1;
+    // OFF at zero, where no below value is calm
+    if ($urandom_range(0, 3) == 0) c.det_fast_off = '0;
+    if ($urandom_range(0, 3) == 0) c.det_slow_off = '0;
+    if ($urandom_range(0, 3) == 0) c.det_phase_off = '0;
     return c;
   endfunction
 
@@ -427,23 +493,32 @@ module tb_selftest;
     check(!det_valid && !xc_valid, "no injection in the first cycle after the reset");
   endtask
 
-  // Stuck compare from a random point until its fault rises, then release and clear
+  // Keep a force out of a round's own cycles, its deadline included
+  task automatic wait_outside_round();
+    while (position > ROUND_POSITION - 4 && position < DEADLINE_POSITION + 4) @(negedge clk);
+  endtask
+
+  // Stuck compare or answer from a random point until its fault rises, then release and clear.
+  // A wrong answer is flagged at the end of the next round, a missing one at its deadline.
   task automatic stuck_case(stuck_e which, bit detectable);
     longint start;
     longint bound;
     int period;
     bit seen;
+    bit on_xc;
     period = int'(cfg.selftest_period);
+    on_xc  = which inside {STUCK_BAND_0, STUCK_BAND_1, STUCK_XC_READY_0, STUCK_XC_DONE_0,
+                           STUCK_XC_DONE_1};
     bound  = longint'(period) * SLOT + 8;
+    if (det_answer_missing(which) || xc_answer_missing(which)) bound = longint'(period) * SLOT + 16;
     repeat ($urandom_range(1, period * SLOT)) @(negedge clk);
-    // Keep the force out of a round's own cycles
-    while (position > ROUND_POSITION - 4 && position < 524) @(negedge clk);
+    wait_outside_round();
     apply_stuck(which);
     start = k;
     seen  = 1'b0;
     while (k - start <= bound + 2 && !seen) begin
       @(negedge clk);
-      seen = (which >= STUCK_BAND_0) ? fault_xc : fault_det;
+      seen = on_xc ? fault_xc : fault_det;
     end
     if (detectable) begin
       check(seen && (k - start) <= bound, $sformatf(
@@ -454,7 +529,7 @@ module tb_selftest;
     end else begin
       check(!seen, $sformatf("stuck %s is outside what the rounds check", which.name()));
     end
-    while (position > ROUND_POSITION - 4 && position < 524) @(negedge clk);
+    wait_outside_round();
     release_stuck();
     wait_slots(period + 1);
     check(!fault_det && !fault_xc, "fault levels low after a passing round");
@@ -510,13 +585,21 @@ module tb_selftest;
     load(cfg);
     wait_slots(3);
 
-    // Stuck comparators, each flagged within one period
-    stuck_case(STUCK_FAST_OVER_0, 1'b1);
-    stuck_case(STUCK_SLOW_OVER_1, 1'b1);
-    stuck_case(STUCK_PHASE_UNDER_1, 1'b1);
-    stuck_case(STUCK_BAND_0, 1'b1);
-    stuck_case(STUCK_BAND_1, 1'b1);
+    // Stuck comparators and answers, each flagged within one period: a wrong or untimely answer
+    // at the end of the round, a missing one at its deadline
+    for (int which = int'(STUCK_FAST_OVER_0); which <= int'(STUCK_XC_DONE_1); which++) begin
+      stuck_case(stuck_e'(which), 1'b1);
+    end
+
+    // With OFF at zero no value is calm, so a calm compare stuck at false gives the right answer
+    cfg.det_phase_off = '0;
+    load(cfg);
+    wait_slots(2);
     stuck_case(STUCK_PHASE_UNDER_0, 1'b0);
+    cfg = cfg_reset();
+    cfg.selftest_period = 16'd2;
+    load(cfg);
+    wait_slots(2);
 
     // Enable cleared while a fault is up lowers it at the next position 512
     apply_stuck(STUCK_BAND_0);
