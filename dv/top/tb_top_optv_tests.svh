@@ -726,54 +726,136 @@ task automatic test_fresh_failover();
   fresh_log_check("failover");
 endtask
 
-// Self-test: a comparator stuck at "not over" is found by the next round. The force is placed in
-// the compare result that real evaluations and injections share, and a healthy clk_sys never
-// needs "over", so nothing but the self-test notices it.
+// Self-test: a comparator stuck at "not over", a calm answer stuck at false, or an answer that
+// never comes is found by the next round. The compare forces sit in the compare result that real
+// evaluations and injections share, and a healthy clk_sys never needs "over" or "calm" there, so
+// nothing but the self-test notices them.
 `ifdef OPTV_FORCES
-task automatic selftest_stuck(input bit cross_check);
+typedef enum int {
+  ST_FORCE_FAST_OVER,
+  ST_FORCE_BAND,
+  ST_FORCE_CALM,
+  ST_FORCE_DET_READY,
+  ST_FORCE_DET_DONE,
+  ST_FORCE_XC_READY,
+  ST_FORCE_XC_DONE
+} st_force_e;
+
+// A missing answer breaks the handshake rules of the self-test, detector and cross-check
+// checkers, so they are off while it is forced. Verilator ignores the scope and turns every
+// assertion off.
+task automatic selftest_force_apply(input st_force_e what, input bit on);
+  if (on) begin
+    if (what >= ST_FORCE_DET_READY)
+      $assertoff(0, dut.g_selftest.u_selftest.u_selftest_chk, dut.u_detector, dut.u_xcheck);
+    case (what)
+      ST_FORCE_FAST_OVER: force dut.u_detector.u_fast.over = 1'b0;
+      ST_FORCE_BAND: force dut.u_xcheck.over_band = 1'b0;
+      ST_FORCE_CALM: force dut.st_det_under = 1'b0;
+      ST_FORCE_DET_READY: force dut.st_det_ready = 1'b0;
+      ST_FORCE_DET_DONE: force dut.st_det_done = 1'b0;
+      ST_FORCE_XC_READY: force dut.st_xc_ready = 1'b0;
+      default: force dut.st_xc_done = 1'b0;
+    endcase
+  end else begin
+    case (what)
+      ST_FORCE_FAST_OVER: release dut.u_detector.u_fast.over;
+      ST_FORCE_BAND: release dut.u_xcheck.over_band;
+      ST_FORCE_CALM: release dut.st_det_under;
+      ST_FORCE_DET_READY: release dut.st_det_ready;
+      ST_FORCE_DET_DONE: release dut.st_det_done;
+      ST_FORCE_XC_READY: release dut.st_xc_ready;
+      default: release dut.st_xc_done;
+    endcase
+    // a released flop output keeps the forced value until its next edge
+    wait_ticks(4);
+    if (what >= ST_FORCE_DET_READY)
+      $asserton(0, dut.g_selftest.u_selftest.u_selftest_chk, dut.u_detector, dut.u_xcheck);
+  end
+endtask
+
+task automatic selftest_force(input st_force_e what);
   logic [31:0] data;
   logic [31:0] status_before;
+  logic [31:0] status_flagged;
   longint force_tick;
-  longint seen_tick;
+  longint irq_tick;
   int fault;
   int status_bit;
   int period;
-  fault = cross_check ? 15 : 14;
-  status_bit = cross_check ? 17 : 16;
+  int offset;
+  int bound;
+  bit missing;
+  fault = what inside {ST_FORCE_BAND, ST_FORCE_XC_READY, ST_FORCE_XC_DONE} ? 15 : 14;
+  status_bit = fault + 2;
+  missing = what >= ST_FORCE_DET_READY;
   period = 4;
   agent.unlock();
   clear_fault_status();
-  // rounds run and pass status_before the force
+  drain_log();
+  log_read.delete();
+  // rounds run and pass before the force
   wait_slots(2 * period);
   rd(A_SELFTEST_STATUS, status_before);
   check(status_before[7:0] != 8'h0 && status_before[15:8] != 8'h0 && status_before[17:16] == 2'b00,
-        $sformatf("rounds pass status_before the force, SELFTEST_STATUS %h", status_before));
+        $sformatf("rounds pass before the force, SELFTEST_STATUS %h", status_before));
+  check(irq === 1'b0, "irq low before the force");
   optv_expected_faults = 32'h1 << fault;
+
+  // The fault unit confirms the level at the next edge, so irq rises at most 17 clk_ref cycles
+  // after the round's start at position 512
   wait_tick_phase(600);
   force_tick = model.tick;
-  if (cross_check) force dut.u_xcheck.over_band = 1'b0;
-  else force dut.u_detector.u_fast.over = 1'b0;
-  seen_tick = -1;
+  selftest_force_apply(what, 1'b1);
+  irq_tick = -1;
   while (model.tick < force_tick + longint'(period + 1) * SLOT_TICKS) begin
-    rd(A_FAULT_LIVE_LO, data);
-    if (data[fault]) begin
-      seen_tick = model.tick;
+    @(posedge clk_ref);
+    #0.05;
+    if (irq === 1'b1) begin
+      irq_tick = model.tick;
       break;
     end
-    wait_ticks(2);
   end
-  $display("self-test: fault %0d live %0d clk_ref cycles after the force (bound %0d slots + 8 cycles)",
-           fault, seen_tick - force_tick, period);
-  check(seen_tick >= 0 && seen_tick - force_tick <= longint'(period) * SLOT_TICKS + 8 + 4,
-        $sformatf("fault %0d %0d clk_ref cycles after the stuck compare", fault, seen_tick - force_tick));
-  rd(A_SELFTEST_STATUS, data);
-  check(data[status_bit] && !data[33 - status_bit], $sformatf("SELFTEST_STATUS %h with one stuck compare", data));
+  offset = int'(irq_tick % SLOT_TICKS) - 512;
+  bound = period * SLOT_TICKS + 17;
+  $display("self-test %s: irq %0d clk_ref cycles after the force, %0d after the round's start (bound %0d and 17)",
+           what.name(), irq_tick - force_tick, offset, bound);
+  check(irq_tick >= 0 && irq_tick - force_tick <= longint'(bound) && offset >= 1 && offset <= 17,
+        $sformatf("irq %0d cycles after the force and %0d after the round's start", irq_tick - force_tick,
+                  offset));
+  if (missing) check(offset == 17, $sformatf("a missing answer flagged at the deadline, offset %0d", offset));
+  rd(A_FAULT_LIVE_LO, data);
+  check(data[fault], $sformatf("fault %0d live, FAULT_LIVE_LO %h", fault, data));
+  rd(A_SELFTEST_STATUS, status_flagged);
+  check(status_flagged[status_bit] && !status_flagged[33 - status_bit],
+        $sformatf("SELFTEST_STATUS %h with one stuck answer", status_flagged));
   rd(A_FAULT_STATUS_LO, data);
-  check(data[fault] && data[13:3] == 11'h0, $sformatf("FAULT_STATUS_LO %h: only the self-test fault", data));
-  check(tb_status[0] === 1'b0, "no failover from a stuck compare at not over");
-  // released, the next round passes and the level falls
-  if (cross_check) release dut.u_xcheck.over_band;
-  else release dut.u_detector.u_fast.over;
+  check(data[fault] && !data[29 - fault] && data[13:3] == 11'h0,
+        $sformatf("FAULT_STATUS_LO %h: only the self-test fault", data));
+  drain_log();
+  check(log_read.size() == 1 && log_read[0].vector == 64'h1 << fault,
+        $sformatf("one log entry of fault %0d, %0d entries, first vector %h", fault, log_read.size(),
+                  log_read.size() > 0 ? log_read[0].vector : 64'h0));
+  check(tb_status[0] === 1'b0, "no failover from the self-test fault");
+
+  // A round without all its answers is not counted, the other unit's rounds go on
+  if (missing) begin
+    logic [31:0] later;
+    wait_slots(period + 1);
+    rd(A_SELFTEST_STATUS, later);
+    if (fault == 14)
+      check(later[7:0] == status_flagged[7:0] && later[15:8] != status_flagged[15:8] && later[16],
+            $sformatf("detector rounds stop and cross-check rounds go on, SELFTEST_STATUS %h then %h",
+                      status_flagged, later));
+    else
+      check(later[15:8] == status_flagged[15:8] && later[7:0] != status_flagged[7:0] && later[17],
+            $sformatf("cross-check rounds stop and detector rounds go on, SELFTEST_STATUS %h then %h",
+                      status_flagged, later));
+  end
+
+  // released outside a round, the next round passes and the level falls
+  wait_tick_phase(600);
+  selftest_force_apply(what, 1'b0);
   wait_slots(period + 1);
   rd(A_FAULT_LIVE_LO, data);
   check(!data[fault], $sformatf("fault %0d low after a passing round, FAULT_LIVE_LO %h", fault, data));
@@ -1066,8 +1148,17 @@ task automatic run_optv_test(input string name, output bit known);
     "cov_op_resets": test_cov_op_resets();
     "cov_states": test_cov_states();
 `ifdef OPTV_FORCES
-    "selftest_stuck_det": selftest_stuck(1'b0);
-    "selftest_stuck_xc": selftest_stuck(1'b1);
+    "selftest_stuck_det": selftest_force(ST_FORCE_FAST_OVER);
+    "selftest_stuck_xc": selftest_force(ST_FORCE_BAND);
+    "selftest_calm": selftest_force(ST_FORCE_CALM);
+    "selftest_answer_det": begin
+      selftest_force(ST_FORCE_DET_READY);
+      selftest_force(ST_FORCE_DET_DONE);
+    end
+    "selftest_answer_xc": begin
+      selftest_force(ST_FORCE_XC_READY);
+      selftest_force(ST_FORCE_XC_DONE);
+    end
 `endif
 `ifdef OPTV_LOCKSTEP_NAMES
     "lockstep_fo_main": lockstep_flip(1'b0, 1'b0);

@@ -102,6 +102,9 @@ TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAME
 
 $(eval $(call top_test,selftest_stuck_det,209,1500000,$$(TOP_FORCE_VFLAGS),,force))
 $(eval $(call top_test,selftest_stuck_xc,210,1500000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,selftest_calm,221,1500000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,selftest_answer_det,222,3000000,$$(TOP_FORCE_VFLAGS),,force))
+$(eval $(call top_test,selftest_answer_xc,223,3000000,$$(TOP_FORCE_VFLAGS),,force))
 $(eval $(call top_test,lockstep_fo_main,212,400000,$$(TOP_FORCE_VFLAGS),,force))
 $(eval $(call top_test,lockstep_fo_copy,213,400000,$$(TOP_FORCE_VFLAGS),,force))
 $(eval $(call top_test,lockstep_fault_main,214,400000,$$(TOP_FORCE_VFLAGS),,force))
