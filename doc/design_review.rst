@@ -268,3 +268,21 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        computing them behind it, and the setup-phase read path lost the set
        choice (RR-7). No stated latency changed.
      - ``make synth`` (both builds), figures in the README
+   * - RR-9
+     - The detector stops answering self-test injections (its ready or done
+       stuck low). The round waits for the answer without a bound, so fault 14
+       never rises and the injection goes undetected. The same holds for the
+       cross-check and fault 15. A calm compare of the detector stuck at false
+       answers the below injection with "not over" and passes, so a fault that
+       can never clear goes unflagged.
+     - Medium
+     - Every round has a deadline at position 527. A round still lacking an
+       answer then is closed as failed, its waiting injection is withdrawn and
+       it is not counted, so fault 14 or 15 rises at position 528, 16 clk_ref
+       cycles after the round's start. An answer outside the cycle after its
+       take counts as wrong. The below injection must answer "calm" unless its
+       OFF is zero, which the detector reports with the answer.
+     - selftest (unit, with ready and done of both targets forced low and
+       high, the calm answer forced false, and OFF at zero),
+       force_selftest_answer_det, force_selftest_answer_xc,
+       force_selftest_calm

@@ -2171,7 +2171,7 @@ self-test fault.
 Unit         Injection  Magnitude                   Correct answer
 ===========  =========  ==========================  ========================================
 Detector     Above      ON + 1 counts               Over (``|V| > ON``) and not calm
-Detector     Below      OFF - 1 counts, 0 if OFF=0  Not over
+Detector     Below      OFF - 1 counts, 0 if OFF=0  Not over, and calm (not calm if OFF=0)
 Cross-check  Above      band + 1, in 2^-16 ns       Outside the band
 Cross-check  Below      band - 1, in 2^-16 ns       Inside the band
 ===========  =========  ==========================  ========================================
@@ -2181,13 +2181,39 @@ in the first round after a clk_ref reset, so both halves of the magnitude logic
 are exercised. The commit rules keep ON above OFF and the band above zero, so each
 injection has exactly one correct answer.
 
+The calm answer of the below injection is checked too, so a release path stuck
+at "not calm" is found. With OFF at zero no value is calm, and "not calm" is
+then the correct answer.
+
 A round of the detector fails when any of its six answers is wrong, and a round
-of the cross-check when either of its two is wrong. The fault 14 (detector) or
-15 (cross-check) level goes high at the end of a failed round and low at the end
-of a round that passed. A comparator that gives a wrong answer for an injected
-value, for example one stuck at over or at not over, therefore raises its fault
-within P slots and 8 clk_ref cycles of going wrong, about 82 us at the reset
-period. The fault unit confirms the level as any other (reset word 0x00D, irq).
+of the cross-check when either of its two is wrong. A target answers exactly one
+clk_ref cycle after it takes an injection, and an answer in any other cycle
+counts as wrong.
+
+Every round has a deadline at position 527. A unit whose round still lacks its
+last answer then, because the target did not take an injection or did not
+answer it, closes the round as failed. Its injection still waiting is
+withdrawn, and its round count does not advance. So no round is left open
+after its deadline, and a target that never answers is found like one that
+answers wrongly.
+
+The fault 14 (detector) or 15 (cross-check) level goes high at the end of a
+failed round and low at the end of a round that passed. It rises within 16
+clk_ref cycles of the start of the failing round at position 512:
+
+=================================  ============  ================
+Failing round                      Fault 14      Fault 15
+=================================  ============  ================
+Wrong or untimely answer           Position 520  Position 516/517
+Answer missing at the deadline     Position 528  Position 528
+=================================  ============  ================
+
+The fault unit confirms the level as any other (reset word 0x00D, irq), so the
+status bit and irq follow one edge later, at most 17 clk_ref cycles after the
+round's start. A comparator that gives a wrong answer for an injected value, for
+example one stuck at over or at not over, therefore raises its fault within P
+slots and 8 clk_ref cycles of going wrong, and a target that stops answering
+within P slots and 16 cycles, about 82 us at the reset period.
 
 An injection is tagged as such inside the comparator. It shifts no confirmation
 history, changes no fault level of the detector or the cross-check, no first
@@ -2211,6 +2237,9 @@ Bits   Field
 31:18  Reserved, read as zero
 =====  ===========================================================
 
+A round closed at its deadline is not counted, so a round count that stops
+while the other one runs on points at the target that does not answer.
+
 Resets, lost clocks and loads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2220,7 +2249,8 @@ nothing on clk_sys changes a round.
 * While clk_sys is lost, stalled or in reset, rounds go on as usual. The reload
   of the active set that follows a clk_sys reset is a load like any other.
 * A clk_ref stall stops the self-test with its clock, and it continues where it
-  was, with the same count, when clk_ref runs again.
+  was, with the same count, when clk_ref runs again. The deadline counts clk_ref
+  cycles, so a stall in a round does not fail it.
 * A clk_ref reset clears the count, the sign, both round counts and both fault
   levels. The reset set (enabled, P = 4) is used until the load at tick 1,024.
 * Holdover, failover and re-phase do not affect the rounds, and a round does not

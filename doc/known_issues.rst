@@ -313,15 +313,18 @@ These behaviours are known and are not covered by a failing test.
        not detected, and neither is a fault in the fault_in synchronizers or in the merge of
        the fault levels, which feed both cores alike.
    * - Self-test reach
-     - A round checks the over and calm answers of the three detector compares and the band
-       compare of the cross-check. The window arithmetic, the histories, the N-of-M counts, the
-       fault level registers and the threshold registers themselves are not checked, because the
-       injected values follow those same thresholds. The below injection checks only that the
-       value is not over, so a calm answer stuck at false goes unflagged (the selftest test shows
-       it). That fault keeps a detector fault from clearing, which errs on the safe side.
-       While the selftest unit test forces a compare, the assertions of the compare checkers
-       are off, and in Verilator every assertion is, because it ignores the scope of
-       ``$assertoff``.
+     - A round checks the over and calm answers of the three detector compares, the band
+       compare of the cross-check, and that both targets answer each injection in the cycle
+       after taking it, before the deadline at position 527. The window arithmetic, the
+       histories, the N-of-M counts, the fault level registers and the threshold registers
+       themselves are not checked, because the injected values follow those same thresholds.
+       With OFF at zero no value is calm, so a calm compare stuck at false answers correctly
+       there and is not found. It changes nothing in that case, because such a check never
+       releases anyway. Rounds and their deadline are placed by the tick count, so a tick count
+       that stops also stops the rounds, and no self-test fault rises for it. While the selftest
+       unit test or a top-level force test of the self-test forces a compare or a handshake,
+       the assertions of the checkers concerned are off, and in Verilator every assertion is,
+       because it ignores the scope of ``$assertoff``.
    * - Freshness tests
      - The channel model does not place the alarm to the cycle. The 5 to 8 cycle bound after an
        event and the 4 to 7 cycle bound after a late limit are checked only as far as a register

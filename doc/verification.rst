@@ -48,8 +48,8 @@ Xcheck     dv/unit/xcheck       Snapshot pairs with chosen offsets against the o
                                 every cycle without a pair.
 Selftest   dv/unit/selftest     The self-test driving the real detector and cross-check. A
                                 model of the round schedule predicts every round, its
-                                injections and its verdict, and stuck compares are forced
-                                onto the real comparators.
+                                injections and its verdict, and stuck compares and answers
+                                are forced onto the real comparators and handshakes.
 Regs       dv/unit/regs         An APB driver and a model of the register map, lock, commit,
                                 rollback and ref window, with resets of either domain.
 Servo      dv/unit/servo        Models of the secondary, the detector and the failover
@@ -428,10 +428,14 @@ detector_targets         Detection targets and false alarms with modelled oscill
 lost_ref                 Lost clk_ref limit and the ref reset exception
 selftest                 Round schedule at the reset period, every slot and random
                          periods and enables, thresholds and band changed at random
-                         cycles (rounds included), five stuck compares each flagged
-                         within one period, the enable cleared with a fault up, a
-                         clk_ref stall and a reset in mid-round with the first cycle
-                         after it
+                         cycles (rounds included, OFF at zero in a quarter of the
+                         sets), six stuck compares and the calm answer stuck at false
+                         each flagged within one period and 8 cycles, ready and done
+                         of both targets stuck low flagged at the deadline within one
+                         period and 16 cycles, done stuck high flagged, a calm compare
+                         stuck at false with OFF at zero not flagged, the enable
+                         cleared with a fault up, a clk_ref stall and a reset in
+                         mid-round with the first cycle after it
 failover_interp_fast     Interpolator clamp with clk_sys fast
 failover_interp_slow     Interpolator forward jump with clk_sys slow
 failover_switch          Switch in both directions, offset load, discontinuity, latency,
@@ -644,9 +648,11 @@ build except top_minimal.
    * - top_fresh_random
      - Vsync and CRC sources (jitter, a missing and an early frame, CRC runs, sequence slips) on all eight channels while random commits change their windows, registers and log against the channel model
    * - selftest_pair
-     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round. A rollback at the slot boundary of a commit load defers that load by one slot, so each threshold set waits until STATUS shows no commit pending
-   * - force_selftest_stuck_det, force_selftest_stuck_xc
-     - The fast compare of the detector, and in the other test the band compare of the cross-check, forced to "not over" by the testbench: fault 14 or 15 live within one self-test period plus 8 clk_ref cycles, only that fault, no failover, the level low again after the first passing round
+     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round. A rollback at the slot boundary of a commit load defers that load by one slot, so each threshold set waits until STATUS shows no commit pending. It runs in Verilator (``make test-selftest_pair``) and, because its sources are top-level ones, in the second simulator as part of ``make sim-alt`` (``make build/results/selftest_pair.alt``). On its seed 204 it passes in both, and in the second simulator it also passes on seeds 205 to 207 (``selftest_pair_ARGS`` given on the command line), with every write accepted
+   * - force_selftest_stuck_det, force_selftest_stuck_xc, force_selftest_calm
+     - The fast compare of the detector, in the second test the band compare of the cross-check, forced to "not over", and in the third the detector's calm answer forced to false, by the testbench: irq and the fault 14 or 15 status bit within one self-test period plus 17 clk_ref cycles of the force and within 17 cycles of the failing round's start, the fault live, only that fault in the status and one log entry holding it, no failover, the level low again after the first passing round
+   * - force_selftest_answer_det, force_selftest_answer_xc
+     - Ready and then done of the detector, or of the cross-check in the other test, forced low: irq exactly 17 clk_ref cycles after the failing round's start and within one period plus 17 cycles of the force, the same status and log checks, the round count of that unit stopped while the other one runs on, the level low again after the first passing round
    * - top_selftest_rule
      - SELFTEST_CTRL enabled with a zero period refused with CS_BAD_THRESH and SYS_FAULT bit 4, disabled with a zero period and enabled with period 1 accepted, then rounds in every slot
    * - force_lockstep_fo_main, force_lockstep_fo_copy, force_lockstep_fault_main, force_lockstep_fault_copy

@@ -106,8 +106,10 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover within 32 sys cycles (freshness fault 19 with the failover reaction) | 17 cycles from the edge sampling the toggle, alarm included | `make test-top_fresh_failover` |
 | Lockstep mismatch within 3 cycles of a flipped state bit (failover controller, main and copy) | 3 and 1 clk_sys cycles | `make test-force_lockstep_fo_main`, `make test-force_lockstep_fo_copy` |
 | Lockstep mismatch within 3 cycles of a flipped state bit (fault core, main and copy) | 3 and 1 clk_ref cycles | `make test-force_lockstep_fault_main`, `make test-force_lockstep_fault_copy` |
-| Stuck detector compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_det` |
-| Stuck cross-check compare flagged within one self-test period plus 8 cycles (4,104 clk_ref cycles) | 2,994 cycles | `make test-force_selftest_stuck_xc` |
+| Stuck detector compare: irq within one self-test period plus 17 cycles (4,113 clk_ref cycles) | 2,993 cycles, 9 after the round's start | `make test-force_selftest_stuck_det` |
+| Stuck cross-check compare: irq within one self-test period plus 17 cycles (4,113 clk_ref cycles) | 2,989 cycles, 5 after the round's start | `make test-force_selftest_stuck_xc` |
+| Detector calm answer stuck at false: irq within one self-test period plus 17 cycles | 2,993 cycles, 9 after the round's start | `make test-force_selftest_calm` |
+| Missing self-test answer (ready or done low, either target): irq within one self-test period plus 17 cycles | 1,977 to 3,001 cycles, 17 after the round's start in all four cases | `make test-force_selftest_answer_det`, `make test-force_selftest_answer_xc` |
 | Holdover entry at the top level: restored trim and base correction against the servo model | exact trim, 0.000 ns phase error (slow and fast fault) | `make test-top_holdover_model_slow`, `make test-top_holdover_model_fast` |
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
