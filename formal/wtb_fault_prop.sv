@@ -1,13 +1,15 @@
 // Proof harness of the whole fault unit: from its input pins to the reactions and the log.
 // The fault levels are checked against the pins, and the rest counts from the levels, which
 // proves faster than one chain from the pins. REACTIONS selects the reactions alone, as for the
-// fault core, and LOG_CONTENT the read-back of a logged entry alone.
+// fault core, and LOG_CONTENT the read-back of a logged entry alone. LOCKSTEP_QUIET, with
+// EN_LOCKSTEP set, proves alone that the lagging copy never disagrees.
 module wtb_fault_prop
   import wtb_pkg::*;
 #(
     parameter bit EN_LOCKSTEP = 1'b0,
     parameter bit REACTIONS = 1'b0,
-    parameter bit LOG_CONTENT = 1'b0
+    parameter bit LOG_CONTENT = 1'b0,
+    parameter bit LOCKSTEP_QUIET = 1'b0
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -222,7 +224,7 @@ module wtb_fault_prop
       // the failover request follows the enabled live inputs one edge later
       if (checking_q && cfg_stable) assert (failover_req == failover_want_q);
     end
-    if (started_q && rst_n && !REACTIONS && !LOG_CONTENT) begin
+    if (started_q && rst_n && !REACTIONS && !LOG_CONTENT && !LOCKSTEP_QUIET) begin
       // the fault levels are the pins, fault_in two edges late
       assert (fault_levels == level);
       // a confirmation is the rising edge of the enabled level
@@ -233,6 +235,9 @@ module wtb_fault_prop
       if (checking_q) assert (stat_if.log_count == count_q);
       if (checking_q) assert (stat_if.log_next_seq == seq_q);
       if (checking_q) assert (stat_if.log_overflow == overflow_q);
+    end
+    if (started_q && LOCKSTEP_QUIET) begin
+      // the copy never disagrees with the main core, in reset too
       assert (!lockstep_mismatch);
     end
     if (started_q && rst_n && LOG_CONTENT) begin
@@ -245,11 +250,34 @@ module wtb_fault_prop
 
   // Scenes the proof must be able to reach
   always_ff @(posedge clk) begin
-    if (started_q && rst_n && checking_q) begin
+    if (started_q && rst_n && checking_q && !LOCKSTEP_QUIET) begin
       cover (confirm[F_EXT0+3] && confirm[F_ACCESS]);
       cover (cfg_stable && irq && nmi && reset_req && safe_state && failover_req);
       cover (track_q && log_index == track_pos_q && track_pos_q == 2 && stat_if.log_seq == 3);
       cover (stat_if.log_overflow == 1);
+    end
+  end
+
+  // With the copy comparing, and again after a reset in mid-run
+  if (LOCKSTEP_QUIET) begin : g_quiet_scenes
+    logic comparing;
+    logic rerun_q;
+
+    assign comparing = u_fault.g_lockstep.u_lockstep_ref.u_cmp.compare;
+
+    wtb_prop_rerun u_rerun (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .started  (started_q),
+        .comparing(comparing),
+        .rerun    (rerun_q)
+    );
+
+    always_ff @(posedge clk) begin
+      if (started_q && rst_n) begin
+        cover (comparing && irq && safe_state && stat_if.log_count == 2);
+        cover (comparing && rerun_q && stat_if.log_count == 1);
+      end
     end
   end
 
