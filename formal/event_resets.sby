@@ -1,0 +1,21 @@
+[options]
+mode bmc
+depth 50
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL wtb_reset_sync.sv wtb_sync.sv wtb_code_sync.sv wtb_event_bridge.sv wtb_event_credit.sv --top wtb_event_credit
+read_verilog -formal wtb_event_resets_prop.sv
+chparam -set SYS_EDGES_MIN 1 wtb_event_resets_prop
+prep -top wtb_event_resets_prop
+
+[files]
+../rtl/wtb_reset_sync.sv
+../rtl/wtb_sync.sv
+../rtl/wtb_code_sync.sv
+../rtl/wtb_event_bridge.sv
+wtb_event_credit.sv
+wtb_event_resets_prop.sv
