@@ -186,6 +186,123 @@ module wtb_fault_core_sva
 
 endmodule
 
+// Lockstep comparator, for both copies: quiet without a flipped bit
+module wtb_lockstep_cmp_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic mismatch
+);
+
+  a_lockstep_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !mismatch)
+  else $error("ASSERTION FAILED: lockstep mismatch without a flipped bit");
+
+endmodule
+
+// Output stage
+module wtb_out_stage_sva
+  import wtb_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input time_t      out_time,
+    input logic       out_valid,
+    input tb_status_t out_status,
+    input logic       monotonic_fault
+);
+
+  a_out_never_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && $past(out_valid) && $past(rst_n) |-> out_time >= $past(out_time))
+  else $error("ASSERTION FAILED: output decreased while valid");
+
+  a_hold_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) out_status.guard_hold |-> monotonic_fault)
+  else $error("ASSERTION FAILED: held output without the monotonic fault");
+
+endmodule
+
+// Sys-side fault event crossing. Events are the rising edges of the level that clk_sys samples
+// out of reset, and every pulse that clk_ref takes must be paid for by one of them. A clk_ref
+// reset cuts the credit to one, for the waiting events merged into one send or for the event
+// in flight that is sent again.
+module wtb_event_bridge_sva (
+    input logic clk_sys,
+    input logic rst_sys_n,
+    input logic clk_ref,
+    input logic rst_ref_n,
+    input logic level,
+    input logic in_flight,
+    input logic waiting,
+    input logic event_seen,
+    input logic send,
+    input logic pulse
+);
+
+  localparam int unsigned CREDIT_W = 3;
+  localparam logic [CREDIT_W-1:0] CREDIT_MAX = 3'd3;
+
+  logic [CREDIT_W-1:0] events_q = '0;
+  logic [CREDIT_W-1:0] delivered_q = '0;
+  logic [CREDIT_W-1:0] credit;
+  logic                level_q = 1'b0;
+  logic                carry;
+
+  // A flag still unknown before the first clk_sys edge counts as set
+  assign credit = events_q - delivered_q;
+  assign carry  = credit != '0 || in_flight !== 1'b0 || waiting !== 1'b0;
+
+  always @(posedge clk_sys) begin
+    level_q <= rst_sys_n && level;
+    if (rst_sys_n && level && !level_q && credit != CREDIT_MAX) events_q <= events_q + 1'b1;
+  end
+
+  always @(posedge clk_ref) begin
+    if (!rst_ref_n) delivered_q <= events_q - CREDIT_W'(carry);
+    else if (pulse) delivered_q <= delivered_q + 1'b1;
+  end
+
+  a_pulse_paid :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) pulse |-> credit != '0)
+  else $error("ASSERTION FAILED: fault event pulse without an undelivered event");
+
+  // Until the first reset after power-up: at most one event in flight, and no send without
+  // an event waiting
+  logic [1:0] sent_q = '0;
+  logic [1:0] pulses_q = '0;
+  logic       waiting_q = 1'b0;
+  logic       sys_up_q = 1'b0;
+  logic       ref_up_q = 1'b0;
+  logic       sys_again_q = 1'b0;
+  logic       ref_again_q = 1'b0;
+  logic       first_run;
+
+  assign first_run = sys_up_q && ref_up_q && !sys_again_q && !ref_again_q;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) sys_up_q <= 1'b1;
+    else if (sys_up_q) sys_again_q <= 1'b1;
+    if (rst_sys_n && send) sent_q <= sent_q + 1'b1;
+    if (rst_sys_n && event_seen && !send) waiting_q <= 1'b1;
+    if (rst_sys_n && send && !event_seen) waiting_q <= 1'b0;
+  end
+
+  always @(posedge clk_ref) begin
+    if (rst_ref_n) ref_up_q <= 1'b1;
+    else if (ref_up_q) ref_again_q <= 1'b1;
+    if (rst_ref_n && pulse) pulses_q <= pulses_q + 1'b1;
+  end
+
+  a_one_in_flight :
+  assert property (@(posedge clk_ref) first_run |-> 2'(sent_q - pulses_q) <= 2'd1)
+  else $error("ASSERTION FAILED: more than one fault event in flight");
+
+  a_send_owed :
+  assert property (@(posedge clk_sys) first_run && rst_sys_n && send && !event_seen |-> waiting_q)
+  else $error("ASSERTION FAILED: fault event sent with none waiting");
+
+endmodule
+
 bind wtb_fo_ctrl wtb_fo_ctrl_sva u_fo_ctrl_sva (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -239,4 +356,32 @@ bind wtb_fault_core wtb_fault_core_sva u_fault_core_sva (
     .status      (status),
     .confirm     (confirm),
     .react_level (react_level)
+);
+
+bind wtb_lockstep_cmp wtb_lockstep_cmp_sva u_lockstep_cmp_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .mismatch(mismatch)
+);
+
+bind wtb_out_stage wtb_out_stage_sva u_out_stage_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .out_time       (out_time),
+    .out_valid      (out_valid),
+    .out_status     (out_status),
+    .monotonic_fault(monotonic_fault)
+);
+
+bind wtb_event_bridge wtb_event_bridge_sva u_event_bridge_sva (
+    .clk_sys   (clk_sys),
+    .rst_sys_n (rst_sys_n),
+    .clk_ref   (clk_ref),
+    .rst_ref_n (rst_ref_n),
+    .level     (level),
+    .in_flight (in_flight_q),
+    .waiting   (waiting_q),
+    .event_seen(event_seen),
+    .send      (send),
+    .pulse     (pulse)
 );
