@@ -84,6 +84,22 @@ CI.
        that our plan had clk_ref reload the active set before its first evaluation, so the
        band of the reset set judging pairs after a clk_ref reset is itself listed under the
        weaknesses below.
+   * - event_resets_free
+     - A design fault in the sys-side event crossing, found by the proof of the crossing over
+       repeated resets with both clocks free. Stimulus: an event has crossed, so the request
+       code in clk_sys holds toggle 1 and live 1. clk_ref is reset, and the clk_sys reset pin
+       falls while clk_ref leaves its reset, with no rising edge of clk_sys for about two
+       clk_ref cycles. Both pins are held for 3 clk_ref cycles, as the specification asks.
+       Expected: no pulse, because no event was raised after either reset (Sys-side faults).
+       Seen: one pulse about four clk_ref cycles after clk_sys leaves reset, so the fault unit
+       confirms and logs a clk_sys fault that never happened. The clk_sys registers take their
+       reset only at a clock edge, so clk_ref samples the old code twice and takes it as its
+       starting point. Meanwhile clk_sys has come out of reset, seen the zero acknowledge that
+       clk_ref gives from its own reset before it has sampled anything, and turned its request
+       live with toggle 0, which clk_ref then takes as a new event. At power-up the same
+       happens with the power-up value of the request register if clk_sys starts only after
+       clk_ref has left reset. The same proof with clk_sys at least as fast as clk_ref
+       (event_resets) is described in the verification plan.
 
 
 Checks not run
@@ -119,16 +135,25 @@ Checks not run
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout and the complement
        register, so every proof but commit_timeout (a 4-bit timeout) and cpl_reg (12 bits)
-       runs at the design's widths. Two tasks of
+       runs at the design's widths. Three tasks of
        ``make formal`` stay bounded: the read-back of a log entry through LOG_INDEX in
-       fault_unit, at depth 14, where the log has not yet wrapped, and the integrity check
-       of cfg_sets, at depth 6. The log counters and sequence numbers and the whole-set rules
+       fault_unit, at depth 14, where the log has not yet wrapped, the integrity check
+       of cfg_sets, at depth 6, and event_resets, at depth 50. The log counters and sequence numbers and the whole-set rules
        of cfg_sets are proved in full. cfg_sets covers the default build only, because
        the minimal build does not store the freshness words and SELFTEST_CTRL, so its active
-       set differs from the reset set there. Of fault_unit with lockstep only the reactions
-       are proved, so no proof shows that the lagging copy of the fault core and its
-       comparator stay quiet without a flipped bit. The event crossing
-       is proved only until the first reset after power-up.
+       set differs from the reset set there. The lockstep proof shows the copies quiet
+       without a flipped bit, but nothing shows that a flipped bit is caught, which only the
+       lockstep unit tests check. That the event crossing keeps one event in flight and
+       sends merged events once is proved only until the first reset after power-up
+       (event_bridge). Over
+       resets of either domain only the rule that no pulse is invented or repeated is
+       checked (event_resets), with clk_sys at least as fast as clk_ref, and only to a
+       depth of 50 steps of the proof clock (at most 25 clk_ref cycles). That holds
+       power-up and a reset of either domain, but not an event sent again after a clk_ref
+       reset in mid-run, which first shows at step 67. Across repeated resets the rule is
+       checked only by the concurrent assertion a_pulse_paid in simulation. pdr did not
+       finish in 10 minutes. With both clocks free the rule fails (event_resets_free
+       above). No proof bounds the crossing's delay.
    * - Coverage in CI
      - The requirements put coverage into CI once every unit runs at the top level. ``make
        ci`` does not run ``make coverage`` yet. The coverage build instruments every test
@@ -412,14 +437,22 @@ These behaviours are known and are not covered by a failing test.
        controller, and no proof covers when that request acts. The reactions of the fault
        core and of the fault unit are checked only across an edge at which their
        configuration held. The fault unit's proof takes the clk_sys faults as they leave
-       the crossing, so the crossing's own delay is bounded by the event_bridge proof and
-       the simulations, not by fault_unit.
+       the crossing, so the crossing's own delay is bounded only by the simulations. The
+       event_resets proof asks for at least one rising edge of clk_sys between two of
+       clk_ref, so clk_sys never stalls there, although the specification allows a stall.
+       Its reset pins follow the specification (low for 3 clk_ref cycles). Its credit check
+       reads the crossing's own in-flight and waiting flags at a clk_ref reset, because the
+       specification allows the event in flight to be sent again unless its acknowledge had
+       reached clk_sys, which no port shows.
    * - Assertions of the proofs in simulation
      - The concurrent assertions of dv/formal run in three scenarios. Planted false
        assertions showed that these reach a commit load, an LKG update, irq, the failover
        request of the fault unit and both switch paths, and that only
-       top_formal_sva_rollback reaches a rollback load and a commit timeout. The rules of
-       the fault_unit and event_bridge proofs have no concurrent assertion of their own.
+       top_formal_sva_rollback reaches a rollback load and a commit timeout. Which of them
+       take a pulse through a fault event crossing, or a reset of either domain in mid-run,
+       was not checked. The levels and log counters of fault_core and fault_unit are checked
+       only by the designers' fault checker, and the read-back of a log entry has no
+       concurrent assertion.
    * - Reading XC_OFFSET
      - XC_OFFSET_LO and XC_OFFSET_HI are two reads, and the register takes a new pair every 16
        ticks, so software can read LO of one pair and HI of the next. When the offset changes sign

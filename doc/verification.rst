@@ -955,11 +955,13 @@ induction step of k cycles, both with Yices). A bounded proof holds for the
 stated number of cycles from reset.
 
 A proof whose assumptions could never be met would pass without checking
-anything. The files of commit_timeout, event_bridge and fault_unit therefore
-have a cover task as well, which fails unless every cover statement of the
-harness is reached. These reach the timeout bound with COMMIT_TIMEOUT at 6,
-three events across the crossing, and a stored log entry read back at position
-2, an overflow of the log and all five reactions at once in the fault unit.
+anything. The files of commit_timeout, event_bridge, fault_unit and lockstep
+therefore have a cover task as well, which fails unless every cover statement of
+the harness is reached. These reach the timeout bound with COMMIT_TIMEOUT at 6,
+three events across the crossing, a stored log entry read back at position
+2, an overflow of the log and all five reactions at once in the fault unit, and
+both comparators comparing with the failover unit in holdover, with two log
+entries and irq in the fault unit, and again after a reset in mid-run.
 
 The units have no width parameters of their own except the commit timeout and
 the complement register, because their widths come from the package. The other
@@ -1066,11 +1068,70 @@ within a few minutes, bounded model checking where none does.
        when full. An entry picked freely among the stored ones reads back
        through LOG_INDEX with its vector, the nanosecond part of sec_time in the
        confirming cycle and its sequence number, until it is retired.
+   * - lockstep
+     - Failover unit and fault unit, each with its lockstep copy and comparator
+     - k-induction k = 5, full (both units)
+     - The main unit and its copy run from reset on the same free inputs, with
+       any number of later resets. The mismatch flag of either comparator
+       stays low in every cycle, in reset too. The copy lags by two cycles and
+       the flag by one more, so the induction closes at k = 5 and fails at
+       k = 4. The harnesses instantiate wtb_failover and wtb_fault with
+       EN_LOCKSTEP set, so the wiring of the copies into their units is part
+       of the proof. On a copy of the RTL, one delayed input of each copy
+       taken from the wrong field made both tasks fail.
+   * - event_resets
+     - Sys-side event crossing with both reset synchronizers
+     - smtbmc, depth 50 steps
+     - Both clocks and both reset pins are free inputs on the proof's own step
+       clock. The pins start low, and a pin rises only after 3 rising edges of
+       clk_ref while it was low. clk_sys has at least one rising edge between
+       two of clk_ref. Every pulse that clk_ref takes out of reset is paid for
+       by an event, a rising edge of the level that clk_sys sampled out of
+       reset. The credit of undelivered events is held at three, and a clk_ref
+       reset cuts it to one, which stays only while clk_sys has an event
+       waiting or in flight. So no event is invented, and none is delivered
+       twice between two clk_ref resets. A clock cycle takes at least two
+       steps, so 50 steps hold at most 25 clk_ref cycles: power-up, a reset of
+       either domain and the events around it. The invention with free clocks
+       shows at step 29. The shortest run to a pulse that only the credit kept
+       over a clk_ref reset in mid-run pays for takes 67 steps (found by ABC
+       bmc3 on a copy of the harness with that scene as the assertion), so
+       the bound does not reach an event sent again after a reset. Deeper runs
+       reached only step 56 in five minutes, and pdr did not finish in 10
+       minutes, both on a loaded machine.
+   * - event_resets_free
+     - The same, with both clocks free
+     - pdr, fails (known failure)
+     - Either clock may stop for any time. pdr finds a pulse that no event
+       pays for at step 33, listed in Known issues under Known failing tests.
 
-The whole run took 5.5 minutes of processor time, most of it in cfg_sets and
-event_bridge. In a bounded proof the first cycles are spent leaving reset. For example, the
+The whole run, ``make -j3 formal``, took 10.4 minutes on three cores of a
+shared machine that other jobs kept at a load of about 40 on its 8 cores, and
+6.7 minutes of processor time. sby runs the tasks of one file in parallel. The
+times of each file in that run are:
+
+===================  =========
+Proof                Time (s)
+===================  =========
+cfg_sets             507
+commit_ctrl          6
+commit_timeout       11
+cpl_reg              5
+event_bridge         262
+event_resets         101
+event_resets_free    8 (fails)
+fault_core           366
+fault_react          17
+fault_unit           194
+fo_ctrl              7
+lockstep             54
+out_stage            14
+===================  =========
+
+In a bounded proof the first cycles are spent leaving reset. For example, the
 output stage first shows two valid cycles in a row at step 12, so its former
-depth of 16 checked only four of them. Two tasks stay bounded. The read-back of a log entry
+depth of 16 checked only four of them. Three tasks stay bounded: event_resets
+(see its row above) and two more. The read-back of a log entry
 in fault_unit did not finish in pdr within 25 minutes on a loaded machine, and
 k-induction cannot close it, because an entry stays in the log for any number
 of cycles. At depth 14 the log holds up to about ten entries and has not yet
@@ -1089,17 +1150,99 @@ Properties whose configuration input may change are checked only across an
 edge at which it held, because the specification leaves open whether a
 reaction uses the set before or after a load in the same cycle.
 
-Each property of fo_ctrl, commit_ctrl, commit_timeout, cfg_sets and
-fault_react is also written as a concurrent assertion in
-dv/formal/wtb_formal_sva.sv, which binds into every instance of the four units
-(the lockstep copies included). The tests top_formal_sva_sys_fault (the
-sys_fault_failover scenario), top_formal_sva_detector (the discontinuity
-scenario) and top_formal_sva_rollback (the rollback_edges scenario) run them in
-both simulators. Planted false assertions on a copy of the file showed that
+Each property of fo_ctrl, commit_ctrl, commit_timeout, cfg_sets,
+fault_react, out_stage, lockstep, event_bridge and event_resets is also written
+as a concurrent assertion in dv/formal/wtb_formal_sva.sv, which binds into
+every instance of the units (the lockstep copies and every fault event crossing
+included). The tests top_formal_sva_sys_fault (the sys_fault_failover
+scenario), top_formal_sva_detector (the discontinuity scenario) and
+top_formal_sva_rollback (the rollback_edges scenario) run them in both
+simulators. Planted false assertions on a copy of the file showed that
 these runs reach a commit load, irq, the failover request of the fault unit and
 both switch paths. Each of the three reaches an LKG update, and
-top_formal_sva_rollback alone reaches a rollback load and a commit timeout. The rules of out_stage, event_bridge and the log of
-fault_core run in the designers' bound checkers.
+top_formal_sva_rollback alone reaches a rollback load and a commit timeout. The
+crossing's assertions count events and pulses as the proof harness does, with
+the credit cut to one at a clk_ref reset, and its rules of the first run hold
+until either domain is reset after power-up. The levels and log counters of
+fault_core and fault_unit run in the designers' fault checker, and the
+read-back of a log entry has no concurrent assertion.
+
+Invariants of the requirements
+------------------------------
+
+The requirements name four invariants. The table gives for each the proofs
+that show it, the concurrent assertions that check it in simulation and what
+only simulation checks. Every proof runs at the design's widths (96-bit time,
+64 faults, a 16-entry log) except commit_timeout (4-bit timeout) and cpl_reg
+(12 bits). A full proof holds for any number of cycles from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 22 30
+
+   * - Invariant
+     - Proved
+     - Concurrent assertions
+     - Checked only in simulation
+   * - The output never decreases and stays within its bound of the trusted
+       source
+     - out_stage, full (k = 8): while tb_valid stays high, tb_time never
+       decreases for any source values, select, switch and offset inputs, and a
+       held output raises the monotonic fault. Nothing about the distance to
+       the source is proved, at the unit boundary or above it.
+     - a_out_never_back and a_hold_reported (dv/formal), a_monotonic (failover
+       checker, every cycle outside reset)
+     - That tb_time is the trusted source plus the output offset, exact to the
+       LSB on the primary (output time scoreboard), that the offset magnitude
+       never grows in a quiet cycle and decays by at most the slew step
+       (a_decay_bound in the failover checker), and the 40 ns discontinuity at
+       a switch (top-level checker).
+   * - Exactly one source drives the output
+     - fo_ctrl, full (pdr): the select is one-hot in every cycle from the first
+       edge of reset on, and holdover and lockout run on the secondary.
+       lockstep, full (k = 5): the controller's copy never disagrees, so the
+       lockstep fault is not raised by a healthy controller.
+     - a_one_hot and a_states_on_secondary (dv/formal), a_one_hot (failover
+       checker), a_lockstep_quiet (dv/formal)
+     - That the output stage passes the selected source (output time
+       scoreboard), and the 32-cycle bound from a confirmation to
+       tb_status.on_secondary. The proof bounds only the controller's share
+       (11 and 10 cycles to the select).
+   * - The active set changes only whole and only at a commit or rollback
+     - cfg_sets, full (k = 2, default build): the active set holds or takes the
+       whole shadow or LKG set, the LKG set holds or takes the whole active set.
+       commit_ctrl, full (pdr): the active set takes the shadow set only for a
+       pending commit at its tick or at the commit timeout, and the LKG set
+       only at a rollback tick. The LKG set is written only at an announced
+       update.
+       commit_timeout, full (pdr, 4-bit timeout). cfg_sets integrity, depth 6.
+     - a_active_whole, a_lkg_whole, a_integrity, a_commit_load,
+       a_rollback_load, a_lkg_update, a_pending_rise and a_timeout_load
+       (dv/formal)
+     - The connection of the commit controller to the sets inside the register
+       unit, the clk_ref copy of the active set and its load at the slot
+       boundary, the sets of the minimal build, and integrity beyond six
+       cycles.
+   * - Every confirmed fault is logged once and reacted to within its bound
+     - fault_core and fault_unit, full (pdr): a confirmation is the rising edge
+       of the enabled level, fault_in arrives two edges late, and every cycle
+       with a confirmation writes one log entry or counts one overflow.
+       fault_react and fault_unit reactions, full (k = 4): status, irq, nmi,
+       reset_req and safe_state follow in the confirming cycle. fault_unit log
+       read-back, depth 14. event_bridge, full (pdr), until the first reset:
+       one event in flight, merged events sent once. event_resets, bounded at
+       50 steps, with clk_sys never slower than clk_ref: no clk_sys fault pulse
+       is invented or repeated around a reset of either domain. lockstep, full
+       (k = 5): the fault core's copy never disagrees, so it never sets
+       safe_state on its own.
+     - a_confirm_status, a_react_levels and a_react_failover (dv/formal),
+       the log counters in the fault checker, a_pulse_paid, a_one_in_flight,
+       a_send_owed and a_lockstep_quiet (dv/formal)
+     - The latency of the crossing (4 clk_ref cycles), the read-back of entries
+       once the log has wrapped, the reaction to a fault_in pin within 5
+       clk_ref edges at the top level, and the crossing with a clk_sys that
+       stalls or runs slower than clk_ref. Its proof, event_resets_free,
+       fails and is listed in Known issues under Known failing tests.
 
 Gate-level runs
 ===============
