@@ -1103,7 +1103,7 @@ within a few minutes, bounded model checking where none does.
      - The same, with both clocks free
      - pdr, fails (known failure)
      - Either clock may stop for any time. pdr finds a pulse that no event
-       pays for at step 33, listed in Known issues under Known failing tests.
+       pays for at step 34, listed in Known issues under Known failing tests.
 
 The whole run, ``make -j3 formal``, took 10.4 minutes on three cores of a
 shared machine that other jobs kept at a load of about 40 on its 8 cores, and
