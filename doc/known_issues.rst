@@ -135,10 +135,10 @@ Checks not run
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout and the complement
        register, so every proof but commit_timeout (a 4-bit timeout) and cpl_reg (12 bits)
-       runs at the design's widths. Three tasks of
+       runs at the design's widths. Two tasks of
        ``make formal`` stay bounded: the read-back of a log entry through LOG_INDEX in
-       fault_unit, at depth 14, where the log has not yet wrapped, the integrity check
-       of cfg_sets, at depth 6, and event_resets, at depth 50. The log counters and sequence numbers and the whole-set rules
+       fault_unit, at depth 14, where the log has not yet wrapped, and the integrity check
+       of cfg_sets, at depth 6. The log counters and sequence numbers and the whole-set rules
        of cfg_sets are proved in full. cfg_sets covers the default build only, because
        the minimal build does not store the freshness words and SELFTEST_CTRL, so its active
        set differs from the reset set there. The lockstep proof shows the copies quiet
@@ -146,14 +146,10 @@ Checks not run
        lockstep unit tests check. That the event crossing keeps one event in flight and
        sends merged events once is proved only until the first reset after power-up
        (event_bridge). Over
-       resets of either domain only the rule that no pulse is invented or repeated is
-       checked (event_resets), with clk_sys at least as fast as clk_ref, and only to a
-       depth of 50 steps of the proof clock (at most 25 clk_ref cycles). That holds
-       power-up and a reset of either domain, but not an event sent again after a clk_ref
-       reset in mid-run, which first shows at step 67. Across repeated resets the rule is
-       checked only by the concurrent assertion a_pulse_paid in simulation. pdr did not
-       finish in 10 minutes. With both clocks free the rule fails (event_resets_free
-       above). No proof bounds the crossing's delay.
+       any number of resets of either domain only the rule that no pulse is invented or
+       repeated is proved (event_resets), and only with clk_sys at least as fast as
+       clk_ref. With both clocks free it fails (event_resets_free above). No proof bounds
+       the crossing's delay, and none shows that an event is not lost.
    * - Coverage in CI
      - The requirements put coverage into CI once every unit runs at the top level. ``make
        ci`` does not run ``make coverage`` yet. The coverage build instruments every test

@@ -1081,57 +1081,56 @@ within a few minutes, bounded model checking where none does.
        taken from the wrong field made both tasks fail.
    * - event_resets
      - Sys-side event crossing with both reset synchronizers
-     - smtbmc, depth 50 steps
+     - pdr, full
      - Both clocks and both reset pins are free inputs on the proof's own step
        clock. The pins start low, and a pin rises only after 3 rising edges of
        clk_ref while it was low. clk_sys has at least one rising edge between
-       two of clk_ref. Every pulse that clk_ref takes out of reset is paid for
-       by an event, a rising edge of the level that clk_sys sampled out of
-       reset. The credit of undelivered events is held at three, and a clk_ref
-       reset cuts it to one, which stays only while clk_sys has an event
-       waiting or in flight. So no event is invented, and none is delivered
-       twice between two clk_ref resets. A clock cycle takes at least two
-       steps, so 50 steps hold at most 25 clk_ref cycles: power-up, a reset of
-       either domain and the events around it. The invention with free clocks
-       shows at step 29. The shortest run to a pulse that only the credit kept
-       over a clk_ref reset in mid-run pays for takes 67 steps (found by ABC
-       bmc3 on a copy of the harness with that scene as the assertion), so
-       the bound does not reach an event sent again after a reset. Deeper runs
-       reached only step 56 in five minutes, and pdr did not finish in 10
-       minutes, both on a loaded machine.
+       two of clk_ref. Over any number of resets of either domain, every pulse
+       that clk_ref takes out of reset is paid for by an event, a rising edge
+       of the level that clk_sys sampled out of reset. The credit of
+       undelivered events is held at three, and a clk_ref reset cuts it to one,
+       which stays only while clk_sys has an event waiting or in flight. So no
+       event is invented, and none is delivered twice between two clk_ref
+       resets. The harness has no cover task, because a cover run to the
+       interesting scenes takes too long for CI. The shortest run to a pulse
+       that only the credit kept over a clk_ref reset in mid-run pays for
+       takes 67 steps (power-up, an event, the reset and the event sent
+       again). ABC bmc3 found it on a copy of the harness with that scene as
+       the assertion, and a bounded run of the harness itself to depth 70
+       passed in 7.7 minutes.
    * - event_resets_free
      - The same, with both clocks free
      - pdr, fails (known failure)
      - Either clock may stop for any time. pdr finds a pulse that no event
        pays for at step 34, listed in Known issues under Known failing tests.
 
-The whole run, ``make -j3 formal``, took 10.4 minutes on three cores of a
+The whole run, ``make -j3 formal``, took 9.7 minutes on three cores of a
 shared machine that other jobs kept at a load of about 40 on its 8 cores, and
-6.7 minutes of processor time. sby runs the tasks of one file in parallel. The
-times of each file in that run are:
+9.3 minutes of processor time. sby runs the tasks of one file in parallel, and
+event_resets alone takes most of the run. The times of each file in that run
+are:
 
 ===================  =========
 Proof                Time (s)
 ===================  =========
-cfg_sets             507
-commit_ctrl          6
-commit_timeout       11
-cpl_reg              5
-event_bridge         262
-event_resets         101
-event_resets_free    8 (fails)
-fault_core           366
-fault_react          17
-fault_unit           194
-fo_ctrl              7
-lockstep             54
-out_stage            14
+cfg_sets             273
+commit_ctrl          3
+commit_timeout       7
+cpl_reg              2
+event_bridge         84
+event_resets         490
+event_resets_free    6 (fails)
+fault_core           185
+fault_react          8
+fault_unit           146
+fo_ctrl              5
+lockstep             43
+out_stage            7
 ===================  =========
 
 In a bounded proof the first cycles are spent leaving reset. For example, the
 output stage first shows two valid cycles in a row at step 12, so its former
-depth of 16 checked only four of them. Three tasks stay bounded: event_resets
-(see its row above) and two more. The read-back of a log entry
+depth of 16 checked only four of them. Two tasks stay bounded. The read-back of a log entry
 in fault_unit did not finish in pdr within 25 minutes on a loaded machine, and
 k-induction cannot close it, because an entry stays in the log for any number
 of cycles. At depth 14 the log holds up to about ten entries and has not yet
@@ -1230,9 +1229,10 @@ only simulation checks. Every proof runs at the design's widths (96-bit time,
        fault_react and fault_unit reactions, full (k = 4): status, irq, nmi,
        reset_req and safe_state follow in the confirming cycle. fault_unit log
        read-back, depth 14. event_bridge, full (pdr), until the first reset:
-       one event in flight, merged events sent once. event_resets, bounded at
-       50 steps, with clk_sys never slower than clk_ref: no clk_sys fault pulse
-       is invented or repeated around a reset of either domain. lockstep, full
+       one event in flight, merged events sent once. event_resets, full (pdr),
+       with clk_sys never slower than clk_ref: no clk_sys fault pulse is
+       invented or repeated over any number of resets of either domain.
+       lockstep, full
        (k = 5): the fault core's copy never disagrees, so it never sets
        safe_state on its own.
      - a_confirm_status, a_react_levels and a_react_failover (dv/formal),

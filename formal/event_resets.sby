@@ -1,10 +1,9 @@
 [options]
-mode bmc
-depth 50
+mode prove
 multiclock on
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL wtb_reset_sync.sv wtb_sync.sv wtb_code_sync.sv wtb_event_bridge.sv wtb_event_credit.sv --top wtb_event_credit
