@@ -1102,7 +1102,8 @@ within a few minutes, bounded model checking where none does.
      - The same, with both clocks free
      - pdr, fails (known failure)
      - Either clock may stop for any time. pdr finds a pulse that no event
-       pays for at step 34, listed in Known issues under Known failing tests.
+       pays for within 40 steps, listed in Known issues under Known failing
+       tests.
 
 The whole run, ``make -j3 formal``, took 9.7 minutes on three cores of a
 shared machine that other jobs kept at a load of about 40 on its 8 cores, and
