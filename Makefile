@@ -28,8 +28,20 @@ VBUILD_FLAGS := --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial un
 # Registers start random, so a missing reset shows up in simulation
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
+# Coverage instrumentation of the test builds
+# The builds of the tests that make coverage merges (COV_TESTS) get line and user coverage, and
+# each run writes its own data file, so the coverage step only merges. COVERAGE=0 leaves every
+# build plain, as the mutant runs do.
+COVERAGE  ?= 1
+COV_DIR   := $(BUILD_DIR)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+cov_builds = $(if $(filter 1,$(COVERAGE)),$(sort $(foreach t,$(COV_TESTS),$($(t)_BUILD))))
+# $(1) build, $(2) run name
+cov_build_flags = $(if $(filter $(1),$(cov_builds)),$(COV_FLAGS))
+cov_run_flags   = +verilator+coverage+file+$(COV_DIR)/$(2).dat
+
 # make ci CI_EXTRA=... adds further steps
-CI_STEPS ?= lint elab formal mutants sim-alt test
+CI_STEPS ?= lint elab formal mutants sim-alt test coverage
 CI_EXTRA ?=
 .DEFAULT_GOAL := ci
 
@@ -116,8 +128,8 @@ $(foreach t,$(TESTS),$(eval build_key := \
 
 $(BUILD_DIR)/%/build.status: FORCE
 	@mkdir -p $(BUILD_DIR)/$* $(LOGS)
-	@echo "build $*"
-	@if $(VERILATOR) $(VBUILD_FLAGS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/$* -o sim \
+	@echo "build $*$(if $(call cov_build_flags,$*), with coverage)"
+	@if $(VERILATOR) $(VBUILD_FLAGS) $(call cov_build_flags,$*) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/$* -o sim \
 	    $($*_VFLAGS) $($*_RTL) $($*_SRCS) > $(LOGS)/$*.build.log 2>&1; then \
 	  echo ok > $@; \
 	else \
@@ -127,11 +139,12 @@ $(BUILD_DIR)/%/build.status: FORCE
 .SECONDEXPANSION:
 $(RESULTS)/%.res: $$(BUILD_DIR)/$$($$*_BUILD)/build.status FORCE
 	$(call known_test,$*)
-	@mkdir -p $(RESULTS)
+	@mkdir -p $(RESULTS) $(COV_DIR)
+	@rm -f $(COV_DIR)/$*.dat
 	@if [ "$$(cat $<)" = ok ]; then \
 	  echo "run   $*"; \
-	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(BUILD_DIR)/$($*_BUILD)/sim $(VRUN_FLAGS) $($*_ARGS) \
-	    > $(LOGS)/$*.log 2>&1 || rc=$$?; \
+	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(BUILD_DIR)/$($*_BUILD)/sim $(VRUN_FLAGS) $(call cov_run_flags,,$*) \
+	    $($*_ARGS) > $(LOGS)/$*.log 2>&1 || rc=$$?; \
 	  $(call verdict,$(LOGS)/$*.log,rc) > $@; \
 	else \
 	  cat $< > $@; \

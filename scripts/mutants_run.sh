@@ -35,7 +35,7 @@ run_one() {
       "$repo/$file" > "$dir/$file"
   fi
 
-  make -C "$dir" BUILD_DIR="$dir/build" TEST_TIMEOUT="$timeout" VJOBS=1 "test-$test_name" > "$dir/make.log" 2>&1 || true
+  make -C "$dir" BUILD_DIR="$dir/build" TEST_TIMEOUT="$timeout" VJOBS=1 COVERAGE=0 "test-$test_name" > "$dir/make.log" 2>&1 || true
   local result
   result=$(cat "$dir/build/results/$test_name.res" 2>/dev/null || echo "FAIL no result")
   find "$dir/build" -mindepth 1 -maxdepth 1 ! -name logs ! -name results -exec rm -rf {} +

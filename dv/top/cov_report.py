@@ -8,14 +8,16 @@ import sys
 
 TARGET_PERCENT = 90.0
 
-# Covergroups of the top-level bench and its models. A run that leaves one of them out, or a file
-# of the design that has no line at all in the data, fails instead of reporting a smaller total.
-REQUIRED_GROUPS = (
-    "cg_access", "cg_build", "cg_clock", "cg_commit_load", "cg_commit_status", "cg_commit_write",
-    "cg_cross_check", "cg_decay", "cg_detector", "cg_detector_config", "cg_fault", "cg_fault_log",
-    "cg_op", "cg_op_busy", "cg_reaction", "cg_rollback", "cg_slverr", "cg_source", "cg_time_model",
-    "cg_transfer",
-)
+# Every covergroup declared in the sources of the bench must be in the data. A run that leaves one
+# of them out, or a file of the design that has no line at all in the data, fails instead of
+# reporting a smaller total.
+def declared_groups(sources):
+    groups = set()
+    for name in sources:
+        with open(name, encoding="utf-8", errors="replace") as handle:
+            text = re.sub(r"//.*", "", handle.read())
+        groups.update(re.findall(r"^\s*covergroup\s+(\w+)", text, re.MULTILINE))
+    return sorted(groups)
 
 
 def read_points(path):
@@ -99,6 +101,8 @@ def main():
     parser.add_argument("--missed", type=int, default=400, help="missed bins to list at most")
     parser.add_argument("--file-list", help="file list whose files with always blocks must appear")
     parser.add_argument("--exclusions", help="unreachable bins with their reasons")
+    parser.add_argument("--sources", nargs="+", required=True,
+                        help="bench sources whose covergroups must all be in the data")
     args = parser.parse_args()
 
     points = read_points(args.dat)
@@ -145,8 +149,12 @@ def main():
                     excluded_bins[label] = reason
         for label in excluded_bins:
             del bins[label]
-    present = {label.split(" ", 1)[0] for label in bins}
-    absent = [group for group in REQUIRED_GROUPS if group not in present]
+    required = declared_groups(args.sources)
+    if not required:
+        sys.exit(f"ERROR: no covergroup declared in {' '.join(args.sources)}")
+    present = {label.split(" ", 1)[0] for label in bins} | \
+        {label.split(" ", 1)[0] for label in excluded_bins}
+    absent = [group for group in required if group not in present]
     if absent:
         sys.exit(f"ERROR: covergroups missing from {args.dat}: {' '.join(absent)}")
     if args.file_list:

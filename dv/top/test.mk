@@ -117,102 +117,66 @@ COMMIT_RANDOM_LONG_ARGS := +test=commit_random +seed=126 +watchdog=20000000 +com
 .PHONY: top_commit_random_long
 top_commit_random_long:
 	@$(MAKE) --no-print-directory $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status
-	@mkdir -p $(RESULTS) $(LOGS)
+	@mkdir -p $(RESULTS) $(LOGS) $(COV_DIR)
 	@if [ "$$(cat $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status)" != ok ]; then \
 	  cat $(BUILD_DIR)/$(top_commit_random_BUILD)/build.status; exit 1; \
 	fi
 	@echo "run   top_commit_random_long"
 	@rc=0; timeout -k 10 $(LONG_TIMEOUT) $(BUILD_DIR)/$(top_commit_random_BUILD)/sim $(VRUN_FLAGS) \
-	  $(COMMIT_RANDOM_LONG_ARGS) > $(LOGS)/top_commit_random_long.log 2>&1 || rc=$$?; \
+	  $(call cov_run_flags,,top_commit_random_long) $(COMMIT_RANDOM_LONG_ARGS) > $(LOGS)/top_commit_random_long.log 2>&1 || rc=$$?; \
 	$(call verdict,$(LOGS)/top_commit_random_long.log,rc) > $(RESULTS)/top_commit_random_long.res
 	@cat $(RESULTS)/top_commit_random_long.res
 	@grep -q '^PASS' $(RESULTS)/top_commit_random_long.res
 
-# Coverage, run by hand and not part of make ci
+# Coverage
 #
-# The top-level tests are rebuilt with line and user coverage and run on their fixed seeds, and
-# the merged database gives the line and branch figures of rtl/ and the cover points hit. Branch
-# points are Verilator's own, one per if, else and case arm, taken from the same line coverage.
-# The bound checkers under rtl/chk/ are not counted, because they are testbench code and are not
-# part of the design's file list. The tests that force signals inside the design stay out,
-# because a forced net is covered by the force and not by the design's own inputs.
+# The builds of the tests below are instrumented in make test, and every run writes its own data
+# file into COV_DIR. make coverage merges the data of the runs that exist and reports the line
+# and branch figures of rtl/ and the cover points hit. Branch points are Verilator's own, one per
+# if, else and case arm, taken from the same line coverage. The bound checkers under rtl/chk/ are
+# not counted, because they are testbench code and are not part of the design's file list. The
+# tests that force signals inside the design stay out, because a forced net is covered by the
+# force and not by the design's own inputs.
 #
 # The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
 # event crossing, the register unit, the detector, the lost-clock check and the servo least, so
 # the unit tests of those units are added, except the register tests that force a net and the
-# one on the minimal build. A known failing test runs, but its data is not merged.
-COV_DIR        := $(BUILD_DIR)/coverage
-COV_FLAGS      := --coverage-line --coverage-user
+# one on the minimal build. A failing test's data is not merged, and a known failing test does
+# not fail the step. A passing run without its data file fails it.
 COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS)) \
 	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
 	lost_ref servo_%,$(TESTS)))
-COV_TESTS      ?= $(filter top_%,$(TESTS)) $(COV_UNIT_TESTS)
-
-# One coverage build per top-level flag set, and one per unit testbench, named after its first
-# test
-cov_unit_build = $(firstword $(foreach u,$(COV_UNIT_TESTS),$(if $(filter $($(1)_TOP),$($(u)_TOP)),$(u))))
-cov_build = $(if $(filter top_%,$(1)),$(if $(filter-out $(TOP_VFLAGS),$($(1)_VFLAGS)),top_minimal,top_default),$(call cov_unit_build,$(1)))
-top_default_TOP    := tb_top
-top_default_SRCS   := $(TOP_SRCS)
-top_default_RTL    = $(RTL_ALL) $(RTL_CHK)
-top_default_VFLAGS := $(TOP_VFLAGS)
-top_minimal_TOP    := tb_top
-top_minimal_SRCS   := $(TOP_SRCS)
-top_minimal_RTL    = $(RTL_ALL) $(RTL_CHK)
-top_minimal_VFLAGS := $(TOP_MINIMAL_VFLAGS)
-
-define cov_build_rule
-$(COV_DIR)/build/$(1)/build.status: FORCE
-	@mkdir -p $(COV_DIR)/build/$(1) $(COV_DIR)/logs
-	@echo "cov build $(1)"
-	@if $(VERILATOR) $(VBUILD_FLAGS) $(COV_FLAGS) --top-module $($(1)_TOP) -Mdir $(COV_DIR)/build/$(1) \
-	    -o sim $($(1)_VFLAGS) $($(1)_RTL) $($(1)_SRCS) > $(COV_DIR)/logs/$(1).build.log 2>&1; then \
-	  echo ok > $$@; \
-	else \
-	  echo "FAIL build (see $(COV_DIR)/logs/$(1).build.log)" > $$@; \
-	fi
-endef
-
-define cov_run_rule
-$(COV_DIR)/run/$(1).res: $(COV_DIR)/build/$(call cov_build,$(1))/build.status FORCE
-	@mkdir -p $(COV_DIR)/run
-	@rm -f $(COV_DIR)/run/$(1).dat
-	@if [ "$$$$(cat $$<)" = ok ]; then \
-	  echo "cov run $(1)"; \
-	  rc=0; timeout -k 10 $(TEST_TIMEOUT) $(COV_DIR)/build/$(call cov_build,$(1))/sim $(VRUN_FLAGS) $($(1)_ARGS) \
-	    +verilator+coverage+file+$(COV_DIR)/run/$(1).dat > $(COV_DIR)/logs/$(1).log 2>&1 || rc=$$$$?; \
-	  $$(call verdict,$(COV_DIR)/logs/$(1).log,rc) > $$@; \
-	else \
-	  cat $$< > $$@; \
-	fi
-endef
-
-$(foreach b,$(sort $(foreach t,$(COV_TESTS),$(call cov_build,$(t)))),$(eval $(call cov_build_rule,$(b))))
-$(foreach t,$(COV_TESTS),$(eval $(call cov_run_rule,$(t))))
+COV_TESTS      ?= $(filter-out top_formal_sva_%,$(filter top_%,$(TESTS))) $(COV_UNIT_TESTS)
+COV_SECTIONS   := FILES LINE BRANCH COVER MISSED
 
 .PHONY: coverage
-coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
-	@status=0; merged=""; \
+coverage:
+	@status=0; merged=""; ran=0; \
 	for t in $(COV_TESTS); do \
-	  r=$$(cat $(COV_DIR)/run/$$t.res); \
+	  if [ ! -f $(RESULTS)/$$t.res ]; then printf '%-36s %s\n' $$t "not run"; continue; fi; \
+	  ran=$$((ran + 1)); r=$$(cat $(RESULTS)/$$t.res); \
 	  case "$$r" in \
-	    PASS*) printf '%-36s %s\n' $$t "$$r"; merged="$$merged $(COV_DIR)/run/$$t.dat"; \
-	      [ -s $(COV_DIR)/run/$$t.dat ] || { echo "ERROR: $$t wrote no coverage data" >&2; status=1; } ;; \
+	    PASS*) printf '%-36s %s\n' $$t "$$r"; \
+	      if [ -s $(COV_DIR)/$$t.dat ]; then merged="$$merged $(COV_DIR)/$$t.dat"; \
+	      else echo "ERROR: $$t ran but wrote no coverage data (built with COVERAGE=0?)" >&2; status=1; fi ;; \
 	    *) if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
 	         printf '%-36s %s, known failing, not merged\n' $$t "$$r"; \
-	       else printf '%-36s %s\n' $$t "$$r"; status=1; fi ;; \
+	       else printf '%-36s %s, not merged\n' $$t "$$r"; status=1; fi ;; \
 	  esac; \
 	done; \
-	[ -n "$$merged" ] || { echo "ERROR: no coverage data to merge" >&2; exit 1; }; \
+	[ -n "$$merged" ] || { echo "ERROR: no coverage data to merge, run make test first" >&2; exit 1; }; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$merged || status=1; \
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat || status=1; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; \
-	echo "coverage of $$(echo $$merged | wc -w) tests, merged in $(COV_DIR)/merged.dat"; \
-	dv/top/cov_report.py --file-list $(RTL_F) --exclusions dv/top/cov_exclusions.tsv \
-	  $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt || status=1; \
+	echo "coverage of $$(echo $$merged | wc -w) of $(words $(COV_TESTS)) tests ($$ran run), merged in $(COV_DIR)/merged.dat"; \
+	dv/top/cov_report.py $(COV_DIR)/merged.dat --file-list $(RTL_F) --exclusions dv/top/cov_exclusions.tsv \
+	  --sources $(TOP_SRCS) > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
+	for section in $(COV_SECTIONS); do \
+	  grep -q "^$$section " $(COV_DIR)/report.txt || { echo "ERROR: report section $$section is missing" >&2; status=1; }; \
+	done; \
 	exit $$status
 
 # Runs of a top-level scenario outside CI, on the shared build of the default tests. The
@@ -221,10 +185,11 @@ coverage: $(COV_TESTS:%=$(COV_DIR)/run/%.res)
 define top_long_run
 $(BUILD_DIR)/results/$(1).res: FORCE
 	@$$(MAKE) --no-print-directory $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status
-	@mkdir -p $$(RESULTS) $$(LOGS)
+	@mkdir -p $$(RESULTS) $$(LOGS) $$(COV_DIR)
 	@if [ "$$$$(cat $$(BUILD_DIR)/$$(top_rollback_BUILD)/build.status)" = ok ]; then \
 	  echo "run   $(1)"; \
-	  rc=0; timeout -k 10 $$(LONG_TIMEOUT) $$(BUILD_DIR)/$$(top_rollback_BUILD)/sim $$(VRUN_FLAGS) $(2) \
+	  rc=0; timeout -k 10 $$(LONG_TIMEOUT) $$(BUILD_DIR)/$$(top_rollback_BUILD)/sim $$(VRUN_FLAGS) \
+	    $$(call cov_run_flags,,$(1)) $(2) \
 	    > $$(LOGS)/$(1).log 2>&1 || rc=$$$$?; \
 	  $$(call verdict,$$(LOGS)/$(1).log,rc) > $$@; \
 	else \
