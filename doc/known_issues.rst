@@ -130,11 +130,16 @@ Checks not run
        comparator stay quiet without a flipped bit. The event crossing
        is proved only until the first reset after power-up.
    * - Coverage in CI
-     - The requirements put coverage into CI once every unit runs at the top level. ``make
-       ci`` does not run ``make coverage`` yet. The coverage build instruments every test
-       build again, and on this tree its builds and runs did not finish within the session on
-       the shared machine, so neither a CI step nor a figure of this tree exists. The last
-       figure is from the previous release (see the Coverage row below).
+     - ``make coverage`` is a CI step after ``make test``. The builds of the merged tests carry
+       the coverage instrumentation, so CI compiles and runs each test once and the step only
+       merges and reports. The instrumentation is not free. On the top-level bench the runs took
+       2.6 to 4.0 times the processor time of a plain build (top_reg_access 10.4 s against
+       2.6 s, top_fresh_limits 55.9 s against 16.4 s, top_commit 37.2 s against 14.3 s), and
+       the generated C++ is 37% larger (68 MB in 250 files against 50 MB in 200). No ``make
+       ci`` with the step was run, so whether CI stays under 100 minutes on two cores is not
+       measured. The one whole run of this tree did not finish within the session on the
+       shared machine, where the load stood between 40 and 60 on 8 cores and a build of the
+       top-level bench took 22 to 26 minutes (see the Coverage row below).
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
        Only seven of them also run from a random two-state start of the design in the second
@@ -364,11 +369,19 @@ These behaviours are known and are not covered by a failing test.
        which are now left out with their reasons. The tests top_cov_held, top_cov_bus,
        top_cov_op_resets and top_cov_states were added for the reachable misses, and the unit
        tests of the register unit, the detector, the lost-clock check and the servo joined the
-       run. ``make coverage`` was not completed on this tree, because the coverage builds and
-       112 runs did not finish within the session on the shared machine, so no figure of this
-       tree is given. A known failing test is run but not merged, so top_cov_bus
-       and top_cov_op_resets add nothing until they pass. The tests that force
-       signals inside the design are not counted.
+       run. On this tree ``make coverage`` merged only the runs that finished within the
+       session: 20 of the 68 top-level tests and none of the 51 unit tests. With those it
+       gives 93.9% of lines and 90.7% of branches of rtl/ and 261 of 436 cover bins, and the
+       units below 90% owe that to the runs left out. The long top-level tests
+       (top_holdover, top_minimal_holdover, the two top_holdover_model runs,
+       top_nominal_change, top_transient_recovery, top_flapping_primary and
+       top_manual_switch) were stopped or not started, because at that load they pass the
+       1,500 s limit of a run (top_minimal_holdover reached it once and left no data). No
+       scenario was added for the missed bins, so the list of missed bins on a whole run is
+       still open. cg_fo_model samples its move without bins, so it gets 64 automatic bins
+       over the integer range, the fault that cg_time_model had. A known failing test is run
+       but not merged, so top_cov_bus and top_cov_op_resets add nothing until they pass. The
+       tests that force signals inside the design are not counted.
        In wtb_cfg_sets and in the window shift of wtb_detector, an arm that returned from its
        function counted no hit in the line coverage, even in regs_commit, which checks every
        refusal code. These functions now assign in each arm and return once. The lines missed

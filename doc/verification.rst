@@ -745,10 +745,17 @@ design) and stays empty until then.
        monitors, the self-test, the lockstep copies, the event crossing, the register unit
        (without the tests that force a net), the detector, the lost-clock check and the servo
      - coverage
-     - Not measured on this tree (see the known issues). On the previous release's tree,
-       with the top-level tests and the first four groups of unit tests only, 97.5% of lines
-       and 95.7% of branches of rtl/ (rtl/chk excluded) and 255 of 441 cover bins, all 61
-       tests passing
+     - Partly measured on this tree (see the known issues). The 20 top-level tests that
+       finished give 93.9% of lines and 90.7% of branches of rtl/ (rtl/chk excluded) and 261
+       of 436 cover bins. The other 48 top-level tests and the 51 unit tests did not run, and
+       these units stay below 90% for that reason: wtb_fault (50.0% of branches), wtb_fresh
+       (83.3% of lines, 50.0% of branches), wtb_fresh_chan (53.1%, 61.1%), wtb_fresh_lane
+       (72.0%, 80.8%), wtb_lockstep_cmp (75.0% of branches), wtb_lost_ref (78.9% of lines),
+       wtb_op_ctrl (50.0%, 62.5%), wtb_primary_timer (72.9% of lines), wtb_regfile (75.0% of
+       branches), wtb_secondary_timer (81.2% of branches), wtb_selftest (89.5% of lines),
+       wtb_servo (84.3% of branches) and wtb_trim_hist (75.0% of branches). On the previous
+       release's tree, with the top-level tests and the first four groups of unit tests only,
+       97.5% of lines and 95.7% of branches and 255 of 441 cover bins, all 61 tests passing
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
@@ -818,7 +825,13 @@ Cover points
 
 The covergroups sample these points. Crosses are plain, and coverage is read
 from the coverage database by ``make coverage``, not from the testbench. The
-report fails when a covergroup or a design file is missing from the merged data.
+builds of ``make test`` carry the coverage instrumentation and every run writes
+its own data file, so ``make coverage`` compiles and runs nothing. It merges the
+data of the runs that exist and fails when a run that passed left no data, when
+a covergroup declared in the bench or a design file is missing from the merged
+data, or when a section of the report is missing. A failing test is not merged,
+and a known failing one does not fail the step. Missed bins are listed but do
+not fail it.
 The simulator takes no ignore_bins in a cross, so the bins that no stimulus at
 the ports can reach are listed in ``dv/top/cov_exclusions.tsv``, each with its
 reason from the specification, and the report leaves them out. It fails when
@@ -889,7 +902,7 @@ Other runs
    * - top-seeds
      - Any top-level scenario (SEED_TEST, top_random_mix by default) over the seeds of SEEDS, outside make test
    * - coverage
-     - The tests with line, branch and user coverage, against 90% of lines and branches and the cover points, outside CI
+     - Merges the coverage data written by the runs of make test and reports it against 90% of lines and branches and the cover points, in CI after test
    * - formal
      - Proofs of formal/\*.sby with SymbiYosys, full or to a stated depth, in CI
    * - gate-sim, gate-x
@@ -1185,6 +1198,6 @@ once.
 Not yet built
 =============
 
-Every unit is built and has its unit and top-level tests. The coverage, synth,
+Every unit is built and has its unit and top-level tests. The synth,
 pnr, equivalence and gate-level targets are not part of CI. The top-level tests listed as
 planned do not exist. Open failures stay in the known issues list.
