@@ -1,12 +1,12 @@
 // clk_ref copy of the active configuration set and the ref register window
 //
-// The copy is loaded only on the edge where the tick counter reaches a slot boundary: from the
-// frozen shadow bus for a commit, from the LKG bus for a rollback, and from the active bus after a
-// reset or a clk_ref stall. Commits and rollbacks are announced in the tick bundle of that same
-// boundary, so clk_sys copies its own sets on the same tick. After a commit a grace period of
-// grace_slots slots runs, ending in an LKG update or, on a confirmed cfg_sensitive fault, in a
-// rollback at the next boundary. Every announcement flips a load generation that clk_sys
-// returns once it has applied the load, and the next announcement waits for it.
+// The copy takes a commit from the frozen shadow bus and a rollback from the LKG bus at a slot
+// boundary, announced in that tick's bundle with a load generation that clk_sys returns once it
+// has copied its own sets. A commit starts a grace period of grace_slots slots that ends in an
+// LKG update or, on a confirmed cfg_sensitive fault, in a rollback at the next boundary. The
+// active bus is reloaded on the first edge out of reset and when the first snapshot after a
+// clk_ref stall arrives, so clk_ref never judges a pair or a slot with a set that clk_sys no
+// longer holds.
 module wtb_cfg_ref
   import wtb_pkg::*;
 (
@@ -28,7 +28,9 @@ module wtb_cfg_ref
     output load_kind_t          load_kind,
     // fault levels
     output logic                fault_rollback,
-    output logic                fault_reg_integrity
+    output logic                fault_reg_integrity,
+    // the copy was reloaded after a clk_ref reset or stall
+    output logic                set_reload
 );
 
   localparam cfg_t RESET_SET = cfg_reset();
@@ -38,8 +40,6 @@ module wtb_cfg_ref
   logic commit_sync;
   logic commit_seen_q;
   logic commit_due;
-  logic lost_ref_q;
-  logic reload_due_q;
 
   wtb_sync #(
       .WIDTH(1)
@@ -87,7 +87,8 @@ module wtb_cfg_ref
   // A confirmation in the first cycle of a new set was judged by the old one
   assign counted_confirm = grace_active_q && !load_q && |(fault_confirm & sensitive);
 
-  // Decisions at the next slot boundary
+  // Decisions at the next slot boundary. A commit or rollback there also stands in for a reload due
+  // at the same edge, because clk_sys takes the same set at that tick.
   logic do_rollback;
   logic do_commit;
   logic do_reload;
@@ -98,12 +99,11 @@ module wtb_cfg_ref
 
   assign do_rollback = slot_next && (rollback_req_q || counted_confirm) && load_free;
   assign do_commit = slot_next && commit_due && !rollback_req_q && !counted_confirm && load_free;
-  assign do_reload = slot_next && reload_due_q && !do_commit && !do_rollback;
   assign grace_end = slot_next && grace_active_q && grace_left_q <= GRACE_W'(1) && !counted_confirm &&
       load_free;
   assign announce = do_rollback || do_commit || grace_end;
-  assign load_we = do_rollback || do_commit || do_reload;
 
+  // Source of the copy
   always_comb begin
     if (do_rollback) begin
       load_set = xfer.lkg;
@@ -113,6 +113,19 @@ module wtb_cfg_ref
       load_set = xfer.active;
     end
   end
+
+  // Reloads of the active bus. The commit timeout may write that bus while clk_sys sees clk_ref in
+  // reset or stalled. It stops within three clk_sys cycles of the reset pin rising, well before the
+  // third clk_ref edge that takes the bus, and at the latest in the cycle that captures the first
+  // snapshot after a stall, which reaches clk_ref two edges later.
+  logic reset_reload_q;
+  logic reload_due_q;
+  logic refresh;
+
+  assign refresh = reset_reload_q || (snap.snap_valid && snap.snap.ref_lost);
+
+  assign do_reload = (refresh || (slot_next && reload_due_q)) && !do_commit && !do_rollback;
+  assign load_we = do_rollback || do_commit || do_reload;
 
   // The copy
   logic copy_mismatch;
@@ -151,15 +164,19 @@ module wtb_cfg_ref
       : load_kind_q;
 
   // Load sequencing
+  logic set_reload_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_seen_q <= 1'b0;
-      lost_ref_q    <= 1'b0;
-      reload_due_q  <= 1'b1;
-      load_q        <= 1'b0;
+      commit_seen_q  <= 1'b0;
+      reset_reload_q <= 1'b1;
+      reload_due_q   <= 1'b0;
+      load_q         <= 1'b0;
+      set_reload_q   <= 1'b0;
     end else begin
-      lost_ref_q <= snap.sys_faults[F_LOST_REF];
-      load_q     <= load_we;
+      reset_reload_q <= 1'b0;
+      load_q         <= load_we;
+      set_reload_q   <= do_reload && refresh;
 
       if (snap.sys_in_reset) begin
         commit_seen_q <= commit_sync;
@@ -167,7 +184,7 @@ module wtb_cfg_ref
         commit_seen_q <= commit_sync;
       end
 
-      if (snap.sys_in_reset || (snap.sys_faults[F_LOST_REF] && !lost_ref_q)) begin
+      if (snap.sys_in_reset) begin
         reload_due_q <= 1'b1;
       end else if (load_we) begin
         reload_due_q <= 1'b0;
@@ -244,6 +261,7 @@ module wtb_cfg_ref
   assign lkg_update = grace_end;
   assign fault_rollback = rollback_level_q;
   assign fault_reg_integrity = integrity_q;
+  assign set_reload = set_reload_q;
 
   // Unused inputs
   logic unused_inputs;

@@ -15,6 +15,8 @@ module wtb_detector
            wtb_cfg_if.dst                       cfg,
            wtb_snap_if.sink                     snap,
     input  logic               [TICK_LOW_W-1:0] tick_count,
+    // the active set was reloaded after a clk_ref reset or stall
+    input  logic                                set_reload,
            wtb_ref_stat_if.det                  stat,
     output logic                                fault_fast,
     output logic                                fault_slow,
@@ -129,7 +131,8 @@ module wtb_detector
   assign eval_start      = tick_in_slot == EVAL_TICK;
   assign boundary_window = (tick_in_slot != '0) && (tick_in_slot < EVAL_TICK);
 
-  // Set of the slot that ends at the next boundary, taken before a load at that boundary
+  // Set of the slot that ends at the next boundary, taken before a load at that boundary. A reload
+  // after a clk_ref reset or stall replaces it at once, because the set it replaces is stale.
   eval_set_t set_active;
   eval_set_t set_q;
 
@@ -155,7 +158,7 @@ module wtb_detector
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_q <= EVAL_SET_RESET;
-    end else if (slot_edge) begin
+    end else if (slot_edge || set_reload) begin
       set_q <= set_active;
     end
   end

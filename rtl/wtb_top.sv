@@ -179,6 +179,7 @@ module wtb_top
   );
 
   // Deviation detector
+  logic set_reload;
   logic det_fast;
   logic det_slow;
   logic det_phase;
@@ -203,6 +204,7 @@ module wtb_top
       .cfg             (ref_cfg_if),
       .snap            (snap_if),
       .tick_count      (tick_count[SLOT_TICKS_LOG2+SLOT_IDX_W-1:0]),
+      .set_reload      (set_reload),
       .stat            (stat_if),
       .fault_fast      (det_fast),
       .fault_slow      (det_slow),
@@ -321,7 +323,8 @@ module wtb_top
       .load_gen           (load_gen_next),
       .load_kind          (load_kind_next),
       .fault_rollback     (ref_rollback),
-      .fault_reg_integrity(ref_integrity)
+      .fault_reg_integrity(ref_integrity),
+      .set_reload         (set_reload)
   );
 
   // Fault unit

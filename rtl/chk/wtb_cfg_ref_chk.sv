@@ -13,6 +13,7 @@ module wtb_cfg_ref_chk
     input logic do_commit,
     input logic do_rollback,
     input logic do_reload,
+    input logic refresh,
     input logic slot_next,
     input logic cfg_load,
     input logic lkg_load,
@@ -23,7 +24,8 @@ module wtb_cfg_ref_chk
     input logic ack_err
 );
 
-  // The copy changes only whole, at a slot boundary, from one source
+  // The copy changes only whole, from one source, at a slot boundary or by a reload after a clk_ref
+  // reset or stall
   property copy_only_on_load;
     @(posedge clk) disable iff (!rst_n) !load_we |=> $stable(
         copy
@@ -31,7 +33,11 @@ module wtb_cfg_ref_chk
   endproperty
 
   property load_at_boundary;
-    @(posedge clk) disable iff (!rst_n) load_we |-> slot_next;
+    @(posedge clk) disable iff (!rst_n) load_we && !refresh |-> slot_next;
+  endproperty
+
+  property refresh_loads;
+    @(posedge clk) disable iff (!rst_n) refresh |-> load_we;
   endproperty
 
   property commit_from_shadow;
@@ -74,6 +80,8 @@ module wtb_cfg_ref_chk
   else $error("ASSERTION FAILED: ref configuration copy changed without a load");
   assert property (load_at_boundary)
   else $error("ASSERTION FAILED: ref configuration copy loaded off a slot boundary");
+  assert property (refresh_loads)
+  else $error("ASSERTION FAILED: ref configuration copy not reloaded after a reset or stall");
   assert property (commit_from_shadow)
   else $error("ASSERTION FAILED: ref copy differs from the shadow bus after a commit");
   assert property (rollback_from_lkg)
@@ -127,6 +135,7 @@ bind wtb_cfg_ref wtb_cfg_ref_chk u_cfg_ref_chk (
     .do_commit  (do_commit),
     .do_rollback(do_rollback),
     .do_reload  (do_reload),
+    .refresh    (refresh),
     .slot_next  (slot_next),
     .cfg_load   (cfg_load),
     .lkg_load   (lkg_load),

@@ -42,6 +42,7 @@ module tb_detector;
   wtb_ref_stat_if stat ();
 
   logic [TICK_LOW_W-1:0] tick_count;
+  logic set_reload;
   logic fault_fast;
   logic fault_slow;
   logic fault_phase;
@@ -67,6 +68,7 @@ module tb_detector;
       .cfg             (cfg),
       .snap            (snap),
       .tick_count      (tick_count),
+      .set_reload      (set_reload),
       .stat            (stat),
       .fault_fast      (fault_fast),
       .fault_slow      (fault_slow),
@@ -96,6 +98,8 @@ module tb_detector;
   det_set_t set_slot;
   det_set_t set_pending;
   bit load_pending;
+  det_set_t set_reloaded;
+  bit reload_pending;
 
   longint k;
   longint cycles;
@@ -350,6 +354,17 @@ module tb_detector;
       snap.snap_valid <= 1'b0;
     end
 
+    // Reload of the active set: the copy changes at this edge and the pulse follows with it,
+    // so the detector takes the set at the next edge
+    set_reload <= 1'b0;
+    if (rst_n && reload_pending) begin
+      set_cur = set_reloaded;
+      set_slot = set_reloaded;
+      cfg.active <= cfg_of(set_reloaded);
+      set_reload <= 1'b1;
+      reload_pending = 0;
+    end
+
     // Configuration loads at slot boundaries; the ending slot keeps its set
     cfg.load <= 1'b0;
     if (rst_n && in_slot == 0) begin
@@ -377,14 +392,26 @@ module tb_detector;
     while (k < target) @(negedge clk);
   endtask
 
+  // The copy holds the reset set while clk_ref is in reset and takes the active set s on the
+  // first edge after it
   task automatic ref_reset(det_set_t s);
     @(negedge clk);
     rst_n = 1'b0;
-    set_cur = s;
-    cfg.active = cfg_of(s);
+    set_cur = det_set_default();
+    cfg.active = cfg_of(set_cur);
     load_pending = 0;
+    set_reloaded = s;
+    reload_pending = 1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Reload between slot boundaries, as after a clk_ref stall
+  task automatic reload_now(det_set_t s);
+    @(negedge clk);
+    set_reloaded = s;
+    reload_pending = 1;
+    @(negedge clk);
   endtask
 
   task automatic schedule_load(det_set_t s);
@@ -574,6 +601,26 @@ module tb_detector;
     `CHECK(!any_fault(), "no fault from span snapshots");
   endtask
 
+  // Windows, thresholds, confirmation and leak drawn around an in-tolerance set
+  function automatic det_set_t random_set(det_set_t base);
+    det_set_t t;
+    t = base;
+    t.fast_win = rng.range(10, 13);
+    t.slow_win = rng.range(14, 16);
+    t.fast_on = rng.range(60, 120);
+    t.fast_off = rng.range(20, t.fast_on);
+    t.slow_on = rng.range(94, 160);
+    t.slow_off = rng.range(60, t.slow_on);
+    t.fast_m = rng.range(1, 8);
+    t.fast_n = rng.range(1, t.fast_m);
+    t.slow_m = rng.range(1, 8);
+    t.slow_n = rng.range(1, t.slow_m);
+    t.phase_m = rng.range(1, 4);
+    t.phase_n = rng.range(1, t.phase_m);
+    t.phase_leak = rng.range(256, 512);
+    return t;
+  endfunction
+
   task automatic test_reconfig();
     det_set_t s;
     det_set_t t;
@@ -587,20 +634,7 @@ module tb_detector;
 
     // Windows, thresholds and confirmation change under in-tolerance traffic
     for (int i = 0; i < 12; i++) begin
-      t = s;
-      t.fast_win = rng.range(10, 13);
-      t.slow_win = rng.range(14, 16);
-      t.fast_on = rng.range(60, 120);
-      t.fast_off = rng.range(20, t.fast_on);
-      t.slow_on = rng.range(94, 160);
-      t.slow_off = rng.range(60, t.slow_on);
-      t.fast_m = rng.range(1, 8);
-      t.fast_n = rng.range(1, t.fast_m);
-      t.slow_m = rng.range(1, 8);
-      t.slow_n = rng.range(1, t.slow_m);
-      t.phase_m = rng.range(1, 4);
-      t.phase_n = rng.range(1, t.phase_m);
-      t.phase_leak = rng.range(256, 512);
+      t = random_set(s);
       schedule_load(t);
       wait_until_tick(k + longint'(rng.range(2, 20)) * SLOT);
     end
@@ -697,6 +731,58 @@ module tb_detector;
     inj_loads++;
     return s;
   endfunction
+
+  // Thresholds, windows and confirmation of the set the detector holds, against a set
+  function automatic bit holds_set(det_set_t s);
+    return dut.set_q.expect_count == 32'(s.expect_q16) &&
+        int'(dut.set_q.fast_shift) == s.fast_win - 10 && int'(dut.set_q.slow_shift) == s.slow_win - 10 &&
+        int'(dut.set_q.fast_on) == s.fast_on && int'(dut.set_q.fast_off) == s.fast_off &&
+        int'(dut.set_q.slow_on) == s.slow_on && int'(dut.set_q.slow_off) == s.slow_off &&
+        int'(dut.set_q.phase_on) == s.phase_on && int'(dut.set_q.phase_off) == s.phase_off &&
+        int'(dut.set_q.phase_leak) == s.phase_leak && int'(dut.set_q.fast_n) == s.fast_n &&
+        int'(dut.set_q.fast_m) == s.fast_m && int'(dut.set_q.slow_n) == s.slow_n &&
+        int'(dut.set_q.slow_m) == s.slow_m && int'(dut.set_q.phase_n) == s.phase_n &&
+        int'(dut.set_q.phase_m) == s.phase_m;
+  endfunction
+
+  // After a clk_ref reset the copy takes a committed set on its first edge, and the first
+  // evaluation already judges with it. A reload between boundaries, as after a stall, is used
+  // by the next evaluation, also when it comes between a boundary and the evaluation of the slot
+  // that ended there. Every evaluation is compared with the model.
+  task automatic test_reload();
+    det_set_t committed;
+    det_set_t later;
+    longint at;
+    $display("-- reload of the active set after a clk_ref reset and a stall");
+    committed = random_set(det_set_default());
+    committed.expect_q16 = 64'h1CCC_CCCD + 64'h6000;
+    committed.fast_win = 11;
+    committed.slow_win = 14;
+    committed.phase_on = 60;
+    committed.phase_off = 30;
+    set_relative_ppm(-60.0);
+    osc.jitter = 0.05;
+    ref_reset(committed);
+    wait_until_tick(EVAL_TICK);
+    @(negedge clk);
+    `CHECK(holds_set(committed), "first evaluation after the reset uses the committed set");
+    wait_until_tick(8 * SLOT);
+
+    for (int i = 0; i < 6; i++) begin
+      later = random_set(committed);
+      later.phase_on = rng.range(30, 300);
+      later.phase_off = rng.range(1, later.phase_on);
+      later.expect_q16 = 64'h1CCC_CCCD + longint'(rng.range(-32768, 32768));
+      if (i % 2 == 0) at = (k / SLOT + 1) * SLOT + longint'(rng.range(1, 4));
+      else at = (k / SLOT + 1) * SLOT + longint'(rng.range(20, 1000));
+      wait_until_tick(at);
+      reload_now(later);
+      @(negedge clk);
+      `CHECK(holds_set(later), $sformatf("reload %0d at slot position %0d taken at once", i,
+                                          (k - 2) % SLOT));
+      wait_until_tick(k + longint'(rng.range(2, 5)) * SLOT);
+    end
+  endtask
 
   task automatic test_injection();
     int rises_before;
@@ -893,6 +979,8 @@ module tb_detector;
     eval_count = 0;
     cfg.active = cfg_of(set_cur);
     cfg.load = 1'b0;
+    set_reload = 1'b0;
+    reload_pending = 0;
     snap.snap_valid = 1'b0;
     snap.snap = '0;
     snap.act_code = '0;
@@ -929,6 +1017,7 @@ module tb_detector;
       "reconfig": test_reconfig();
       "fault": test_fault_and_clear();
       "injection": test_injection();
+      "reload": test_reload();
       default: begin
         $display("unknown test %s", test_name);
         errors++;

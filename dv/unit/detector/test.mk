@@ -39,3 +39,10 @@ detector-stats:
 	$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
 	  detector_targets_ARGS="+seed=8 +test=targets +fast_runs=100 +slow_runs=50 +random_runs=2000 +windows=100000 +max_cycles=2000000000" \
 	  detector-targets
+
+TESTS += detector_reload
+detector_reload_TOP    := tb_detector
+detector_reload_SRCS   := $(DETECTOR_SRCS)
+detector_reload_RTL    := $(DETECTOR_RTL)
+detector_reload_ARGS   := +seed=12 +test=reload
+detector_reload_VFLAGS := $(DETECTOR_VFLAGS)

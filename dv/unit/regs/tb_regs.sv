@@ -136,6 +136,7 @@ module tb_regs #(
   load_kind_t load_kind_next;
   logic fault_rollback;
   logic fault_reg_integrity_ref;
+  logic ref_set_reload;
   fault_vec_t fault_confirm;
 
   always_ff @(posedge clk_ref) begin
@@ -163,7 +164,8 @@ module tb_regs #(
       .load_gen           (load_gen_next),
       .load_kind          (load_kind_next),
       .fault_rollback     (fault_rollback),
-      .fault_reg_integrity(fault_reg_integrity_ref)
+      .fault_reg_integrity(fault_reg_integrity_ref),
+      .set_reload         (ref_set_reload)
   );
 
   // Operation stub: apply tick = tick of the seen toggle + 2
@@ -225,6 +227,7 @@ module tb_regs #(
   );
 
   fault_vec_t sys_faults;
+  time_t pri_time;
 
   always_comb begin
     sys_faults = '0;
@@ -240,14 +243,73 @@ module tb_regs #(
       .rst_ref_n    (rst_ref_n),
       .rst_sys_pin_n(rst_sys_pin_n),
       .tick_in      (tick_if),
-      .pri_time     ('0),
+      .pri_time     (pri_time),
       .src_time     ('0),
       .on_secondary (1'b0),
       .span         (1'b0),
-      .ref_lost     (lost_ref),
+      .ref_lost     (ref_stalled),
       .src_valid    (tb_valid),
       .sys_faults   (sys_faults),
       .snap_out     (snap_if)
+  );
+
+  // Cross-check and detector behind the ref copy. The secondary reads zero, so every pair's
+  // offset is pri_time less the latency.
+  wtb_ref_stat_if judge_stat ();
+  logic xc_band;
+  logic xc_excursion_tgl;
+
+  wtb_xcheck u_xcheck (
+      .clk                (clk_ref),
+      .rst_n              (rst_ref_n),
+      .cfg                (cfg_ref_if),
+      .snap_in            (snap_if),
+      .sec_time           ('0),
+      .tick_count         (k_q[TICK_CNT_W-1:0]),
+      .sec_valid          (1'b1),
+      .restart_tgl        (1'b0),
+      .selftest_valid     (1'b0),
+      .selftest_ready     (),
+      .selftest_above     (1'b0),
+      .selftest_negative  (1'b0),
+      .selftest_done      (),
+      .selftest_over      (),
+      .band_fault         (xc_band),
+      .missing_fault      (),
+      .excursion_tgl      (xc_excursion_tgl),
+      .offset             (),
+      .offset_valid       (),
+      .offset_tick        (),
+      .offset_on_secondary(),
+      .stat               (judge_stat)
+  );
+
+  wtb_detector u_detector (
+      .clk             (clk_ref),
+      .rst_n           (rst_ref_n),
+      .cfg             (cfg_ref_if),
+      .snap            (snap_if),
+      .tick_count      (k_q[SLOT_TICKS_LOG2+SLOT_IDX_W-1:0]),
+      .set_reload      (ref_set_reload),
+      .stat            (judge_stat),
+      .fault_fast      (),
+      .fault_slow      (),
+      .fault_phase     (),
+      .lost_sys        (),
+      .sys_reset       (),
+      .sys_reload      (),
+      .eval            (),
+      .first_fast_slot (),
+      .first_slow_slot (),
+      .first_phase_slot(),
+      .inj_valid       (1'b0),
+      .inj_ready       (),
+      .inj_check       (2'd0),
+      .inj_above       (1'b0),
+      .inj_negative    (1'b0),
+      .inj_done        (),
+      .inj_over        (),
+      .inj_under       ()
   );
 
   // Ref status values behind the window, fixed per run
@@ -533,6 +595,7 @@ module tb_regs #(
     fault_confirm = '0;
     slew_done = 1'b0;
     out_time = {$urandom(), $urandom(), $urandom()};
+    pri_time = '0;
     tb_valid = 1'b1;
     tb_status = tb_status_t'($urandom());
     fresh_status = $urandom();
@@ -574,6 +637,7 @@ module tb_regs #(
       "deferred_rollback": test_deferred_rollback();
       "missed_load": test_missed_load();
       "refwin_reset": test_refwin_reset();
+      "ref_reload": test_ref_reload();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

@@ -1794,3 +1794,135 @@ task automatic test_refwin_reset();
   wr_expect(R_REF_TIMEOUT, 32'd64, 1'b0, "ref timeout back to reset");
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
 endtask
+
+// Whether the detector holds the thresholds, windows and confirmation of set c
+function automatic bit detector_holds(cfg_t c);
+  return u_detector.set_q.expect_count == c.det_expect &&
+      int'(u_detector.set_q.fast_shift) == int'(c.det_fast_win) - 10 &&
+      int'(u_detector.set_q.slow_shift) == int'(c.det_slow_win) - 10 &&
+      u_detector.set_q.fast_on == c.det_fast_on && u_detector.set_q.fast_off == c.det_fast_off &&
+      u_detector.set_q.slow_on == c.det_slow_on && u_detector.set_q.slow_off == c.det_slow_off &&
+      u_detector.set_q.phase_on == c.det_phase_on && u_detector.set_q.phase_off == c.det_phase_off &&
+      u_detector.set_q.phase_leak == c.det_phase_leak && u_detector.set_q.fast_n == c.det_fast_n &&
+      u_detector.set_q.fast_m == c.det_fast_m && u_detector.set_q.slow_n == c.det_slow_n &&
+      u_detector.set_q.slow_m == c.det_slow_m && u_detector.set_q.phase_n == c.det_phase_n &&
+      u_detector.set_q.phase_m == c.det_phase_m;
+endfunction
+
+// Pairs and evaluations of the clk_ref cycles up to the given tick. A pair is counted in the
+// cycle its band is compared, and only when its snapshot arrived after the tick given as from.
+task automatic judge_until(input longint unsigned until_tick, input longint unsigned from_tick,
+                           input cfg_t c, input string what, output int pairs, output int evals);
+  pairs = 0;
+  evals = 0;
+  while (k_q < until_tick) begin
+    @(posedge clk_ref);
+    #1ps;
+    if (u_xcheck.pair_q && k_q > from_tick + 1) begin
+      pairs++;
+      check(u_xcheck.set_pair_q.band == c.xc_band, $sformatf(
+            "%s: pair at tick %0d judged against band 0x%08h", what, k_q,
+            u_xcheck.set_pair_q.band));
+    end
+    if (u_detector.stage3_q) begin
+      evals++;
+      check(detector_holds(c), $sformatf("%s: slot evaluated at tick %0d with another set", what,
+                                         k_q));
+    end
+  end
+endtask
+
+// A committed set with a 20 us band, its own detector thresholds and windows, and N and M of 1
+// judges everything after a ref-only reset. The pairs are 5 us apart, so a pair judged against
+// the reset band (500 ns) would be an excursion. After a clk_ref stall the copy takes the set
+// that the commit timeout applied when the first snapshot with ref_lost arrives.
+task automatic test_ref_reload();
+  localparam logic [31:0] WIDE_BAND = 32'd20_000 << 16;
+  localparam logic [31:0] NARROW_BAND = 32'd1_000 << 16;
+  cfg_t wide;
+  cfg_t narrow;
+  logic excursion_before;
+  int pairs;
+  int evals;
+  longint unsigned refresh_tick;
+  words_t before_stall;
+  logic [31:0] data;
+  bit err;
+
+  wide = test_set(12);
+  wide.xc_band = WIDE_BAND;
+  wide.xc_n = 4'd1;
+  wide.xc_m = 4'd1;
+  check(wide.det_fast_win != cfg_reset().det_fast_win && wide.det_fast_on != cfg_reset().det_fast_on
+        && wide.det_slow_n != cfg_reset().det_slow_n, "committed detector set differs from reset");
+  pri_time = time_t'(64'd5_000) << FRAC_W;
+  commit_and_wait(wide, "wide band");
+  wait_slots(1);
+  check(!xc_band, "no band fault at 5 us against 20 us");
+
+  for (int round = 0; round < 3; round++) begin
+    rst_ref_pin_n = 1'b0;
+    wait (tick_if.ref_in_reset);
+    wait_sys($urandom_range(10, 400));
+    rst_ref_pin_n = 1'b1;
+    @(posedge rst_ref_n);
+    excursion_before = xc_excursion_tgl;
+    check(same_words(cfg_ref_if.active, cfg_words(cfg_reset())), "reset set while in reset");
+    @(posedge clk_ref);
+    #1ps;
+    check(k_q == 1 && same_words(cfg_ref_if.active, model_active), $sformatf(
+          "round %0d: copy holds the committed set from tick %0d", round, k_q));
+    judge_until(SLOT_TICKS - 1, 0, wide, $sformatf("round %0d", round), pairs, evals);
+    check(pairs >= 50 && evals == 1, $sformatf(
+          "round %0d: %0d pairs and %0d evaluations judged before the first boundary", round,
+          pairs, evals));
+    check(xc_excursion_tgl == excursion_before && !xc_band, $sformatf(
+          "round %0d: no excursion and no band fault after the reset", round));
+    judge_until(SLOT_TICKS + 20, 0, wide, $sformatf("round %0d boundary", round), pairs, evals);
+  end
+
+  // Stall with a commit pending: the timeout applies a set with a 1 us band in clk_sys
+  narrow = wide;
+  narrow.xc_band = NARROW_BAND;
+  narrow.det_fast_on = wide.det_fast_on + 16'd7;
+  narrow.det_slow_win = 5'd14;
+  unlock();
+  wr_expect(R_COMMIT_TIMEOUT, 32'd200, 1'b0, "short commit timeout");
+  write_set(narrow);
+  @(posedge clk_ref);
+  while (k_q % SLOT_TICKS != 200) @(posedge clk_ref);
+  u_osc_ref.stop();
+  wait (lost_ref);
+  unlock();
+  commit_expect(1'b0, "commit while clk_ref is stalled");
+  wait_sys(300);
+  before_stall = model_active;
+  model_active = model_shadow;
+  check(same_words(cfg_sys.active, model_active), "timeout applied the narrow set");
+  u_osc_ref.start();
+  do begin
+    @(posedge clk_ref);
+    #1ps;
+  end while (!(snap_if.snap_valid && snap_if.snap.ref_lost));
+  refresh_tick = k_q;
+  check(same_words(cfg_ref_if.active, before_stall),
+        "wide set until the first snapshot with ref_lost");
+  @(posedge clk_ref);
+  #1ps;
+  check(same_words(cfg_ref_if.active, model_active) && k_q % SLOT_TICKS > 200, $sformatf(
+        "copy holds the applied set at tick %0d, before the next boundary", k_q));
+  judge_until((k_q / SLOT_TICKS + 1) * SLOT_TICKS + 20, refresh_tick, narrow, "after the stall",
+              pairs, evals);
+  check(pairs >= 40 && evals == 1, $sformatf(
+        "%0d pairs and %0d evaluations after the stall up to the next boundary", pairs, evals));
+  wait_slots(1);
+  rd(R_STATUS, data, err);
+  check(!data[4] && data[3:0] == CS_OK, $sformatf("commit loaded after the stall, STATUS 0x%03h",
+                                                  data));
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds the narrow set");
+  clear_sys_faults();
+  unlock();
+  wr_expect(R_COMMIT_TIMEOUT, 32'd1024, 1'b0, "commit timeout back to reset");
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  pri_time = '0;
+endtask

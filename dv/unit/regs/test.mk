@@ -3,14 +3,16 @@ REGS_RTL := rtl/wtb_pkg.sv rtl/wtb_apb_if.sv rtl/wtb_cfg_if.sv rtl/wtb_xfer_if.s
 	rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_code_sync.sv rtl/wtb_reset_sync.sv rtl/wtb_cpl_reg.sv \
 	rtl/wtb_cfg_sets.sv rtl/wtb_commit_ctrl.sv rtl/wtb_op_ctrl.sv rtl/wtb_ref_access.sv rtl/wtb_regs.sv \
 	rtl/wtb_ref_regs.sv rtl/wtb_cfg_ref.sv rtl/wtb_event_bridge.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv \
-	rtl/wtb_lost_ref.sv rtl/chk/wtb_event_bridge_chk.sv rtl/chk/wtb_regs_chk.sv rtl/chk/wtb_cfg_ref_chk.sv
+	rtl/wtb_lost_ref.sv rtl/wtb_regfile.sv rtl/wtb_xcheck.sv rtl/wtb_det_check.sv rtl/wtb_detector.sv \
+	rtl/chk/wtb_event_bridge_chk.sv rtl/chk/wtb_regs_chk.sv rtl/chk/wtb_cfg_ref_chk.sv \
+	rtl/chk/wtb_xcheck_chk.sv rtl/chk/wtb_det_check_chk.sv rtl/chk/wtb_detector_chk.sv
 REGS_SRCS := dv/common/wtb_osc.sv dv/common/wtb_seed_pkg.sv dv/unit/regs/tb_apb_port.sv dv/unit/regs/regs_tb_pkg.sv \
 	dv/unit/regs/tb_regs.sv
 
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
 	regs_missed_load regs_refwin_reset regs_commit_wait \
-	regs_grace_edges regs_deferred_rollback regs_offset_read
+	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -39,6 +41,7 @@ regs_commit_wait_ARGS  := +seed=26 +test=commit_wait
 regs_grace_edges_ARGS  := +seed=27 +test=grace_edges
 regs_deferred_rollback_ARGS := +seed=28 +test=deferred_rollback
 regs_offset_read_ARGS  := +seed=30 +test=offset_read
+regs_ref_reload_ARGS   := +seed=31 +test=ref_reload
 
 # Commit sequencing alone, driven cycle by cycle
 TESTS += regs_commit_ctrl

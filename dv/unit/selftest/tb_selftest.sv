@@ -66,6 +66,7 @@ module tb_selftest;
       .cfg             (cfg_if.dst),
       .snap            (snap_if.sink),
       .tick_count      (TICK_LOW_W'(k)),
+      .set_reload      (1'b0),
       .stat            (stat_if.det),
       .fault_fast      (det_fast),
       .fault_slow      (det_slow),
