@@ -268,3 +268,21 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        computing them behind it, and the setup-phase read path lost the set
        choice (RR-7). No stated latency changed.
      - ``make synth`` (both builds), figures in the README
+   * - RR-9
+     - A clk_ref reset in lockout on the secondary with a committed XC_BAND of
+       20 us. The secondary is reseeded from the held output and lags the
+       primary by about 5 us, and clk_ref judged the first usable pair against
+       the reset band of 500 ns, because it kept the reset set until its first
+       slot boundary. The excursion restarted the lockout. The detector and the
+       self-test also ran on the reset set for that slot, and after a stall a
+       set applied by the commit timeout reached clk_ref only at the next
+       boundary.
+     - Medium
+     - clk_ref reloads the clk_sys active set on the edge of tick 1 after its
+       reset, and after a stall when the first snapshot with the ref_lost flag
+       arrives. The detector takes a reloaded set for its next evaluation. So
+       clk_ref judges no pair, window or band with a set that clk_sys no
+       longer holds.
+     - regs_ref_reload (unit): three clk_ref resets with a 20 us band and pairs
+       5 us apart, then a stall over which the timeout applies a 1 us band;
+       detector_reload (unit); top_ref_reset, top_ref_stall, top_fo_both

@@ -526,9 +526,9 @@ usually does move it, through the cross-check. The secondary is seeded from the
 frozen output (see `Both sources distrusted`_), so it now lags the primary by
 about the length of the outage. When that lag exceeds the band, the first usable
 pair after the outage is a band excursion, and the controller returns from
-lockout or ready to holdover. After a clk_ref reset the band in force is the
-reset value of XC_BAND (500 ns) until the first slot boundary, as for the rest
-of the configuration (see `clk_ref reset alone`_). The re-phase that follows reloads the primary from
+lockout or ready to holdover. The band is that of the active set, also right
+after a clk_ref reset or stall, because clk_ref reloads the active set before it
+judges a pair (see `clk_ref reset alone`_ and `clk_ref stall`_). The re-phase that follows reloads the primary from
 the secondary, so the failback again finds both sources together. For example,
 with a band of 500 ns a clk_ref stall of 1,300 ns in lockout restarts the
 lockout, while a stall of 300 ns does not. The gate stays shut while clk_ref
@@ -727,6 +727,10 @@ still uses the old set. From then on:
 * a new DET_EXPECT applies from the slot that starts at S, and the fraction
   accumulator is kept
 * a new LOST_REF applies from the cycle in which clk_sys observes tick S.
+
+The reload of the active set after a clk_ref reset or stall is not tied to a
+slot boundary (see `Resets and lost clocks`_). The detector uses the reloaded
+set from its next evaluation on, whichever slot that evaluation belongs to.
 
 
 Discipline servo and holdover
@@ -1816,10 +1820,13 @@ cross-check histories, the servo with its trim history and integrator,
 SERVO_TRIM and REF_SCRATCH take their reset values. The servo restarts from a
 zero trim outside holdover and decides nothing before its first usable pair. The
 tick count restarts at zero and the secondary is unseeded until the first
-snapshot after the reset seeds it (see `Secondary timer`_). clk_ref runs with
-the reset configuration until its first slot boundary (tick 1,024), where it
-loads the clk_sys active set. The detector's first evaluations are excluded
-anyway.
+snapshot after the reset seeds it (see `Secondary timer`_). clk_ref holds the
+reset configuration only while it is in reset. On the edge of tick 1 it reloads
+the clk_sys active set, and every unit in clk_ref uses that set from tick 1 on.
+After a clk_ref reset, clk_ref therefore evaluates no pair, window or band until
+its copy of the active set has been reloaded, and the first evaluated pair is
+judged against the band of the active set. The reload is not announced in the
+bundle and starts no grace period.
 
 clk_sys does not declare clk_ref lost while it sees rst_ref_n asserted. It keeps
 its select and output offset, holds the interpolator until the secondary is
@@ -1844,6 +1851,18 @@ the secondary is reseeded from the first snapshot with the ref_lost flag.
 SYS_FAULT bit 0 and the clk_ref lost flag are set, and fault 1 reaches the fault
 unit when clk_ref runs again. Ref-window accesses keep failing until software
 clears SYS_FAULT bit 0.
+
+clk_ref reloads the clk_sys active set when that first snapshot with the
+ref_lost flag arrives, and uses the reloaded set from the next cycle on. A set
+that the commit timeout applied during the stall is therefore in force in
+clk_ref from there, well before the commit itself loads at a slot boundary.
+Every pair whose snapshot arrives after that one, and every slot that contains
+the stall or follows it, is judged with the reloaded set. The pair of the
+ref_lost snapshot itself is not usable, because it carries the span flag. Only
+work that belongs to the time before the stall can come between the restart and
+the reload: a pair whose snapshot was taken before the stall but read after it,
+and the evaluation of a slot that ended fewer than 12 ticks before the stall. Both
+are judged with the set of before the stall.
 
 clk_sys stall
 -------------
@@ -1939,6 +1958,9 @@ Where two requests meet on one register or resource, the outcome is fixed.
      - The rollback wins, and the timeout fires one cycle later
    * - A commit timeout and the commit's own load in one clk_sys cycle
      - The load applies the commit, and no timeout fires
+   * - The reload after a clk_ref stall and a commit or rollback load at the same clk_ref edge
+     - The commit or rollback loads, and it stands for the reload, because clk_sys takes the
+       same set at that tick
    * - A ref-window access and a clk_ref reset or loss during the wait
      - The access ends with PSLVERR at once
    * - clk_sys stopped over the tick that announces a set load
@@ -2222,12 +2244,15 @@ nothing on clk_sys changes a round.
 * A clk_ref stall stops the self-test with its clock, and it continues where it
   was, with the same count, when clk_ref runs again.
 * A clk_ref reset clears the count, the sign, both round counts and both fault
-  levels. The reset set (enabled, P = 4) is used until the load at tick 1,024.
+  levels. The active set reloaded at tick 1 is used from then on.
 * Holdover, failover and re-phase do not affect the rounds, and a round does not
   affect them.
-* Commit, rollback and reload loads happen at position 0, never during a round.
-  Their new period and enable are used from position 512 of the same slot, and
-  their thresholds as described above.
+* Commit and rollback loads and the reload after a clk_sys reset happen at
+  position 0, never during a round. Their new period and enable are used from
+  position 512 of the same slot, and their thresholds as described above. The
+  reload after a clk_ref stall comes a few ticks after a snapshot tick and can
+  fall in a round. Each injection is then formed from the thresholds in force in
+  its own cycle, so every answer stays correct.
 
 A commit is refused with CS_BAD_THRESH when SELFTEST_CTRL has the enable set and
 a period of zero (see `Configuration commit`_).

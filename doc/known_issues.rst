@@ -233,16 +233,23 @@ These behaviours are known and are not covered by a failing test.
        the block, and running the output on it would let a bad clk_sys move the time while
        nothing can check it. The loss equals the length of the reset, tb_valid is low
        throughout, and the output neither steps back nor jumps. On the primary the output
-       runs on and nothing is lost.
-   * - Band after a clk_ref reset
-     - After a clk_ref reset the cross-check judges pairs against the band of the reset set
-       until clk_ref loads the active set at its first slot boundary, where our plan had
-       clk_ref reload the active set before its first evaluation. With the output on the
-       secondary, the secondary is reseeded from the held output and lags the primary by
-       about the reset, so a lag above the reset band (500 ns) is a band excursion that
-       restarts the lockout even where the committed band is wider (top_fo_both). This errs
-       on the side of staying on the secondary. It was found at the end of this release and
-       not changed.
+       runs on and nothing is lost. clk_ref judges the lag of the reseeded secondary against
+       the committed band, because it reloads the active set at tick 1, so a lag inside that
+       band does not restart the lockout.
+   * - Set reload after a clk_ref reset or stall
+     - clk_ref reloads the clk_sys active set on the edge of tick 1 after its reset, and after a
+       stall when the first snapshot with the ref_lost flag arrives, so the band of the reset
+       set no longer judges pairs after a clk_ref reset (``make test-regs_ref_reload``,
+       ``make test-detector_reload``). Two limits remain. The reload after a reset takes the
+       active bus at the third clk_ref edge after rst_ref_n rises, while the commit timeout may
+       write that bus until clk_sys has seen the pin rise, up to three clk_sys cycles later.
+       With the crossing paths constrained to one clk_ref period, the bus has settled in time
+       only while clk_sys runs above about 150 MHz. A copy torn there is not caught by the
+       integrity check, because both of its halves take the same word, and it lasts until the
+       pending commit loads at tick 1,024 (the timeout fires only with a commit pending). After
+       a stall, a pair taken before the stall but read after it, and the evaluation of a slot
+       that ended fewer than 12 ticks before the stall, are still judged with the set of before
+       the stall, because clk_ref learns of its own stall only from the ref_lost snapshot.
    * - Short resets
      - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
        keeps the old committed set while clk_sys returns to the reset set. The specification

@@ -424,6 +424,9 @@ xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored an
 detector_directed        Fraction accumulator, clk_ref stall, lost clk_sys, span,
                          reconfiguration, fault set and clear, 3,000 self-test
                          injections with thresholds loaded in between
+detector_reload          A set reloaded on the first edge after a clk_ref reset judges
+                         the first evaluation, and sets reloaded between boundaries (as
+                         after a stall) judge the next one, against the model
 detector_targets         Detection targets and false alarms with modelled oscillators
 lost_ref                 Lost clk_ref limit and the ref reset exception
 selftest                 Round schedule at the reset period, every slot and random
@@ -480,6 +483,11 @@ regs_grace_edges         Confirmations in the last cycle of a slot, in the last 
                          the grace period and in the first cycle after it
 regs_refwin_reset        A ref-window read cut by a clk_ref reset at each of 41 cycles,
                          seen by clk_sys and hidden from it (RR-6)
+regs_ref_reload          Cross-check and detector behind the ref copy: after three clk_ref
+                         resets with a 20 us band and pairs 5 us apart, every pair and slot
+                         before the first boundary is judged with the committed set, and
+                         after a stall the set applied by the timeout judges from the
+                         first snapshot with ref_lost (RR-9)
 servo_lock               Phase error after 64 slots at +50 ppm
 servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
