@@ -122,7 +122,8 @@ module wtb_cfg_ref
   logic reload_due_q;
   logic refresh;
 
-  assign refresh = reset_reload_q || (snap.snap_valid && snap.snap.ref_lost);
+  // No load is presented while the copy is held in reset, so none is seen at the release edge
+  assign refresh = (reset_reload_q && rst_n) || (snap.snap_valid && snap.snap.ref_lost);
 
   assign do_reload = (refresh || (slot_next && reload_due_q)) && !do_commit && !do_rollback;
   assign load_we = do_rollback || do_commit || do_reload;
