@@ -60,6 +60,10 @@ CI.
        lockout and ready. The model needs the excursion added before the test can pass.
        The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
        later rounds, after the model had carried on from its own state.
+       Run again after the set reload (seed 164), the second simulator reports six errors of
+       the same kind: four moves from lockout or ready to holdover after an outage that the
+       model does not predict, and two re-phase timings that follow from them. This test
+       commits no band, so the reload changes nothing in it.
    * - top_fo_both
      - In round 3 (seed 163, a clk_ref reset of 3,058 ns in lockout after a manual switch, band
        of 20 us) the design returns from lockout to holdover after the reset. A probe on a copy
@@ -87,6 +91,16 @@ CI.
        clk_ref has left reset. The same proof with clk_sys at least as fast as clk_ref
        (event_resets) is described in the verification plan.
 
+     - In round 3 (seed 163, a clk_ref reset in lockout after a manual switch, band of 20 us)
+       the design returned from lockout to holdover, because clk_ref judged the first usable
+       pair, a lag of about 5 us, against the reset band of 500 ns. clk_ref now reloads the
+       active set at tick 1 after its reset (RR-9), and the test passes in the second simulator
+       on this tree (round 3 with a reset of 2,925 ns). In Verilator it passed on the tree
+       just before the last change, which only keeps the reload from being presented during the
+       reset and changes no state in a two-state run. It stays listed until both simulators
+       have passed on the same tree. The failover model still assumes the reset configuration
+       in clk_ref until tick 1,024 (its live request ignores fault_in until then), which no
+       longer holds and needs to change with the model's cross-check.
 
 Checks not run
 ==============
@@ -258,16 +272,23 @@ These behaviours are known and are not covered by a failing test.
        the block, and running the output on it would let a bad clk_sys move the time while
        nothing can check it. The loss equals the length of the reset, tb_valid is low
        throughout, and the output neither steps back nor jumps. On the primary the output
-       runs on and nothing is lost.
-   * - Band after a clk_ref reset
-     - After a clk_ref reset the cross-check judges pairs against the band of the reset set
-       until clk_ref loads the active set at its first slot boundary, where our plan had
-       clk_ref reload the active set before its first evaluation. With the output on the
-       secondary, the secondary is reseeded from the held output and lags the primary by
-       about the reset, so a lag above the reset band (500 ns) is a band excursion that
-       restarts the lockout even where the committed band is wider (top_fo_both). This errs
-       on the side of staying on the secondary. It was found at the end of this release and
-       not changed.
+       runs on and nothing is lost. clk_ref judges the lag of the reseeded secondary against
+       the committed band, because it reloads the active set at tick 1, so a lag inside that
+       band does not restart the lockout.
+   * - Set reload after a clk_ref reset or stall
+     - clk_ref reloads the clk_sys active set on the edge of tick 1 after its reset, and after a
+       stall when the first snapshot with the ref_lost flag arrives, so the band of the reset
+       set no longer judges pairs after a clk_ref reset (``make test-regs_ref_reload``,
+       ``make test-detector_reload``). Two limits remain. The reload after a reset takes the
+       active bus at the third clk_ref edge after rst_ref_n rises, while the commit timeout may
+       write that bus until clk_sys has seen the pin rise, up to three clk_sys cycles later.
+       With the crossing paths constrained to one clk_ref period, the bus has settled in time
+       only while clk_sys runs above about 150 MHz. A copy torn there is not caught by the
+       integrity check, because both of its halves take the same word, and it lasts until the
+       pending commit loads at tick 1,024 (the timeout fires only with a commit pending). After
+       a stall, a pair taken before the stall but read after it, and the evaluation of a slot
+       that ended fewer than 12 ticks before the stall, are still judged with the set of before
+       the stall, because clk_ref learns of its own stall only from the ref_lost snapshot.
    * - Short resets
      - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
        keeps the old committed set while clk_sys returns to the reset set. The specification
