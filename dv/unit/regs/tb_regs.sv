@@ -219,6 +219,7 @@ module tb_regs #(
       .rst_ref_n    (rst_ref_n),
       .clk_sys      (clk_sys),
       .rst_sys_n    (rst_sys_n),
+      .rst_sys_pin_n(rst_sys_pin_n),
       .rst_ref_pin_n(rst_ref_pin_n),
       .bundle_next  (bundle_next),
       .tick_num_next(k_q[TICK_CNT_W-1:0] + 1'b1),
