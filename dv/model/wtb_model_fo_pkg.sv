@@ -34,6 +34,23 @@ package wtb_model_fo_pkg;
   localparam int TICK_CYCLES_MAX = 8;
   // both_bad and tb_valid are checked only this far from the edges of a clk_ref outage
   localparam int OUTAGE_SETTLE_CYCLES = 40;
+  // After a clk_ref reset the pairs of ticks 16 and 32 are not usable, so the first usable pair is
+  // that of tick 48. The cross-check takes a stall like a reset, so there the third snapshot
+  // after clk_ref restarts gives the first usable pair.
+  localparam int FIRST_USABLE_RESET_TICK = 48;
+  localparam int FIRST_USABLE_STALL_SNAPSHOT = 3;
+  localparam int RESEED_RESET_TICK = 16;
+  // The pair's excursion reaches the controller in the bundle of a later tick, at the latest
+  // before the next pair's could.
+  localparam int EXCURSION_TICKS = 16;
+  // The lag is known to a cycle at both ends, to the phase of the pairs before the outage, and to
+  // one tick where clk_sys missed the last tick before a reset.
+  localparam real LAG_MARGIN_NS = 30.0;
+  // After an excursion the re-phase comes at the next observed tick. The specification gives the
+  // latency of neither the excursion nor its holdover, so lockout must only follow the holdover
+  // that tb_status shows within two ticks and the settle state.
+  localparam int CHAIN_FIRST = 1;
+  localparam int CHAIN_LAST = 2 * TICK_CYCLES_MAX + SETTLE_LAST + 2 * SLACK;
 
   typedef enum int {
     CTL_PRIMARY,
@@ -56,6 +73,8 @@ package wtb_model_fo_pkg;
     MOVE_LOCKOUT_TO_READY,
     MOVE_LOCKOUT_TO_HOLDOVER,
     MOVE_READY_TO_HOLDOVER,
+    MOVE_LOCKOUT_EXCURSION,
+    MOVE_READY_EXCURSION,
     MOVE_READY_TO_PRIMARY,
     MOVE_HELD_OVER_OUTAGE,
     MOVE_RESET_IN_PRIMARY,
@@ -95,6 +114,8 @@ package wtb_model_fo_pkg;
     longint  first;
     longint  last;
     string   cause;
+    // the window is counted from the cycle that showed the move before it
+    bit      chained;
   } expect_t;
 
   // One reading of the controller. Where the specification leaves an order open, the model keeps
@@ -110,6 +131,11 @@ package wtb_model_fo_pkg;
     int         hold_left;
     // this reading takes the bundle of the current slot tick as not yet valid
     bit         bundle_invalid;
+    // the output was on the secondary at a clk_ref outage and no re-phase has followed
+    bit         lag_armed;
+    // the next lockout follows a re-phase after a band excursion
+    bit         chain_lockout;
+    longint     rephased_tick;
     fo_state_e      shown;
     fo_state_e      last_view;
     expect_t    pending[$];
@@ -128,6 +154,9 @@ package wtb_model_fo_pkg;
       held_request = 1'b0;
       hold_left = 0;
       bundle_invalid = 1'b0;
+      lag_armed = 1'b0;
+      chain_lockout = 1'b0;
+      rephased_tick = -1;
       shown = FO_PRIMARY;
       last_view = FO_PRIMARY;
       pending.delete();
@@ -144,6 +173,9 @@ package wtb_model_fo_pkg;
       other.held_request = held_request;
       other.hold_left = hold_left;
       other.bundle_invalid = bundle_invalid;
+      other.lag_armed = lag_armed;
+      other.chain_lockout = chain_lockout;
+      other.rephased_tick = rephased_tick;
       other.shown = shown;
       other.last_view = last_view;
       other.pending = pending;
@@ -155,6 +187,7 @@ package wtb_model_fo_pkg;
       if (state != other.state || low_slots != other.low_slots || lockout_count != other.lockout_count ||
           rephase_tick != other.rephase_tick || hold_active != other.hold_active ||
           held_request != other.held_request || hold_left != other.hold_left || shown != other.shown ||
+          lag_armed != other.lag_armed || chain_lockout != other.chain_lockout ||
           last_view != other.last_view || pending.size() != other.pending.size())
         return 1'b0;
       foreach (pending[i])
@@ -176,6 +209,7 @@ package wtb_model_fo_pkg;
       item.origin = origin;
       item.base = base;
       item.cause = cause;
+      item.chained = 1'b0;
       case (origin)
         FROM_TICK: begin
           item.first = base + TICK_FIRST;
@@ -196,6 +230,13 @@ package wtb_model_fo_pkg;
       endcase
       item.last += extra;
       pending.push_back(item);
+    endfunction
+
+    // The lockout after the re-phase of an excursion, timed from the holdover that tb_status shows
+    function void chain_last_move();
+      if (pending.size() == 0 || pending[$].view != FO_LOCKOUT) return;
+      pending[$].chained = 1'b1;
+      pending[$].first = pending[$].base;
     endfunction
   endclass
 
@@ -245,6 +286,15 @@ package wtb_model_fo_pkg;
     longint mismatch_cycles;
     longint mismatch_outage;
 
+    // the last tick before the present clk_ref outage, and the first usable pair after it
+    longint outage_tick;
+    longint outage_edge;
+    bit     outage_reset;
+    longint usable_tick;
+    int     excursions;
+    int     excursions_open;
+    int     lags_judged;
+
     covergroup cg_fo_model with function sample (fo_move_e move);
       cp_move : coverpoint move;
     endgroup
@@ -264,6 +314,13 @@ package wtb_model_fo_pkg;
       outages = 0;
       mismatch_cycles = 0;
       mismatch_outage = -2;
+      outage_tick = -1;
+      outage_edge = -1;
+      outage_reset = 1'b0;
+      usable_tick = -1;
+      excursions = 0;
+      excursions_open = 0;
+      lags_judged = 0;
       trace = $test$plusargs("fo_trace");
       last_edge_cycle = -1;
       last_tick = 0;
@@ -375,7 +432,66 @@ package wtb_model_fo_pkg;
         for (int i = count; i < candidates.size(); i++) candidates[i].bundle_invalid = 1'b1;
       end
       foreach (candidates[i]) observe_tick(candidates[i], tick, request);
+      if (tick == usable_tick) judge_lag(tick);
       merge_candidates();
+    endfunction
+
+    // The first usable pair after a clk_ref outage on the secondary. The secondary was seeded from
+    // the held source time, the clamp of the last tick before the outage, so the pair's offset is
+    // the primary's advance since that tick less the secondary's.
+    function void judge_lag(longint tick);
+      real    pri_ns;
+      real    sec_ns;
+      real    lag_ns;
+      real    band;
+      longint sec_ticks;
+      bit     armed;
+      usable_tick = -1;
+      armed = 1'b0;
+      foreach (candidates[i]) armed |= candidates[i].lag_armed;
+      if (!armed) return;
+      sec_ticks = outage_reset ? tick - RESEED_RESET_TICK + 1 : tick - outage_tick;
+      pri_ns = real'(cycle - outage_edge) * time_to_ns(96'(model.pri_inc()));
+      sec_ns = real'(sec_ticks) * time_to_ns(96'(model.sec_inc()));
+      lag_ns = pri_ns - sec_ns;
+      band = model.band_ns();
+      lags_judged++;
+      note($sformatf("pair at tick %0d after the outage lags by %.1f ns, band %.1f ns", tick, lag_ns, band));
+      if (lag_ns < band - LAG_MARGIN_NS && lag_ns > -band + LAG_MARGIN_NS) begin
+        foreach (candidates[i]) candidates[i].lag_armed = 1'b0;
+        return;
+      end
+      if (lag_ns <= band + LAG_MARGIN_NS && lag_ns >= -band - LAG_MARGIN_NS) begin
+        int count;
+        count = candidates.size();
+        fork_all($sformatf("lag of %.1f ns at a band of %.1f ns", lag_ns, band));
+        for (int i = 0; i < count; i++) candidates[i].lag_armed = 1'b0;
+        excursions_open++;
+      end
+      if (slot_within(tick, EXCURSION_TICKS + 1))
+        fail($sformatf("band excursion of tick %0d near a slot tick, which the test must avoid", tick));
+      foreach (candidates[i]) begin
+        wtb_fo_candidate c;
+        c = candidates[i];
+        if (!c.lag_armed) continue;
+        c.lag_armed = 1'b0;
+        if (c.state != CTL_LOCKOUT && c.state != CTL_READY) continue;
+        if (i == 0) begin
+          excursions++;
+          count_move(c.state == CTL_LOCKOUT ? MOVE_LOCKOUT_EXCURSION : MOVE_READY_EXCURSION);
+        end
+        c.move_to(CTL_HOLDOVER, FROM_TICK, cycle, longint'(EXCURSION_TICKS) * TICK_CYCLES_MAX,
+                  $sformatf("band excursion of %.1f ns at tick %0d", lag_ns, tick));
+        if (c.low_slots >= 2) begin
+          c.state = CTL_REPHASE;
+          c.rephase_tick = tick;
+          c.chain_lockout = 1'b1;
+        end
+      end
+    endfunction
+
+    function bit slot_within(longint tick, int ticks);
+      return (tick % SLOT_TICKS) + ticks >= SLOT_TICKS;
     endfunction
 
     // Readings that have come to the same state are one
@@ -435,12 +551,7 @@ package wtb_model_fo_pkg;
           if (tick > c.rephase_tick && tick >= valid_min_tick) begin
             longint late;
             late = (tick < valid_from_tick) ? longint'(valid_from_tick - tick) * TICK_CYCLES_MAX : 0;
-            c.lockout_count = 0;
-            c.move_to(CTL_LOCKOUT, FROM_SETTLE, edge_time, late, $sformatf("re-phase at tick %0d and settle", tick));
-            if (c == candidates[0]) begin
-              count_move(MOVE_REPHASE_TO_SETTLE);
-              count_move(MOVE_SETTLE_TO_LOCKOUT);
-            end
+            rephase_at(c, tick, edge_time, late);
           end
         end
         CTL_LOCKOUT: begin
@@ -476,6 +587,25 @@ package wtb_model_fo_pkg;
           if (!request) try_gate(c, FROM_TICK, edge_time, $sformatf("gate opens at the end of the hold at tick %0d", tick));
         end
       end
+    endfunction
+
+    // The re-phase loads the primary from the secondary, which also ends any lag after an outage
+    function void rephase_at(wtb_fo_candidate c, longint tick, longint edge_time, longint late);
+      c.lockout_count = 0;
+      c.lag_armed = 1'b0;
+      c.rephased_tick = tick;
+      c.move_to(CTL_LOCKOUT, FROM_SETTLE, edge_time, late, $sformatf("re-phase at tick %0d and settle", tick));
+      if (c.chain_lockout) c.chain_last_move();
+      c.chain_lockout = 1'b0;
+      if (c == candidates[0]) begin
+        count_move(MOVE_REPHASE_TO_SETTLE);
+        count_move(MOVE_SETTLE_TO_LOCKOUT);
+      end
+    endfunction
+
+    // The last tick edge is so close that clk_sys may observe it only after this cycle
+    function bit last_tick_unobserved(longint from_cycle);
+      return last_edge_cycle >= 0 && last_edge_cycle + OBSERVE_LAST + SLACK >= from_cycle;
     endfunction
 
     function void back_to_holdover(wtb_fo_candidate c, longint edge_time, longint tick, fo_move_e move);
@@ -515,6 +645,21 @@ package wtb_model_fo_pkg;
           try_gate(c, origin, base, from_load ? "load of sel_primary opens the gate" : "switch to the primary opens the gate");
         end
       end
+      // A switch that comes between a tick's clk_ref edge and its observation is re-phased at that
+      // tick in one reading and at the next in the other.
+      if (secondary && !from_load && last_tick_unobserved(base + 2) && last_tick >= valid_min_tick) begin
+        bit waiting;
+        waiting = 1'b0;
+        foreach (candidates[i]) waiting |= candidates[i].state == CTL_REPHASE && candidates[i].rephase_tick == last_tick;
+        if (waiting) begin
+          int count;
+          count = candidates.size();
+          fork_all($sformatf("tick %0d observed after the switch", last_tick));
+          for (int i = count; i < candidates.size(); i++)
+            if (candidates[i].state == CTL_REPHASE && candidates[i].rephase_tick == last_tick)
+              rephase_at(candidates[i], last_tick, edge_reference(last_tick), 0);
+        end
+      end
     endfunction
 
     // A clk_sys fault with the failover reaction, whose level rose in this cycle
@@ -551,6 +696,10 @@ package wtb_model_fo_pkg;
       outage_seen = 1'b1;
       outages++;
       outage_begin_cycle = cycle;
+      outage_tick = last_tick;
+      outage_edge = last_edge_cycle;
+      outage_reset = reset;
+      usable_tick = -1;
       case (candidates[0].state)
         CTL_PRIMARY: move = reset ? MOVE_RESET_IN_PRIMARY : MOVE_STALL_IN_PRIMARY;
         CTL_HOLDOVER: move = reset ? MOVE_RESET_IN_HOLDOVER : MOVE_STALL_IN_HOLDOVER;
@@ -561,6 +710,14 @@ package wtb_model_fo_pkg;
       count_move(move);
       note($sformatf("clk_ref %s in state %s, request %0d", reset ? "reset" : "declared lost",
                      candidates[0].state.name(), bundle_request));
+      // A reset right after a tick's clk_ref edge can return the count to zero before clk_sys
+      // observes the tick, so a re-phase at that tick may not have happened.
+      if (reset && last_tick_unobserved(cycle) && rephased_at_last_tick()) begin
+        int count;
+        count = candidates.size();
+        fork_all($sformatf("tick %0d lost to the reset", last_tick));
+        for (int i = count; i < candidates.size(); i++) undo_rephase(candidates[i]);
+      end
       // the request of the last observed bundle is kept over the outage
       foreach (candidates[i]) begin
         wtb_fo_candidate c;
@@ -568,6 +725,7 @@ package wtb_model_fo_pkg;
         c.held_request = bundle_request || (c.hold_active && c.held_request);
         c.hold_active = 1'b1;
         c.hold_left = hold_slots();
+        c.lag_armed = c.state != CTL_PRIMARY;
         if (c.held_request && i == 0) count_move(MOVE_HELD_OVER_OUTAGE);
         // the tick count restarts after a reset, so any later valid tick ends the re-phase
         if (reset && c.state == CTL_REPHASE) c.rephase_tick = -1;
@@ -580,6 +738,21 @@ package wtb_model_fo_pkg;
         fork_all("count back at zero");
         for (int i = count; i < candidates.size(); i++) zero_slot_tick(candidates[i]);
       end
+    endfunction
+
+    function bit rephased_at_last_tick();
+      foreach (candidates[i])
+        if (candidates[i].state == CTL_LOCKOUT && candidates[i].rephased_tick == last_tick) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void undo_rephase(wtb_fo_candidate c);
+      if (c.state != CTL_LOCKOUT || c.rephased_tick != last_tick) return;
+      if (c.pending.size() > 0 && c.pending[$].view == FO_LOCKOUT) void'(c.pending.pop_back());
+      c.state = CTL_REPHASE;
+      c.rephase_tick = -1;
+      c.rephased_tick = -1;
+      c.last_view = FO_HOLDOVER;
     endfunction
 
     function bit zero_tick_matters();
@@ -612,6 +785,7 @@ package wtb_model_fo_pkg;
       if (!ref_in_reset && !ref_declared) begin
         outage_seen = 1'b0;
         outage_end_cycle = cycle;
+        usable_tick = outage_reset ? FIRST_USABLE_RESET_TICK : (outage_tick / 16 + FIRST_USABLE_STALL_SNAPSHOT) * 16;
       end
       foreach (candidates[i]) candidates[i].hold_left = hold_slots();
     endfunction
@@ -705,6 +879,11 @@ package wtb_model_fo_pkg;
           note_latency(c.pending[i], view);
           for (int j = 0; j <= i; j++) void'(c.pending.pop_front());
           c.shown = view;
+          if (c.pending.size() > 0 && c.pending[0].chained) begin
+            c.pending[0].first = cycle + CHAIN_FIRST;
+            c.pending[0].last = cycle + CHAIN_LAST;
+            c.pending[0].base = cycle;
+          end
           return "";
         end
       end
@@ -757,6 +936,8 @@ package wtb_model_fo_pkg;
       $display("failover model: %0d checks, %0d errors, %0d forks, %0d readings dropped, %0d outages, %0d both_bad checks",
                checks, errors, forks, dropped, outages, both_bad_checks);
       $display("failover model moves:%s", line);
+      $display("failover model: %0d pairs judged for the lag after an outage, %0d band excursions, %0d open",
+               lags_judged, excursions, excursions_open);
       if (mismatch_cycles > 0) $display("failover model: both_bad or tb_valid wrong in %0d cycles", mismatch_cycles);
       foreach (latency_min[o])
         $display("failover model: moves from %s shown %0d to %0d cycles after their origin", o.name(),

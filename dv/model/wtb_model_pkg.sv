@@ -984,6 +984,10 @@ package wtb_model_pkg;
       return {active[cfg_index(A_PRI_INC_HI)][7:0], active[cfg_index(A_PRI_INC_LO)]};
     endfunction
 
+    function logic [39:0] sec_inc();
+      return {active[cfg_index(A_SEC_INC_HI)][7:0], active[cfg_index(A_SEC_INC_LO)]};
+    endfunction
+
     function logic [95:0] pri_slew_step();
       return slew_step_of(pri_inc(), active[cfg_index(A_SLEW_RATE)][10:0]);
     endfunction
