@@ -488,6 +488,7 @@ module tb_top;
   `include "tb_top_servo_tests.svh"
   `include "tb_top_time_tests.svh"
   `include "tb_top_fo_tests.svh"
+  `include "tb_top_fresh_late_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -19,6 +19,8 @@ bit          fresh_rises_open[FRESH_CHANNELS];
 // rises that may come on top: a passing event seen just before its late limit is judged a few
 // cycles later, and the late check may fire in between
 int          fresh_rises_extra[FRESH_CHANNELS];
+// output time of every certain rise, the late limit for a late alarm and the event otherwise
+longint      fresh_rise_ns[FRESH_CHANNELS][$];
 
 function automatic longint out_ns(longint at_edge);
   logic [95:0] value;
@@ -79,8 +81,12 @@ endtask
 function automatic void fresh_note(int c, bit alarm_before, fresh_verdict_t verdict);
   if (verdict.interval_open && !fresh_rises_open[c])
     $display("channel %0d: judgement at %0d ns open, its log entries are not counted", c, now_ns());
-  if (verdict.interval_open) fresh_rises_open[c] = 1'b1;
-  else if (verdict.alarm && !alarm_before) fresh_rises[c]++;
+  if (verdict.interval_open) begin
+    fresh_rises_open[c] = 1'b1;
+  end else if (verdict.alarm && !alarm_before) begin
+    fresh_rises[c]++;
+    fresh_rise_ns[c].push_back(fm.channel[c].event_ns);
+  end
 endfunction
 
 // One event on the toggle of channel c: sequence and CRC two cycles ahead, held for eight after
@@ -123,9 +129,14 @@ endtask
 // Late alarms rise while no event comes
 function automatic void fresh_advance_channel(int c, longint at_ns);
   bit alarm_before;
+  longint due_ns;
   alarm_before = fm.channel[c].alarm;
+  due_ns = fm.channel[c].late_due_ns();
   fm.channel[c].advance(at_ns);
-  if (fm.channel[c].alarm && !alarm_before) fresh_rises[c]++;
+  if (fm.channel[c].alarm && !alarm_before) begin
+    fresh_rises[c]++;
+    fresh_rise_ns[c].push_back(due_ns + 1);
+  end
 endfunction
 
 function automatic void fresh_advance(longint at_ns);
@@ -211,6 +222,7 @@ task automatic fresh_setup();
   fm = new(EN_FRESH);
   agent.unlock();
   foreach (fresh_rises[c]) begin
+    fresh_rise_ns[c].delete();
     fresh_rises[c] = 0;
     fresh_rises_extra[c] = 0;
     fresh_rises_open[c] = 1'b0;
@@ -1059,6 +1071,7 @@ task automatic run_optv_test(input string name, output bit known);
     "fresh_timebase": test_fresh_timebase();
     "fresh_resets": test_fresh_resets();
     "fresh_failover": test_fresh_failover();
+    "fresh_late_loosen": test_fresh_late_loosen();
     "opt_minimal": test_opt_minimal();
     "selftest_rule": test_selftest_rule();
     "cov_held": test_cov_held();

@@ -130,6 +130,36 @@ package wtb_top_fresh_pkg;
     endfunction
   endclass
 
+  // One slot of the late-loosen test, per channel: how many cycles before the load that loosens
+  // FRESH_MAX the interval goes late (negative: after it), by how much the load loosens, and how
+  // long after the later of the two the closing event comes. The kind of each delay is drawn
+  // outside the solver, because it spreads dist weights unevenly.
+  class late_loosen_round;
+    int unsigned      kind[8];
+    rand int          delay[8];
+    rand int unsigned loosen_ns[8];
+    rand int unsigned close_after[8];
+
+    constraint c_delay {
+      foreach (delay[c]) {
+        kind[c] == 0 -> delay[c] inside {[-8 : -1]};
+        kind[c] == 1 -> delay[c] inside {[0 : 6]};
+        kind[c] == 2 -> delay[c] inside {[7 : 60]};
+        kind[c] == 3 -> delay[c] inside {[61 : 900]};
+      }
+    }
+    constraint c_loosen {foreach (loosen_ns[c]) loosen_ns[c] inside {[200 : 500]};}
+    constraint c_close {foreach (close_after[c]) close_after[c] inside {[12 : 160]};}
+
+    function void draw_kinds();
+      foreach (kind[c]) begin
+        int unsigned roll;
+        roll = $urandom_range(99);
+        kind[c] = (roll < 15) ? 0 : (roll < 65) ? 1 : (roll < 82) ? 2 : 3;
+      end
+    endfunction
+  endclass
+
   // A channel's frames from a timing source and a content source
   function automatic void merge_frames(vsync_source timing, crc_source content, ref fresh_frame_t frames[$]);
     int count;
