@@ -65,26 +65,30 @@ CI.
        where one step is dropped by a clk_ref reset before its apply tick and the next is
        accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
        reset. Whether the model or the design is wrong is open.
-   * - top_fo_refreset
-     - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
-       the frozen output and lags the primary by about the outage. Where that lag exceeds the
-       band (500 ns here), the first usable pair is a band excursion and the controller returns
-       to holdover, as the specification now states. The failover model has no cross-check and
-       does not predict this move, so it fails in the rounds with an outage in re-phase,
-       lockout and ready. The model needs the excursion added before the test can pass.
-       The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
-       later rounds, after the model had carried on from its own state.
-   * - top_fo_both
-     - In round 3 (seed 163, a clk_ref reset of 3,058 ns in lockout after a manual switch, band
-       of 20 us) the design returns from lockout to holdover after the reset. A probe on a copy
-       of the design showed a band excursion of the first usable pair, about 5.2 us, judged
-       against the reset band of 500 ns, because clk_ref keeps its reset set until the first
-       slot boundary after the reset. The specification now states this (Failover, clk_ref
-       outages), and the failover model does not follow it yet. The other rounds pass. Note
-       that our plan had clk_ref reload the active set before its first evaluation, so the
-       band of the reset set judging pairs after a clk_ref reset is itself listed under the
-       weaknesses below.
-
+   * - top_fresh_late_loosen
+     - The top-level form of fresh_late_loosen, with each load placed to the cycle from the
+       clk_ref edge of its slot boundary. On seed 221 in Verilator, four of the 42 intervals
+       that went late 2 to 6 cycles before a looser FRESH_MAX came into force raised no alarm,
+       at delays of 2 and 3 cycles (channels 2, 5, 6 and 2 again). For example, channel 5
+       (heartbeats, FRESH_MAX 3,503 ns) goes late in cycle 73,815, and a commit raises
+       FRESH_MAX to 3,884 ns in force from cycle 73,817 (boundary tick 10,240). The
+       specification makes the interval late in cycle 73,815, so FRESH_STATUS bit 5 must be set
+       when it is read 10 cycles after the load, and fault 21 must be logged once near the late
+       limit. The bit reads 0, and the only entry of fault 21 comes about 500 ns later. The
+       second simulator on the same seed shows three misses of the same kind (its random
+       stream differs). The intervals late 7 cycles or more before the load, 39 of them, were
+       all alarmed. The test is to pass once the fix of the freshness monitors is in.
+   * - top_fo_refreset, top_fo_both, top_fo_predict, top_fo_flap (second simulator)
+     - With the reload of the active set after a clk_ref reset merged, the failover model and
+       the design agree in all four tests in both simulators, and each prints its TEST PASSED
+       line. In the second simulator the runs still fail, because the bound checker of the
+       clk_ref configuration copy reports "ref cfg load pulse missing after a load" 262 ns
+       after power-on, and after every clk_ref reset that message together with "ref copy
+       differs from the active bus after a reload" (six times in top_fo_refreset, seed 164,
+       once for each reset and never for a stall). The checker is expected to stay quiet, since
+       the copy is reloaded from the active bus with its load pulse. Verilator reports neither
+       message. The power-on message suggests that every top-level test fails in the second
+       simulator on this tree, but only these four were run.
 
 Checks not run
 ==============
@@ -291,13 +295,17 @@ These behaviours are known and are not covered by a failing test.
        until it has been loaded, so we found no top-level stimulus that shows the mutant.
    * - Failover model at the top level
      - The failover model runs only in the four top_fo tests, which keep to nominal clocks and
-       have no detector, band or guard fault. It has no cross-check, so a band excursion and the
-       band fault are not predicted, and the request held over an outage is only ever a fault_in
+       have no detector, band or guard fault. It has no cross-check. The one band excursion it
+       predicts is that of the first usable pair after a clk_ref outage on the secondary, whose
+       offset it computes from the timing of the outage. It therefore assumes that the pairs
+       were within its 30 ns margin of zero before the outage, and it does not compare the
+       offset with XC_OFFSET. The specification gives no latency from a pair to its excursion,
+       so the move back to holdover is accepted at any of the 16 ticks after the pair. The band
+       fault is not predicted, and the request held over an outage is only ever a fault_in
        request. Detector confirmations as a failover cause, clk_sys resets and clk_sys stalls are
        not run with it. Its windows are one cycle wider on each side than the specification's
        latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
-       slot tick is left open by the specification, and the model accepts either. A band
-       excursion after a clk_ref outage on the secondary is not predicted.
+       slot tick is left open by the specification, and the model accepts either.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.

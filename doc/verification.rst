@@ -277,8 +277,9 @@ clk_ref loss that the test declares.
 
 The fault unit's failover request is the OR of the enabled fault_in inputs with
 the failover reaction, two clk_ref edges after the synchronizer output, which is
-the bundle of the tick after the status edge. After a clk_ref reset the request
-stays low until clk_ref loads the active set at tick 1,024. At every tick the
+the bundle of the tick after the status edge. clk_ref reloads the active set on
+the edge of tick 1 after a reset, so the reaction words of the active set decide
+the request from the first tick on. At every tick the
 model steps the controller table. The holdover moves to re-phase once two
 observed slot ticks in a row had the request low with no request between them,
 the next tick with a valid bundle leads to settle and lockout, FO_CTRL.lockout
@@ -291,6 +292,23 @@ the tick at which the hold ends. An outage with a low held request does not
 break a low slot. The lockout counts only slot ticks with a valid bundle, and
 the gate stays shut while clk_ref is away and for the whole hold after it.
 
+After a clk_ref outage with the output on the secondary, the model predicts the
+offset of the first usable pair, which is the pair of tick 48 after a reset and
+that of the third snapshot after a stall, which the cross-check takes like a
+reset. The secondary is seeded from the held source
+time, the clamp of the last tick before the outage, so that offset is the
+primary's advance since that tick (clk_sys cycles times PRI_INC) less the
+secondary's advance over the same ticks (SEC_INC each). For example, a clk_ref
+reset of 1,000 ns gives about 1,400 ns, because the reset, the synchronizer and
+the 16 ticks up to the seeding snapshot all count. The pair is judged against
+the band of the active set, which clk_ref reloads before it evaluates a pair
+after a reset. Outside the band, a controller in lockout or ready returns to
+holdover at one of the next 16 ticks, and when the low slots allow it the
+re-phase follows at the next tick. The specification gives no latency for the
+excursion or for its holdover in tb_status, so the lockout must only show 1 to
+23 edges after the holdover, two ticks and the settle state. A re-phase after the outage reloads the primary from the lagging
+secondary, so an outage in holdover or re-phase predicts no move.
+
 tb_status shows four groups of states (primary, holdover with re-phase and
 settle, lockout, ready). Each predicted move must show within a window of
 clk_sys cycles, counted as the testbench counts edges:
@@ -302,6 +320,8 @@ Tick with the request or slot      13 to 16     Observed at edge 3 or 4, status 
 clk_sys fault or CTRL switch       11 to 13     Status 11 after the request
 Load of sel_secondary              15 to 18     Observed, 12 cycles to the status
 Re-phase tick to lockout           17 to 21     Tick window, settle of 4 cycles
+Pair of a band excursion           13 to 144    Excursion in one of the next 16 bundles
+Holdover shown to lockout          1 to 23      Re-phase within two ticks, settle
 =================================  ===========  =========================================
 
 The edges are counted from the clk_ref edge or from the edge that ends the
@@ -318,7 +338,11 @@ reading fits. These choices are:
 * whether a slot tick in the first ticks after a clk_ref stall already has a
   valid bundle, which decides whether it counts for the lockout and the hold
 * whether the return of the count to zero at a clk_ref reset counts as a low
-  slot tick, which the specification leaves open.
+  slot tick, which the specification leaves open
+* whether the first usable pair after a clk_ref outage is a band excursion, where
+  its predicted offset lies within 30 ns of the band. The margin covers a cycle
+  of observation at each end, the phase of the pairs before the outage, and a
+  last tick that clk_sys may miss when the reset follows its edge.
 
 While the output is on the secondary and clk_ref has been away for more than 40
 cycles, both_bad must be set and tb_valid low. On the primary both_bad is never
@@ -331,14 +355,15 @@ detector, the band and the monotonic guard are causes of a failover that the
 model does not predict, so each test ends by checking that none of them was
 confirmed. The model's moves are sampled in its own covergroup (cg_fo_model).
 
-On this tree top_fo_predict and top_fo_flap pass in both simulators, with every
-move shown 14 or 15 edges after its tick, 12 after a clk_sys request, 19 after a
-re-phase tick and 16 after a load (one run showed a move from a load).
-top_fo_refreset fails in both simulators in the rounds with a clk_ref outage in
-re-phase, lockout and ready, where the design takes the band excursion after the
-outage that the model does not predict. top_fo_both passes its rounds except
-round 3 (a clk_ref reset in lockout with a wide band), whose move back to
-holdover is open. Both are listed in the known issues.
+On this tree, with the reload of the active set after a clk_ref reset, the
+model agrees with the design in all four top_fo tests in both simulators, with
+every move shown 14 or 15 edges after its tick, 12 after a clk_sys request and 19
+after a re-phase tick. In top_fo_refreset (seed 164) the model judged 9 or 10
+first usable pairs after an outage, 5 or 6 of them band excursions, whose
+holdover showed at most 50 edges after the pair's tick. In top_fo_both no pair
+left the band of 20 us. In the
+second simulator the four runs still fail on a checker of the clk_ref
+configuration copy (see the known issues).
 
 Scoreboard of the transfers
 ---------------------------
@@ -362,6 +387,16 @@ the suspension of tb_valid low from the port. Where a judgement lies within
 within 40 ns of the event, the model leaves the affected bits out of the
 comparison, and a channel with such an open judgement is left out of the count
 of fault log entries. Intervals that contain a failover get a 40 ns tolerance.
+
+top_fresh_late_loosen places its loads to the cycle. It counts the clk_sys edges
+before the clk_ref edge of the boundary tick (N), so clk_sys observes the tick in
+the cycle that starts at edge N + 3 and the loaded set is first seen from N + 4.
+A deadline in cycle N + 2 or earlier is late under the old FRESH_MAX, one in
+N + 4 or later is not, and one in N + 3 is left undecided, because the
+specification leaves it open whether the set of the observing cycle is already
+the new one. Where a clk_sys edge lies within 50 ps of the clk_ref edge, N + 2
+to N + 4 are undecided. An undecided interval may add one log entry, which must
+then lie near its deadline.
 
 
 Tests
@@ -575,9 +610,9 @@ build except top_minimal.
    * - top_fo_flap
      - One failover input high for 100 to 900 ticks and low for 600 to 1,600 ticks, 24 times: each rise logged exactly once, every failback at least one slot plus the lockout after the last fall, states predicted by the failover model
    * - top_fo_both
-     - A clk_ref stall and a clk_ref reset of 2 to 6 us a few ticks after a failover request, and again after a manual switch: both_bad set, tb_valid low and tb_time frozen while clk_ref is away, the output resuming from the frozen value without the outage, the held request, states predicted by the failover model
+     - A clk_ref stall and a clk_ref reset of 2 to 6 us a few ticks after a failover request, and again after a manual switch: both_bad set, tb_valid low and tb_time frozen while clk_ref is away, the output resuming from the frozen value without the outage, the held request, states predicted by the failover model. The band of 20 us holds the lag after each outage, so no excursion is expected
    * - top_fo_refreset
-     - A clk_ref reset and a stall in the primary, holdover (input high across the outage, and input falling in it), re-phase, lockout and ready states, with a ref-window read right after each reset: the held request, the hold of three slot ticks and the moves after it predicted by the failover model, tb_valid high on the primary throughout
+     - A clk_ref reset and a stall in the primary, holdover (input high across the outage, and input falling in it), re-phase, lockout and ready states, with a ref-window read right after each reset: the held request, the hold of three slot ticks and the moves after it predicted by the failover model, tb_valid high on the primary throughout. With a band of 500 ns, every outage in lockout or ready is followed by the band excursion of the first usable pair, which the model predicts from the length of the outage
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole
@@ -643,6 +678,8 @@ build except top_minimal.
      - Fault 19 set to the failover reaction: on_secondary follows an early event within 3 + 8 + 32 clk_sys cycles of the edge that samples the toggle
    * - top_fresh_random
      - Vsync and CRC sources (jitter, a missing and an early frame, CRC runs, sequence slips) on all eight channels while random commits change their windows, registers and log against the channel model
+   * - top_fresh_late_loosen
+     - All eight channels on heartbeats. In each of 12 slots every channel opens an interval whose FRESH_MAX deadline falls a drawn number of cycles before the boundary that loads a looser FRESH_MAX (0 to 6 cycles in half the draws, up to 900 in the rest) or up to 8 cycles after it, and closes it after the load. FRESH_STATUS read 10 cycles after the load shows the alarm of every late interval and of no other, and every late limit has its own log entry of fault 16 + c within 300 ns, with no entry left over. A deadline in the cycle that clk_sys may or may not already run on the new set is left undecided
    * - selftest_pair
      - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round. A rollback at the slot boundary of a commit load defers that load by one slot, so each threshold set waits until STATUS shows no commit pending
    * - force_selftest_stuck_det, force_selftest_stuck_xc

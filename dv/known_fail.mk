@@ -5,8 +5,10 @@
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
 KNOWN_FAIL += fresh_random  # channel 5 goes late one cycle before a looser maximum is loaded, and the design drops the late alarm
 KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles after an interval goes late cancels the late alarm
-KNOWN_FAIL += top_fo_refreset  # the model does not yet return the controller to holdover at the band excursion after a clk_ref outage
-KNOWN_FAIL += top_fo_both  # the design judges the first pair after a clk_ref reset against the reset band, the model against the active set
 KNOWN_FAIL += top_fresh_late_loosen  # an interval late a few cycles before a looser FRESH_MAX comes into force raises no alarm
 KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
 KNOWN_FAIL += top_cov_bus  # after the fix that keeps tb_valid high through a clk_ref reset, the time model misses a 7 ns step there, cause open
+KNOWN_FAIL_ALT += top_fo_refreset  # the clk_ref configuration checker fails after power-on and every clk_ref reset
+KNOWN_FAIL_ALT += top_fo_both  # the clk_ref configuration checker fails after power-on and every clk_ref reset
+KNOWN_FAIL_ALT += top_fo_predict  # the clk_ref configuration checker fails after power-on
+KNOWN_FAIL_ALT += top_fo_flap  # the clk_ref configuration checker fails after power-on

@@ -260,7 +260,6 @@ package wtb_model_fo_pkg;
     longint outage_end_cycle;
     longint outage_begin_cycle;
     bit     outage_seen;
-    bit     ref_reset_config;
     longint valid_min_tick;
     longint valid_from_tick;
     bit     requested_secondary;
@@ -329,7 +328,6 @@ package wtb_model_fo_pkg;
       outage_begin_cycle = -1;
       outage_end_cycle = -1;
       outage_seen = 1'b0;
-      ref_reset_config = 1'b0;
       valid_from_tick = RESEED_TICKS_MAX;
       requested_secondary = 1'b0;
       sys_in_reset = 1'b0;
@@ -361,10 +359,10 @@ package wtb_model_fo_pkg;
       cg_fo_model.sample(move);
     endfunction
 
-    // Faults whose confirmation in clk_ref raises the failover request, as clk_ref sees the set
+    // Faults whose confirmation in clk_ref raises the failover request. clk_ref reloads the active
+    // set on the edge of tick 1 after a reset, so the reset set never judges a tick.
     function bit live_request();
       logic [31:0] mask;
-      if (ref_reset_config) return 1'b0;
       for (int i = 0; i < 32; i++) mask[i] = model.fault_cfg(32 + i)[0] && model.fault_cfg(32 + i)[5];
       return |(model.fault_in_sync[1] & mask);
     endfunction
@@ -405,8 +403,6 @@ package wtb_model_fo_pkg;
       last_tick = tick;
       edge_cycle.delete(tick - 64);
       last_edge_cycle = cycle;
-      // clk_ref loads the clk_sys active set at its first slot boundary after a reset
-      if (tick == SLOT_TICKS) ref_reset_config = 1'b0;
 
       // A load that changed the requested source was seen by clk_sys at the previous tick, which
       // is a slot boundary. A CTRL write that the reference model took since the last clk_sys
@@ -650,7 +646,8 @@ package wtb_model_fo_pkg;
       if (secondary && !from_load && last_tick_unobserved(base + 2) && last_tick >= valid_min_tick) begin
         bit waiting;
         waiting = 1'b0;
-        foreach (candidates[i]) waiting |= candidates[i].state == CTL_REPHASE && candidates[i].rephase_tick == last_tick;
+        foreach (candidates[i])
+          waiting |= candidates[i].state == CTL_REPHASE && candidates[i].rephase_tick == last_tick;
         if (waiting) begin
           int count;
           count = candidates.size();
@@ -773,7 +770,6 @@ package wtb_model_fo_pkg;
     function void outage_end(bit reset, longint tick_now);
       if (reset) begin
         ref_in_reset = 1'b0;
-        ref_reset_config = 1'b1;
         live_history = '{1'b0, 1'b0};
         valid_min_tick = RESEED_TICKS_MIN;
         valid_from_tick = RESEED_TICKS_MAX;

@@ -20,6 +20,7 @@ bit     late_boundary_seen;
 bit     late_boundary_close;
 // late limits of the intervals whose alarm may or may not rise, per channel
 longint late_open_deadline_ns[FRESH_CHANNELS][$];
+int     late_events;
 
 always @(posedge clk_ref) begin
   realtime at;
@@ -70,6 +71,7 @@ task automatic late_heartbeat(input logic [7:0] channels, input longint target, 
   agent.access(A_HEARTBEAT, 1'b1, 32'(channels), rdata, error, 4'hF, 3'b001, 1'b1);
   check(!error, "HEARTBEAT write accepted");
   seen = sys_edges;
+  late_events += $countones(channels);
   foreach (fm.channel[c]) if (channels[c]) fresh_model_event(c, out_ns(seen), 8'h0, 32'h0, 1'b1);
 endtask
 
@@ -101,6 +103,7 @@ task automatic test_fresh_late_loosen();
   logic [31:0] data;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
   fresh_setup();
+  late_events = 0;
   foreach (cfg[c]) begin
     late_open_deadline_ns[c].delete();
     max_ns[c] = longint'($urandom_range(1500, 3000));
@@ -225,7 +228,8 @@ task automatic test_fresh_late_loosen();
       // an undecided alarm must end at its closing event, or its log entry could not be told apart
       if (undecided_now[c] && close_edge[c] > loosened - LATE_CLOSE_CLEAR) close_edge[c] = loosened - LATE_CLOSE_CLEAR;
       if (close_edge[c] > loosened - LATE_CLOSE_CLEAR && close_edge[c] < loosened + LATE_CLOSE_CLEAR)
-        close_edge[c] = (loosened - LATE_CLOSE_CLEAR >= earliest) ? loosened - LATE_CLOSE_CLEAR : loosened + LATE_CLOSE_CLEAR;
+        close_edge[c] = (loosened - LATE_CLOSE_CLEAR >= earliest) ? loosened - LATE_CLOSE_CLEAR :
+            loosened + LATE_CLOSE_CLEAR;
     end
     while (held != 8'h00) begin
       longint next_close;
@@ -259,8 +263,9 @@ task automatic test_fresh_late_loosen();
     span = (d == 7) ? "7 to 60" : (d == 61) ? "over 60" : $sformatf("%0d", d);
     $display("late loosen: %0d intervals late %s cycles before the load", late_by_delay[d], span);
   end
-  $display("late loosen: %0d intervals not late at the load, %0d undecided, %0d late alarms missing at the read",
-           kept, undecided, failed_alarms);
+  $display("late loosen: %0d events judged, %0d intervals not late at the load, %0d undecided", late_events, kept,
+           undecided);
+  $display("late loosen: %0d late alarms missing at the read", failed_alarms);
   late_log_match();
   fresh_log_check("late loosen");
 endtask
@@ -285,13 +290,15 @@ task automatic late_log_match();
       found = 1'b0;
       foreach (entries[i]) begin
         if (used[i] || found) continue;
-        if (entries[i] >= fresh_rise_ns[c][r] - LATE_LOG_EARLY_NS && entries[i] <= fresh_rise_ns[c][r] + LATE_LOG_LATE_NS) begin
+        if (entries[i] >= fresh_rise_ns[c][r] - LATE_LOG_EARLY_NS &&
+            entries[i] <= fresh_rise_ns[c][r] + LATE_LOG_LATE_NS) begin
           used[i] = 1'b1;
           found = 1'b1;
         end
       end
       if (found) matched++;
-      check(found, $sformatf("channel %0d: late limit at %0d ns has no log entry of fault %0d", c, fresh_rise_ns[c][r], 16 + c));
+      check(found, $sformatf("channel %0d: late limit at %0d ns has no log entry of fault %0d", c,
+                             fresh_rise_ns[c][r], 16 + c));
     end
     foreach (entries[i]) begin
       bit found;
