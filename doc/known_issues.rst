@@ -78,17 +78,6 @@ CI.
        second simulator on the same seed shows three misses of the same kind (its random
        stream differs). The intervals late 7 cycles or more before the load, 39 of them, were
        all alarmed. The test is to pass once the fix of the freshness monitors is in.
-   * - top_fo_refreset, top_fo_both, top_fo_predict, top_fo_flap (second simulator)
-     - With the reload of the active set after a clk_ref reset merged, the failover model and
-       the design agree in all four tests in both simulators, and each prints its TEST PASSED
-       line. In the second simulator the runs still fail, because the bound checker of the
-       clk_ref configuration copy reports "ref cfg load pulse missing after a load" 262 ns
-       after power-on, and after every clk_ref reset that message together with "ref copy
-       differs from the active bus after a reload" (six times in top_fo_refreset, seed 164,
-       once for each reset and never for a stall). The checker is expected to stay quiet, since
-       the copy is reloaded from the active bus with its load pulse. Verilator reports neither
-       message. The power-on message suggests that every top-level test fails in the second
-       simulator on this tree, but only these four were run.
 
 Checks not run
 ==============

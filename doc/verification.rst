@@ -361,9 +361,7 @@ every move shown 14 or 15 edges after its tick, 12 after a clk_sys request and 1
 after a re-phase tick. In top_fo_refreset (seed 164) the model judged 9 or 10
 first usable pairs after an outage, 5 or 6 of them band excursions, whose
 holdover showed at most 50 edges after the pair's tick. In top_fo_both no pair
-left the band of 20 us. In the
-second simulator the four runs still fail on a checker of the clk_ref
-configuration copy (see the known issues).
+left the band of 20 us.
 
 Scoreboard of the transfers
 ---------------------------

@@ -8,7 +8,3 @@ KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles a
 KNOWN_FAIL += top_fresh_late_loosen  # an interval late a few cycles before a looser FRESH_MAX comes into force raises no alarm
 KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
 KNOWN_FAIL += top_cov_bus  # after the fix that keeps tb_valid high through a clk_ref reset, the time model misses a 7 ns step there, cause open
-KNOWN_FAIL_ALT += top_fo_refreset  # the clk_ref configuration checker fails after power-on and every clk_ref reset
-KNOWN_FAIL_ALT += top_fo_both  # the clk_ref configuration checker fails after power-on and every clk_ref reset
-KNOWN_FAIL_ALT += top_fo_predict  # the clk_ref configuration checker fails after power-on
-KNOWN_FAIL_ALT += top_fo_flap  # the clk_ref configuration checker fails after power-on
