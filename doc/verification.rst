@@ -295,18 +295,18 @@ the gate stays shut while clk_ref is away and for the whole hold after it.
 After a clk_ref outage with the output on the secondary, the model predicts the
 offset of the first usable pair, which is the pair of tick 48 after a reset and
 that of the third snapshot after a stall, which the cross-check takes like a
-reset. The secondary is seeded from the held source
-time, the clamp of the last tick before the outage, so that offset is the
-primary's advance since that tick (clk_sys cycles times PRI_INC) less the
-secondary's advance over the same ticks (SEC_INC each). For example, a clk_ref
-reset of 1,000 ns gives about 1,400 ns, because the reset, the synchronizer and
-the 16 ticks up to the seeding snapshot all count. The pair is judged against
-the band of the active set, which clk_ref reloads before it evaluates a pair
-after a reset. Outside the band, a controller in lockout or ready returns to
-holdover at one of the next 16 ticks, and when the low slots allow it the
-re-phase follows at the next tick. The specification gives no latency for the
-excursion or for its holdover in tb_status, so the lockout must only show 1 to
-23 edges after the holdover, two ticks and the settle state. A re-phase after the outage reloads the primary from the lagging
+reset. The secondary is seeded from the held source time, the clamp of the last
+tick before the outage, so that offset is the primary's advance since that tick
+(clk_sys cycles times PRI_INC) less the secondary's advance over the same ticks
+(SEC_INC each). For example, a clk_ref reset of 1,000 ns gives about 1,400 ns,
+because the reset, the synchronizer and the 16 ticks up to the seeding snapshot
+all count. The pair is judged against the band of the active set, which clk_ref
+reloads before it evaluates a pair after a reset. Outside the band, a controller
+in lockout or ready returns to holdover at one of the next 16 ticks, and when
+the low slots allow it the re-phase follows at the next tick. The specification
+gives no latency for the excursion or for its holdover in tb_status, so the
+lockout must only show 1 to 23 edges after the holdover, two ticks and the
+settle state. A re-phase after the outage reloads the primary from the lagging
 secondary, so an outage in holdover or re-phase predicts no move.
 
 tb_status shows four groups of states (primary, holdover with re-phase and
@@ -320,7 +320,7 @@ Tick with the request or slot      13 to 16     Observed at edge 3 or 4, status 
 clk_sys fault or CTRL switch       11 to 13     Status 11 after the request
 Load of sel_secondary              15 to 18     Observed, 12 cycles to the status
 Re-phase tick to lockout           17 to 21     Tick window, settle of 4 cycles
-Pair of a band excursion           13 to 144    Excursion in one of the next 16 bundles
+Pair of a band excursion           13 to 144    Holdover within the next 16 ticks
 Holdover shown to lockout          1 to 23      Re-phase within two ticks, settle
 =================================  ===========  =========================================
 
@@ -339,6 +339,10 @@ reading fits. These choices are:
   valid bundle, which decides whether it counts for the lockout and the hold
 * whether the return of the count to zero at a clk_ref reset counts as a low
   slot tick, which the specification leaves open
+* whether clk_sys observes a tick whose clk_ref edge came within four cycles
+  before a switch to the secondary, which moves the re-phase to that tick, or
+  before a clk_ref reset, which can return the count to zero first and so undo
+  a re-phase at that tick
 * whether the first usable pair after a clk_ref outage is a band excursion, where
   its predicted offset lies within 30 ns of the band. The margin covers a cycle
   of observation at each end, the phase of the pairs before the outage, and a
