@@ -101,6 +101,33 @@ CI.
        have passed on the same tree. The failover model still assumes the reset configuration
        in clk_ref until tick 1,024 (its live request ignores fault_in until then), which no
        longer holds and needs to change with the model's cross-check.
+   * - top_cov_op_resets
+     - The time model fails on a step of zero, which the specification accepts as a step that
+       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
+       output advances by PRI_INC alone, as the specification says, but the model keeps
+       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
+       end. Seen in both simulators (seed 220). The model is wrong in the first two
+       points and has not been fixed yet.
+   * - top_cov_bus
+     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
+       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
+       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
+       where one step is dropped by a clk_ref reset before its apply tick and the next is
+       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
+       reset. Whether the model or the design is wrong is open.
+   * - top_fresh_late_loosen
+     - The top-level form of fresh_late_loosen, with each load placed to the cycle from the
+       clk_ref edge of its slot boundary. On seed 221 in Verilator, four of the 42 intervals
+       that went late 2 to 6 cycles before a looser FRESH_MAX came into force raised no alarm,
+       at delays of 2 and 3 cycles (channels 2, 5, 6 and 2 again). For example, channel 5
+       (heartbeats, FRESH_MAX 3,503 ns) goes late in cycle 73,815, and a commit raises
+       FRESH_MAX to 3,884 ns in force from cycle 73,817 (boundary tick 10,240). The
+       specification makes the interval late in cycle 73,815, so FRESH_STATUS bit 5 must be set
+       when it is read 10 cycles after the load, and fault 21 must be logged once near the late
+       limit. The bit reads 0, and the only entry of fault 21 comes about 500 ns later. The
+       second simulator on the same seed shows three misses of the same kind (its random
+       stream differs). The intervals late 7 cycles or more before the load, 39 of them, were
+       all alarmed. The test is to pass once the fix of the freshness monitors is in.
 
 Checks not run
 ==============
@@ -341,13 +368,17 @@ These behaviours are known and are not covered by a failing test.
        until it has been loaded, so we found no top-level stimulus that shows the mutant.
    * - Failover model at the top level
      - The failover model runs only in the four top_fo tests, which keep to nominal clocks and
-       have no detector, band or guard fault. It has no cross-check, so a band excursion and the
-       band fault are not predicted, and the request held over an outage is only ever a fault_in
+       have no detector, band or guard fault. It has no cross-check. The one band excursion it
+       predicts is that of the first usable pair after a clk_ref outage on the secondary, whose
+       offset it computes from the timing of the outage. It therefore assumes that the pairs
+       were within its 30 ns margin of zero before the outage, and it does not compare the
+       offset with XC_OFFSET. The specification gives no latency from a pair to its excursion,
+       so the move back to holdover is accepted at any of the 16 ticks after the pair. The band
+       fault is not predicted, and the request held over an outage is only ever a fault_in
        request. Detector confirmations as a failover cause, clk_sys resets and clk_sys stalls are
        not run with it. Its windows are one cycle wider on each side than the specification's
        latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
-       slot tick is left open by the specification, and the model accepts either. A band
-       excursion after a clk_ref outage on the secondary is not predicted.
+       slot tick is left open by the specification, and the model accepts either.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
