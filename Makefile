@@ -19,7 +19,9 @@ PARAMS_minimal := -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 VERILATOR    ?= verilator
 SLANG        ?= slang
 VJOBS        ?= 2
-TEST_TIMEOUT ?= 1500
+# Wall-clock limit of one run, a guard against a hung process. The cycle watchdog of each test
+# is its real bound. Coverage counting makes a run take up to four times as long.
+TEST_TIMEOUT ?= 3000
 # The C++ compiler runs unoptimized, because some generated files take minutes at -Os
 # while the simulations are short.
 VOPT         ?= -O0
