@@ -51,29 +51,6 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
-   * - top_fo_refreset
-     - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
-       the frozen output and lags the primary by about the outage. Where that lag exceeds the
-       band (500 ns here), the first usable pair is a band excursion and the controller returns
-       to holdover, as the specification now states. The failover model has no cross-check and
-       does not predict this move, so it fails in the rounds with an outage in re-phase,
-       lockout and ready. The model needs the excursion added before the test can pass.
-       The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
-       later rounds, after the model had carried on from its own state.
-       Run again after the set reload (seed 164), the second simulator reports six errors of
-       the same kind: four moves from lockout or ready to holdover after an outage that the
-       model does not predict, and two re-phase timings that follow from them. This test
-       commits no band, so the reload changes nothing in it.
-   * - top_fo_both
-     - In round 3 (seed 163, a clk_ref reset of 3,058 ns in lockout after a manual switch, band
-       of 20 us) the design returns from lockout to holdover after the reset. A probe on a copy
-       of the design showed a band excursion of the first usable pair, about 5.2 us, judged
-       against the reset band of 500 ns, because clk_ref keeps its reset set until the first
-       slot boundary after the reset. The specification now states this (Failover, clk_ref
-       outages), and the failover model does not follow it yet. The other rounds pass. Note
-       that our plan had clk_ref reload the active set before its first evaluation, so the
-       band of the reset set judging pairs after a clk_ref reset is itself listed under the
-       weaknesses below.
    * - event_resets_free
      - A design fault in the sys-side event crossing, found by the proof of the crossing over
        repeated resets with both clocks free. Stimulus: an event has crossed, so the request
@@ -90,31 +67,6 @@ CI.
        happens with the power-up value of the request register if clk_sys starts only after
        clk_ref has left reset. The same proof with clk_sys at least as fast as clk_ref
        (event_resets) is described in the verification plan.
-
-     - In round 3 (seed 163, a clk_ref reset in lockout after a manual switch, band of 20 us)
-       the design returned from lockout to holdover, because clk_ref judged the first usable
-       pair, a lag of about 5 us, against the reset band of 500 ns. clk_ref now reloads the
-       active set at tick 1 after its reset (RR-9), and the test passes in the second simulator
-       on this tree (round 3 with a reset of 2,925 ns). In Verilator it passed on the tree
-       just before the last change, which only keeps the reload from being presented during the
-       reset and changes no state in a two-state run. It stays listed until both simulators
-       have passed on the same tree. The failover model still assumes the reset configuration
-       in clk_ref until tick 1,024 (its live request ignores fault_in until then), which no
-       longer holds and needs to change with the model's cross-check.
-   * - top_cov_op_resets
-     - The time model fails on a step of zero, which the specification accepts as a step that
-       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
-       output advances by PRI_INC alone, as the specification says, but the model keeps
-       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
-       end. Seen in both simulators (seed 220). The model is wrong in the first two
-       points and has not been fixed yet.
-   * - top_cov_bus
-     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
-       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
-       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
-       where one step is dropped by a clk_ref reset before its apply tick and the next is
-       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
-       reset. Whether the model or the design is wrong is open.
    * - top_fresh_late_loosen
      - The top-level form of fresh_late_loosen, with each load placed to the cycle from the
        clk_ref edge of its slot boundary. On seed 221 in Verilator, four of the 42 intervals

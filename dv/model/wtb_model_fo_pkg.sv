@@ -295,7 +295,7 @@ package wtb_model_fo_pkg;
     int     lags_judged;
 
     covergroup cg_fo_model with function sample (fo_move_e move);
-      cp_move : coverpoint move;
+      cp_move : coverpoint move {bins move_kind[] = {[MOVE_FAULT_TO_HOLDOVER : MOVE_STALL_IN_READY]};}
     endgroup
 
     function new(wtb_model handle);
