@@ -74,21 +74,13 @@ CI.
        lockout and ready. The model needs the excursion added before the test can pass.
        The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
        later rounds, after the model had carried on from its own state.
-       Run again after the set reload (seed 164), the second simulator reports six errors of
+       Run again after the set reload (seed 164), both simulators report six errors of
        the same kind: four moves from lockout or ready to holdover after an outage that the
        model does not predict, and two re-phase timings that follow from them. This test
-       commits no band, so the reload changes nothing in it.
-   * - top_fo_both
-     - In round 3 (seed 163, a clk_ref reset in lockout after a manual switch, band of 20 us)
-       the design returned from lockout to holdover, because clk_ref judged the first usable
-       pair, a lag of about 5 us, against the reset band of 500 ns. clk_ref now reloads the
-       active set at tick 1 after its reset (RR-9), and the test passes in the second simulator
-       on this tree (round 3 with a reset of 2,925 ns). In Verilator it passed on the tree
-       just before the last change, which only keeps the reload from being presented during the
-       reset and changes no state in a two-state run. It stays listed until both simulators
-       have passed on the same tree. The failover model still assumes the reset configuration
-       in clk_ref until tick 1,024 (its live request ignores fault_in until then), which no
-       longer holds and needs to change with the model's cross-check.
+       commits no band, so the reload changes nothing in it. The failover model also still
+       assumes the reset configuration in clk_ref until tick 1,024 (its live request ignores
+       fault_in until then), which no longer holds since clk_ref reloads the active set at
+       tick 1.
 
 Checks not run
 ==============

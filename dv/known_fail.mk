@@ -6,6 +6,5 @@ KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the rest
 KNOWN_FAIL += fresh_random  # channel 5 goes late one cycle before a looser maximum is loaded, and the design drops the late alarm
 KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles after an interval goes late cancels the late alarm
 KNOWN_FAIL += top_fo_refreset  # the model does not yet return the controller to holdover at the band excursion after a clk_ref outage
-KNOWN_FAIL += top_fo_both  # passes in the second simulator with the set reload at tick 1, to leave once Verilator has passed on the same tree
 KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
 KNOWN_FAIL += top_cov_bus  # after the fix that keeps tb_valid high through a clk_ref reset, the time model misses a 7 ns step there, cause open
