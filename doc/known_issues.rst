@@ -80,6 +80,36 @@ CI.
        second simulator on the same seed shows three misses of the same kind (its random
        stream differs). The intervals late 7 cycles or more before the load, 39 of them, were
        all alarmed. The test is to pass once the fix of the freshness monitors is in.
+   * - top_cov_op_resets
+     - The time model fails on a step of zero, which the specification accepts as a step that
+       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
+       output advances by PRI_INC alone, as the specification says, but the model keeps
+       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
+       end. Seen in both simulators (seed 220). The model is wrong in the first two
+       points and has not been fixed yet.
+   * - top_cov_bus
+     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
+       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
+       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
+       where one step is dropped by a clk_ref reset before its apply tick and the next is
+       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
+       reset. Whether the model or the design is wrong is open.
+   * - top_fo_refreset
+     - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
+       the frozen output and lags the primary by about the outage. Where that lag exceeds the
+       band (500 ns here), the first usable pair is a band excursion and the controller returns
+       to holdover, as the specification now states. The failover model has no cross-check and
+       does not predict this move, so it fails in the rounds with an outage in re-phase,
+       lockout and ready. The model needs the excursion added before the test can pass.
+       The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
+       later rounds, after the model had carried on from its own state.
+       Run again after the set reload (seed 164), both simulators report six errors of
+       the same kind: four moves from lockout or ready to holdover after an outage that the
+       model does not predict, and two re-phase timings that follow from them. This test
+       commits no band, so the reload changes nothing in it. The failover model also still
+       assumes the reset configuration in clk_ref until tick 1,024 (its live request ignores
+       fault_in until then), which no longer holds since clk_ref reloads the active set at
+       tick 1.
 
 Checks not run
 ==============
