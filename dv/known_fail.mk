@@ -7,6 +7,3 @@ KNOWN_FAIL += fresh_random  # channel 5 goes late one cycle before a looser maxi
 KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles after an interval goes late cancels the late alarm
 KNOWN_FAIL += top_fresh_late_loosen  # an interval late a few cycles before a looser FRESH_MAX comes into force raises no alarm
 KNOWN_FAIL += event_resets_free  # with free clocks a clk_sys reset that makes no clock edge while clk_ref restarts lets clk_ref pulse a fault event that was never raised
-KNOWN_FAIL += top_fo_refreset  # the model does not yet return the controller to holdover at the band excursion after a clk_ref outage
-KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
-KNOWN_FAIL += top_cov_bus  # after the fix that keeps tb_valid high through a clk_ref reset, the time model misses a 7 ns step there, cause open

@@ -10,6 +10,7 @@ module wtb_lockstep_sys_prop
     input tick_bundle_t bundle,
     input logic         ref_in_reset,
     input logic         tick_sys_lost,
+    input logic         stall,
     input cfg_t         cfg_active,
     input logic         cfg_load,
     input time_t        pri_time,
@@ -33,6 +34,7 @@ module wtb_lockstep_sys_prop
   assign tick_if.bundle       = bundle;
   assign tick_if.ref_in_reset = ref_in_reset;
   assign tick_if.sys_lost     = tick_sys_lost;
+  assign tick_if.stall        = stall;
   assign cfg_if.active        = cfg_active;
   assign cfg_if.load          = cfg_load;
 
