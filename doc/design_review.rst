@@ -285,6 +285,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        the clk_ref reset (known issues, clk_sys restart).
      - bridges_stall_reset and failover_stall_reset (unit),
        top_sys_stall_ref_reset
+   * - RR-10
      - The detector stops answering self-test injections (its ready or done
        stuck low). The round waits for the answer without a bound, so fault 14
        never rises and the injection goes undetected. The same holds for the
@@ -302,6 +303,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        high, the calm answer forced false, and OFF at zero),
        force_selftest_answer_det, force_selftest_answer_xc,
        force_selftest_calm
+   * - RR-11
      - A clk_ref reset in lockout on the secondary with a committed XC_BAND of
        20 us. The secondary is reseeded from the held output and lags the
        primary by about 5 us, and clk_ref judged the first usable pair against

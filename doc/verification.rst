@@ -557,7 +557,7 @@ regs_ref_reload          Cross-check and detector behind the ref copy: after thr
                          resets with a 20 us band and pairs 5 us apart, every pair and slot
                          before the first boundary is judged with the committed set, and
                          after a stall the set applied by the timeout judges from the
-                         first snapshot with ref_lost (RR-9)
+                         first snapshot with ref_lost (RR-11)
 servo_lock               Phase error after 64 slots at +50 ppm
 servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
