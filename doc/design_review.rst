@@ -268,3 +268,22 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        computing them behind it, and the setup-phase read path lost the set
        choice (RR-7). No stated latency changed.
      - ``make synth`` (both builds), figures in the README
+   * - RR-9
+     - The event crossing was proved over resets with both clocks free. An event
+       has crossed and the clk_sys request holds toggle 1 and live 1. clk_ref
+       is reset, and the clk_sys reset pin falls as clk_ref leaves its reset,
+       with no clk_sys edge for about two clk_ref cycles. clk_ref samples the
+       old code as its starting point, while clk_sys, once out of reset, takes
+       the zero acknowledge that clk_ref gave from its reset, turns live with
+       toggle 0, and clk_ref pulses a fault that was never raised. With the
+       zero acknowledge removed, a second case followed: clk_sys stalls across
+       a clk_ref reset, sends on an acknowledge from before that reset, then
+       sees the reset and sends the event again after clk_ref has delivered it.
+     - Medium
+     - clk_ref acknowledges only codes it has sampled since its own reset, and
+       its acknowledge says whether it took the code as its starting point
+       without a pulse. clk_sys sends an event in flight again only on such an
+       acknowledge of that very request, no longer on the reset itself. No
+       stated latency changed.
+     - event_resets_free (full, pdr), event_resets, event_bridge,
+       bridges_events (unit), top_sys_fault_events

@@ -84,22 +84,6 @@ CI.
        that our plan had clk_ref reload the active set before its first evaluation, so the
        band of the reset set judging pairs after a clk_ref reset is itself listed under the
        weaknesses below.
-   * - event_resets_free
-     - A design fault in the sys-side event crossing, found by the proof of the crossing over
-       repeated resets with both clocks free. Stimulus: an event has crossed, so the request
-       code in clk_sys holds toggle 1 and live 1. clk_ref is reset, and the clk_sys reset pin
-       falls while clk_ref leaves its reset, with no rising edge of clk_sys for about two
-       clk_ref cycles. Both pins are held for 3 clk_ref cycles, as the specification asks.
-       Expected: no pulse, because no event was raised after either reset (Sys-side faults).
-       Seen: one pulse about four clk_ref cycles after clk_sys leaves reset, so the fault unit
-       confirms and logs a clk_sys fault that never happened. The clk_sys registers take their
-       reset only at a clock edge, so clk_ref samples the old code twice and takes it as its
-       starting point. Meanwhile clk_sys has come out of reset, seen the zero acknowledge that
-       clk_ref gives from its own reset before it has sampled anything, and turned its request
-       live with toggle 0, which clk_ref then takes as a new event. At power-up the same
-       happens with the power-up value of the request register if clk_sys starts only after
-       clk_ref has left reset. The same proof with clk_sys at least as fast as clk_ref
-       (event_resets) is described in the verification plan.
 
 
 Checks not run
@@ -147,8 +131,8 @@ Checks not run
        sends merged events once is proved only until the first reset after power-up
        (event_bridge). Over
        any number of resets of either domain only the rule that no pulse is invented or
-       repeated is proved (event_resets), and only with clk_sys at least as fast as
-       clk_ref. With both clocks free it fails (event_resets_free above). No proof bounds
+       repeated is proved, with clk_sys at least as fast as clk_ref (event_resets) and
+       with both clocks free (event_resets_free). No proof bounds
        the crossing's delay, and none shows that an event is not lost.
    * - Coverage in CI
      - The requirements put coverage into CI once every unit runs at the top level. ``make
@@ -435,8 +419,9 @@ These behaviours are known and are not covered by a failing test.
        configuration held. The fault unit's proof takes the clk_sys faults as they leave
        the crossing, so the crossing's own delay is bounded only by the simulations. The
        event_resets proof asks for at least one rising edge of clk_sys between two of
-       clk_ref, so clk_sys never stalls there, although the specification allows a stall.
-       Its reset pins follow the specification (low for 3 clk_ref cycles). Its credit check
+       clk_ref, so clk_sys never stalls there. The stalls that the specification allows
+       are covered by event_resets_free, which has no such rule. Both take reset pins that
+       follow the specification (low for 3 clk_ref cycles). Their credit check
        reads the crossing's own in-flight and waiting flags at a clk_ref reset, because the
        specification allows the event in flight to be sent again unless its acknowledge had
        reached clk_sys, which no port shows.

@@ -1100,16 +1100,20 @@ within a few minutes, bounded model checking where none does.
        passed in 7.7 minutes.
    * - event_resets_free
      - The same, with both clocks free
-     - pdr, fails (known failure)
-     - Either clock may stop for any time. pdr finds a pulse that no event
-       pays for within 40 steps, listed in Known issues under Known failing
-       tests.
+     - pdr, full
+     - Either clock may stop for any time, so clk_sys can stall around either
+       reset and then act on an acknowledge that is several clk_ref cycles
+       old. The two pulses that pdr found here before the crossing was changed
+       are described in the design review (RR-9).
 
 The whole run, ``make -j3 formal``, took 9.7 minutes on three cores of a
 shared machine that other jobs kept at a load of about 40 on its 8 cores, and
 9.3 minutes of processor time. sby runs the tasks of one file in parallel, and
-event_resets alone takes most of the run. The times of each file in that run
-are:
+event_resets alone took most of the run. The times of each file in that run
+are below. For event_resets and event_resets_free the times in parentheses are
+from a later run of the three crossing proofs alone on the changed crossing
+(``make -j3`` on build/results/event_resets_free.proof, event_resets.proof and
+event_bridge.proof), on the same machine at a load of about 20.
 
 ===================  =========
 Proof                Time (s)
@@ -1119,8 +1123,8 @@ commit_ctrl          3
 commit_timeout       7
 cpl_reg              2
 event_bridge         84
-event_resets         490
-event_resets_free    6 (fails)
+event_resets         490 (148)
+event_resets_free    6, failed (88)
 fault_core           185
 fault_react          8
 fault_unit           146
@@ -1231,7 +1235,8 @@ only simulation checks. Every proof runs at the design's widths (96-bit time,
        reset_req and safe_state follow in the confirming cycle. fault_unit log
        read-back, depth 14. event_bridge, full (pdr), until the first reset:
        one event in flight, merged events sent once. event_resets, full (pdr),
-       with clk_sys never slower than clk_ref: no clk_sys fault pulse is
+       with clk_sys never slower than clk_ref, and event_resets_free, full
+       (pdr), with both clocks free: no clk_sys fault pulse is
        invented or repeated over any number of resets of either domain.
        lockstep, full
        (k = 5): the fault core's copy never disagrees, so it never sets
@@ -1241,9 +1246,7 @@ only simulation checks. Every proof runs at the design's widths (96-bit time,
        a_send_owed and a_lockstep_quiet (dv/formal)
      - The latency of the crossing (4 clk_ref cycles), the read-back of entries
        once the log has wrapped, the reaction to a fault_in pin within 5
-       clk_ref edges at the top level, and the crossing with a clk_sys that
-       stalls or runs slower than clk_ref. Its proof, event_resets_free,
-       fails and is listed in Known issues under Known failing tests.
+       clk_ref edges at the top level.
 
 Gate-level runs
 ===============

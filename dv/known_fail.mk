@@ -9,4 +9,3 @@ KNOWN_FAIL += top_fo_refreset  # the model does not yet return the controller to
 KNOWN_FAIL += top_fo_both  # the model does not yet return the controller to holdover at the band excursion after a clk_ref reset
 KNOWN_FAIL += top_cov_op_resets  # the time model expects a step of zero at the output and does not end a slew at a reset
 KNOWN_FAIL += top_cov_bus  # after the fix that keeps tb_valid high through a clk_ref reset, the time model misses a 7 ns step there, cause open
-KNOWN_FAIL += event_resets_free  # with free clocks a clk_sys reset that makes no clock edge while clk_ref restarts lets clk_ref pulse a fault event that was never raised

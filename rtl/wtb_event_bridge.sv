@@ -19,18 +19,27 @@ module wtb_event_bridge (
     logic live;
   } code_t;
 
+  // The code clk_ref has taken, and whether it took it as its starting point without a pulse
+  typedef struct packed {
+    code_t code;
+    logic  start;
+  } ack_t;
+
   localparam int unsigned CODE_W = $bits(code_t);
+  localparam int unsigned ACK_W = $bits(ack_t);
+
+  // Never sent by clk_sys, so it acknowledges nothing
+  localparam code_t NO_CODE = '{toggle: 1'b1, live: 1'b0};
+  localparam ack_t NO_ACK = '{code: NO_CODE, start: 1'b0};
 
   // Acknowledge into clk_sys
-  localparam code_t ACK_UNKNOWN = '{toggle: 1'b1, live: 1'b0};
-
-  code_t ack;
-  code_t ack_sync;
-  logic  ack_stable;
+  ack_t ack;
+  ack_t ack_sync;
+  logic ack_stable;
 
   wtb_code_sync #(
-      .WIDTH      (CODE_W),
-      .RESET_VALUE(ACK_UNKNOWN)
+      .WIDTH      (ACK_W),
+      .RESET_VALUE(NO_ACK)
   ) u_ack_sync (
       .clk   (clk_sys),
       .rst_n (rst_sys_n),
@@ -49,12 +58,14 @@ module wtb_event_bridge (
   logic  ref_restarted;
   logic  send;
 
-  assign event_seen    = level && !level_q;
-  assign acknowledged  = ack_stable && ack_sync == request_q;
-  assign send          = acknowledged && request_q.live && (waiting_q || event_seen);
+  assign event_seen = level && !level_q;
+  assign acknowledged = ack_stable && ack_sync.code == request_q;
 
-  // A request in flight whose acknowledge drops its live bit was lost in a clk_ref reset
-  assign ref_restarted = in_flight_q && ack_stable && !ack_sync.live;
+  // A request in flight that clk_ref took as its starting point was lost in a clk_ref reset.
+  // We send it again on that acknowledge and not on the reset itself, because a reset seen
+  // through a stalled clk_sys can be older than the request and say nothing about it.
+  assign ref_restarted = in_flight_q && acknowledged && ack_sync.start;
+  assign send = acknowledged && request_q.live && (waiting_q || event_seen || ref_restarted);
 
   always_ff @(posedge clk_sys) begin
     if (!rst_sys_n) begin
@@ -75,12 +86,12 @@ module wtb_event_bridge (
       if (send) begin
         waiting_q <= waiting_q && event_seen;
       end else begin
-        waiting_q <= waiting_q || event_seen || ref_restarted;
+        waiting_q <= waiting_q || event_seen;
       end
 
       if (send) begin
         in_flight_q <= 1'b1;
-      end else if (acknowledged || ref_restarted) begin
+      end else if (acknowledged) begin
         in_flight_q <= 1'b0;
       end
     end
@@ -92,7 +103,7 @@ module wtb_event_bridge (
 
   wtb_code_sync #(
       .WIDTH      (CODE_W),
-      .RESET_VALUE('0)
+      .RESET_VALUE(NO_CODE)
   ) u_request_sync (
       .clk   (clk_ref),
       .rst_n (rst_ref_n),
@@ -104,20 +115,29 @@ module wtb_event_bridge (
   // A live request met while the own live bit is low is taken as the starting point without a
   // pulse. That covers both resets: after a clk_ref reset the toggle in flight is absorbed, and
   // clk_sys sends it again, and a clk_sys reset shows as a request with its live bit low.
+  //
+  // Only codes sampled after the own reset are acknowledged. A clk_sys reset reaches its
+  // registers only at a clock edge, so clk_ref can start from the old live code, and an early
+  // acknowledge of the zero code would let clk_sys go live with a toggle clk_ref takes as new.
   code_t seen_q;
+  logic  start_q;
 
   always_ff @(posedge clk_ref) begin
     if (!rst_ref_n) begin
-      seen_q <= '0;
+      seen_q  <= NO_CODE;
+      start_q <= 1'b0;
     end else begin
       if (request_stable) begin
         seen_q <= request_sync;
+      end
+      if (request_stable && request_sync != seen_q) begin
+        start_q <= !seen_q.live;
       end
     end
   end
 
   assign pulse = request_stable && seen_q.live && request_sync.live &&
       (request_sync.toggle != seen_q.toggle);
-  assign ack = seen_q;
+  assign ack = '{code: seen_q, start: start_q};
 
 endmodule
