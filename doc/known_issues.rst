@@ -51,22 +51,6 @@ CI.
      - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
        four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
        four and three cycles on two. A delay of four cycles loses none.
-   * - event_resets_free
-     - A design fault in the sys-side event crossing, found by the proof of the crossing over
-       repeated resets with both clocks free. Stimulus: an event has crossed, so the request
-       code in clk_sys holds toggle 1 and live 1. clk_ref is reset, and the clk_sys reset pin
-       falls while clk_ref leaves its reset, with no rising edge of clk_sys for about two
-       clk_ref cycles. Both pins are held for 3 clk_ref cycles, as the specification asks.
-       Expected: no pulse, because no event was raised after either reset (Sys-side faults).
-       Seen: one pulse about four clk_ref cycles after clk_sys leaves reset, so the fault unit
-       confirms and logs a clk_sys fault that never happened. The clk_sys registers take their
-       reset only at a clock edge, so clk_ref samples the old code twice and takes it as its
-       starting point. Meanwhile clk_sys has come out of reset, seen the zero acknowledge that
-       clk_ref gives from its own reset before it has sampled anything, and turned its request
-       live with toggle 0, which clk_ref then takes as a new event. At power-up the same
-       happens with the power-up value of the request register if clk_sys starts only after
-       clk_ref has left reset. The same proof with clk_sys at least as fast as clk_ref
-       (event_resets) is described in the verification plan.
    * - top_fresh_late_loosen
      - The top-level form of fresh_late_loosen, with each load placed to the cycle from the
        clk_ref edge of its slot boundary. On seed 221 in Verilator, four of the 42 intervals
@@ -80,36 +64,6 @@ CI.
        second simulator on the same seed shows three misses of the same kind (its random
        stream differs). The intervals late 7 cycles or more before the load, 39 of them, were
        all alarmed. The test is to pass once the fix of the freshness monitors is in.
-   * - top_cov_op_resets
-     - The time model fails on a step of zero, which the specification accepts as a step that
-       changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the
-       output advances by PRI_INC alone, as the specification says, but the model keeps
-       expecting the slew, and it then misses the next slew too, the one a clk_sys reset is to
-       end. Seen in both simulators (seed 220). The model is wrong in the first two
-       points and has not been fixed yet.
-   * - top_cov_bus
-     - Passed in the second simulator before the fix that keeps tb_valid high on the primary
-       through a clk_ref reset. On the final tree both simulators (seed 217) report that the time
-       model did not see a step of 7 ns at the output at 187.74 us, in the part of the test
-       where one step is dropped by a clk_ref reset before its apply tick and the next is
-       accepted while clk_ref is stopped. Before the fix tb_valid was low during that clk_ref
-       reset. Whether the model or the design is wrong is open.
-   * - top_fo_refreset
-     - After a clk_ref outage on the secondary in lockout or ready, the secondary is seeded from
-       the frozen output and lags the primary by about the outage. Where that lag exceeds the
-       band (500 ns here), the first usable pair is a band excursion and the controller returns
-       to holdover, as the specification now states. The failover model has no cross-check and
-       does not predict this move, so it fails in the rounds with an outage in re-phase,
-       lockout and ready. The model needs the excursion added before the test can pass.
-       The second simulator also reports two re-phase windows missed by 1 and 6 cycles in
-       later rounds, after the model had carried on from its own state.
-       Run again after the set reload (seed 164), both simulators report six errors of
-       the same kind: four moves from lockout or ready to holdover after an outage that the
-       model does not predict, and two re-phase timings that follow from them. This test
-       commits no band, so the reload changes nothing in it. The failover model also still
-       assumes the reset configuration in clk_ref until tick 1,024 (its live request ignores
-       fault_in until then), which no longer holds since clk_ref reloads the active set at
-       tick 1.
 
 Checks not run
 ==============
@@ -156,8 +110,8 @@ Checks not run
        sends merged events once is proved only until the first reset after power-up
        (event_bridge). Over
        any number of resets of either domain only the rule that no pulse is invented or
-       repeated is proved (event_resets), and only with clk_sys at least as fast as
-       clk_ref. With both clocks free it fails (event_resets_free above). No proof bounds
+       repeated is proved, with clk_sys at least as fast as clk_ref (event_resets) and
+       with both clocks free (event_resets_free). No proof bounds
        the crossing's delay, and none shows that an event is not lost.
    * - Coverage in CI
      - ``make coverage`` is a CI step after ``make test``. The builds of the merged tests carry
@@ -361,6 +315,10 @@ These behaviours are known and are not covered by a failing test.
        not run with it. Its windows are one cycle wider on each side than the specification's
        latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
        slot tick is left open by the specification, and the model accepts either.
+       After a clk_ref reset the model still keeps the reset configuration in clk_ref until
+       tick 1,024, so its live request ignores fault_in until then, although clk_ref now reloads
+       the active set at tick 1. It is therefore wrong for a fault_in with the failover reaction
+       held across a clk_ref reset, a case that no top_fo test was checked for.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
@@ -492,8 +450,9 @@ These behaviours are known and are not covered by a failing test.
        configuration held. The fault unit's proof takes the clk_sys faults as they leave
        the crossing, so the crossing's own delay is bounded only by the simulations. The
        event_resets proof asks for at least one rising edge of clk_sys between two of
-       clk_ref, so clk_sys never stalls there, although the specification allows a stall.
-       Its reset pins follow the specification (low for 3 clk_ref cycles). Its credit check
+       clk_ref, so clk_sys never stalls there. The stalls that the specification allows
+       are covered by event_resets_free, which has no such rule. Both take reset pins that
+       follow the specification (low for 3 clk_ref cycles). Their credit check
        reads the crossing's own in-flight and waiting flags at a clk_ref reset, because the
        specification allows the event in flight to be sent again unless its acknowledge had
        reached clk_sys, which no port shows.

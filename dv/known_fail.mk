@@ -6,4 +6,3 @@ KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the rest
 KNOWN_FAIL += fresh_random  # channel 5 goes late one cycle before a looser maximum is loaded, and the design drops the late alarm
 KNOWN_FAIL += fresh_late_loosen  # a looser maximum loaded one to three cycles after an interval goes late cancels the late alarm
 KNOWN_FAIL += top_fresh_late_loosen  # an interval late a few cycles before a looser FRESH_MAX comes into force raises no alarm
-KNOWN_FAIL += event_resets_free  # with free clocks a clk_sys reset that makes no clock edge while clk_ref restarts lets clk_ref pulse a fault event that was never raised
