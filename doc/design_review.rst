@@ -268,3 +268,25 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        computing them behind it, and the setup-phase read path lost the set
        choice (RR-7). No stated latency changed.
      - ``make synth`` (both builds), figures in the README
+   * - RR-9
+     - An open interval goes late, and one to three cycles later a looser
+       FRESH_MAX is loaded, or the time is suspended (tb_valid low, a step).
+       The channel judged lateness only at its rotation visit, against the limit
+       and the suspension of that cycle, so no alarm rose: a missed real fault
+       under live reconfiguration (fresh_late_loosen, fresh_random seeds 5 to 8
+       and 36).
+     - High
+     - Each channel decides in every cycle whether its open interval is late,
+       against the largest FRESH_MAX and the suspension of that cycle, over two
+       pipeline stages (the interval in a 33-bit low half and two flags of the
+       high half, then the 32-bit compare). It holds the result until its lane
+       reads it, one cycle after the visit, so every cycle up to the visit is
+       covered. Lateness of an interval whose closing event comes before the
+       next visit travels with the event: the lane raises the alarm before it
+       judges the event, and if the event ends the alarm, the channel shows the
+       alarm for one cycle first. No stated latency changed.
+     - fresh_late_loosen (unit: a looser FRESH_MAX and a suspension one to four
+       cycles after the first late cycle, each with and without a passing
+       closing event, on every rotation phase), fresh_random (seed 36 in CI,
+       seeds 1 to 8 and 36 by ``make fresh-seeds``). Not yet covered at the top
+       level

@@ -2006,9 +2006,12 @@ overrun         20   it arrived while the channel still held an unjudged event
 
 The too-late check also runs while no event comes. An open interval is late in
 the first cycle in which tb_time[95:32] minus its opening timestamp exceeds its
-maximum. The repeat count is the number of events in a row whose CRC equalled
-the previous one, and it saturates at 255. With crc_limit 4, a CRC that stays
-the same over six events raises the alarm at the sixth event (five repeats).
+maximum. Each cycle is judged with the maximum and the suspension of that cycle,
+so a looser FRESH_MAX loaded after that cycle, or a suspension that starts after
+it, does not undo the lateness. The repeat count is the number of events in a
+row whose CRC equalled the previous one, and it saturates at 255. With
+crc_limit 4, a CRC that stays the same over six events raises the alarm at the
+sixth event (five repeats).
 
 A failed check raises the channel's alarm, which is the input of fault 16 + c.
 The alarm ends in the cycle in which the next event that passes every check is
@@ -2030,7 +2033,11 @@ four cycles, and a judgement takes four more cycles. The alarm of a failed
 event is high, and FRESH_STATUS and FRESH_LAST show the judgement, from a cycle
 between 5 and 8 clk_sys cycles after the cycle in which the event is seen. A
 late interval raises the alarm between 4 and 7 cycles after the first cycle in
-which it is late. Both bounds also hold for the end of an alarm.
+which it is late, whatever is loaded or suspended after that cycle. This holds
+even when the event that closes the interval is seen before the alarm has risen
+and passes every check: the alarm is then high for at least one cycle, with the
+too-late cause and the previous event in FRESH_LAST, before the judgement of
+that event ends it. Both bounds also hold for the end of an alarm.
 
 Registers
 ~~~~~~~~~
@@ -2058,7 +2065,11 @@ cycle in which clk_sys loads it. The rules for a load in mid-stream are:
   FRESH_MAX of the sets that were active in any cycle from the cycle its opening
   event was seen to the cycle its closing event was seen. The too-late check of
   an open interval uses the largest FRESH_MAX so far. A loosened limit thus
-  applies at once, and a tightened limit from the next interval.
+  applies at once, and a tightened limit from the next interval. A looser
+  FRESH_MAX loaded after the first cycle in which an open interval is late does
+  not prevent its alarm (see `Alarm bound`_). The closing event of that interval
+  is still judged against the largest FRESH_MAX, and it ends the alarm if it
+  passes every check.
 * Enable. Enabling a channel only starts it, and its first event opens an
   interval without any check. A disabled channel holds no event, shows zero in
   its fields, and its alarm falls without raising a fault.
@@ -2083,10 +2094,12 @@ margin.
 The time is suspended in every cycle in which tb_valid is low, which covers a
 clk_sys stall, a reset of clk_ref and a lost clk_ref on the secondary, and for
 64 clk_sys cycles from the cycle in which clk_sys observes the apply tick of a
-step. A suspension stops the too-late check of every channel. An event seen
-while the time is suspended is checked for sequence and CRC but opens no
-interval. An interval that contains a suspended cycle gets no too-early or
-too-late check at its closing event. Once the suspension ends, each channel
+step. A suspension stops the too-late check of every channel from its first
+suspended cycle. An interval that was late in a cycle before the suspension
+still raises its alarm (see `Alarm bound`_). An event seen while the time is
+suspended is checked for sequence and CRC but opens no interval. An interval
+that contains a suspended cycle gets no too-early or too-late check at its
+closing event. Once the suspension ends, each channel
 that has seen an event since it was enabled opens a new interval at its next
 rotation visit, at most three cycles later. That interval has no too-early
 check, and its too-late check applies. An event seen before that visit opens

@@ -36,21 +36,6 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - fresh_random
-     - On its seed 36 an open interval of channel 5 (max 955 ns) goes late in cycle 69,855, and
-       a load in the next cycle raises FRESH_MAX to 1519 ns. The specification makes the
-       interval late in that cycle, against the largest FRESH_MAX so far, and asks for the
-       alarm 4 to 7 cycles later. The design shows no alarm. As fresh_late_loosen shows, it
-       decides lateness only at the channel's rotation visit, against the limit of that cycle.
-       The channel model follows the specification. Seed 5 shows the same fault with a
-       suspension that starts in the cycle after the first late cycle. Seeds 6 and 7 fail in
-       other ways that are not analysed yet (a too-late cause missing from the collected causes,
-       and for two cycles an alarm that has ended while FRESH_LAST still shows the previous
-       event). Seeds 1 to 4 pass. The other freshness tests pass.
-   * - fresh_late_loosen
-     - The same fault, directed. Every channel goes late and a looser maximum is loaded one to
-       four cycles later. A delay of one cycle loses the alarm on six channels, two cycles on
-       four and three cycles on two. A delay of four cycles loses none.
    * - top_cov_op_resets
      - The time model fails on a step of zero, which the specification accepts as a step that
        changes nothing (Timebase operations). After a clk_ref reset has ended a slew, the

@@ -41,9 +41,12 @@ module wtb_fresh
 
   // Channels
   fresh_view_t  [    FRESH_N-1:0] views;
+  logic         [    FRESH_N-1:0] late;
+  fresh_shown_t [    FRESH_N-1:0] shown;
   logic         [    FRESH_N-1:0] take;
   logic         [    FRESH_N-1:0] wb_valid;
   fresh_state_t [FRESH_LANES-1:0] wb_state;
+  logic         [FRESH_LANES-1:0] wb_pulse;
 
   // The sequence and CRC buses are held stable around each toggle change, so the channels
   // sample them without a synchronizer, two or more cycles after the change.
@@ -61,7 +64,10 @@ module wtb_fresh
         .take     (take[c]),
         .wb_valid (wb_valid[c]),
         .wb_state (wb_state[c/FRESH_LANE_CHANNELS]),
-        .view     (views[c])
+        .wb_pulse (wb_pulse[c/FRESH_LANE_CHANNELS]),
+        .view     (views[c]),
+        .late     (late[c]),
+        .shown    (shown[c])
     );
   end
 
@@ -73,9 +79,11 @@ module wtb_fresh
         .now      (now),
         .suspended(suspended),
         .views    (views[FRESH_LANE_CHANNELS*l+:FRESH_LANE_CHANNELS]),
+        .late     (late[FRESH_LANE_CHANNELS*l+:FRESH_LANE_CHANNELS]),
         .take     (take[FRESH_LANE_CHANNELS*l+:FRESH_LANE_CHANNELS]),
         .wb_valid (wb_valid[FRESH_LANE_CHANNELS*l+:FRESH_LANE_CHANNELS]),
-        .wb_state (wb_state[l])
+        .wb_state (wb_state[l]),
+        .wb_pulse (wb_pulse[l])
     );
   end
 
@@ -83,10 +91,10 @@ module wtb_fresh
   always_comb begin
     status = '0;
     for (int unsigned c = 0; c < FRESH_N; c++) begin
-      alarm[c] = views[c].state.alarm;
-      status[c] = views[c].state.alarm;
-      status[FRESH_N+c] = views[c].state.armed;
-      last[c] = 32'({views[c].state.cause, views[c].state.repeats, views[c].state.last_seq});
+      alarm[c] = shown[c].alarm;
+      status[c] = shown[c].alarm;
+      status[FRESH_N+c] = shown[c].armed;
+      last[c] = 32'({shown[c].cause, shown[c].repeats, shown[c].last_seq});
     end
   end
 

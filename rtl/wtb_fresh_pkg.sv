@@ -28,9 +28,14 @@ package wtb_fresh_pkg;
     logic early;
   } fresh_cause_t;
 
-  // Event held by a channel until its lane visits it
+  localparam fresh_cause_t FRESH_CAUSE_LATE = '{late: 1'b1, default: 1'b0};
+
+  // Event held by a channel until its lane visits it. late marks an interval that went late after
+  // the channel's last visit and before this event closed it, so that its lane raises the alarm
+  // for that lateness before it judges the event.
   typedef struct packed {
     logic         valid;
+    logic         late;
     logic         heartbeat;
     logic         untimed;
     logic         broken;
@@ -68,7 +73,15 @@ package wtb_fresh_pkg;
     fresh_slot_t  slot;
     fresh_state_t state;
     logic         broken;
-    fresh_limit_t max_interval;
   } fresh_view_t;
+
+  // What a channel shows in FRESH_STATUS, FRESH_LAST and its fault level
+  typedef struct packed {
+    logic         alarm;
+    logic         armed;
+    fresh_cause_t cause;
+    fresh_count_t repeats;
+    fresh_seq_t   last_seq;
+  } fresh_shown_t;
 
 endpackage

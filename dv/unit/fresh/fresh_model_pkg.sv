@@ -45,6 +45,9 @@ package fresh_model_pkg;
     int unsigned        alarms;
     int unsigned        max_repeats;
     bit                 restarted;
+    // Event and suspension of the last cycle, for the trace
+    bit                 evt_seen;
+    bit                 susp_seen;
     // State after a late check that sees the same cycle as a late event
     chan_view_t         pre_event;
 
@@ -92,9 +95,12 @@ package fresh_model_pkg;
       end
     endfunction
 
-    // cfg and now are those of the cycle, evt_in says an event is seen in it
+    // cfg and now are those of the cycle, evt_in says an event is seen in it, and visit that the
+    // channel's checker lane visits it. After a suspension the channel reopens its interval at
+    // its next visit. The specification leaves the phase of the rotation open, so the testbench
+    // takes the visits from the unit.
     function void step(fresh_cfg_t cfg, logic [63:0] now, bit suspended, bit evt_in,
-                       chan_event_t evt);
+                       chan_event_t evt, bit visit);
       logic [63:0] interval;
       logic [ 4:0] fails;
       bit          restart;
@@ -102,6 +108,8 @@ package fresh_model_pkg;
       bit          same_crc;
       logic [ 7:0] repeats_next;
 
+      evt_seen = evt_in;
+      susp_seen = suspended;
       restart = !cfg.enable || (cfg.heartbeat != heartbeat_prev);
       heartbeat_prev = cfg.heartbeat;
       restarted = restart;
@@ -155,15 +163,15 @@ package fresh_model_pkg;
           max_limit  = cfg.max_interval;
         end
       end else if (!suspended && broken) begin
-        // End of a suspension
-        if (armed) begin
+        // End of a suspension, at the next visit
+        if (visit && armed) begin
           open       = 1;
           open_stamp = now;
           early_skip = 1;
           min_limit  = cfg.min_interval;
           max_limit  = cfg.max_interval;
         end
-        broken = 0;
+        if (visit) broken = 0;
       end else if (!suspended && open) begin
         if (now - open_stamp > 64'(max_limit)) raise(C_LATE, 0);
       end

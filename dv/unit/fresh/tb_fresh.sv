@@ -9,7 +9,6 @@ module tb_fresh;
   // History index k holds the model state of k + 1 cycles before the cycle being checked
   localparam int unsigned WINDOW_FIRST = 3;
   localparam int unsigned WINDOW_LAST = 7;
-  localparam int unsigned REOPEN_SLACK = 3;
   localparam int unsigned EVENT_LATENCY_MIN = 5;
   localparam int unsigned EVENT_LATENCY_MAX = 8;
   localparam int unsigned LATE_LATENCY_MIN = 4;
@@ -31,6 +30,8 @@ module tb_fresh;
   logic                          valid_next = 1'b1;
   logic                          step_next = 1'b0;
   logic [     FRESH_N-1:0]       alarm_prev = '0;
+  // Alarms seen high in any cycle since a test cleared this
+  logic [     FRESH_N-1:0]       alarm_seen = '0;
   logic [            63:0]       now = '0;
   logic [            63:0]       now_jump = '0;
   logic                          tb_valid = 1'b1;
@@ -62,11 +63,18 @@ module tb_fresh;
       .last      (last)
   );
 
+  // Visits of the checker lanes: the model reopens an interval after a suspension at the
+  // channel's next visit, as the unit does
+  logic [FRESH_N-1:0] visits;
+
+  for (genvar g = 0; g < FRESH_N; g++) begin : g_visit
+    assign visits[g] = dut.g_chan[g].u_chan.take;
+  end
+
   // Model and scoreboard state
   chan_model          models                [FRESH_N];
   chan_view_t         expect_hist           [FRESH_N] [HISTORY];
   chan_view_t         pre_hist              [FRESH_N] [HISTORY];
-  bit                 skip_hist             [FRESH_N] [HISTORY];
   bit                 restart_hist          [FRESH_N] [HISTORY];
   bit                 watch                 [FRESH_N];
   logic               pin_meta              [FRESH_N];
@@ -78,11 +86,12 @@ module tb_fresh;
   int unsigned        checks = 0;
   int unsigned        errors = 0;
   int unsigned        compares = 0;
+  // Cycles in which a channel showed the alarm of an interval that its closing event ended
+  int unsigned        pulses_seen = 0;
 
   // Alarm latency bookkeeping
   int                 model_rise            [FRESH_N];
   bit                 model_rise_late       [FRESH_N];
-  bit                 model_rise_slack      [FRESH_N];
   int unsigned        latency_seen = 0;
   int unsigned        latency_max_event = 0;
   int unsigned        latency_max_late = 0;
@@ -116,20 +125,16 @@ module tb_fresh;
     return v;
   endfunction
 
-  // The DUT must show one of the model states of 4 to 8 cycles ago (11 while an interval
-  // reopened after a suspension is open, because the unit reopens at its next visit).
+  // The DUT must show one of the model states of 4 to 8 cycles ago
   function automatic void compare_channel(int c);
     chan_view_t v;
     bit found;
-    bit slack;
     int unsigned first_k;
     int unsigned last_k;
     v = dut_view(c);
     check(alarm[c] == status[c], $sformatf("ch%0d fault level differs from FRESH_STATUS", c));
     check(last[c][31:21] == '0 && status[31:16] == '0, "reserved bits set");
-    slack = 0;
-    for (int k = WINDOW_FIRST; k < HISTORY; k++) slack |= skip_hist[c][k];
-    last_k  = slack ? WINDOW_LAST + REOPEN_SLACK : WINDOW_LAST;
+    last_k  = WINDOW_LAST;
     // A restart clears the channel in the cycle after the load
     first_k = WINDOW_FIRST;
     for (int k = 0; k <= last_k; k++) if (restart_hist[c][k]) first_k = 0;
@@ -161,10 +166,8 @@ module tb_fresh;
       latency_seen++;
       if (model_rise_late[c]) begin
         if (latency > latency_max_late) latency_max_late = latency;
-        check(
-            latency >= LATE_LATENCY_MIN && latency <= LATE_LATENCY_MAX +
-              (model_rise_slack[c] ? REOPEN_SLACK : 0),
-            $sformatf("ch%0d late alarm after %0d cycles", c, latency));
+        check(latency >= LATE_LATENCY_MIN && latency <= LATE_LATENCY_MAX, $sformatf(
+              "ch%0d late alarm after %0d cycles", c, latency));
       end else begin
         if (latency > latency_max_event) latency_max_event = latency;
         check(latency >= EVENT_LATENCY_MIN && latency <= EVENT_LATENCY_MAX, $sformatf(
@@ -178,7 +181,6 @@ module tb_fresh;
     for (int k = 0; k < HISTORY; k++) begin
       expect_hist[c][k] = '0;
       pre_hist[c][k] = '0;
-      skip_hist[c][k] = 0;
       restart_hist[c][k] = 0;
     end
     model_rise[c] = -1;
@@ -203,11 +205,10 @@ module tb_fresh;
       evt.crc = evt_crc[32*c+:32];
       evt.overrun = overrun_next[c];
       was_alarm = models[c].alarm;
-      models[c].step(cfg.fresh[c], now, suspended, event_in, evt);
+      models[c].step(cfg.fresh[c], now, suspended, event_in, evt, visits[c]);
       if (!was_alarm && models[c].alarm) begin
         model_rise[c] = cycle;
         model_rise_late[c] = models[c].cause[1];
-        model_rise_slack[c] = models[c].early_skip;
         for (int b = 0; b < 5; b++) if (models[c].cause[b]) cause_count[b]++;
       end else if (!models[c].alarm) begin
         model_rise[c] = -1;
@@ -215,16 +216,62 @@ module tb_fresh;
       for (int k = HISTORY - 1; k > 0; k--) begin
         expect_hist[c][k] = expect_hist[c][k-1];
         pre_hist[c][k] = pre_hist[c][k-1];
-        skip_hist[c][k] = skip_hist[c][k-1];
         restart_hist[c][k] = restart_hist[c][k-1];
       end
       expect_hist[c][0] = models[c].view();
       pre_hist[c][0] = models[c].pre_event;
-      skip_hist[c][0] = models[c].early_skip;
       restart_hist[c][0] = models[c].restarted;
     end
     if (step_apply) hold_left = STEP_HOLD - 1;
     else if (hold_left != 0) hold_left--;
+  endfunction
+
+  // +trace=C +trace_from=N +trace_to=M prints the model of channel C and the DUT view in each
+  // cycle of that range
+  int trace_ch = -1;
+  int unsigned trace_from = 0;
+  int unsigned trace_to = 0;
+
+  // Channel internals for the trace
+  logic        [FRESH_N-1:0] dbg_late;
+  logic        [FRESH_N-1:0] dbg_slot_valid;
+  logic        [FRESH_N-1:0] dbg_slot_late;
+  logic        [FRESH_N-1:0] dbg_open;
+  logic        [FRESH_N-1:0] dbg_broken;
+  logic        [FRESH_N-1:0] dbg_pulse;
+  logic [63:0]               dbg_open_stamp [FRESH_N];
+  logic [63:0]               dbg_iv_stamp   [FRESH_N];
+
+  for (genvar g = 0; g < FRESH_N; g++) begin : g_dbg
+    assign dbg_late[g] = dut.g_chan[g].u_chan.late;
+    assign dbg_slot_valid[g] = dut.g_chan[g].u_chan.slot_q.evt.valid;
+    assign dbg_slot_late[g] = dut.g_chan[g].u_chan.slot_q.evt.late;
+    assign dbg_open[g] = dut.g_chan[g].u_chan.state_q.open;
+    assign dbg_broken[g] = dut.g_chan[g].u_chan.broken_q;
+    assign dbg_pulse[g] = dut.g_chan[g].u_chan.pulse_q;
+    assign dbg_open_stamp[g] = dut.g_chan[g].u_chan.state_q.open_stamp;
+    assign dbg_iv_stamp[g] = dut.g_chan[g].u_chan.iv_stamp_q;
+  end
+
+  function automatic void trace_cycle();
+    chan_view_t v;
+    if (trace_ch < 0 || cycle < trace_from || cycle > trace_to) return;
+    v = dut_view(trace_ch);
+    $write("[%0d] ch%0d now %0d min %0d max %0d en %0b | ", cycle, trace_ch, now,
+           cfg.fresh[trace_ch].min_interval, cfg.fresh[trace_ch].max_interval,
+           cfg.fresh[trace_ch].enable);
+    $display("unit take %0b late %0b slot %0b/%0b open %0b stamp %0d iv %0d broken %0b pulse %0b",
+             visits[trace_ch], dbg_late[trace_ch], dbg_slot_valid[trace_ch],
+             dbg_slot_late[trace_ch], dbg_open[trace_ch], dbg_open_stamp[trace_ch],
+             dbg_iv_stamp[trace_ch], dbg_broken[trace_ch], dbg_pulse[trace_ch]);
+    $write("[%0d] ch%0d model open %0b stamp %0d limits %0d/%0d broken %0b event %0b ", cycle,
+           trace_ch, models[trace_ch].open, models[trace_ch].open_stamp,
+           models[trace_ch].min_limit, models[trace_ch].max_limit, models[trace_ch].broken,
+           models[trace_ch].evt_seen);
+    $display("suspended %0b alarm %0b cause %05b seq %0d repeats %0d | unit alarm %0b cause %05b seq %0d repeats %0d",
+             models[trace_ch].susp_seen, models[trace_ch].alarm, models[trace_ch].cause,
+             models[trace_ch].last_seq, models[trace_ch].repeats, v.alarm, v.cause, v.last_seq,
+             v.repeats);
   endfunction
 
   // One clk_sys cycle: check what the DUT shows, then drive and model the next inputs
@@ -246,6 +293,8 @@ module tb_fresh;
       end
     end
     alarm_prev = alarm;
+    alarm_seen |= alarm;
+    for (int c = 0; c < FRESH_N; c++) if (dbg_pulse[c]) pulses_seen++;
     for (int c = 0; c < FRESH_N; c++) begin
       heartbeat[c] = hb_next[c];
       if (tgl_next[c]) evt_tgl[c] = ~evt_tgl[c];
@@ -261,6 +310,7 @@ module tb_fresh;
     now_jump = '0;
     if (rst_n) begin
       model_cycle();
+      trace_cycle();
     end else begin
       for (int c = 0; c < FRESH_N; c++) begin
         models[c].reset();
@@ -376,6 +426,10 @@ module tb_fresh;
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "limits";
+    if ($value$plusargs("trace=%d", trace_ch)) begin
+      if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+      if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = trace_from + 100;
+    end
     seed = reseed_process("test");
     cfg = cfg_reset();
     cfg_next = cfg;
@@ -414,8 +468,9 @@ module tb_fresh;
     run(HISTORY + 4);
     check(compares > 1000, $sformatf("only %0d compares", compares));
     if (errors == 0) begin
-      $display("TEST PASSED: %s, %0d checks, %0d alarm latencies (event max %0d, late max %0d)",
-               test, checks, latency_seen, latency_max_event, latency_max_late);
+      $write("TEST PASSED: %s, %0d checks, %0d alarm latencies (event max %0d, late max %0d)", test,
+             checks, latency_seen, latency_max_event, latency_max_late);
+      $display(", %0d one-cycle alarms", pulses_seen);
     end else begin
       $display("TEST FAILED: %s, %0d of %0d checks failed", test, errors, checks);
     end

@@ -334,25 +334,53 @@ task automatic test_random();
   for (int b = 0; b < 4; b++) expect_cause(b, "random");
 endtask
 
-// Every channel goes late, and a looser maximum is loaded one to four cycles after the first
-// late cycle. The channels differ in their rotation phase, so each delay meets some channels
-// before their next visit.
-task automatic test_late_loosen();
-  for (int delay = 1; delay <= 4; delay++) begin
-    for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 300, 5);
-    run(30, 1);
-    for (int c = 0; c < FRESH_N; c++) hb_next[c] = 1;
-    run(1, 1);
-    while (!models[0].alarm) run(1, 1);
-    repeat (delay - 1) run(1, 1);
-    for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 3000, 5);
-    run(20, 1);
-    for (int c = 0; c < FRESH_N; c++) begin
-      check(alarm[c], $sformatf("ch%0d late alarm lost to a looser maximum %0d cycles later", c,
-                                delay));
-      set_chan(c, 0, 1, 0, 0, 300, 5);
+// Every channel goes late, and one to four cycles after the first late cycle a looser maximum is
+// loaded, or the time is suspended. The channels differ in their rotation phase, so each delay
+// meets some channels before their next visit. The alarm must rise all the same. In the second
+// half an event comes in the cycle of the load or in the suspension and passes, so the alarm
+// rises and ends again: it must be seen high for at least one cycle.
+task automatic late_loosen_round(int unsigned delay, bit suspend, bit with_event);
+  for (int c = 0; c < FRESH_N; c++) set_chan(c, 1, 1, 0, 0, 300, 5);
+  run(30, 1);
+  for (int c = 0; c < FRESH_N; c++) hb_next[c] = 1;
+  run(1, 1);
+  while (!models[0].alarm) run(1, 1);
+  alarm_seen = '0;
+  repeat (delay - 1) run(1, 1);
+  if (suspend) begin
+    valid_next = 1'b0;
+    if (with_event) begin
+      run(2, 1);
+      for (int c = 0; c < FRESH_N; c++) hb_next[c] = 1;
     end
-    run(300, 1);
+  end else begin
+    for (int c = 0; c < FRESH_N; c++) begin
+      set_chan(c, 1, 1, 0, 0, 3000, 5);
+      if (with_event) hb_next[c] = 1;
+    end
+  end
+  run(20, 1);
+  valid_next = 1'b1;
+  for (int c = 0; c < FRESH_N; c++) begin
+    if (with_event) begin
+      check(alarm_seen[c] && !alarm[c], $sformatf(
+            "ch%0d %s %0d cycles after the first late cycle, a passing event: alarm seen %0b, now %0b",
+            c, suspend ? "suspension" : "looser maximum", delay, alarm_seen[c], alarm[c]));
+    end else begin
+      check(alarm[c], $sformatf("ch%0d late alarm lost to a %s %0d cycles later", c,
+                                suspend ? "suspension" : "looser maximum", delay));
+    end
+    set_chan(c, 0, 1, 0, 0, 300, 5);
+  end
+  run(300, 1);
+endtask
+
+task automatic test_late_loosen();
+  for (int with_event = 0; with_event < 2; with_event++) begin
+    for (int suspend = 0; suspend < 2; suspend++) begin
+      for (int delay = 1; delay <= 4; delay++) late_loosen_round(delay, 1'(suspend), 1'(with_event));
+    end
   end
   expect_cause(1, "late");
+  check(pulses_seen != 0, "no channel took a late interval into its slot with the closing event");
 endtask
