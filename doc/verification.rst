@@ -599,9 +599,11 @@ fresh_resets             clk_sys reset in mid-traffic and a toggle in the first
 fresh_overrun            Heartbeats and toggles faster than the port rule on two
                          channels, the other six checked throughout
 fresh_random             Random sources, commits, suspensions and jumps on all
-                         eight channels
-fresh_late_loosen        A looser FRESH_MAX loaded one to four cycles after an open
-                         interval goes late, on every rotation phase
+                         eight channels (seed 36 in CI, seeds 1 to 8 and 36 by
+                         ``make fresh-seeds``)
+fresh_late_loosen        A looser FRESH_MAX or a suspension one to four cycles after
+                         an open interval goes late, with and without a passing
+                         closing event, on every rotation phase
 =======================  =============================================================
 
 Top-level tests
