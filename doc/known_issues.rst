@@ -61,25 +61,26 @@ Checks not run
      - State
    * - Layout and equivalence
      - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand, on builds laid out
-       whole (figures in README.md). On the final tree only the default build was laid out. The
-       synthesis of the minimal build was stopped four times by the machine running out of
-       memory, so its layout and equivalence figures come from the earlier tree. The
-       equivalence check of the default build's routed netlist on the final tree ended
-       inconclusive at its one-hour limit (exit 2, no relation found between the registers),
-       so it failed and the routed netlist is not proved equal to the RTL. The only
-       rule check is the router's own: the flow has no sign-off DRC or LVS deck for ASAP7, and
-       neither was run. The equivalence
-       check runs with free registers in the one-way mode, so it assumes the RTL may power up in
-       whatever state serves, and with the pulse rule off, so it does not look for glitches on
-       clocks and resets or check the crossings between the two clocks.
+       whole (figures in README.md). Neither build of this tree was laid out or checked for
+       equivalence. This tree adds the clk_ref cycle count of the tick bridge, the per-cycle
+       late decision of the freshness channels (about 1,150 flip-flops), the acknowledge bit
+       of the event crossing, the self-test deadline and the set reload in clk_ref, so the
+       layout figures in README.md belong to an earlier tree. There the equivalence check of
+       the default build's routed netlist ended inconclusive at its one-hour limit (exit 2, no
+       relation found between the registers), so the default build's routed netlist has never
+       been proved equal to its RTL, and no proof unit by unit from a synthesis that keeps the
+       hierarchy was tried. The only rule check is the router's own: the flow has no sign-off
+       DRC or LVS deck for ASAP7, and neither was run. The equivalence check runs with free
+       registers in the one-way mode, so it assumes the RTL may power up in whatever state
+       serves, and with the pulse rule off, so it does not look for glitches on clocks and
+       resets or check the crossings between the two clocks.
    * - Gate-level simulation
      - ``make gate-sim`` and ``make gate-x`` run two scenarios, the second with a reset of
-       each domain alone in mid-traffic. On the final tree before the re-timed output stage was
-       merged, both scenarios pass on the synthesized and the routed netlist of the default
-       build in both simulators. No netlist of the minimal build, and none of the merged tree,
-       was simulated. The runs are zero-delay (no delays
-       back-annotated from the layout), so they check function and reset behaviour, not
-       timing.
+       each domain alone in mid-traffic. They pass on the synthesized and the routed netlist of
+       the default build of an earlier tree, before the re-timed output stage, in both
+       simulators. No netlist of the minimal build, and none of this tree, was simulated. The
+       runs are zero-delay (no delays back-annotated from the layout), so they check function
+       and reset behaviour, not timing.
    * - Formal proofs at reduced widths
      - The units have no width parameters except the commit timeout and the complement
        register, so every proof but commit_timeout (a 4-bit timeout) and cpl_reg (12 bits)
@@ -212,6 +213,9 @@ These behaviours are known and are not covered by a failing test.
        10 us).
        When fault 0 pulses after a clk_ref stall, tb_valid also drops for about 8 clk_sys
        cycles.
+       The failover unit testbench models the return of the tick count to zero in a clk_ref
+       reset only in failover_stall_reset. With that model on, failover_refreset fails its own
+       check by 28.9 ns, which was not analysed.
    * - clk_ref-only reset
      - On the secondary the output holds while clk_ref is away, and the secondary is reseeded
        from that held value, so the timebase loses the time clk_ref was in reset (about 500 ns
@@ -250,6 +254,10 @@ These behaviours are known and are not covered by a failing test.
        the request stays live and clk_ref serves it again after its reset, so a write in flight
        can take effect after the reset. regs_refwin_reset shows this with clk_sys held blind
        to the reset.
+   * - Ref-window crossing with a stalled clk_sys
+     - The ref-window request crossing, like the fault event crossing before its fix, takes the
+       zero code as the answer of clk_ref from its reset. No proof covers it, so whether a
+       clk_sys that stalls across a clk_ref reset can take a stale answer there is not known.
    * - Sys-side fault events
      - A clk_sys event of fault 10 while the clk_ref integrity level is high is not confirmed,
        because the two share one input. An event in flight when clk_ref resets is sent again
