@@ -8,8 +8,8 @@ by step and reported only faults they could show with a failing case. The plan
 was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
 the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
 the design decisions. A review of the landed RTL and one synthesis run of each
-build raised further faults. Their rows are named RR and carry the number under
-which each was raised.
+build raised further faults, and so did later tests and proofs. Their rows are
+named RR and carry the number under which each was raised.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -360,5 +360,17 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - fresh_late_loosen (unit: a looser FRESH_MAX and a suspension one to four
        cycles after the first late cycle, each with and without a passing
        closing event, on every rotation phase), fresh_random (seed 36 in CI,
-       seeds 1 to 8 and 36 by ``make fresh-seeds``). Not yet covered at the top
-       level
+       seeds 1 to 8 and 36 by ``make fresh-seeds``), top_fresh_late_loosen
+   * - RR-14
+     - Two top-level tests failed with their cause open. In top_cov_bus a step
+       was accepted in the cycle in which clk_ref entered reset, and the time
+       model waited for a 7 ns step that the specification drops. In
+       top_cov_op_resets the model expected a step of zero at the output, kept a
+       slew that a clk_ref reset had ended, and kept OP_STATUS busy over that
+       reset, so it missed the next slew.
+     - Low
+     - The design follows the specification in both, and the model was fixed.
+       It reads an operation accepted in the reset cycle before the reset drops
+       it, expects no step of zero, ends a slew for good at a clk_ref reset and
+       clears busy there.
+     - top_cov_bus, top_cov_op_resets
