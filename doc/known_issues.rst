@@ -14,7 +14,7 @@ Every unit of the specification is built, the three optional units included.
 Known failing tests
 ===================
 
-These tests and proofs are listed in dv/known_fail.mk. They run and report, but do not fail
+These tests are listed in dv/known_fail.mk. They run and report, but do not fail
 CI.
 
 .. list-table::
@@ -36,19 +36,6 @@ CI.
        ``make test-servo_hold_fast`` measured 0.001 ppm but ``make test-servo_hold_ramp``
        measured 49.7 ppm. In that test the fault ramps to 0.5% over 10 slots and has bent the
        trim before either check goes over.
-   * - top_fresh_late_loosen
-     - The top-level form of fresh_late_loosen, with each load placed to the cycle from the
-       clk_ref edge of its slot boundary. On seed 221 in Verilator, four of the 42 intervals
-       that went late 2 to 6 cycles before a looser FRESH_MAX came into force raised no alarm,
-       at delays of 2 and 3 cycles (channels 2, 5, 6 and 2 again). For example, channel 5
-       (heartbeats, FRESH_MAX 3,503 ns) goes late in cycle 73,815, and a commit raises
-       FRESH_MAX to 3,884 ns in force from cycle 73,817 (boundary tick 10,240). The
-       specification makes the interval late in cycle 73,815, so FRESH_STATUS bit 5 must be set
-       when it is read 10 cycles after the load, and fault 21 must be logged once near the late
-       limit. The bit reads 0, and the only entry of fault 21 comes about 500 ns later. The
-       second simulator on the same seed shows three misses of the same kind (its random
-       stream differs). The intervals late 7 cycles or more before the load, 39 of them, were
-       all alarmed. The test is to pass once the fix of the freshness monitors is in.
 
 Checks not run
 ==============
