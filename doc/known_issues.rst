@@ -132,28 +132,20 @@ These behaviours are known and are not covered by a failing test.
    * - Area
      - Weakness
    * - Timing at 360 MHz
-     - The layout of the default build meets timing at both corners, with the 10% setup
+     - The last layout of the default build met timing at both corners, with the 10% setup
        uncertainty of the constraints still applied: 323.2 ps beyond it at WC and 871.3 ps at
-       BC (``make pnr-default``). That layout was made on the tree before the output stage was
-       re-timed, and the minimal build was last laid out on the previous release's tree
-       (208.4 ps at WC). The re-timed tree of this release was synthesized but not laid out.
-       The re-timing changed no latency. The offset step now starts its adders from flops (its
-       operand selects, event and decay decision are decoded a cycle ahead), the clip of a
-       switch gap compares a top-segment difference formed a cycle early, the top output
-       segment picks a neighbour formed a cycle early, the interpolator registers only the
-       carry of its low 40 bits, and the slew step registers its next addend. On the re-timed
-       tree ``make synth-minimal`` leaves 280 ps (10.1%) of the 2,778 ps period by the layout
-       estimate, on the path from the clk_sys reset synchronizer to the pslverr port, and 255 ps
-       (9.2%) with ideal clocks (u_failover.u_interp.probe_q into itself). ``make
-       synth-default`` leaves 296 ps (10.7%) by the layout estimate, on the monotonic guard
-       (out_time into itself), and 222 ps (8.0%) with ideal clocks (u_primary.slew_run_q into
-       delta_frac_q). Both builds pass the 10% rule, by 2 ps and 18 ps. Synthesis spends any
-       slack it is given on area, so these figures move from run to run (earlier trees gave
-       between -288 ps and 191 ps with ideal clocks). Before the re-timing, ``make
-       synth-minimal`` failed its 10% rule by 5 ps on the output stage. The monotonic guard and
-       the interpolator's load equality were not pipelined. The fast-corner delays of a few
-       XOR, XNOR and half adder arcs, whose fast and slow library descriptions differ, were not
-       examined. The secondary's final stage leaves 8.6 ns of its 20 ns.
+       BC (``make pnr-default``), and the minimal build 208.4 ps at WC. Both layouts belong to
+       earlier trees, and this tree was synthesized but not laid out. On this tree ``make
+       synth-default`` leaves 333 ps (12.0%) of the 2,778 ps period by the layout estimate and
+       253 ps (9.1%) with ideal clocks, and ``make synth-minimal`` leaves 286 ps (10.3%) and
+       249 ps (9.0%). Both pass the 10% rule of the layout estimate, the minimal build by 8 ps.
+       By that estimate the latest path runs from the clk_sys reset synchronizer to the pslverr
+       port, and the latest register path lies in the monotonic guard (out_time into itself),
+       which was not pipelined. Synthesis spends any slack it is given on area, so these
+       figures move from run to run (earlier trees gave between -288 ps and 191 ps with ideal
+       clocks). The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and
+       slow library descriptions differ, were not examined. The secondary's final stage
+       leaves 8.5 ns of its 20 ns.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. A review of the first synthesis run by register name and

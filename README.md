@@ -124,7 +124,7 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 | Check | Figure | Make target |
 | --- | --- | --- |
 | Line and branch coverage of rtl/ (target 90%) | 93.9% of lines, 90.7% of branches, 261 of 436 cover bins, from the 20 top-level tests that finished on a loaded machine (partial run, see doc/known_issues.rst); 97.5%, 95.7% and 255 of 441 on the previous release | `make coverage` |
-| Proofs | 10 of 10 pass, 8 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6) | `make formal` |
+| Proofs | 13 of 13 pass, 11 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6), the invariants of the requirements mapped to them in doc/verification.rst | `make formal` |
 | Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of the default build | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of the default build, every control output known | `make gate-x` |
 
@@ -140,38 +140,28 @@ a lockstep copy listed in syn/redundant.txt is missing from the netlist (tools/R
 constraints hold back 10% of each period as setup uncertainty, because synthesis spends any
 slack it is given on area. The spare time below is the slack plus that uncertainty.
 
-| Figure (`make synth`) | Default build | Minimal build, earlier tree |
+| Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 43,534 | 34,096 |
-| Cells and area (library units) | 187,692 and 26,849 | 152,373 and 21,524 |
-| Register bits turned into constants | 183 | 153 |
-| Register bits of the source without a flip-flop | 1,642 | 785 |
-| clk_sys spare time by the layout estimate (target 10%) | 284 ps (10.2%) | 273 ps (9.8%) |
-| clk_sys spare time, ideal clocks before buffering | 62 ps (2.2%) | 158 ps (5.7%) |
-| clk_ref spare time, ideal clocks before buffering | 8,587 ps (42.9%) | 8,622 ps (43.1%) |
+| Flip-flops | 44,728 | 34,454 |
+| Cells and area (library units) | 192,385 and 27,542 | 152,920 and 21,626 |
+| Register bits turned into constants | 183 | 104 |
+| Register bits of the source without a flip-flop | 1,679 | 518 |
+| clk_sys spare time by the layout estimate (target 10%) | 333 ps (12.0%) | 286 ps (10.3%) |
+| clk_sys spare time, ideal clocks before buffering | 253 ps (9.1%) | 249 ps (9.0%) |
+| clk_ref spare time, ideal clocks before buffering | 8,542 ps (42.7%) | 8,226 ps (41.1%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-The default build was synthesized on the final tree of this release, before the output stage
-was re-timed. The synthesis of the minimal build was stopped four times on this tree by the
-machine running out of memory, so its column keeps the figures of the earlier tree, before the
-slew-step products and the monotonic guard change. The latest clk_sys path of both builds runs in
-the output stage of the failover multiplexer (u_failover.u_out). In the default build the layout
-estimate ends it in low_q, from pi1_q, and the ideal-clock timing in out2_q, from source2_q. On
-the earlier tree the minimal build missed the 10% target of the layout estimate by 5 ps, so
-`make synth-minimal` failed its margin rule there (see doc/known_issues.rst). The layout
-estimate counts wires, the clock tree and buffers at the ports, and names only the latest clock,
-so clk_ref is given by the ideal-clock timing alone.
-
-With the re-timed output stage, interpolator value and slew step merged, `make synth-default`
-passes with 187,085 cells, 43,460 flip-flops and 296 ps (10.7%) of clk_sys spare by the layout
-estimate, on a path inside the output stage (u_failover.u_out.out_time). With ideal clocks it
-leaves 222 ps (8.0%), from u_primary.slew_run_q into delta_frac_q, and 8,601 ps (43.0%) of
-clk_ref. All 23 rules of syn/redundant.txt are met. On the same tree `make synth-minimal` passes
-with 280 ps (10.1%) by the layout estimate, from the clk_sys reset synchronizer to the pslverr
-port, and 255 ps (9.2%) with ideal clocks, inside the interpolator (u_failover.u_interp.probe_q).
-Neither netlist was laid out, checked for equivalence or simulated, so the layout figures below
-belong to the tree before the merge.
+Both builds were synthesized on the final tree of this release, each alone, with a full test run
+beside them on the machine. By the layout estimate the latest clk_sys path of both builds runs
+from the clk_sys reset synchronizer to the pslverr port against its output budget, and the
+latest register path lies inside the monotonic guard of the output stage
+(u_failover.u_out.out_time). With ideal clocks the latest clk_sys path of both builds runs from
+u_failover.u_out.pri_time into pri_advance_q, and the latest clk_ref path from the clk_ref copy of
+the active set (u_cfg_ref.u_copy) into the secondary's product. The layout estimate counts
+wires, the clock tree and buffers at the ports, and names only the latest clock, so clk_ref is
+given by the ideal-clock timing alone. Neither netlist of this tree was laid out, checked for
+equivalence or simulated at gate level, so the layout figures below belong to an earlier tree.
 
 ### Layout and equivalence
 
