@@ -287,10 +287,6 @@ These behaviours are known and are not covered by a failing test.
        not run with it. Its windows are one cycle wider on each side than the specification's
        latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
        slot tick is left open by the specification, and the model accepts either.
-       After a clk_ref reset the model still keeps the reset configuration in clk_ref until
-       tick 1,024, so its live request ignores fault_in until then, although clk_ref now reloads
-       the active set at tick 1. It is therefore wrong for a fault_in with the failover reaction
-       held across a clk_ref reset, a case that no top_fo test was checked for.
    * - Servo history depth
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
