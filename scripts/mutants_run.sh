@@ -7,7 +7,9 @@ table=$repo/dv/mutants/mutants.tsv
 units=$repo/dv/mutants/units.txt
 work=${BUILD_DIR:-$repo/build}/mutants
 jobs=${JOBS:-4}
-timeout=${MUTANT_TIMEOUT:-300}
+# Wall-clock guard of one run. The kill must come from the test, its checks or its cycle
+# watchdog, and a loaded machine can take several minutes to reach the watchdog.
+timeout=${MUTANT_TIMEOUT:-900}
 max_waivers=2
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
