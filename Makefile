@@ -32,9 +32,10 @@ VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
 # Coverage instrumentation of the test builds
 # The builds of the tests that make coverage merges (COV_TESTS) get line and user coverage, and
-# each run writes its own data file, so the coverage step only merges. COVERAGE=0 leaves every
-# build plain, as the mutant runs do.
-COVERAGE  ?= 1
+# each run writes its own data file, so the coverage step only merges (make COVERAGE=1 test
+# coverage). The instrumented runs take two to four times as long, which puts CI past its time
+# limit, so the default builds are plain and coverage is run by hand.
+COVERAGE  ?= 0
 COV_DIR   := $(BUILD_DIR)/coverage
 COV_FLAGS := --coverage-line --coverage-user
 cov_builds = $(if $(filter 1,$(COVERAGE)),$(sort $(foreach t,$(COV_TESTS),$($(t)_BUILD))))
@@ -43,7 +44,7 @@ cov_build_flags = $(if $(filter $(1),$(cov_builds)),$(COV_FLAGS))
 cov_run_flags   = +verilator+coverage+file+$(COV_DIR)/$(2).dat
 
 # make ci CI_EXTRA=... adds further steps
-CI_STEPS ?= lint elab formal mutants sim-alt test coverage
+CI_STEPS ?= lint elab formal mutants sim-alt test
 CI_EXTRA ?=
 .DEFAULT_GOAL := ci
 

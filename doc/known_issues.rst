@@ -87,16 +87,19 @@ Checks not run
        with both clocks free (event_resets_free). No proof bounds
        the crossing's delay, and none shows that an event is not lost.
    * - Coverage in CI
-     - ``make coverage`` is a CI step after ``make test``. The builds of the merged tests carry
-       the coverage instrumentation, so CI compiles and runs each test once and the step only
-       merges and reports. The instrumentation is not free. On the top-level bench the runs took
-       2.6 to 4.0 times the processor time of a plain build (top_reg_access 10.4 s against
-       2.6 s, top_fresh_limits 55.9 s against 16.4 s, top_commit 37.2 s against 14.3 s), and
-       the generated C++ is 37% larger (68 MB in 250 files against 50 MB in 200). No ``make
-       ci`` with the step was run, so whether CI stays under 100 minutes on two cores is not
-       measured. The one whole run of this tree did not finish within the session on the
-       shared machine, where the load stood between 40 and 60 on 8 cores and a build of the
-       top-level bench took 22 to 26 minutes (see the Coverage row below).
+     - The requirements put coverage into CI once every unit runs at the top level, and it is
+       not there. ``make COVERAGE=1 test coverage`` instruments the test builds, so each test
+       is compiled and run once and ``make coverage`` only merges and reports, and the report
+       fails on a passing run without data, a missing covergroup, file or report section, or
+       overall lines or branches below 90%. The instrumented runs take 2.6 to 4.0 times the
+       processor time of plain ones (top_reg_access 10.4 s against 2.6 s, top_commit 37.2 s
+       against 14.3 s), and the holdover tests about 20 to 25 minutes each. A whole ``make
+       ci`` with the coverage step ran from 07:34 to past 09:26 on 8 cores of this tree's
+       machine, with both syntheses beside it for 26 minutes, which leaves too little of CI's
+       120 minutes. The step was therefore taken out of CI_STEPS and the builds are plain by
+       default (COVERAGE=0). Putting it back needs the long tests started first or run on a
+       plain build, or the instrumented runs made cheaper. The time of CI on two cores was not
+       measured, because every run on this machine shared it with other jobs.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
        Only seven of them also run from a random two-state start of the design in the second

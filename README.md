@@ -64,12 +64,12 @@ make lint        # Verilator -Wall and slang on the default and the minimal buil
 make elab        # the synthesis tool reads the whole design: no latch, loop, undriven net
 make formal      # proofs of formal/*.sby, full where the engine finishes
 make mutants     # planted one-line faults of the landed units, each against its test
-make ci          # all of the above, the top-level tests in the second simulator and make coverage, as CI runs it
+make ci          # all of the above and the top-level tests in the second simulator, as CI runs it
 make synth       # synthesis of both builds with the netlist check of the redundant registers
 make pnr         # synthesis and layout of the builds of PNR_BUILDS at both corners (outside CI)
 make eq-pnr-minimal     # equivalence of the routed netlist with the RTL (outside CI)
 make gate-sim           # the synthesized and routed netlists run the gate-level tests (outside CI)
-make coverage           # line, branch and cover-point figures from the data of make test
+make COVERAGE=1 test coverage   # line, branch and cover-point figures (outside CI)
 make detector-targets   # detection targets measured at unit level
 ```
 
@@ -123,14 +123,13 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 
 | Check | Figure | Make target |
 | --- | --- | --- |
-| Line and branch coverage of rtl/ (target 90%) | 93.9% of lines, 90.7% of branches, 261 of 436 cover bins, from the 20 top-level tests that finished on a loaded machine (partial run, see doc/known_issues.rst); 97.5%, 95.7% and 255 of 441 on the previous release | `make coverage` |
+| Line and branch coverage of rtl/ (target 90%) | 93.9% of lines, 90.7% of branches, 261 of 436 cover bins, from the 20 top-level tests that finished on a loaded machine (partial run, see doc/known_issues.rst); 97.5%, 95.7% and 255 of 441 on the previous release | `make COVERAGE=1 test coverage` |
 | Proofs | 13 of 13 pass, 11 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6), the invariants of the requirements mapped to them in doc/verification.rst | `make formal` |
 | Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of the default build | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of the default build, every control output known | `make gate-x` |
 
-Coverage is a CI step after the tests and reads the data that the instrumented test builds
-wrote. The whole run did not finish on this tree, so its figures are partial (see
-doc/known_issues.rst).
+Coverage is not a CI step. With the instrumented builds a whole CI run took about two hours on
+8 cores, so `make COVERAGE=1 test coverage` is run by hand (see doc/known_issues.rst).
 
 ### Synthesis
 
