@@ -911,8 +911,9 @@ Cover points
 
 The covergroups sample these points. Crosses are plain, and coverage is read
 from the coverage database by ``make coverage``, not from the testbench. The
-builds of ``make test`` carry the coverage instrumentation and every run writes
-its own data file, so ``make coverage`` compiles and runs nothing. It merges the
+builds of ``make COVERAGE=1 test`` carry the coverage instrumentation and every
+run writes its own data file, so ``make coverage`` compiles and runs nothing.
+Coverage is run by hand and not in CI (see the known issues). It merges the
 data of the runs that exist and fails when a run that passed left no data, when
 a covergroup declared in the bench or a design file is missing from the merged
 data, or when a section of the report is missing. A failing test is not merged,
@@ -988,7 +989,7 @@ Other runs
    * - top-seeds
      - Any top-level scenario (SEED_TEST, top_random_mix by default) over the seeds of SEEDS, outside make test
    * - coverage
-     - Merges the coverage data written by the runs of make test and reports it against 90% of lines and branches and the cover points, in CI after test
+     - Merges the coverage data written by the runs of ``make COVERAGE=1 test`` and reports it against 90% of lines and branches and the cover points, outside CI
    * - formal
      - Proofs of formal/\*.sby with SymbiYosys, full or to a stated depth, in CI
    * - gate-sim, gate-x
