@@ -99,7 +99,13 @@ Checks not run
        120 minutes. The step was therefore taken out of CI_STEPS and the builds are plain by
        default (COVERAGE=0). Putting it back needs the long tests started first or run on a
        plain build, or the instrumented runs made cheaper. The time of CI on two cores was not
-       measured, because every run on this machine shared it with other jobs.
+       measured, because every run on this machine shared it with other jobs. That run, which
+       took 114 minutes, gave 98.8% of the lines and 97.6% of the branches of rtl/ and 380 of
+       397 cover bins, with every test of ``make test`` but servo_hold_fast merged. Its report
+       failed because cg_fault cp_number.internal[10], a bin left out in
+       dv/top/cov_exclusions.tsv, was hit once, so the reason given for that exclusion is
+       wrong and which test reached fault 10 was not analysed. 17 bins were missed, and no
+       scenario was added for them.
    * - Second simulator
      - The unit tests run in Verilator only. The top-level tests run in both simulators in CI.
        Only seven of them also run from a random two-state start of the design in the second

@@ -123,7 +123,7 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 
 | Check | Figure | Make target |
 | --- | --- | --- |
-| Line and branch coverage of rtl/ (target 90%) | 93.9% of lines, 90.7% of branches, 261 of 436 cover bins, from the 20 top-level tests that finished on a loaded machine (partial run, see doc/known_issues.rst); 97.5%, 95.7% and 255 of 441 on the previous release | `make COVERAGE=1 test coverage` |
+| Line and branch coverage of rtl/ (target 90%) | 98.8% of lines (1,425 of 1,443), 97.6% of branches (703 of 720), 380 of 397 cover bins, every test of make test but the known failure, in a CI run with coverage as its last step; the report then failed because an excluded bin (fault 10 in cg_fault) was hit | `make COVERAGE=1 test coverage` |
 | Proofs | 13 of 13 pass, 11 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6), the invariants of the requirements mapped to them in doc/verification.rst | `make formal` |
 | Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of the default build | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of the default build, every control output known | `make gate-x` |
