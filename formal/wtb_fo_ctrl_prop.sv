@@ -1,4 +1,5 @@
-// Proof harness of the failover controller: one source selected, and the switch bound
+// Proof harness of the failover controller: one source selected, the switch bound, and no
+// switch gap against a source that was never loaded
 module wtb_fo_ctrl_prop
   import wtb_pkg::*;
 #(
@@ -35,6 +36,9 @@ module wtb_fo_ctrl_prop
   localparam logic [1:0] SELECT_SECONDARY = 2'b10;
 
   logic [1:0] select;
+  logic       switch_to_secondary;
+  logic       clear_offset;
+  logic       stale;
   logic       holdover;
   logic       lockout;
 
@@ -63,11 +67,11 @@ module wtb_fo_ctrl_prop
       .secondary_valid    (secondary_valid),
       .corr_next          (corr_next),
       .select             (select),
-      .switch_to_secondary(),
+      .switch_to_secondary(switch_to_secondary),
       .switch_to_primary  (),
-      .clear_offset       (),
+      .clear_offset       (clear_offset),
       .reloading          (),
-      .stale              (),
+      .stale              (stale),
       .reload_req         (),
       .restart_tgl        (),
       .span               (),
@@ -111,6 +115,19 @@ module wtb_fo_ctrl_prop
     end
   end
 
+  // Sources seen valid since reset. Only a loaded interpolator can be valid.
+  logic primary_seen_q;
+  logic secondary_seen_q;
+
+  wtb_prop_seen #(
+      .WIDTH(2)
+  ) u_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .level({pri_valid, secondary_valid}),
+      .seen ({primary_seen_q, secondary_seen_q})
+  );
+
   // Properties, each one expression per clock
   always_ff @(posedge clk) begin
     if (started_q) begin
@@ -122,6 +139,12 @@ module wtb_fo_ctrl_prop
       if (rst_n) assert (waited_q <= SWITCH_LIMIT);
       // and so does the request of the fault unit
       if (rst_n) assert (since_tick_q <= TICK_SWITCH_LIMIT);
+      // the switch gap is taken up only against a loaded interpolator
+      if (rst_n) assert (!switch_to_secondary || secondary_seen_q);
+      // and until then the output is held invalid
+      if (rst_n) assert (select != SELECT_SECONDARY || secondary_seen_q || stale);
+      // a switch from a primary never valid clears the offset
+      if (rst_n) assert (!switch_to_secondary || primary_seen_q || clear_offset);
     end
   end
 

@@ -7,8 +7,10 @@
 // primary is reloaded once per sys_reload episode, and after a skipped tick the output
 // stays invalid until that reload is done or eight ticks pass without one. A stall that
 // ends while clk_ref restarts from a reset cannot be declared by clk_ref, so we reload
-// the primary ourselves at the first tick with a valid secondary. All state sits in one
-// register that a lockstep copy stores inverted.
+// the primary ourselves at the first tick with a valid secondary. A failover before the
+// interpolator's first load since reset selects the secondary at once but takes up the
+// switch gap only after that load, and one before the primary was first valid clears the
+// offset instead. All state sits in one register that a lockstep copy stores inverted.
 module wtb_fo_ctrl
   import wtb_pkg::*;
 #(
@@ -105,6 +107,9 @@ module wtb_fo_ctrl
     logic restart;
     logic switch_to_secondary;
     logic switch_to_primary;
+    logic primary_loaded;
+    logic secondary_loaded;
+    logic gap_pending;
     logic span;
   } state_t;
 
@@ -189,6 +194,11 @@ module wtb_fo_ctrl
   // restart has reached clk_ref and come back in the bundle. New excursions do.
   assign back_to_holdover = blocking || excursion;
   assign gate_open = !fail_now && !hold_active && !reloading && !stale && !corr_next;
+
+  // Interpolator loaded since reset
+  logic secondary_loaded;
+
+  assign secondary_loaded = state.secondary_loaded || secondary_valid;
 
   // Span flag for the next snapshot: a reset, a lost clk_ref, a reload or a re-phase
   logic span_q;
@@ -280,8 +290,11 @@ module wtb_fo_ctrl
     end
 
     // State machine
-    next.switch_to_secondary = 1'b0;
+    next.primary_loaded      = state.primary_loaded || pri_valid;
+    next.secondary_loaded    = secondary_loaded;
+    next.switch_to_secondary = state.gap_pending && secondary_loaded;
     next.switch_to_primary   = 1'b0;
+    next.gap_pending         = state.gap_pending && !secondary_loaded;
     if (rephase_now) begin
       next.restart = !state.restart;
     end
@@ -290,7 +303,8 @@ module wtb_fo_ctrl
         if (fail_now) begin
           next.mode                = ST_HOLDOVER;
           next.select              = 2'(1 << SEL_SECONDARY);
-          next.switch_to_secondary = 1'b1;
+          next.switch_to_secondary = secondary_loaded;
+          next.gap_pending         = !secondary_loaded;
         end
       end
       ST_HOLDOVER: begin
@@ -360,14 +374,19 @@ module wtb_fo_ctrl
 
   // Outputs
   assign stale = (tick && tick_skipped) || sys_stall || (state.skip == SKIP_WAIT) ||
-      (state.skip == SKIP_SEED) || ((state.skip == SKIP_RELOAD) && reloading);
+      (state.skip == SKIP_SEED) || ((state.skip == SKIP_RELOAD) && reloading) ||
+      state.gap_pending;
   assign select = state.select;
   assign switch_to_secondary = state.switch_to_secondary;
   assign switch_to_primary = state.switch_to_primary;
   assign restart_tgl = state.restart;
   // On the secondary the offset is kept through a reload, because the interpolator runs on
-  // across the stall and a cleared positive offset would pull the output back.
-  assign clear_offset = reload_tick && state.select[SEL_PRIMARY];
+  // across the stall and a cleared positive offset would pull the output back. While the
+  // switch gap waits we hold the offset at zero, so a holdover correction taken up at the
+  // first load does not add to the gap that follows it. A primary that was never valid
+  // since reset still holds zero, so its switch clears the offset instead of taking the gap.
+  assign clear_offset = (reload_tick && state.select[SEL_PRIMARY]) || state.gap_pending ||
+      (state.switch_to_secondary && !state.primary_loaded);
   assign reload_req = reload_tick || rephase_now;
   assign holdover = (state.mode == ST_HOLDOVER) || (state.mode == ST_REPHASE) ||
       (state.mode == ST_SETTLE);

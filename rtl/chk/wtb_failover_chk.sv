@@ -69,14 +69,33 @@ module wtb_failover_chk
   else $error("ASSERTION FAILED: failover took more than 32 cycles");
 
   // Interpolator never passes the uncorrected next tick plus the latency. In a tick cycle
-  // the value still belongs to the previous tick, so the check skips it.
+  // the value still belongs to the previous tick, so the check skips it. After XC_LATENCY
+  // is lowered the clamp can drop below the value reached. The value of the cycle that
+  // lowers it is still from the old latency, and from the next cycle the value must hold
+  // until the clamp passes it again.
   time_t clamp;
+  logic  lowered_q;
 
   assign clamp = bundle.sec_next + (time_t'(latency) << (FRAC_W - OFFSET_FRAC_W)) -
       (bundle.hold_corr_valid ? (time_t'(signed'(bundle.hold_corr)) << (FRAC_W - OFFSET_FRAC_W)) : '0);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lowered_q <= 1'b0;
+    end else if (latency < $past(latency)) begin
+      lowered_q <= 1'b1;
+    end else if (int_loaded && bundle.valid && !tick && (int_time <= clamp)) begin
+      lowered_q <= 1'b0;
+    end
+  end
+
   a_interp_clamp :
-  assert property (@(posedge clk) disable iff (!rst_n) int_loaded && bundle.valid && !tick |-> int_time <= clamp)
+  assert property (@(posedge clk) disable iff (!rst_n) int_loaded && bundle.valid && !tick |->
+      (int_time <= clamp) || (latency < $past(
+      latency
+  )) || (lowered_q && (int_time == $past(
+      int_time
+  ))))
   else
     $error(
         "ASSERTION FAILED: interpolator passed its clamp (value %h, clamp %h)",
