@@ -4,6 +4,7 @@
 // and stop there, so with clk_sys fast it holds and with clk_sys slow the next load steps
 // it forward. The exact distance takes three cycles to form, so for the first four cycles
 // after a load we step on a quick check of its whole nanoseconds, or hold if that fails.
+// A lowered latency freezes the value until a prepared load no longer lies below it.
 module wtb_interp
   import wtb_pkg::*;
 (
@@ -73,7 +74,7 @@ module wtb_interp
   // with their carry out, the high part plus one for that carry, and five and six
   // increments. The increment is frozen at the tick, so one load never mixes two
   // increments.
-  logic  [    2*SEG_W-1:0] latency_wide;
+  seg_t                    latency_low;
   logic  [        SEG_W:0] next0_sum;
   logic  [        SEG_W:0] next1_sum;
   logic  [        SEG_W:0] step0_sum;
@@ -109,12 +110,18 @@ module wtb_interp
   logic  [     HIGH_W-1:0] next_high_plus;
   logic                    next_ready;
 
-  assign latency_wide = (2 * SEG_W)'(latency) << LAT_SHIFT;
+  // The high segment of the base is formed a cycle after the tick, so it takes the latency
+  // latched at the tick. Otherwise a commit in that cycle would mix two latencies.
+  logic  [           31:0] tick_latency_q;
+  seg_t                    latency_high;
+
+  assign latency_low = latency << LAT_SHIFT;
+  assign latency_high = SEG_W'(tick_latency_q >> (SEG_W - LAT_SHIFT));
   assign times4 = MULT_W'({tick_inc_q, 2'b00});
   assign times2 = MULT_W'({tick_inc_q, 1'b0});
-  assign next0_sum = {1'b0, sec_next[SEG_W-1:0]} + {1'b0, latency_wide[SEG_W-1:0]};
+  assign next0_sum = {1'b0, sec_next[SEG_W-1:0]} + {1'b0, latency_low};
   assign next1_sum = {1'b0, next_sec_q[2*SEG_W-1:SEG_W]} +
-      {1'b0, latency_wide[2*SEG_W-1:SEG_W]} + (SEG_W + 1)'(next_carry0_q);
+      {1'b0, latency_high} + (SEG_W + 1)'(next_carry0_q);
   assign step0_sum = {1'b0, next0_q} + {1'b0, tick_inc_q[SEG_W-1:0]};
   assign times5_low = {1'b0, times4[SEG_W-1:0]} + {1'b0, tick_inc_q[SEG_W-1:0]};
   assign times6_low = {1'b0, times4[SEG_W-1:0]} + {1'b0, times2[SEG_W-1:0]};
@@ -149,7 +156,9 @@ module wtb_interp
       times5_q         <= '0;
       times6_q         <= '0;
       quick_limit_q    <= '0;
+      tick_latency_q   <= '0;
     end else if (tick) begin
+      tick_latency_q   <= latency;
       next0_q          <= next0_sum[SEG_W-1:0];
       next_carry0_q    <= next0_sum[SEG_W];
       next_sec_q       <= sec_next;
@@ -195,12 +204,71 @@ module wtb_interp
     end
   end
 
+  logic            load;
+  logic            load_ready;
+
+  // Latency freeze. A lowered latency would pull the next load below the value reached, so
+  // the value stops where it is and ticks do not load until the prepared base, compared
+  // with the frozen value three cycles after a tick, is no lower. Only a base prepared
+  // from a tick seen while frozen, with no later lowering, can release the value, because
+  // any other one may still carry the old latency.
+  logic [    31:0] latency_prev_q;
+  logic            frozen_q;
+  logic [SEGS-1:0] base_less_q;
+  logic [SEGS-1:1] base_equal_q;
+  logic            tick_frozen_q;
+  logic            release_q;
+  logic            base_below;
+  logic            lowering;
+  logic            frozen;
+
+  assign lowering = latency < latency_prev_q;
+  assign frozen = frozen_q || lowering;
+
+  assign base_below = base_less_q[2] || (base_equal_q[2] && (base_less_q[1] ||
+      (base_equal_q[1] && base_less_q[0])));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latency_prev_q <= '0;
+      frozen_q       <= 1'b0;
+      base_less_q    <= '0;
+      base_equal_q   <= '0;
+      tick_frozen_q  <= 1'b0;
+      release_q      <= 1'b0;
+    end else begin
+      latency_prev_q <= latency;
+      if (lowering) begin
+        frozen_q <= 1'b1;
+      end else if (load) begin
+        frozen_q <= 1'b0;
+      end
+      if (since_q == READY_W'(3)) begin
+        for (int unsigned i = 0; i < SEGS; i++) begin
+          base_less_q[i] <= next_base[i*SEG_W+:SEG_W] < value[i*SEG_W+:SEG_W];
+        end
+        for (int unsigned i = 1; i < SEGS; i++) begin
+          base_equal_q[i] <= next_base[i*SEG_W+:SEG_W] == value[i*SEG_W+:SEG_W];
+        end
+      end
+      if (tick) begin
+        tick_frozen_q <= frozen;
+      end else if (lowering) begin
+        tick_frozen_q <= 1'b0;
+      end
+      if (tick || lowering) begin
+        release_q <= 1'b0;
+      end else if (since_q == READY_W'(4)) begin
+        release_q <= tick_frozen_q && !base_below;
+      end
+    end
+  end
+
   // A tick loads only if its value is the one prepared after the previous tick. Any other
   // tick (the first one, one after a skipped count or after a reseed, or one that came
   // too soon) is not loaded, and the interpolator stays at its clamp until the next tick.
-  logic load;
-
-  assign load = tick && sec_valid && next_ready && (sec_time == next_sec_q);
+  assign load_ready = tick && sec_valid && next_ready && (sec_time == next_sec_q);
+  assign load = load_ready && !lowering && (!frozen_q || release_q);
 
   // Quick check: the whole nanoseconds of next - time, less one for a borrow from the
   // fraction, cover four increments. A tick with a holdover correction always fails it.
@@ -368,13 +436,12 @@ module wtb_interp
       end
       delta_full_q <= early_step_q;
     end else if (tracking_q) begin
+      delta_full_q <= !probe_q[WIDE_W-1];
       if (!probe_q[WIDE_W-1]) begin
-        delta_q      <= delta_step;
-        probe_q      <= probe_step;
-        delta_full_q <= 1'b1;
+        delta_q <= delta_step;
+        probe_q <= probe_step;
       end else begin
-        delta_q      <= span_q;
-        delta_full_q <= 1'b0;
+        delta_q <= span_q;
       end
     end
   end
@@ -402,6 +469,8 @@ module wtb_interp
       value_plus_q <= quick_ok && step_plus_q;
       loaded_q     <= 1'b1;
       full_q       <= quick_ok;
+    end else if (frozen) begin
+      full_q <= 1'b0;
     end else begin
       value_low_q  <= value_low[SPAN_W-1:0];
       value_plus_q <= value_low[SPAN_W];
