@@ -19,7 +19,7 @@ module wtb_ref_access
     output logic                      done,
     output logic      [         31:0] rdata,
     output logic                      err,
-    output logic                      timeout_event,
+    output logic                      timed_out,
     // crossing
     output logic                      req_tgl,
     output logic                      req_live,
@@ -65,6 +65,7 @@ module wtb_ref_access
   code_t                     ack_code_sync;
   logic                      ack_stable;
   logic      [TIMEOUT_W-1:0] count_q;
+  logic      [TIMEOUT_W-1:0] last_count_q;
   logic      [         31:0] rdata_q;
   logic                      err_q;
   reg_addr_t                 addr_q;
@@ -75,6 +76,7 @@ module wtb_ref_access
   logic                      expired;
   logic                      ref_down;
   logic                      issue;
+  logic                      timeout_event;
 
   assign ack_code = '{toggle: ack_tgl, live: ack_live};
 
@@ -92,9 +94,24 @@ module wtb_ref_access
   );
 
   assign answered = ack_stable && ack_code_sync == req_q;
-  assign expired = count_q >= timeout_limit;
+
+  // count_q holds the cycles since the access phase began, and the access ends in the cycle
+  // after the count reaches REF_TIMEOUT - 1. The limit is taken a cycle ahead with that one
+  // subtracted, so the decision stays one compare of two registers. REF_TIMEOUT only changes
+  // in a write, which ends at least a cycle before the next access phase.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_count_q <= '0;
+    end else if (timeout_limit == '0) begin
+      last_count_q <= '0;
+    end else begin
+      last_count_q <= timeout_limit - 1'b1;
+    end
+  end
+
+  assign expired = count_q >= last_count_q;
   assign ref_down = lost_ref || ref_in_reset;
-  assign issue = (start && answered && !ref_down) || (state_q == ST_STALE && answered && !expired && !ref_down);
+  assign issue = (start || state_q == ST_STALE) && answered && !expired && !ref_down;
 
   // Access sequencing
   always_ff @(posedge clk) begin
@@ -108,7 +125,8 @@ module wtb_ref_access
         ST_IDLE: begin
           count_q <= '0;
           if (start) begin
-            if (ref_down) begin
+            count_q <= TIMEOUT_W'(1);
+            if (ref_down || expired) begin
               err_q   <= 1'b1;
               rdata_q <= '0;
               state_q <= ST_DONE;
@@ -172,6 +190,7 @@ module wtb_ref_access
   assign rdata = rdata_q;
   assign err = err_q;
   assign timeout_event = (state_q == ST_STALE || state_q == ST_WAIT) && expired && !ref_down;
+  assign timed_out = timeout_event || (state_q == ST_IDLE && start && expired && !ref_down);
   assign req_tgl = req_q.toggle;
   assign req_live = req_q.live;
   assign req_addr = addr_q;

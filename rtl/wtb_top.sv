@@ -98,7 +98,7 @@ module wtb_top
   logic                           hold_corr_valid;
   logic                           servo_sat;
 
-  // A pair that says clk_ref was lost restarts the secondary from the next pair
+  // A pair that says clk_ref was lost reseeds the secondary from itself
   logic                           reseed_req;
 
   assign reseed_req = snap_if.snap_valid && snap_if.snap.ref_lost;
