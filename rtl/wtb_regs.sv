@@ -673,7 +673,7 @@ module wtb_regs
       .done         (ref_done),
       .rdata        (ref_rdata),
       .err          (ref_err),
-      .timeout_event(ref_timeout_event),
+      .timed_out    (ref_timeout_event),
       .req_tgl      (xfer.reg_req_tgl),
       .req_live     (xfer.reg_req_live),
       .req_addr     (xfer.reg_addr),
@@ -695,7 +695,6 @@ module wtb_regs
   logic               irq_q;
   logic               access_q;
   logic               lost_ref_q;
-  logic               lost_clear_q;
   logic               to_secondary_q;
   logic               to_primary_q;
   logic [FRESH_N-1:0] heartbeat_q;
@@ -725,7 +724,6 @@ module wtb_regs
       irq_q          <= 1'b0;
       access_q       <= 1'b0;
       lost_ref_q     <= 1'b0;
-      lost_clear_q   <= 1'b0;
       to_secondary_q <= 1'b0;
       to_primary_q   <= 1'b0;
       heartbeat_q    <= '0;
@@ -735,7 +733,6 @@ module wtb_regs
       irq_q <= |(sys_fault_q & irq_en);
       access_q <= access_violation;
       lost_ref_q <= lost_ref;
-      lost_clear_q <= fault_clear[SF_LOST_REF];
       to_secondary_q <= cmd_ok && sel_ctrl && to_secondary_bit;
       to_primary_q <= cmd_ok && sel_ctrl && to_primary_bit;
       heartbeat_q <= (EN_FRESH && cmd_ok && sel_heartbeat) ? wdata_q[FRESH_N-1:0] : '0;
@@ -743,12 +740,16 @@ module wtb_regs
   end
 
   assign sys_irq = irq_q;
-  assign lost_ref_clear = lost_clear_q;
   assign manual_to_secondary = to_secondary_q;
   assign manual_to_primary = to_primary_q;
   assign heartbeat = heartbeat_q;
   assign fault_access = access_q;
   assign fault_reg_integrity = integrity_q;
+
+  // The sticky lost flag lives in the lost clk_ref check. Its clear leaves here unregistered, so
+  // the flag drops at the same edge as SYS_FAULT bit 0 and a STATUS read right behind the write
+  // sees it clear.
+  assign lost_ref_clear = fault_clear[SF_LOST_REF];
 
   // Unused inputs
   logic unused_inputs;
