@@ -166,7 +166,9 @@ module wtb_secondary_timer
   //
   // A pair belongs to tick j = snap.tick, and the pipeline input of this cycle is
   // tick count + LEAD, so the seed sets base = src_time - lat at tick j and
-  // n = count - j + LEAD.
+  // n = count - j + LEAD. A reseed request comes with the pair that says clk_ref was
+  // lost, and we seed from that same pair. The values already in the pipeline belong
+  // to the old seed and are dropped.
   logic                   seeded_q;
   logic                   seed_now;
   logic  [       N_W-1:0] seed_n;
@@ -175,7 +177,7 @@ module wtb_secondary_timer
   logic  [TICK_CNT_W-1:0] seed_age;
 
   assign latency  = time_t'(cfg.active.xc_latency) << LAT_SHIFT;
-  assign seed_now = !seeded_q && snap_in.snap_valid && !reseed_req;
+  assign seed_now = snap_in.snap_valid && (!seeded_q || reseed_req);
   assign seed_age = count_q[TICK_CNT_W-1:0] - snap_in.snap.tick;
   assign seed_n   = N_W'(seed_age) + N_W'(LEAD);
   // A pair without a valid source (both domains just reset) starts the timebase at zero,
@@ -193,10 +195,10 @@ module wtb_secondary_timer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seeded_q <= 1'b0;
-    end else if (reseed_req) begin
-      seeded_q <= 1'b0;
     end else if (seed_now) begin
       seeded_q <= 1'b1;
+    end else if (reseed_req) begin
+      seeded_q <= 1'b0;
     end
   end
 
@@ -238,7 +240,7 @@ module wtb_secondary_timer
       inc_q     <= increment;
       part_lo_q <= PART_W'(n_next[N_HALF_W-1:0]) * PART_W'(increment);
       part_hi_q <= PART_W'(n_next[N_W-1:N_HALF_W]) * PART_W'(increment);
-      valid1_q  <= (seeded_q || seed_now) && !reseed_req;
+      valid1_q  <= seed_now || (seeded_q && !reseed_req);
     end
   end
 
