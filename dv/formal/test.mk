@@ -5,7 +5,8 @@
 define formal_sva_test
 TESTS += top_formal_sva_$(1)
 top_formal_sva_$(1)_TOP    := tb_top
-top_formal_sva_$(1)_SRCS    = $$(TOP_SRCS) formal/wtb_commit_away.sv dv/formal/wtb_formal_sva.sv
+top_formal_sva_$(1)_SRCS    = $$(TOP_SRCS) formal/wtb_commit_away.sv formal/wtb_prop_seen.sv \
+	dv/formal/wtb_formal_sva.sv
 top_formal_sva_$(1)_RTL     = $$(RTL_ALL) $$(RTL_CHK)
 top_formal_sva_$(1)_ARGS   := +test=$(2) +seed=$(3) +watchdog=$(4)
 top_formal_sva_$(1)_VFLAGS  = $$(TOP_VFLAGS)

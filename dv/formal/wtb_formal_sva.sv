@@ -9,7 +9,12 @@ module wtb_fo_ctrl_sva (
     input logic       failover_req,
     input logic       sys_failover,
     input logic       ref_down,
+    input logic       pri_valid,
+    input logic       secondary_valid,
     input logic [1:0] select,
+    input logic       switch_to_secondary,
+    input logic       clear_offset,
+    input logic       stale,
     input logic       holdover,
     input logic       lockout
 );
@@ -38,6 +43,33 @@ module wtb_fo_ctrl_sva (
       tick && tick_valid && failover_req && !ref_down && select == SELECT_PRIMARY
       |-> ##[1:TICK_SWITCH_LIMIT] select == SELECT_SECONDARY)
   else $error("ASSERTION FAILED: failover request of the bundle not switched in time");
+
+  // Sources seen valid since reset
+  logic primary_seen;
+  logic secondary_seen;
+
+  wtb_prop_seen #(
+      .WIDTH(2)
+  ) u_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .level({pri_valid, secondary_valid}),
+      .seen ({primary_seen, secondary_seen})
+  );
+
+  a_gap_secondary_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_to_secondary |-> secondary_seen)
+  else $error("ASSERTION FAILED: switch gap taken against an interpolator never loaded");
+
+  a_gap_wait_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select == SELECT_SECONDARY && !secondary_seen |-> stale)
+  else $error("ASSERTION FAILED: output not held invalid while the switch gap waits");
+
+  a_gap_primary_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_to_secondary && !primary_seen |-> clear_offset)
+  else $error("ASSERTION FAILED: switch gap taken against a primary never valid");
 
 endmodule
 
@@ -304,16 +336,21 @@ module wtb_event_bridge_sva (
 endmodule
 
 bind wtb_fo_ctrl wtb_fo_ctrl_sva u_fo_ctrl_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .tick        (tick),
-    .tick_valid  (tick_valid),
-    .failover_req(failover_req),
-    .sys_failover(sys_failover),
-    .ref_down    (ref_down),
-    .select      (select),
-    .holdover    (holdover),
-    .lockout     (lockout)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tick               (tick),
+    .tick_valid         (tick_valid),
+    .failover_req       (failover_req),
+    .sys_failover       (sys_failover),
+    .ref_down           (ref_down),
+    .pri_valid          (pri_valid),
+    .secondary_valid    (secondary_valid),
+    .select             (select),
+    .switch_to_secondary(switch_to_secondary),
+    .clear_offset       (clear_offset),
+    .stale              (stale),
+    .holdover           (holdover),
+    .lockout            (lockout)
 );
 
 bind wtb_commit_ctrl wtb_commit_ctrl_sva #(

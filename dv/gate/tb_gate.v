@@ -8,6 +8,7 @@ module tb_gate;
 
   // Register offsets and values of the specification
   localparam [11:0] R_ID = 12'h000;
+  localparam [11:0] R_BUILD = 12'h004;
   localparam [11:0] R_LOCK = 12'h008;
   localparam [11:0] R_CTRL = 12'h00C;
   localparam [11:0] R_STATUS = 12'h010;
@@ -18,6 +19,8 @@ module tb_gate;
   localparam [11:0] R_FAULT_STATUS_HI = 12'hA04;
   localparam [11:0] R_REF_SCRATCH = 12'hAF0;
   localparam [31:0] ID_VALUE = 32'h5754_4231;
+  localparam [31:0] BUILD_DEFAULT = 32'h0007_0100;
+  localparam [31:0] BUILD_MINIMAL = 32'h0000_0100;
   localparam [31:0] KEY1 = 32'hA5C3_0F96;
   localparam [31:0] KEY2 = 32'h5A3C_F069;
   localparam [31:0] STATUS_PENDING = 32'h10;
@@ -70,6 +73,10 @@ module tb_gate;
   wire [5:0] tb_status;
 
   integer errors = 0;
+
+  // Build of the netlist, from +build=default or +build=minimal
+  reg [8*8-1:0] build_name;
+  reg [31:0] build_value;
 
   always #(SYS_HALF) clk_sys = ~clk_sys;
   always #(REF_HALF) clk_ref = ~clk_ref;
@@ -499,6 +506,13 @@ module tb_gate;
 
   initial begin
     $timeformat(-9, 1, " ns", 0);
+    if (!$value$plusargs("build=%s", build_name)) build_name = "";
+    if (build_name == "default") build_value = BUILD_DEFAULT;
+    else if (build_name == "minimal") build_value = BUILD_MINIMAL;
+    else begin
+      $display("TEST FAILED: no +build=default or +build=minimal given");
+      $finish;
+    end
     if ($test$plusargs("resets"))
       $display(
           "gate-level test: each domain reset alone in mid-traffic, first accesses after them"
@@ -517,9 +531,14 @@ module tb_gate;
     #0.5;
     check_known("after reset");
 
-    // ID reads its value in the first transfers
+    // ID reads its value in the first transfers, BUILD that of the netlist's build
     read_ok(R_ID, data);
     if (data !== ID_VALUE) fail("ID does not read its value");
+    read_ok(R_BUILD, data);
+    if (data !== build_value) begin
+      $display("BUILD reads %h, the %0s build has %h", data, build_name, build_value);
+      fail("BUILD does not read the value of the build");
+    end
 
     // Wait for the primary load
     wait_valid;

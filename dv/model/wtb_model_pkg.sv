@@ -1246,9 +1246,14 @@ package wtb_model_pkg;
       bit in_window;
       for (int f = 0; f < 64; f++) sensitive_faults[f] = vector[f] && fault_cfg(f)[CFG_SENSITIVE];
       if (vector == '0 || rollback_pending) return;
+      // The commit announced at this edge loads only at the next one, so the load cycle is told
+      // by the pending commit. Its confirmations are judged by the old set and request no
+      // rollback, also where an earlier grace period is still running.
+      if (commit_pending && at_tick == commit_boundary && !load_untaken) begin
+        if (sensitive_faults != '0) note_judgement(JUDGE_LOAD_EDGE);
+        return;
+      end
       in_window = grace_running && at_tick > grace_start_tick && at_tick < grace_end_tick;
-      if (grace_running && at_tick == grace_start_tick && sensitive_faults != '0)
-        note_judgement(JUDGE_LOAD_EDGE);
       if (!in_window) begin
         if (sensitive_faults != '0 && grace_end_tick > 0 && last_rollback_tick < grace_start_tick &&
             at_tick >= grace_end_tick && at_tick <= grace_end_tick + 4 * SLOT_TICKS)

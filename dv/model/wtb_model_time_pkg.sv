@@ -6,6 +6,7 @@ package wtb_model_time_pkg;
 
   localparam int ON_SECONDARY = 0;
   localparam int BOTH_BAD = 1;
+  localparam int GUARD_HOLD = 2;
   localparam int DECAYING = 3;
   localparam int LOCKOUT = 4;
   localparam int HOLDOVER = 5;
@@ -644,6 +645,9 @@ package wtb_model_time_pkg;
     longint    trims_seen;
     longint    secondary_trim;
 
+    // cycles held by the monotonic guard
+    longint      guard_cycles;
+
     // both sources distrusted: the interpolator freezes at its clamp
     bit          frozen;
     int          frozen_cycles;
@@ -705,6 +709,7 @@ package wtb_model_time_pkg;
       trims_seen = 0;
       secondary_trim = 0;
       freezes = 0;
+      guard_cycles = 0;
       episode.open = 1'b0;
       episodes_judged = 0;
       max_episode_lag_ns = 0.0;
@@ -966,8 +971,9 @@ package wtb_model_time_pkg;
         end
       end
       on_primary = time_valid && !status[ON_SECONDARY] && !status[BOTH_BAD];
+      guard_edge(time_value, time_valid, status);
 
-      if (!on_primary || restart_countdown > 0 || !previous_valid) begin
+      if (!on_primary || restart_countdown > 0 || !previous_valid || status[GUARD_HOLD]) begin
         anchored = 1'b0;
       end else if (!anchored) begin
         // the failback cycle itself is judged against the interpolator, the primary follows from here
@@ -1215,6 +1221,24 @@ package wtb_model_time_pkg;
       fo_state = next;
     endfunction
 
+    // A held output keeps its value. On the primary without an offset, the first output after the
+    // hold is the first source value that is not below it, so it lies less than PRI_INC above.
+    function void guard_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status);
+      if (status[GUARD_HOLD]) begin
+        guard_cycles++;
+        checks++;
+        if (time_value != previous_time)
+          fail($sformatf("output moved by %.3f ns while the monotonic guard held it",
+                         time_to_ns(time_value - previous_time)));
+      end else if (previous_status[GUARD_HOLD] && time_valid && !status[ON_SECONDARY] &&
+                   !status[DECAYING] && !previous_status[DECAYING]) begin
+        checks++;
+        if (time_value - previous_time >= increment)
+          fail($sformatf("output advanced by %.3f ns at the end of a guard hold, PRI_INC %.3f ns",
+                         time_to_ns(time_value - previous_time), time_to_ns(increment)));
+      end
+    endfunction
+
     // While both sources are distrusted tb_valid is low, and once the interpolator has reached its
     // clamp the output holds, because no tick arrives and the offset decay pauses
     function void freeze_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status);
@@ -1244,7 +1268,10 @@ package wtb_model_time_pkg;
     function void rate_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status, real crystal_ns,
                             bit crystal_running);
       bit usable;
-      usable = valid_cycles > VALID_SETTLE_CYCLES && !status[BOTH_BAD] && crystal_running && restart_countdown == 0 && previous_valid &&
+      // A guard hold is left out, because the output then trails its source by up to the held
+      // distance, which the rate bound does not allow for.
+      usable = valid_cycles > VALID_SETTLE_CYCLES && !status[BOTH_BAD] && !status[GUARD_HOLD] && crystal_running &&
+          restart_countdown == 0 && previous_valid &&
           status[ON_SECONDARY] == previous_status[ON_SECONDARY] && !step_pending;
       if (!usable) begin
         interval.open = 1'b0;
@@ -1374,6 +1401,7 @@ package wtb_model_time_pkg;
                interp.anchors, interp.mismatches);
       $display("time model: %0d switches to the secondary and %0d failbacks judged against the old source's advance",
                interp.switches_judged, failbacks_judged);
+      if (guard_cycles > 0) $display("time model: %0d cycles held by the monotonic guard", guard_cycles);
       if (episodes_judged > 0)
         $display("time model: %0d clk_sys stalls judged against the crystal, largest lag %.3f ns", episodes_judged,
                  max_episode_lag_ns);

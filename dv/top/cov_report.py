@@ -51,20 +51,35 @@ def statement_lines(fields):
     return lines
 
 
-def read_exclusions(path):
-    exclusions = []
+def read_reasons(path, what):
+    """Rows of a table of bins, each a key, a tab and a reason that must not be empty."""
+    rows = []
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.rstrip("\n")
             if not text or text.startswith("#"):
                 continue
             if "\t" not in text:
-                sys.exit(f"ERROR: {path}:{number}: no reason after the pattern")
-            pattern, reason = text.split("\t", 1)
+                sys.exit(f"ERROR: {path}:{number}: no reason after the {what}")
+            key, reason = text.split("\t", 1)
             if not reason.strip():
                 sys.exit(f"ERROR: {path}:{number}: empty reason")
-            exclusions.append((re.compile(pattern), pattern, reason))
-    return exclusions
+            rows.append((number, key, reason))
+    return rows
+
+
+def read_exclusions(path):
+    return [(re.compile(pattern), pattern, reason)
+            for _, pattern, reason in read_reasons(path, "pattern")]
+
+
+def read_known_missed(path):
+    known = {}
+    for number, label, reason in read_reasons(path, "bin"):
+        if label in known:
+            sys.exit(f"ERROR: {path}:{number}: bin listed twice: {label}")
+        known[label] = reason
+    return known
 
 
 def procedural_files(file_list):
@@ -101,6 +116,7 @@ def main():
     parser.add_argument("--missed", type=int, default=400, help="missed bins to list at most")
     parser.add_argument("--file-list", help="file list whose files with always blocks must appear")
     parser.add_argument("--exclusions", help="unreachable bins with their reasons")
+    parser.add_argument("--known-missed", help="reachable bins that no test hits yet, with their reasons")
     parser.add_argument("--sources", nargs="+", required=True,
                         help="bench sources whose covergroups must all be in the data")
     args = parser.parse_args()
@@ -212,12 +228,23 @@ def main():
             for label in labels:
                 print(f"    {label}")
 
+    # A missed bin fails the report unless the known-missed table lists it, and a row of that
+    # table whose bin was hit or does not exist fails it too, so the table stays exact.
+    known = read_known_missed(args.known_missed) if args.known_missed else {}
     missed = sorted(label for label, count in bins.items() if not count)
-    print(f"MISSED   {len(missed)} bins")
+    unknown = [label for label in missed if label not in known]
+    print(f"MISSED   {len(missed)} bins, {len(missed) - len(unknown)} of them in the known-missed table")
     for label in missed[:args.missed]:
-        print(f"  {label}")
+        print(f"  {label}{'' if label in known else '  not in the known-missed table'}")
     if len(missed) > args.missed:
         print(f"  ... {len(missed) - args.missed} more")
+    for label in unknown:
+        errors.append(f"missed bin not in the known-missed table: {label}")
+    for label in known:
+        if label not in bins:
+            errors.append(f"known-missed row names no bin of the report: {label}")
+        elif bins[label]:
+            errors.append(f"known-missed bin hit {bins[label]} times, so its row must go: {label}")
 
     for error in errors:
         print(f"ERROR: {error}")

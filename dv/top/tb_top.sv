@@ -7,6 +7,7 @@ module tb_top;
   import wtb_model_time_pkg::*;
   import wtb_model_servo_pkg::*;
   import wtb_model_fo_pkg::*;
+  import wtb_model_sec_pkg::*;
   import wtb_top_tb_pkg::*;
   import wtb_top_cov_pkg::*;
   import wtb_top_rand_pkg::*;
@@ -116,6 +117,7 @@ module tb_top;
   wtb_model    model;
   wtb_time_scoreboard tsb;
   wtb_fo_model fo;
+  wtb_sec_model sec;
   apb_agent    agent;
   top_coverage cov;
   int unsigned seed;
@@ -228,6 +230,7 @@ module tb_top;
       if (sys_edge_time > 0.0 && $realtime - sys_edge_time > 4.0 * SYS_PERIOD_NS) tsb.sys_restart();
       tsb.sys_edge(tb_time, tb_valid, tb_status, crystal_ns(),
                    crystal_edges > 0 && $realtime - crystal_edge_time < 1.5 * u_osc_ref.current_period_ns());
+      if (sec != null) sec.sys_edge(tsb.cycle, tb_time, tb_valid, tb_status, tsb.interp);
     end
     sys_edge_time = $realtime;
   end
@@ -235,6 +238,8 @@ module tb_top;
   always @(negedge rst_sys_n) if (tsb != null) tsb.sys_reset();
 
   always @(negedge rst_ref_n) if (tsb != null) tsb.ref_reset();
+
+  always @(negedge rst_ref_n) if (sec != null) sec.ref_reset();
 
   // Failover controller model, every clk_sys cycle
   always @(posedge clk_sys) begin
@@ -489,6 +494,7 @@ module tb_top;
   `include "tb_top_time_tests.svh"
   `include "tb_top_fo_tests.svh"
   `include "tb_top_fresh_late_tests.svh"
+  `include "tb_top_sys_reset_fo_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -556,6 +562,7 @@ module tb_top;
       "fo_flap": test_fo_flap();
       "fo_both": test_fo_both();
       "fo_refreset": test_fo_refreset();
+      "sys_reset_failover": test_sys_reset_failover();
       default: begin
         bit known;
         run_optv_test(test_name, known);
@@ -569,12 +576,15 @@ module tb_top;
     int total_checks;
     int total_errors;
     optv_final_check();
-    total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks + (fo.enabled ? fo.checks : 0);
-    total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors + fo.errors;
+    total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks + (fo.enabled ? fo.checks : 0) +
+        (sec != null ? sec.checks : 0);
+    total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors + fo.errors +
+        (sec != null ? sec.errors : 0);
     $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",
              checks, agent.board.checks, dut.u_chk.checks, agent.transfers);
     tsb.report();
     if (fo.enabled) fo.report();
+    if (sec != null) sec.report();
     $display("output: switches %0d, max discontinuity %.3f ns, rate bound against the crystal exceeded by at most %.3f ns",
              dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns, tsb.max_rate_error_ns);
     if (total_errors == 0 && total_checks > 0) $display("TEST PASSED: %s, %0d checks", test_name, total_checks);

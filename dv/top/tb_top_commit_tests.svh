@@ -315,6 +315,46 @@ task automatic test_grace_end();
     end
   end
   check_rollbacks_logged();
+
+  // A commit written in the first slot of a grace period of one slot loads at its end. The LKG
+  // set takes the old active set first, then the active set takes the new one.
+  begin
+    logic [31:0] first_kp;
+    logic [31:0] second_kp;
+    longint done_tick;
+    longint end_tick;
+    int updates_before;
+    commit_grace(serial++, 1, boundary);
+    first_kp = 32'h000A_4000 + 32'(serial - 1);
+    wait_commit_done(2, done_tick);
+    end_tick = model.grace_end_tick;
+    updates_before = model.lkg_updates;
+    commit_grace(serial++, 1, boundary);
+    second_kp = 32'h000A_4000 + 32'(serial - 1);
+    $display("edges: second commit loads at %0d, the grace period of the first ends at %0d", boundary, end_tick);
+    check(boundary == end_tick, "the second commit loads at the end of the first grace period");
+    while (model.tick < end_tick - 30) begin
+      rd(A_SERVO_KP + LKG_OFFSET, data);
+      wait_ticks(8);
+    end
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data != first_kp, $sformatf("LKG SERVO_KP %h before the end of the grace period", data));
+    while (model.tick < end_tick + 30) wait_ticks(4);
+    check(model.lkg_updates == updates_before + 1, "model updates the LKG set at the load");
+    rd(A_STATUS, data);
+    check(!data[STATUS_PENDING] && data[3:0] == 4'(CS_OK), $sformatf("STATUS %h after the load", data));
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == first_kp, $sformatf("LKG SERVO_KP %h at the load, expected the first commit's %h", data,
+                                      first_kp));
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == second_kp, $sformatf("active SERVO_KP %h at the load, expected %h", data, second_kp));
+    read_set_words(LKG_OFFSET);
+    read_set_words(ACTIVE_OFFSET);
+    // and the second commit's own grace period ends with its LKG update
+    while (model.tick < end_tick + SLOT_TICKS + 30) wait_ticks(8);
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == second_kp, $sformatf("LKG SERVO_KP %h after the second grace period", data));
+  end
 endtask
 
 // Neighbours of a rollback within the grace period, with fault_in pulses the model places
@@ -564,6 +604,106 @@ task automatic test_load_deferred();
     check(data[SF_ROLLBACK] == (roll == 1), $sformatf("round %0d: SYS_FAULT %h", roll, data));
     read_set_words(LKG_OFFSET);
     wait_slots(3);
+    drain_edge_log();
+    wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
+    clear_fault_status();
+  end
+
+  // clk_sys stopped over a commit load and over the rollback that a sensitive confirmation in
+  // the first slot requests: the rollback waits one slot, like the end of the grace period
+  rd(A_SERVO_KP + ACTIVE_OFFSET, old_kp);
+  commit_grace(serial, 1, boundary);
+  new_kp = 32'h000A_4000 + 32'(serial);
+  serial++;
+  deferred_before = model.deferred_loads;
+  wait_tick_phase(724);
+  restart = boundary + SLOT_TICKS + 400;
+  mark_disturbed_until(restart + 3 * SLOT_TICKS);
+  fork
+    pulse_fault_in(0, boundary + 200);
+  join_none
+  stall_sys_until(restart);
+  wait_ticks(20);
+  $display("deferred: rollback requested at %0d, loads at %0d, %0d loads waited", model.rollback_request_tick - boundary,
+           model.rollback_tick - boundary, model.deferred_loads - deferred_before);
+  check(model.last_wait == WAIT_ROLLBACK && model.rollback_pending && model.rollback_tick == boundary + 2 * SLOT_TICKS,
+        "model defers the rollback by one slot");
+  rd(A_STATUS, data);
+  check(!data[STATUS_PENDING] && data[3:0] == 4'(CS_OK), $sformatf("STATUS %h: the load taken at the restart", data));
+  while (model.tick < boundary + 2 * SLOT_TICKS - 30) begin
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    wait_ticks(8);
+  end
+  rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+  check(data == new_kp, $sformatf("active SERVO_KP %h before the deferred rollback, expected %h", data, new_kp));
+  while (model.tick < boundary + 2 * SLOT_TICKS + 30) wait_ticks(4);
+  rd(A_STATUS, data);
+  check(data[3:0] == 4'(CS_ROLLED_BACK), $sformatf("commit_status %0d after the deferred rollback", data[3:0]));
+  rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+  check(data == old_kp, $sformatf("active SERVO_KP %h after the deferred rollback, expected %h", data, old_kp));
+  rd(A_SYS_FAULT, data);
+  check(data[SF_ROLLBACK], $sformatf("SYS_FAULT %h after the deferred rollback", data));
+  read_set_words(ACTIVE_OFFSET);
+  read_set_words(LKG_OFFSET);
+  wait_slots(3);
+  drain_edge_log();
+  wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
+  clear_fault_status();
+
+  // A rollback due while clk_sys is stopped, with a commit pending behind it: the rollback is
+  // not taken before the restart, so the commit waits a further slot
+  begin
+    cfg_write_t writes[$];
+    logic [31:0] waiting_kp;
+    longint done_tick;
+    bit error;
+    rd(A_SERVO_KP + ACTIVE_OFFSET, old_kp);
+    commit_grace(serial, 2, boundary);
+    serial++;
+    wait_commit_done(2, done_tick);
+    pulse_fault_in(0, boundary + 200);
+    wait_ticks(8);
+    check(model.rollback_pending && model.rollback_tick == boundary + SLOT_TICKS, "model expects a rollback");
+    waiting_kp = 32'h000A_4000 + 32'(serial);
+    serial++;
+    writes.push_back(cw(A_SERVO_KP, waiting_kp));
+    writes.push_back(cw(A_GRACE, 32'd1));
+    commit(writes, error);
+    check(!error, "commit behind the rollback accepted");
+    check(model.commit_boundary == boundary + 2 * SLOT_TICKS, "the commit is due one slot after the rollback");
+    deferred_before = model.deferred_loads;
+    wait_tick_phase(724);
+    restart = boundary + 2 * SLOT_TICKS + 400;
+    mark_disturbed_until(restart + 3 * SLOT_TICKS);
+    stall_sys_until(restart);
+    wait_ticks(20);
+    $display("deferred: commit behind a rollback loads at %0d, %0d loads waited", model.commit_boundary - boundary,
+             model.deferred_loads - deferred_before);
+    check(model.last_wait == WAIT_COMMIT && model.commit_boundary == boundary + 3 * SLOT_TICKS,
+          "model defers the commit by one slot");
+    rd(A_STATUS, data);
+    check(data[STATUS_PENDING] && data[3:0] == 4'(CS_PENDING),
+          $sformatf("STATUS %h: the commit still pending after the rollback", data));
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == old_kp, $sformatf("active SERVO_KP %h after the rollback taken at the restart, expected %h", data,
+                                    old_kp));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_ROLLBACK], $sformatf("SYS_FAULT %h after the rollback taken at the restart", data));
+    while (model.tick < boundary + 3 * SLOT_TICKS - 30) begin
+      rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+      rd(A_STATUS, data);
+      wait_ticks(8);
+    end
+    while (model.tick < boundary + 3 * SLOT_TICKS + 30) wait_ticks(4);
+    rd(A_STATUS, data);
+    check(!data[STATUS_PENDING] && data[3:0] == 4'(CS_OK), $sformatf("STATUS %h after the deferred commit", data));
+    rd(A_SERVO_KP + ACTIVE_OFFSET, data);
+    check(data == waiting_kp, $sformatf("active SERVO_KP %h after the deferred commit, expected %h", data,
+                                        waiting_kp));
+    while (model.tick < boundary + 4 * SLOT_TICKS + 30) wait_ticks(8);
+    rd(A_SERVO_KP + LKG_OFFSET, data);
+    check(data == waiting_kp, $sformatf("LKG SERVO_KP %h after the grace period of the deferred commit", data));
+    read_set_words(LKG_OFFSET);
     drain_edge_log();
     wr(A_SYS_FAULT, 32'h1 << SF_ROLLBACK);
     clear_fault_status();

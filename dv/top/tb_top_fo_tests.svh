@@ -317,6 +317,12 @@ task automatic test_fo_both();
   fo_final_check();
 endtask
 
+// The model's re-phase after a quiet slot lasts from the slot tick's clk_ref edge to the next one,
+// so an outage in it is timed from that edge. A stall stops the clock in its high phase, and a
+// reset waits until clk_sys has surely observed the slot tick.
+localparam real FO_REPHASE_STALL_NS = 4.0;
+localparam real FO_REPHASE_RESET_NS = 14.0;
+
 // A clk_ref reset and a stall in every controller state. The request held over the outage keeps
 // the holdover until three slot ticks after clk_ref returns.
 task automatic test_fo_refreset();
@@ -329,7 +335,7 @@ task automatic test_fo_refreset();
   fo_words[index] = 32'h0000_002B;
   fo_configure(2, 32'h01F4_0000);
   clear_fault_status();
-  for (int round = 0; round < 12; round++) begin
+  for (int round = 0; round < 14; round++) begin
     bit reset;
     int scenario;
     int length_ns;
@@ -367,11 +373,20 @@ task automatic test_fo_refreset();
         fo_wait_state(CTL_LOCKOUT, 4, "lockout after the switch");
         wait_ticks($urandom_range(100, 600));
       end
-      default: begin
+      5: begin
         what = "ready";
         fo_switch(1'b1);
         fo_wait_state(CTL_READY, 6, "ready after the switch");
         fo_wait_mid_slot();
+      end
+      default: begin
+        real delay_ns;
+        what = "re-phase after an access violation";
+        fo_access_violation();
+        fo_wait_state(CTL_REPHASE, 3, "re-phase a whole low slot after the access violation");
+        delay_ns = crystal_edge_time + (reset ? FO_REPHASE_RESET_NS : FO_REPHASE_STALL_NS) - $realtime;
+        check(delay_ns > 0.0, $sformatf("re-phase seen %.3f ns after its slot tick", $realtime - crystal_edge_time));
+        if (delay_ns > 0.0) #(delay_ns);
       end
     endcase
     $display("fo refreset: clk_ref %s of %0d ns in %s", reset ? "reset" : "stall", length_ns, what);
@@ -392,7 +407,7 @@ task automatic test_fo_refreset();
       wait_slots(5);
       fault_in[index] = 1'b0;
     end
-    if (scenario >= 3) begin
+    if (scenario >= 3 && scenario <= 5) begin
       wait_slots(4);
       fo_switch(1'b0);
     end

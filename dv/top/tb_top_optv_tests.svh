@@ -1160,6 +1160,10 @@ task automatic run_optv_test(input string name, output bit known);
     "cov_bus": test_cov_bus();
     "cov_op_resets": test_cov_op_resets();
     "cov_states": test_cov_states();
+    "cov_decay": test_cov_decay();
+    "cov_checks": test_cov_checks();
+    "ref_timeout": test_ref_timeout();
+    "lost_flag_clear": test_lost_flag_clear();
 `ifdef OPTV_FORCES
     "selftest_stuck_det": selftest_force(ST_FORCE_FAST_OVER);
     "selftest_stuck_xc": selftest_force(ST_FORCE_BAND);

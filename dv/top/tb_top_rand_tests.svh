@@ -1383,3 +1383,237 @@ task automatic test_cov_states();
   foreach (seen[what]) $display("cov states: %0d x %s", seen[what], what);
   rd(A_OUT_STATUS, data);
 endtask
+
+// Detector values of the last evaluation, read after position 15, against the detector model.
+// The model may count one clk_sys cycle more or less at either end of a slot, so a value may be
+// two counts off.
+task automatic compare_detector(input string what, output int phase_value, output int fast_value,
+                                output logic [31:0] detector_status);
+  logic [31:0] data;
+  int model_phase;
+  int model_fast;
+  wait_tick_phase(40);
+  rd(A_DET_STATUS, detector_status);
+  rd(A_DET_PHASE_VAL, data);
+  phase_value = int'($signed(data));
+  rd(A_DET_FAST_VAL, data);
+  fast_value = int'($signed(data));
+  model_phase = int'(model.det.phase_sum >>> 8);
+  model_fast = model.det.fast_value;
+  $display("cov checks: %s: phase %0d (model %0d), fast %0d (model %0d), DET_STATUS %h", what, phase_value,
+           model_phase, fast_value, model_fast, detector_status[7:0]);
+  check(phase_value - model_phase <= 2 && model_phase - phase_value <= 2,
+        $sformatf("%s: DET_PHASE_VAL %0d, model %0d", what, phase_value, model_phase));
+  check(fast_value - model_fast <= 2 && model_fast - fast_value <= 2,
+        $sformatf("%s: DET_FAST_VAL %0d, model %0d", what, fast_value, model_fast));
+  check(detector_status[2:0] == {model.det.phase_fault, model.det.slow_fault, model.det.fast_fault},
+        $sformatf("%s: DET_STATUS %h, model faults %b", what, detector_status[7:0],
+                  {model.det.phase_fault, model.det.slow_fault, model.det.fast_fault}));
+endtask
+
+// clk_sys off by the given ppm from position 4 of the next slot to position 1020 of the last
+task automatic sys_excursion(input int slots, input real ppm);
+  wait_tick_phase(4);
+  u_osc_sys.set_ppm(ppm);
+  repeat (slots) wait_tick_phase(1020);
+  u_osc_sys.set_ppm(0.0);
+endtask
+
+// Over evaluations of the phase check among the newest M of the model
+function automatic int phase_overs();
+  int overs;
+  overs = 0;
+  for (int i = 0; i < model.det.phase_m && i < model.det.phase_history.size(); i++)
+    overs += model.det.phase_history[model.det.phase_history.size() - 1 - i];
+  return overs;
+endfunction
+
+// The phase check with N = 2 of M = 3 one evaluation short of its fault and then confirmed, with a
+// fast window of 2^14 ticks, each evaluation against the detector model. Then a monotonic guard
+// hold: the primary runs ahead of the secondary's time plus the latency, and a clk_sys stall of
+// 150 ns reloads it below the output.
+task automatic test_cov_checks();
+  cfg_write_t writes[$];
+  logic [31:0] data;
+  logic [31:0] detector_status;
+  bit error;
+  longint done_tick;
+  int phase_value;
+  int fast_value;
+  int confirmed_before;
+  reseed_from_plusarg();
+  agent.unlock();
+  wait_slots(2);
+
+  // With both gains zero the trim is SERVO_TRIM, here just inside the widest clamp, so that the
+  // secondary falls behind the primary by about 20 ns a slot. Faults 5 and 12 raise irq alone,
+  // so that the output stays on the primary.
+  writes.push_back(cw(A_DET_WIN, 32'h0000_100E));
+  writes.push_back(cw(A_DET_NOFM, 32'h0032_3232));
+  writes.push_back(cw(A_DET_PHASE_THR, 32'h0003_0005));
+  writes.push_back(cw(A_DET_PHASE_LEAK, 32'h0000_0800));
+  writes.push_back(cw(A_SERVO_KP, 32'h0));
+  writes.push_back(cw(A_SERVO_KI, 32'h0));
+  writes.push_back(cw(A_SERVO_CLAMP, 32'd85_899_345));
+  writes.push_back(cw(A_XC_BAND, 32'h07D0_0000));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 5), 32'h00D));
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * 12), 32'h00F));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  wait_tick_phase(100);
+  commit(writes, error);
+  check(!error, "detector set accepted");
+  wait_commit_done(2, done_tick);
+  wr(A_SERVO_TRIM, -32'sd85_000_000);
+  wait_slots(3);
+  check(model.det.fast_window == 14 && model.det.phase_n == 2 && model.det.phase_m == 3,
+        "model uses the fast window of 14 and phase N = 2 of M = 3");
+  clear_fault_status();
+  drain_log();
+  log_read.delete();
+  compare_detector("nominal", phase_value, fast_value, detector_status);
+  confirmed_before = model.det.confirmations[2];
+
+  // about 16 counts in one slot: the leak of 8 leaves 8 over ON = 5 once, and the next slot is calm
+  sys_excursion(1, 2200.0);
+  compare_detector("one slot fast", phase_value, fast_value, detector_status);
+  check(phase_value > 5 && !detector_status[2], "the phase check over once, without its fault");
+  check(phase_overs() == 1 && !model.det.phase_fault, "model: one over of the phase check in its M, no fault");
+  for (int slot = 1; slot <= 2; slot++) begin
+    compare_detector($sformatf("slot %0d after it", slot), phase_value, fast_value, detector_status);
+    check(phase_value <= 5 && !detector_status[2], "the phase check not over again, no fault");
+  end
+
+  // two slots fast: over twice within M, so the fault sets at the second
+  sys_excursion(2, 2200.0);
+  for (int slot = 0; slot < 7; slot++) begin
+    compare_detector($sformatf("evaluation %0d after two slots fast", slot), phase_value, fast_value, detector_status);
+    // the window of 16 slots still holds the first excursion, 10 slots later
+    if (slot == 6) check(fast_value >= 40, $sformatf("fast window value %0d holds all three slots", fast_value));
+  end
+  check(model.det.confirmations[2] == confirmed_before + 1, "model confirms the phase check once");
+  wait_ticks(20);
+  drain_log();
+  check(count_log(5) == 1, $sformatf("fault 5 logged %0d times, once expected", count_log(5)));
+  log_read.delete();
+
+  // The secondary has run about 990 ppm slow since the commit, so the primary now leads it by
+  // several hundred nanoseconds. The stall confirms faults 0 and 7 besides fault 12.
+  model.told_causes = 64'h1081;
+  wait_tick_phase(300);
+  begin
+    logic [31:0] low;
+    logic [31:0] high;
+    real lead_ns;
+    real stall_ns;
+    real increment_ns;
+    int held;
+    int episodes;
+    bit previous_hold;
+    rd(A_XC_OFFSET_LO, low);
+    rd(A_XC_OFFSET_HI, high);
+    lead_ns = real'(longint'({{16{high[15]}}, high[15:0], low})) / 65536.0;
+    stall_ns = 150.0;
+    increment_ns = ns_of(96'(model.pri_inc()));
+    clear_fault_status();
+    wait_tick_phase(300);
+    slot_disturbed = 1'b1;
+    u_osc_sys.stop();
+    model.sys_stop_event();
+    #(stall_ns);
+    u_osc_sys.start();
+    model.sys_start_event();
+    held = 0;
+    episodes = 0;
+    previous_hold = 1'b0;
+    repeat (400) begin
+      @(posedge clk_sys);
+      #0.05;
+      if (tb_status[2]) held++;
+      if (tb_status[2] && !previous_hold) episodes++;
+      previous_hold = tb_status[2];
+    end
+    $display("cov checks: primary %.1f ns ahead, stall %.0f ns, guard hold of %0d cycles in %0d episodes", lead_ns,
+             stall_ns, held, episodes);
+    check(lead_ns > stall_ns + 100.0, $sformatf("primary %.1f ns ahead before the stall", lead_ns));
+    check(episodes == 1 && held > 0 && real'(held) <= (lead_ns - stall_ns) / increment_ns + 4.0,
+          $sformatf("one guard hold of %0d cycles, at most %.0f", held, (lead_ns - stall_ns) / increment_ns + 4.0));
+    check(!tb_status[2] && tb_valid, "output valid and running after the hold");
+  end
+  wait_ticks(20);
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[12], $sformatf("fault 12 confirmed, FAULT_STATUS_LO %h", data));
+  drain_log();
+  check(count_log(12) == 1, $sformatf("fault 12 logged %0d times, once expected", count_log(12)));
+  check(!tb_status[0], "still on the primary");
+  model.told_causes = UNMODELLED_FAULTS;
+endtask
+
+// A ref-window read that times out ends after exactly REF_TIMEOUT wait states, for timeouts of
+// 1, 2, 4 and 8 cycles. Each read waits for the late answer of the one before, within its own
+// timeout, so they are spaced by a few ticks.
+task automatic test_ref_timeout();
+  logic [31:0] data;
+  int timeouts[4];
+  timeouts = '{1, 2, 4, 8};
+  agent.unlock();
+  wait_slots(1);
+  foreach (timeouts[i]) begin
+    apb_txn t;
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_TIMEOUT);
+    wr(A_REF_TIMEOUT, 32'(timeouts[i]));
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b0;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    agent.driver.run(t);
+    agent.board.check(t);
+    agent.transfers++;
+    $display("ref timeout: REF_TIMEOUT %0d, read ended after %0d wait states, PSLVERR %0d", timeouts[i], t.waits,
+             t.error);
+    check(t.error && t.rdata == 32'h0 && t.waits == timeouts[i],
+          $sformatf("REF_TIMEOUT %0d: PSLVERR %0d, data %h, %0d wait states", timeouts[i], t.error, t.rdata,
+                    t.waits));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_REF_TIMEOUT], $sformatf("SYS_FAULT %h after the timeout", data));
+    model.sys_fault[SF_REF_TIMEOUT] = 1'b1;
+    model.sys_fault_known[SF_REF_TIMEOUT] = 1'b1;
+    wr(A_REF_TIMEOUT, 32'd64);
+    wait_ticks(10);
+    rd(A_REF_SCRATCH, data);
+  end
+endtask
+
+// STATUS bit 7 and SYS_FAULT bit 0 show one sticky clk_ref lost flag, so a read right after the
+// write of 1 to SYS_FAULT bit 0 finds it clear in both
+task automatic test_lost_flag_clear();
+  logic [31:0] data;
+  bit error;
+  agent.unlock();
+  wait_slots(1);
+  for (int round = 0; round < 2; round++) begin
+    logic [11:0] address;
+    address = (round == 0) ? A_STATUS : A_SYS_FAULT;
+    u_osc_ref.stop();
+    model.ref_stop_event();
+    model.ref_state_unknown($realtime + 200.0);
+    wait_sys(60);
+    model.ref_declared_event();
+    u_osc_ref.start();
+    model.ref_start_event();
+    slot_disturbed = 1'b1;
+    model.ref_state_unknown($realtime + 500.0);
+    wait_ticks(40);
+    rd(A_SYS_FAULT, data);
+    check(data[SF_REF_LOST], $sformatf("SYS_FAULT %h: clk_ref lost set", data));
+    // the read follows the write without an idle cycle
+    agent.access(A_SYS_FAULT, 1'b1, 32'h1 << SF_REF_LOST, data, error, 4'hF, 3'b001, 1'b1);
+    agent.access(address, 1'b0, 32'h0, data, error, 4'h0, 3'b001, 1'b1);
+    $display("lost flag: %s %h in the read right after the clear", (round == 0) ? "STATUS" : "SYS_FAULT", data);
+    check((round == 0) ? !data[STATUS_REF_LOST] : !data[SF_REF_LOST],
+          $sformatf("%s %h right after the clear of the clk_ref lost flag", (round == 0) ? "STATUS" : "SYS_FAULT",
+                    data));
+    rd(A_STATUS, data);
+    wait_slots(1);
+  end
+endtask

@@ -19,6 +19,51 @@ task automatic sample_at_tick(input int position);
   sampled_time = tb_time;
 endtask
 
+// SEC_TIME, one word at a time, against the secondary model over the ticks of each read
+task automatic read_secondary_time();
+  logic [11:0] address[3];
+  logic [31:0] data;
+  longint first;
+  address = '{A_SEC_TIME_LO, A_SEC_TIME_MID, A_SEC_TIME_HI};
+  for (int word = 0; word < 3; word++) begin
+    first = model.tick;
+    rd(address[word], data);
+    sec.observe_register(first - 1, model.tick, word, data);
+  end
+endtask
+
+// LOG_TIME of the detector confirmations logged from position first on. A check whose level rose
+// in the read of slot s was confirmed at the edge of s * 1024 + 17.
+task automatic check_log_times(input int first, ref longint confirm_ticks[3][$]);
+  logic [31:0] status;
+  logic [31:0] vector;
+  logic [31:0] low;
+  logic [31:0] high;
+  int skipped;
+  skipped = 0;
+  agent.unlock();
+  rd(A_LOG_STATUS, status);
+  check(status[15:8] == 8'h0, $sformatf("log overflow count %0d", status[15:8]));
+  for (int i = first; i < int'(status[4:0]); i++) begin
+    longint ticks[$];
+    wr(A_LOG_INDEX, 32'(i));
+    rd(A_LOG_VEC_LO, vector);
+    for (int c = 0; c < 3; c++)
+      if (vector[3+c] && confirm_ticks[c].size() > 0) ticks.push_back(confirm_ticks[c].pop_front());
+      else if (vector[3+c]) skipped++;
+    if (ticks.size() == 0) continue;
+    foreach (ticks[t])
+      check(ticks[t] == ticks[0], $sformatf("log entry %0d holds detector confirmations of ticks %0d and %0d", i,
+                                            ticks[0], ticks[t]));
+    rd(A_LOG_TIME_LO, low);
+    rd(A_LOG_TIME_HI, high);
+    sec.observe_log(ticks[0], {high, low});
+  end
+  $display("secondary model: %0d log times of detector confirmations checked, %0d confirmed after the reads",
+           sec.logs_checked, skipped);
+  check(sec.logs_checked > 0, "no detector confirmation in the log to check against the secondary");
+endtask
+
 // Secondary advance over ticks first + 1 to last from the trims read per slot. A trim visible at
 // position 41 first applies at tick 45 of its slot.
 function automatic logic [95:0] secondary_advance(input longint first, input longint last, input logic [39:0] sec_inc,
@@ -113,9 +158,17 @@ task automatic test_holdover_model();
   int predicted_check;
   logic [31:0] detector_status;
   real rate_ppm;
+  longint confirm_ticks[3][$];
+  logic [31:0] previous_levels;
+  int log_first;
+  longint stop_tick;
   if (!$value$plusargs("fault=%s", kind)) kind = "slow";
   fault_ppm = (kind == "fast") ? 30000.0 : -300.0;
   servo = new();
+  sec = new(model);
+  sec.seed_from_zero(SNAP_TICKS, 2 * SNAP_TICKS);
+  previous_levels = '0;
+  log_first = 0;
   check(model.tick < SLOT_TICKS - 4, $sformatf("holdover model started at tick %0d, after the first update", model.tick));
   decision_slot = -1;
   fault_slot = -1;
@@ -132,6 +185,7 @@ task automatic test_holdover_model();
     end
     read_boundary_offset(slot, offset, arrival);
     absolute_slot = model.tick / SLOT_TICKS;
+    sec.observe_offset(absolute_slot * SLOT_TICKS, offset);
     if (slot == 66) begin
       wait (sampled_tick >= 0);
       repeat (12) @(posedge clk_sys);
@@ -144,6 +198,9 @@ task automatic test_holdover_model();
 
     wait_tick_phase(44);
     read_detector(over_history, level_history, detector_status);
+    for (int c = 0; c < 3; c++)
+      if (detector_status[c] && !previous_levels[c]) confirm_ticks[c].push_back(absolute_slot * SLOT_TICKS + 17);
+    previous_levels = detector_status;
     rd(A_SERVO_STATUS, status);
     rd(A_SERVO_TRIM_ACT, trim_word);
     if (status[0]) begin
@@ -167,6 +224,11 @@ task automatic test_holdover_model();
                     servo.trim, error, status));
     trim_of_slot[absolute_slot] = longint'($signed(trim_word));
     servo.record_period(longint'($signed(trim_word)));
+    sec.set_trim(absolute_slot * SLOT_TICKS + 45, servo.trim);
+    if (status[0]) begin
+      sec.add_correction(absolute_slot * SLOT_TICKS + 44, hold_corr);
+      sec.hold();
+    end
 
     // servo saturation without failover, so the detector alone moves the output
     if (slot == 2) begin
@@ -181,6 +243,11 @@ task automatic test_holdover_model();
     if (slot == 66) begin
       check(!status[0] && tb_status[0] === 1'b0, "disciplined on the primary before the fault");
       clear_fault_status();
+      begin
+        logic [31:0] log_status;
+        rd(A_LOG_STATUS, log_status);
+        log_first = int'(log_status[4:0]);
+      end
       wait_tick_phase(512);
       u_osc_sys.set_ppm(fault_ppm);
       fault_slot = absolute_slot;
@@ -188,6 +255,7 @@ task automatic test_holdover_model();
         step_watch();
       join_none
     end
+    read_secondary_time();
   end
   check(decision_slot >= 0, $sformatf("%s fault: no holdover within 74 slots", kind));
   if (decision_slot < 0) return;
@@ -199,6 +267,8 @@ task automatic test_holdover_model();
   $display("holdover model (%s): largest output step around the correction %.3f ns (limit 40 ns)", kind,
            step_watch_max_ns);
   check(step_watch_max_ns <= 40.0, $sformatf("step of %.3f ns at the holdover entry", step_watch_max_ns));
+  check_log_times(log_first, confirm_ticks);
+  read_secondary_time();
 
   // frozen trim, offset decay, then the phase
   fork
@@ -207,6 +277,7 @@ task automatic test_holdover_model();
   join_any
   disable fork;
   check(tb_status[3] === 1'b0 && tb_status[0] === 1'b1, "offset decayed within 40 slots, on the secondary");
+  sec.start_output_checks();
   rd(A_SERVO_STATUS, status);
   read_trim(arrival);
   check(status[0] && longint'(arrival) == restored, $sformatf("trim %0d in holdover, restored %0d, SERVO_STATUS %h",
@@ -239,6 +310,8 @@ task automatic test_holdover_model();
     // clk_ref stall in holdover: both sources distrusted while it lasts, then the secondary is
     // reseeded and keeps the restored trim
     @(posedge clk_ref);
+    sec.stop_output_checks();
+    stop_tick = model.tick;
     u_osc_ref.stop();
     model.ref_stop_event();
     model.ref_state_unknown($realtime + 2us);
@@ -251,6 +324,8 @@ task automatic test_holdover_model();
     model.ref_start_event();
     slot_disturbed = 1'b1;
     wait_slots(3);
+    sec.reseed_after_stall(stop_tick);
+    sec.start_output_checks();
     wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
     check(tb_valid === 1'b1 && tb_status[1] === 1'b0 && tb_status[0] === 1'b1,
           $sformatf("after the stall: tb_valid %b, tb_status %b", tb_valid, tb_status));
@@ -265,4 +340,7 @@ task automatic test_holdover_model();
     disable fork;
     holdover_rate("holdover model after the clk_ref stall", 8, sec_inc, int'(restored), rate_ppm);
   end
+  read_secondary_time();
+  check(sec.outputs_checked >= 7 * SLOT_TICKS, $sformatf("only %0d ticks of the output checked against the secondary",
+                                                        sec.outputs_checked));
 endtask

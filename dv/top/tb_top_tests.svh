@@ -451,6 +451,44 @@ task automatic test_ref_window();
   rd(A_SERVO_TRIM, data);
   rd(A_REF_SCRATCH, data);
   rd(A_LOG_INDEX, data);
+
+  // A clk_ref reset from 4 cycles before the access phase of a read to 3 cycles into it, in
+  // half cycles. A read that clk_sys sees meet the reset ends with PSLVERR and zero data, after
+  // as many wait states as the reset leaves it.
+  for (int half = -8; half <= 6; half++) begin
+    apb_txn t;
+    t = new();
+    t.address = A_REF_SCRATCH;
+    t.write = 1'b0;
+    t.strobe = 4'h0;
+    t.prot = 3'b001;
+    // the setup phase is driven at the fourth falling edge and the access phase at the fifth
+    @(negedge clk_sys);
+    fork
+      begin
+        repeat (3) @(negedge clk_sys);
+        agent.driver.run(t, 1'b1);
+      end
+      begin
+        #((5.0 + real'(half) / 2.0) * SYS_PERIOD_NS);
+        rst_ref_n = 1'b0;
+        model.ref_reset_event();
+      end
+    join
+    agent.board.check(t);
+    agent.transfers++;
+    $display("ref window read with the clk_ref reset %.1f cycles from its access phase: %0d wait states, PSLVERR %0d",
+             real'(half) / 2.0, t.waits, t.error);
+    check(t.error && t.rdata == 32'h0, $sformatf("clk_ref reset %.1f cycles from the access phase: PSLVERR %0d, data %h",
+                                                 real'(half) / 2.0, t.error, t.rdata));
+    #100;
+    @(negedge clk_ref);
+    rst_ref_n = 1'b1;
+    model.ref_release_event();
+    slots_since_reset = 0;
+    have_boundary = 1'b0;
+    wait_ticks(30);
+  end
 endtask
 
 // Step, slew, refused and busy operations
@@ -2304,6 +2342,8 @@ task automatic test_servo_model();
   int latest_arrival;
   real phase_ns;
   servo = new();
+  sec = new(model);
+  sec.seed_from_zero(SNAP_TICKS, 2 * SNAP_TICKS);
   u_osc_sys.set_ppm(50.0);
   check(model.tick < SLOT_TICKS - 4, $sformatf("servo model started at tick %0d, after the first update", model.tick));
   kept = 0;
@@ -2311,6 +2351,7 @@ task automatic test_servo_model();
   phase_ns = 0.0;
   for (int slot = 1; slot <= 84; slot++) begin
     read_boundary_offset(slot, offset, arrival);
+    sec.observe_offset(model.tick / SLOT_TICKS * SLOT_TICKS, offset);
     if (arrival > latest_arrival) latest_arrival = arrival;
     error = wtb_servo_model::error_of(48'(offset));
     phase_ns = real'(offset) / 65536.0;
@@ -2325,6 +2366,7 @@ task automatic test_servo_model();
     check(longint'($signed(trim_word)) == servo.trim,
           $sformatf("slot %0d: SERVO_TRIM_ACT %0d, model %0d (error %0d, updated %0d)", slot, $signed(trim_word),
                     servo.trim, error, status[6]));
+    sec.set_trim(model.tick / SLOT_TICKS * SLOT_TICKS + 45, servo.trim);
     if (status[6])
       check(servo.real_error(longint'($signed(trim_word))) <= 1.0,
             $sformatf("slot %0d: trim %0d is %.3f LSB off the real-valued loop", slot, $signed(trim_word),
@@ -2342,6 +2384,7 @@ task automatic test_servo_model();
         check(!error_flag, "gain commit accepted");
       end
     end
+    read_secondary_time();
   end
   $display("servo model: %0d updates, %0d slots kept, trim %0d LSB, worst %.3f LSB from the real-valued loop",
            servo.updates, kept, servo.trim, servo.max_real_error);

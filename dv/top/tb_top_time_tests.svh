@@ -286,3 +286,202 @@ task automatic test_sys_stall_ref_reset();
   wait_slots(1);
   stall_in_ref_reset(2000.0, 200.0, 300.0, "stall of 2000 ns on the secondary, reset leading by 200 ns");
 endtask
+
+// A band of 20 us keeps the lag of the secondary after a clk_ref stall on it, so the failback
+// leaves an offset of about the stall's length, which decays for over a millisecond at the reset
+// slew rate. A slow window of one slot holds the request for three slot ticks after the stall.
+localparam logic [31:0] DECAY_BAND = 32'h4E20_0000;
+localparam logic [31:0] DECAY_DET_WIN = 32'h0000_0A0A;
+localparam int DECAY_LAG_NS = 1000;
+localparam longint DECAY_SLEW_NS = -20;
+localparam int DECAY_SYS_STALL_NS = 1000;
+localparam int XC_MISSING_PAIR = 1;
+localparam int XC_IGNORING = 3;
+
+// The pairs of ticks 16 and 32 after a clk_ref reset are not usable. A read answered before the
+// pair of tick 32 can arrive shows pairs being ignored, and one begun after the pair of tick 48
+// shows neither that nor a missing pair.
+task automatic xc_ignored_after_ref_reset();
+  logic [31:0] data;
+  bit error;
+  longint start_tick;
+  int early;
+  int late;
+  early = 0;
+  late = 0;
+  ref_reset_pulse(200);
+  while (!ref_logic_running || model.tick < 100) begin
+    start_tick = ref_logic_running ? model.tick : 0;
+    agent.access(A_XC_STATUS, 1'b0, 32'h0, data, error);
+    if (error) continue;
+    if (model.tick <= 2 * SNAP_TICKS) begin
+      early++;
+      check(data[XC_IGNORING], $sformatf("XC_STATUS %h by tick %0d after the clk_ref reset", data, model.tick));
+    end else if (start_tick >= 4 * SNAP_TICKS) begin
+      late++;
+      check(!data[XC_IGNORING] && !data[XC_MISSING_PAIR],
+            $sformatf("XC_STATUS %h from tick %0d after the clk_ref reset", data, start_tick));
+    end
+  end
+  $display("decay events: %0d reads before the pair of tick 32, %0d after the pair of tick 48", early, late);
+  check(early > 0 && late > 0, "XC_STATUS read both while pairs are ignored and after the first usable pair");
+endtask
+
+// Failover by a manual switch, a clk_ref stall in the lockout and the failback
+task automatic decay_after_lag();
+  cfg_write_t writes[$];
+  bit error;
+  bit reached;
+  longint done_tick;
+  wait_tick_phase(200);
+  writes.push_back(cw(A_FO_CTRL, 32'd1));
+  writes.push_back(cw(A_DET_WIN, DECAY_DET_WIN));
+  writes.push_back(cw(A_XC_BAND, DECAY_BAND));
+  writes.push_back(cw(A_GRACE, 32'd1));
+  commit(writes, error);
+  check(!error, "decay configuration accepted");
+  wait_commit_done(2, done_tick);
+  wait_slots(2);
+  clear_fault_status();
+
+  states_switch(1'b1);
+  wait_source(SOURCE_LOCKOUT, 3, reached);
+  check(reached, $sformatf("lockout after the switch to the secondary, tb_status %h", tb_status));
+  states_ref_stop();
+  #(DECAY_LAG_NS);
+  check(!tb_valid && tb_status[BOTH_BAD], "tb_valid low and both_bad while clk_ref is stopped on the secondary");
+  states_ref_start();
+  wait_source(SOURCE_READY, 8, reached);
+  check(reached, $sformatf("ready after the lockout and the hold, tb_status %h", tb_status));
+  states_switch(1'b0);
+  wait_source(SOURCE_PRIMARY, 4, reached);
+  check(reached, "failback on the request for the primary");
+  wait_sys(200);
+  check(source_of_status(tb_status) == SOURCE_DECAYING, $sformatf("offset decaying after the failback, tb_status %h",
+                                                                 tb_status));
+endtask
+
+// A slew that ends inside the decay, placed cycle by cycle by the time model. The decay of a
+// negative offset adds the slew step in every cycle, so a slew of the same sign would double the
+// rate error that the time model bounds by one slew rate. The slew is therefore negative unless
+// +slew_ns gives another amount.
+task automatic decay_slew();
+  int slews_before;
+  longint amount;
+  if (!$value$plusargs("slew_ns=%d", amount)) amount = DECAY_SLEW_NS;
+  slews_before = tsb.slews_done;
+  agent.unlock();
+  wr(A_OP_AMOUNT_LO, amount[31:0]);
+  wr(A_OP_AMOUNT_HI, amount[63:32]);
+  wr_expect(A_OP_CTRL, 32'(OP_KIND_SLEW), 1'b0, "slew accepted while the offset decays");
+  wait_op_idle(2);
+  check(tsb.slews_done == slews_before + 1, "the time model absorbed the whole slew");
+  check(source_of_status(tb_status) == SOURCE_DECAYING, "offset still decaying after the slew");
+endtask
+
+// On the primary a stopped clk_ref changes nothing at the output: tb_valid stays high and the
+// offset decays on
+task automatic decay_ref_stall();
+  logic [31:0] data;
+  bit watching;
+  int cycles;
+  int wrong;
+  watching = 1'b1;
+  cycles = 0;
+  wrong = 0;
+  fork
+    begin
+      states_ref_stop();
+      rd(A_SYS_FAULT, data);
+      watching = 1'b0;
+    end
+    while (watching) begin
+      @(posedge clk_sys);
+      cycles++;
+      if (!(tb_valid === 1'b1 && source_of_status(tb_status) == SOURCE_DECAYING)) wrong++;
+    end
+  join
+  check(wrong == 0, $sformatf("tb_valid low or the decay ended in %0d of %0d cycles of the clk_ref stall", wrong,
+                              cycles));
+  check(data[SF_REF_LOST], $sformatf("SYS_FAULT %h shows clk_ref lost", data));
+  states_ref_start();
+  check(source_of_status(tb_status) == SOURCE_DECAYING, "offset still decaying after the clk_ref stall");
+endtask
+
+// A clk_sys stall on the primary: the missing-pair fault stands until the next snapshot after the
+// restart, and the reload of the primary clears the offset before tb_valid returns
+task automatic decay_sys_stall();
+  logic [31:0] data;
+  logic [5:0] status_back;
+  bit error;
+  bit returned;
+  longint next_snapshot;
+  longint answer_tick;
+  clear_fault_status();
+  wait_ticks(40);
+  check(source_of_status(tb_status) == SOURCE_DECAYING, "offset decaying before the clk_sys stall");
+  u_osc_sys.stop();
+  model.sys_stop_event();
+  slot_disturbed = 1'b1;
+  #(DECAY_SYS_STALL_NS);
+
+  // restart just after tick 1 of 16, so that the next snapshot tick is 15 ticks away
+  do begin
+    @(posedge clk_ref);
+    #2;
+  end while (model.tick % SNAP_TICKS != 1);
+  next_snapshot = model.tick + SNAP_TICKS - 1;
+  u_osc_sys.start();
+  model.sys_start_event();
+  returned = 1'b0;
+  fork
+    begin
+      agent.access(A_XC_STATUS, 1'b0, 32'h0, data, error, 4'hF, 3'b001, 1'b1);
+      answer_tick = model.tick;
+    end
+    begin
+      bit fell;
+      int cycles;
+      fell = 1'b0;
+      cycles = 0;
+      while (!returned && cycles < 40 * 8) begin
+        @(negedge clk_sys);
+        cycles++;
+        if (tb_valid !== 1'b1) begin
+          fell = 1'b1;
+        end else if (fell) begin
+          status_back = tb_status;
+          returned = 1'b1;
+        end
+      end
+    end
+  join
+  check(!error && answer_tick < next_snapshot, $sformatf(
+        "XC_STATUS read answered by tick %0d after the restart, next snapshot at tick %0d", answer_tick,
+        next_snapshot));
+  check(data[XC_MISSING_PAIR], $sformatf("XC_STATUS %h after a clk_sys stall of %0d ns", data, DECAY_SYS_STALL_NS));
+  check(returned, "tb_valid back after the clk_sys stall");
+  check(returned && source_of_status(status_back) == SOURCE_PRIMARY,
+        $sformatf("tb_status %h when tb_valid returned, offset cleared by the reload", status_back));
+
+  wait_ticks(3 * SNAP_TICKS);
+  rd(A_XC_STATUS, data);
+  check(!data[XC_MISSING_PAIR], $sformatf("XC_STATUS %h three snapshots after the restart", data));
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[0] && data[7], $sformatf("FAULT_STATUS_LO %h shows lost clk_sys and the missing pair", data));
+  check(source_of_status(tb_status) == SOURCE_PRIMARY, $sformatf("on the primary without offset, tb_status %h",
+                                                                 tb_status));
+endtask
+
+// Events while the output offset decays after a failback, and the cross-check status across a
+// clk_sys stall and after a clk_ref reset
+task automatic test_cov_decay();
+  reseed_from_plusarg();
+  decay_after_lag();
+  decay_slew();
+  decay_ref_stall();
+  decay_sys_stall();
+  wait_slots(1);
+  xc_ignored_after_ref_reset();
+  wait_slots(1);
+endtask

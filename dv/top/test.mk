@@ -5,11 +5,22 @@
 # 64 disciplined slots and a detector confirmation. The others run under 90 s each. The runs below
 # TESTS are outside CI.
 TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
-	dv/model/wtb_model_servo_pkg.sv dv/model/wtb_model_fo_pkg.sv dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
+	dv/model/wtb_model_servo_pkg.sv dv/model/wtb_model_fo_pkg.sv dv/model/wtb_model_sec_pkg.sv \
+	dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/model/wtb_fresh_model_pkg.sv \
 	dv/top/wtb_top_fresh_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
 TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
+
+# The shared builds of the default and the minimal tests carry most of the simulation time, so
+# their C++ is optimized (VOPT_RUN)
+VOPT_RUN_TESTS += top_reg_access top_minimal
+
+# Longest runs of make test, longest first
+LONG_TESTS += top_holdover top_minimal_holdover top_nominal_change top_holdover_model_slow \
+	top_rollback top_minimal_rollback top_holdover_model_fast top_servo_model top_fo_refreset \
+	top_timeout_rollback top_discontinuity top_servo_phase top_failover_onset detector_targets \
+	top_minimal_discontinuity top_flapping_primary regs_grace top_fo_predict top_manual_switch
 
 # name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name,
 # name prefix (top unless given)
@@ -73,6 +84,7 @@ $(eval $(call top_test,fo_predict,161,3000000))
 $(eval $(call top_test,fo_flap,162,3000000))
 $(eval $(call top_test,fo_both,163,2000000))
 $(eval $(call top_test,fo_refreset,164,4000000))
+$(eval $(call top_test,sys_reset_failover,165,1500000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
@@ -97,6 +109,10 @@ $(eval $(call top_test,cov_held,219,1000000))
 $(eval $(call top_test,cov_bus,217,3000000))
 $(eval $(call top_test,cov_op_resets,220,2000000))
 $(eval $(call top_test,cov_states,218,2000000))
+$(eval $(call top_test,cov_decay,225,600000))
+$(eval $(call top_test,cov_checks,224,1000000))
+$(eval $(call top_test,ref_timeout,225,400000))
+$(eval $(call top_test,lost_flag_clear,226,400000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
@@ -141,24 +157,31 @@ top_commit_random_long:
 # if, else and case arm, taken from the same line coverage. The bound checkers under rtl/chk/ are
 # not counted, because they are testbench code and are not part of the design's file list. The
 # tests that force signals inside the design stay out, because a forced net is covered by the
-# force and not by the design's own inputs.
+# force and not by the design's own inputs. top_sys_fault_events is the exception: it forces the
+# clk_sys integrity mismatch for one cycle on the plain build, so it is in the run and reaches
+# fault 10.
 #
 # The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
 # event crossing, the register unit, the detector, the lost-clock check and the servo least, so
 # the unit tests of those units are added, except the register tests that force a net and the
-# one on the minimal build. A failing test's data is not merged, and a known failing test does
-# not fail the step. A passing run without its data file fails it.
+# one on the minimal build. The failover tests share one build, and with that build instrumented
+# failover_rephase runs into its cycle watchdog (see the known issues), so none of them is added.
+# A failing test's data is not merged, and a known failing test does not fail the step. A passing
+# run without its data file fails it, and so does a test that has not run, unless COV_PARTIAL=1
+# asks for the report of a subset.
 COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS)) \
 	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
 	lost_ref servo_%,$(TESTS)))
 COV_TESTS      ?= $(filter-out top_formal_sva_%,$(filter top_%,$(TESTS))) $(COV_UNIT_TESTS)
 COV_SECTIONS   := FILES LINE BRANCH COVER MISSED
+COV_PARTIAL    ?= 0
 
 .PHONY: coverage
 coverage:
 	@status=0; merged=""; ran=0; \
 	for t in $(COV_TESTS); do \
-	  if [ ! -f $(RESULTS)/$$t.res ]; then printf '%-36s %s\n' $$t "not run"; continue; fi; \
+	  if [ ! -f $(RESULTS)/$$t.res ]; then printf '%-36s %s\n' $$t "not run"; \
+	    [ $(COV_PARTIAL) = 1 ] || status=1; continue; fi; \
 	  ran=$$((ran + 1)); r=$$(cat $(RESULTS)/$$t.res); \
 	  case "$$r" in \
 	    PASS*) printf '%-36s %s\n' $$t "$$r"; \
@@ -177,7 +200,7 @@ coverage:
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; \
 	echo "coverage of $$(echo $$merged | wc -w) of $(words $(COV_TESTS)) tests ($$ran run), merged in $(COV_DIR)/merged.dat"; \
 	dv/top/cov_report.py $(COV_DIR)/merged.dat --file-list $(RTL_F) --exclusions dv/top/cov_exclusions.tsv \
-	  --sources $(TOP_SRCS) > $(COV_DIR)/report.txt || status=1; \
+	  --known-missed dv/top/cov_known_missed.tsv --sources $(TOP_SRCS) > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
 	for section in $(COV_SECTIONS); do \
 	  grep -q "^$$section " $(COV_DIR)/report.txt || { echo "ERROR: report section $$section is missing" >&2; status=1; }; \

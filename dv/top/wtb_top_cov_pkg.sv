@@ -116,6 +116,7 @@ package wtb_top_cov_pkg;
     // model history between clk_ref edges
     bit          commit_pending_before_edge;
     bit          grace_before_edge;
+    longint      grace_end_before_edge;
     int          judgements_before_edge;
     int          rollbacks_before_edge;
     int          lkg_updates_before_edge;
@@ -632,6 +633,7 @@ package wtb_top_cov_pkg;
     function void model_edge_before();
       commit_pending_before_edge = model.commit_pending;
       grace_before_edge = model.grace_running;
+      grace_end_before_edge = model.grace_end_tick;
       judgements_before_edge = model.judgements;
       rollbacks_before_edge = model.rollbacks;
       lkg_updates_before_edge = model.lkg_updates;
@@ -646,9 +648,10 @@ package wtb_top_cov_pkg;
       load = commit_pending_before_edge && !model.commit_pending;
       update = model.lkg_updates != lkg_updates_before_edge;
       confirmation = model.log_entries.size() > log_size_before_edge;
+      // the load starts a new grace period, so the end is taken from before the edge
       if (load || update) cg_commit_load.sample(load, update, confirmation, load && grace_before_edge &&
                                                 model.tick == model.commit_boundary + 1 &&
-                                                model.tick == model.grace_end_tick + 1);
+                                                model.tick == grace_end_before_edge + 1);
       if (model.judgements != judgements_before_edge)
         cg_rollback.sample(model.last_judgement, int'((model.tick - model.grace_start_tick) / SLOT_TICKS), 1'b0);
       if (model.deferred_loads != deferred_before_edge) cg_load_wait.sample(model.last_wait);

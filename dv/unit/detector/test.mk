@@ -46,3 +46,17 @@ detector_reload_SRCS   := $(DETECTOR_SRCS)
 detector_reload_RTL    := $(DETECTOR_RTL)
 detector_reload_ARGS   := +seed=12 +test=reload
 detector_reload_VFLAGS := $(DETECTOR_VFLAGS)
+
+# Phase sum at its upper limit. The lower limit takes 32,769 counted slots (about 34 million
+# cycles), so make detector-phase-low runs it by hand, outside make test.
+TESTS += detector_phase
+detector_phase_TOP    := tb_det_phase
+detector_phase_SRCS   := dv/unit/detector/tb_det_phase.sv
+detector_phase_RTL    := $(DETECTOR_RTL)
+detector_phase_ARGS   :=
+detector_phase_VFLAGS := $(DETECTOR_VFLAGS)
+
+.PHONY: detector-phase-low
+detector-phase-low:
+	$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
+	  detector_phase_ARGS="+negative_slots=32772" test-detector_phase

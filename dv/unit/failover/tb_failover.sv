@@ -59,6 +59,7 @@ module tb_failover;
   wtb_cfg_if cfg_if ();
 
   logic       rst_n = 1'b0;
+  logic       sys_lost;
   time_t      pri_time;
   logic       pri_valid;
   logic       lost_ref = 1'b0;
@@ -86,7 +87,7 @@ module tb_failover;
       .pri_time           (pri_time),
       .pri_valid          (pri_valid),
       .lost_ref           (lost_ref),
-      .sys_lost           (1'b0),
+      .sys_lost           (sys_lost),
       .sys_faults         (sys_faults),
       .failover_req_other (failover_req_other),
       .excursion_tgl      (excursion_tgl),
@@ -120,10 +121,8 @@ module tb_failover;
   assign slew_step = (time_t'(inc) * time_t'(cfg_if.active.slew_rate)) >> SLEW_RATE_SHIFT;
 
   // Secondary timer model on clk_ref
+  // The bridge returns the count to zero with an empty bundle in a clk_ref reset
   logic         ref_in_reset = 1'b0;
-  // The bridge returns the count to zero with an empty bundle in a clk_ref reset. The
-  // scenarios written before the stall detection run without that return.
-  bit           reset_to_zero = 1'b0;
   longint       ref_k = 0;
   logic         sec_seeded = 1'b1;
   time_t        sec_base = time_t'(64'd1_000_000) * NS;
@@ -136,6 +135,45 @@ module tb_failover;
   logic         slot_seen = 1'b0;
   tick_bundle_t bundle_ref = '0;
   tick_num_t    gray_ref = '0;
+
+  // clk_ref's lost clk_sys check, as stimulus. A 4-bit activity code counts clk_sys cycles
+  // and crosses into clk_ref through two stages. Two equal consecutive samples declare
+  // clk_sys lost until the code moves again, and an episode of two or more still samples
+  // puts sys_reload into the bundles of the next 4 ticks. The declaration crosses back
+  // through two clk_sys stages, which hold their value while clk_sys is stopped.
+  bit         lost_model = 1'b0;
+  logic [3:0] act_code = '0;
+  logic [3:0] act_meta = '0;
+  logic [3:0] act_sync = '0;
+  logic [3:0] act_prev = '0;
+  logic       lost_level = 1'b0;
+  logic       lost_long = 1'b0;
+  int         lost_reload_left = 0;
+  int         still_samples = 0;
+  logic       lost_meta = 1'b0;
+  logic       lost_sync = 1'b0;
+
+  always @(posedge clk_sys) begin
+    act_code  <= act_code + 1'b1;
+    lost_meta <= lost_level;
+    lost_sync <= lost_meta;
+  end
+
+  always @(posedge clk_ref) begin
+    bit still;
+    still = lost_model && act_sync == act_prev;
+    act_meta <= act_code;
+    act_sync <= act_meta;
+    act_prev <= act_sync;
+    lost_level <= still;
+    if (still) still_samples++;
+    if (!lost_level) lost_long <= 1'b0;
+    else if (still) lost_long <= 1'b1;
+    if (lost_long && lost_level && !still) lost_reload_left <= 4;
+    else if (lost_reload_left > 0) lost_reload_left <= lost_reload_left - 1;
+  end
+
+  assign sys_lost = lost_sync;
 
   function automatic time_t sec_at(longint k);
     time_t value;
@@ -157,11 +195,9 @@ module tb_failover;
 
   always @(posedge clk_ref) begin
     if (ref_in_reset) begin
-      ref_k <= 0;
-      if (reset_to_zero) begin
-        gray_ref   <= '0;
-        bundle_ref <= '0;
-      end
+      ref_k      <= 0;
+      gray_ref   <= '0;
+      bundle_ref <= '0;
     end else begin
       tick_bundle_t b;
       b = '0;
@@ -170,7 +206,7 @@ module tb_failover;
       b.sec_time = sec_at(ref_k + 1);
       b.sec_next = sec_at(ref_k + 2);
       b.failover_req = fo_req_drv;
-      b.sys_reload = sys_reload_drv;
+      b.sys_reload = sys_reload_drv || lost_reload_left > 0;
       if (corr_from_k >= 0 && (ref_k + 2) == corr_from_k) begin
         b.hold_corr_valid = 1'b1;
         b.hold_corr = 32'(corr_amount >> (FRAC_W - OFFSET_FRAC_W));
@@ -238,27 +274,37 @@ module tb_failover;
   end
 
   // Primary timer model: increment plus a drift, reload from the bundle at reload_req and
-  // from the first valid bundle after a sys reset
+  // from the first valid bundle after a sys reset. With pri_late_first set, the first load
+  // after a sys reset waits for the tick of the interpolator's first load (as after bundles
+  // that carry op_apply), and the primary shows zero and is not valid until the fourth
+  // cycle after that load.
   longint pri_drift = 0;
+  time_t  pri_jump = '0;
   int     pri_invalid_cycles = 0;
   logic   pri_loaded = 1'b0;
   time_t  pri_model = time_t'(64'd1_000_000) * NS;
+  bit     pri_late_first = 1'b0;
+  int     pri_hidden_cycles = 0;
 
   always @(posedge clk_sys) begin
     if (!rst_n) begin
       pri_loaded <= 1'b0;
       pri_model  <= pri_model + time_t'(inc);
-    end else if (reload_req || (tick_if.tick && tick_if.bundle.valid && !pri_loaded)) begin
+    end else if (reload_req || (tick_if.tick && tick_if.bundle.valid && !pri_loaded &&
+                                (!pri_late_first || interp_loads_now()))) begin
       pri_model  <= tick_if.bundle.sec_time + latency_wide + time_t'(inc);
       pri_loaded <= 1'b1;
-      if (reload_req) pri_invalid_cycles <= 3;
+      if (reload_req || (pri_late_first && !pri_loaded)) pri_invalid_cycles <= 3;
+      if (pri_late_first && !pri_loaded) pri_hidden_cycles <= 3;
     end else begin
-      pri_model <= pri_model + time_t'(inc) + time_t'(pri_drift);
+      pri_model <= pri_model + time_t'(inc) + time_t'(pri_drift) + pri_jump;
+      pri_jump = '0;
       if (pri_invalid_cycles > 0) pri_invalid_cycles <= pri_invalid_cycles - 1;
+      if (pri_hidden_cycles > 0) pri_hidden_cycles <= pri_hidden_cycles - 1;
     end
   end
 
-  assign pri_time  = pri_model;
+  assign pri_time  = (pri_late_first && (!pri_loaded || pri_hidden_cycles > 0)) ? '0 : pri_model;
   assign pri_valid = pri_loaded && pri_invalid_cycles == 0;
 
   // Interpolator model: min(base + latency + n increments, next + latency) from the cycle
@@ -314,6 +360,11 @@ module tb_failover;
       loads.push_back(l);
     end
   end
+
+  function automatic bit interp_loads_now();
+    return tick_if.tick && tick_if.bundle.valid && prev_next_valid &&
+        tick_if.bundle.sec_time == prev_next && cycle - prev_tick_at >= NEXT_READY_CYCLES;
+  endfunction
 
   function automatic bit interp_model(input longint unsigned c, output time_t value);
     int idx;
@@ -453,10 +504,12 @@ module tb_failover;
     held = restart_left > 0;
     if (restart_left > 0) restart_left--;
     if (rst_n && held) check(!tb_valid, "tb_valid high in the hold after a stall");
+    if (rst_n && sys_lost) check(!tb_valid, "tb_valid high while clk_sys is declared lost");
     if (rst_n && rule_since_reset > OUT_LATENCY + 2 && rule_known_hist[back]) begin
       if (!tb_status.on_secondary) begin
-        check(tb_valid == (rule_valid_hist[back] && !held), $sformatf(
-              "tb_valid %b on the primary, model says %b", tb_valid, rule_valid_hist[back] && !held));
+        check(tb_valid == (rule_valid_hist[back] && !held && !sys_lost), $sformatf(
+              "tb_valid %b on the primary, model says %b", tb_valid,
+              rule_valid_hist[back] && !held && !sys_lost));
       end
       if (rule_stale_hist[back]) begin
         check(!tb_valid, "tb_valid high while the time is stale");
@@ -515,6 +568,7 @@ module tb_failover;
   // Per-cycle checks
   bit    interp_check_en = 1'b1;
   bit    decay_check_en = 1'b1;
+  bit    latency_moving = 1'b0;
   int    event_quiet = 0;
   time_t prev_out = '0;
   logic  prev_run = 1'b0;
@@ -522,6 +576,7 @@ module tb_failover;
   int    guard_holds = 0;
   int    switch_edge_checks = 0;
   bit    after_switch = 1'b0;
+  bit    gap_clipped = 1'b0;
   time_t offset_now;
   bit    offset_known = 1'b0;
   time_t offset_prev;
@@ -584,13 +639,14 @@ module tb_failover;
       source = tb_status.on_secondary ? int_hist[back] : pri_hist[back];
       source_prev = tb_status.on_secondary ? int_hist[(back+HIST-1)%HIST] : pri_hist[(back+HIST-1)%HIST];
       offset_known = tb_valid && !tb_status.guard_hold &&
-          (!tb_status.on_secondary || int_known[back]) && cycle > 2 * HIST;
+          (!tb_status.on_secondary || int_known[back]) && cycle > 2 * HIST && !latency_moving;
       offset_now = tb_time - source;
       if (tb_status.on_secondary != prev_on_secondary || !tb_valid || tb_status.guard_hold)
         event_quiet = 6;
 
       // the switch cycle keeps to the old source, the cycle after it follows the new one
-      if (prev_run && prev_valid && tb_valid && tb_status.on_secondary != prev_on_secondary) begin
+      if (prev_run && prev_valid && tb_valid && tb_status.on_secondary != prev_on_secondary &&
+          !gap_clipped) begin
         check(tb_time - prev_out == advance_of(!tb_status.on_secondary, back), $sformatf(
               "switch cycle advanced %0d, the old source %0d",
               tb_time - prev_out,
@@ -1209,8 +1265,10 @@ module tb_failover;
     time_t out_before;
     longint unsigned cycle_before;
     time_t gap_error;
+    time_t held_gap;
+    time_t frozen;
     real gap_ns;
-    bit valid_dropped;
+    bit valid_seen;
 
     drift_primary(300);
     @(negedge clk_sys);
@@ -1221,12 +1279,13 @@ module tb_failover;
     out_before = tb_time;
     cycle_before = cycle;
 
-    // ref-only reset: no ticks, then unseeded ticks until the first snapshot pair
+    // ref-only reset: the count returns to zero with an empty bundle, then unseeded ticks
+    // follow until the first snapshot pair
     @(posedge clk_ref);
     #1ps;
     ref_in_reset = 1'b1;
     sec_seeded = 1'b0;
-    valid_dropped = 1'b0;
+    valid_seen = 1'b0;
     repeat (10) @(posedge clk_ref);
     #1ps;
     ref_in_reset = 1'b0;
@@ -1234,12 +1293,15 @@ module tb_failover;
     @(posedge clk_sys);
     while (!(tick_if.tick && tick_if.tick_num[3:0] == 0)) begin
       @(posedge clk_sys);
-      if (!tb_valid) valid_dropped = 1'b1;
+      if (tb_valid) valid_seen = 1'b1;
     end
     snap_src = src_time;
     snap_out = tb_time;
     snap_k   = longint'(tick_if.tick_num);
+    frozen   = loads[loads.size()-1].clamp;
     check(!tick_if.bundle.valid, "bundle invalid before the reseed");
+    check(snap_src == frozen, $sformatf(
+          "src_time %h at the snapshot, the interpolator frozen at its clamp %h", snap_src, frozen));
     // reseed: secondary(snap_k) = src_time minus the latency the interpolator adds back
     @(posedge clk_ref);
     #1ps;
@@ -1250,12 +1312,12 @@ module tb_failover;
     @(posedge clk_sys);
     while (!(tick_if.tick && tick_if.bundle.valid)) begin
       @(posedge clk_sys);
-      if (!tb_valid) valid_dropped = 1'b1;
+      if (tb_valid) valid_seen = 1'b1;
     end
     check(sec_at(snap_k) + latency_wide == snap_src,
           "reseeded secondary plus latency equals src_time");
     wait_sys(20);
-    check(valid_dropped, "tb_valid low while the secondary was not seeded");
+    check(!valid_seen, "tb_valid low from the end of the reset to the first valid tick");
     check(tb_valid, "tb_valid back after the reseed");
     check(on_secondary, "select kept through the ref reset");
     offset_after = offset_now;
@@ -1267,9 +1329,13 @@ module tb_failover;
         ns_of(offset_before), ns_of(offset_after), gap_ns);
     check(abs_t(offset_after - offset_before) <= time_t'(4096) * slew_step,
           "offset kept, not counted twice");
-    check(abs_t(snap_out - snap_src - offset_before) <= time_t'(4096) * slew_step, $sformatf(
-          "src_time is the output minus the offset, off by %0.3f ns",
-          ns_of(snap_out - snap_src - offset_before)));
+    // The source is invalid from the cycle in which clk_sys sees the reset, but the
+    // interpolator still loads a tick observed after that and runs on to its clamp. The
+    // held output therefore sits up to two ticks below the frozen source plus the offset.
+    held_gap = snap_src + offset_before - snap_out;
+    $display("held output %0.3f ns below the frozen source plus the offset", ns_of(held_gap));
+    check(!held_gap[TIME_W-1] && held_gap <= 2 * TICK_STEP + time_t'(4096) * slew_step, $sformatf(
+          "held output %0.3f ns below the frozen source plus the offset", ns_of(held_gap)));
     check(gap_ns < 40.0, "output gains nothing across the reset");
     wait_decay_done(400_000);
   endtask
@@ -1389,7 +1455,6 @@ module tb_failover;
 
   task automatic run_stall_reset();
     real lengths[5] = '{100.0, 300.0, 1000.0, 3000.0, 10000.0};
-    reset_to_zero = 1'b1;
     foreach (lengths[i]) begin
       // the reset starts in the stall and the stall ends inside it
       stall_against_reset(lengths[i], lengths[i] / 2.0, lengths[i] / 2.0 + 150.0, 1'b1);
@@ -1403,6 +1468,363 @@ module tb_failover;
     $display("%0d stalls seen, %0d reloads from the reseeded secondary, %0d guard holds",
              stalls_seen, seed_reloads, guard_holds);
     check(mono_faults == 0, "no monotonic fault");
+  endtask
+
+  // Sources near a multiple of 2^32 ns, where the output adder carries into or borrows from
+  // the top segment while the offset is not zero
+  localparam time_t WRAP = time_t'(64'h1_0000_0000) * NS;
+  localparam time_t WRAP_LEAD = time_t'(80_000) * NS;
+
+  task automatic restart_at(time_t base);
+    @(negedge clk_sys);
+    rst_n = 1'b0;
+    @(posedge clk_ref);
+    #1ps;
+    sec_base   = base;
+    sec_base_k = ref_k;
+    corr_total = '0;
+    reset_dut();
+  endtask
+
+  task automatic cross_wrap(input longint drift_ns, output int crossing);
+    int latency;
+    real disc;
+    int n;
+    restart_at(WRAP - WRAP_LEAD);
+    drift_primary(drift_ns);
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    measure_switch(cycle, 1'b1, latency, disc);
+    check(latency <= 32 && disc <= 40.0, "switch before the crossing");
+    crossing = 0;
+    n = 0;
+    while (tb_time < WRAP + time_t'(2_000) * NS && n < 100_000) begin
+      time_t source;
+      @(posedge clk_sys);
+      #1ps;
+      n++;
+      source = int_hist[(cycle-OUT_LATENCY)%HIST];
+      if ((tb_time >= WRAP) != (source >= WRAP)) begin
+        crossing++;
+        check(abs_t(tb_time - source) <= time_t'(400) * NS, $sformatf(
+              "output %h across 2^32 ns from its source %h", tb_time, source));
+      end
+    end
+    check(tb_time >= WRAP + time_t'(2_000) * NS, "output passed 2^32 ns");
+    check(tb_status.decaying, "offset still decaying after the crossing");
+  endtask
+
+  task automatic run_wrap();
+    int crossing;
+    cross_wrap(300, crossing);
+    $display("positive offset: output past 2^32 ns ahead of its source for %0d cycles", crossing);
+    check(crossing > 50, "output crossed 2^32 ns ahead of its source");
+    cross_wrap(-300, crossing);
+    $display("negative offset: output below 2^32 ns behind its source for %0d cycles", crossing);
+    check(crossing > 50, "output crossed 2^32 ns behind its source");
+  endtask
+
+  // Sources 2 s apart, beyond the 2^62 LSB clip of the switch gap
+  localparam time_t JUMP = time_t'(2_000_000_000) * NS;
+  localparam time_t GAP_CLIP = time_t'(1) << 62;
+
+  task automatic run_gap_clip();
+    time_t out_before;
+    time_t held;
+    bit exact;
+    int holds;
+    logic signed [63:0] offset_reg;
+
+    // secondary 2 s ahead: the switch takes up -2^62 LSB and the output steps by the rest
+    wait_ticks(100);
+    @(posedge clk_ref);
+    #1ps;
+    sec_base = sec_base + JUMP;
+    wait_ticks(8);
+    check(dut.int_time - pri_time > JUMP - time_t'(1_000) * NS, "interpolator 2 s ahead");
+    gap_clipped = 1'b1;
+    out_before = tb_time;
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    exact = 1'b0;
+    repeat (60) begin
+      @(posedge clk_sys);
+      #1ps;
+      if (tb_status.on_secondary && offset_now == -GAP_CLIP) exact = 1'b1;
+      check(!tb_status.on_secondary || abs_t(offset_now) <= GAP_CLIP, "offset within the clip");
+    end
+    check(tb_status.on_secondary, "failed over to the secondary 2 s ahead");
+    check(exact, "switch offset clipped to -2^62 LSB");
+    check(tb_valid && !tb_status.guard_hold, "output valid and not held after the forward step");
+    check(abs_t(tb_time - out_before - (JUMP - GAP_CLIP)) < time_t'(1_000) * NS, $sformatf(
+          "output stepped %0.3f ns, the gap beyond the clip", ns_of(tb_time - out_before)));
+    $display("secondary 2 s ahead: output stepped %0.3f ns at the switch", ns_of(
+             tb_time - out_before));
+    gap_clipped = 1'b0;
+
+    // primary 2 s ahead: the clipped offset leaves the new output 0.93 s low, so the guard
+    // holds it
+    reset_dut();
+    wait_ticks(100);
+    @(negedge clk_sys);
+    pri_jump = JUMP;
+    wait_ticks(8);
+    check(pri_time - dut.int_time > JUMP - time_t'(1_000) * NS, "primary 2 s ahead");
+    gap_clipped = 1'b1;
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    while (!tb_status.on_secondary) @(posedge clk_sys);
+    repeat (4) @(posedge clk_sys);
+    #1ps;
+    held = tb_time;
+    holds = 0;
+    repeat (2_000) begin
+      @(posedge clk_sys);
+      #1ps;
+      if (tb_status.guard_hold && monotonic_fault && tb_time == held) holds++;
+    end
+    $display("primary 2 s ahead: output held for %0d of 2000 cycles", holds);
+
+    // the held output hides the offset, so it is read where the failover checker reads it
+    offset_reg = {dut.u_out.high_q, dut.u_out.low_d_q};
+    check(offset_reg > 0 && 64'(GAP_CLIP) - offset_reg < 64'(time_t'(1_000) * NS), $sformatf(
+          "offset %0.3f ns after the switch, the clip is +2^62 LSB", ns_of(time_t'(offset_reg))));
+    check(holds == 2_000, "guard holds the output above the clipped switch");
+    gap_clipped = 1'b0;
+  endtask
+
+  // A failover request that the first bundles after a clk_sys reset already carry, with the
+  // secondary at 3 s. The switch must take up old source minus new source, so the output
+  // stays within the discontinuity bound of the secondary.
+  task automatic run_reset_request();
+    @(negedge clk_sys);
+    rst_n = 1'b0;
+    @(posedge clk_ref);
+    #1ps;
+    sec_base   = time_t'(64'd3_000_000_000) * NS;
+    sec_base_k = ref_k;
+    fo_req_drv = 1'b1;
+    wait_sys(4);
+    repeat (2) @(posedge clk_ref);
+    @(negedge clk_sys);
+    rst_n = 1'b1;
+    wait_ticks(50);
+    check(tb_status.on_secondary && tb_valid, "output valid on the secondary");
+    check(offset_known, "output offset known");
+    $display("failover request from the first tick: output minus secondary %0.3f ns", ns_of(
+             offset_now));
+    check(abs_t(offset_now) <= time_t'(40) * NS, $sformatf(
+          "output %0.3f ns from the secondary after the switch, bound 40 ns", ns_of(offset_now)));
+  endtask
+
+  // Short clk_sys stalls with clk_ref running. Each restart edge records the gap since the
+  // previous rising edge and the clk_ref edges that fell inside it.
+  realtime sys_last_rise = 0.0;
+  realtime sys_gap = 0.0;
+  int      ref_edges = 0;
+  int      ref_edges_at_rise = 0;
+  int      gap_ref_edges = 0;
+  realtime ref_edge_at = 0.0;
+
+  always @(posedge clk_ref) begin
+    ref_edges++;
+    ref_edge_at = $realtime;
+  end
+
+  // Lag of tb_time behind the crystal, less the output pipeline. The secondary model is
+  // the crystal here, since it is never reseeded or trimmed in these runs.
+  function automatic real output_lag();
+    return ns_of(sec_at(ref_k)) + ($realtime - ref_edge_at) - ns_of(tb_time) -
+        real'(OUT_LATENCY) * sys_period;
+  endfunction
+
+  always @(posedge clk_sys) begin
+    if (sys_last_rise > 0.0 && $realtime - sys_last_rise > 1.5 * sys_period) begin
+      sys_gap       = $realtime - sys_last_rise;
+      gap_ref_edges = ref_edges - ref_edges_at_rise;
+    end
+    sys_last_rise     = $realtime;
+    ref_edges_at_rise = ref_edges;
+  end
+
+  typedef struct {
+    int  count;
+    int  low_min;
+    int  low_max;
+    real lag_min;
+    real lag_max;
+  } stall_class_t;
+
+  function automatic void class_add(ref stall_class_t c, input int low, input real lag);
+    if (c.count == 0 || low < c.low_min) c.low_min = low;
+    if (c.count == 0 || low > c.low_max) c.low_max = low;
+    if (c.count == 0 || lag < c.lag_min) c.lag_min = lag;
+    if (c.count == 0 || lag > c.lag_max) c.lag_max = lag;
+    c.count++;
+  endfunction
+
+  // One stall of stall_ns that starts phase_ns after a clk_ref edge. A stall that spans at
+  // most one clk_ref edge is not seen: tb_valid stays high and the output adds the lost
+  // time to its lag. Otherwise tb_valid is low from the third edge after the restart.
+  // Without a reload the lag again grows by the lost time. The reload of a sys_reload
+  // episode wins back all the lag, to within half a cycle, which is the phase of the tick
+  // observation against the latency compensation.
+  task automatic short_stall(input real stall_ns, input real phase_ns,
+                             ref stall_class_t unseen, ref stall_class_t kept,
+                             ref stall_class_t reloaded);
+    int      reloads_before;
+    int      still_before;
+    int      low_cycles;
+    int      last_low;
+    bit      low_at_third;
+    real     lost_ns;
+    real     lag_before;
+    real     lag_after;
+    bit      reload;
+
+    for (int n = 0; n < 40; n++) begin
+      @(posedge clk_sys);
+      if (!tb_valid) n = 0;
+    end
+    @(posedge clk_ref);
+    #(phase_ns);
+    @(posedge clk_sys);
+    #1ps;
+    lag_before     = output_lag();
+    reloads_before = dut_reloads;
+    still_before   = still_samples;
+    low_cycles     = 0;
+    last_low       = 0;
+    low_at_third   = 1'b0;
+    stall_sys(stall_ns);
+    for (int n = 1; n <= 400; n++) begin
+      @(posedge clk_sys);
+      #1ps;
+      if (!tb_valid) begin
+        low_cycles++;
+        last_low = n;
+      end
+      if (n == 3) low_at_third = !tb_valid;
+    end
+    lost_ns   = sys_gap - sys_period;
+    lag_after = output_lag();
+    reload    = dut_reloads != reloads_before;
+    $display("stall %5.1f ns at %4.1f ns: lost %6.2f ns, %0d edges, %0d still, %s, tb_valid low %3d cycles to edge %3d, lag %8.3f to %8.3f ns",
+             stall_ns, phase_ns, lost_ns, gap_ref_edges, still_samples - still_before,
+             reload ? "reloaded" : "no reload", low_cycles, last_low, lag_before, lag_after);
+    check(tb_valid && !on_secondary, "valid on the primary after the stall");
+    check(last_low < 300, "tb_valid high for 100 cycles at the end");
+    check(dut_reloads - reloads_before <= 1, "at most one reload per stall");
+    check(reload == (still_samples - still_before >= 2),
+          "a reload exactly after an episode of two or more still samples");
+    if (gap_ref_edges <= 1) begin
+      check(low_cycles == 0 && !reload, $sformatf(
+            "stall over %0d clk_ref edge not seen, tb_valid low %0d cycles", gap_ref_edges,
+            low_cycles));
+      check(lag_after - lag_before > lost_ns - 0.01 && lag_after - lag_before < lost_ns + 0.01,
+            $sformatf("lag grew by %0.3f ns over an unseen stall, lost %0.3f ns",
+                      lag_after - lag_before, lost_ns));
+      class_add(unseen, low_cycles, lag_after - lag_before);
+    end else begin
+      check(low_at_third, "tb_valid low from the third edge after the restart");
+      if (reload) begin
+        check(lag_after > -sys_period / 2.0 - 0.01 && lag_after < sys_period / 2.0 + 0.01,
+              $sformatf("lag %0.3f ns after the reload, lost %0.3f ns", lag_after, lost_ns));
+        class_add(reloaded, low_cycles, lag_after);
+      end else begin
+        check(lag_after - lag_before > lost_ns - 0.01 && lag_after - lag_before < lost_ns + 0.01,
+              $sformatf("lag grew by %0.3f ns without a reload, lost %0.3f ns",
+                        lag_after - lag_before, lost_ns));
+        class_add(kept, low_cycles, lag_after - lag_before);
+      end
+    end
+  endtask
+
+  task automatic report_class(input string name, input stall_class_t c);
+    $display("%s: %0d stalls, tb_valid low %0d to %0d cycles, lag %0.3f to %0.3f ns", name,
+             c.count, c.low_min, c.low_max, c.lag_min, c.lag_max);
+  endtask
+
+  task automatic run_short_stall();
+    stall_class_t unseen;
+    stall_class_t kept;
+    stall_class_t reloaded;
+    unseen   = '{default: 0};
+    kept     = '{default: 0};
+    reloaded = '{default: 0};
+    lost_model = 1'b1;
+    wait_ticks(20);
+    for (int length = 10; length <= 120; length += 5) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        short_stall(real'(length), 0.5 + 5.0 * phase, unseen, kept, reloaded);
+      end
+    end
+    report_class("not seen, lag added", unseen);
+    report_class("seen, no reload, lag added", kept);
+    report_class("seen and reloaded, lag after", reloaded);
+    check(unseen.count > 0 && kept.count > 0 && reloaded.count > 0,
+          "stalls of all three kinds");
+    check(mono_faults == 0, "no monotonic fault");
+    check(rule_reloads == dut_reloads, "reload count matches the rule");
+  endtask
+
+  // XC_LATENCY raised and lowered. The interpolator only moves forward: it holds while the
+  // clamp lies below its value and resumes once the clamp passes it.
+  int    latency_holds = 0;
+  int    latency_runs = 0;
+  time_t latency_prev;
+  bit    latency_prev_ok = 1'b0;
+  time_t latency_wide_prev;
+
+  always @(posedge clk_sys) begin
+    // the cycle that lowers the latency still shows the value of the old one
+    if (rst_n && latency_moving && latency_prev_ok && dut.int_loaded && !tick_if.tick &&
+        tick_if.bundle.valid && latency_wide >= latency_wide_prev) begin
+      time_t clamp;
+      clamp = tick_if.bundle.sec_next + latency_wide;
+      check(dut.int_time >= latency_prev, $sformatf(
+            "interpolator decreased %h -> %h", latency_prev, dut.int_time));
+      check(dut.int_time <= clamp || dut.int_time == latency_prev, $sformatf(
+            "interpolator %h moved above its clamp %h", dut.int_time, clamp));
+      if (dut.int_time > clamp) latency_holds++;
+      else latency_runs++;
+    end
+    latency_wide_prev = latency_wide;
+    latency_prev = dut.int_time;
+    latency_prev_ok = rst_n && dut.int_loaded;
+  end
+
+  task automatic latency_swing(input longint unsigned amount_ns);
+    logic [31:0] nominal;
+    nominal = cfg_if.active.xc_latency;
+    latency_moving = 1'b1;
+    interp_check_en = 1'b0;
+    decay_check_en = 1'b0;
+    @(negedge clk_sys);
+    cfg_if.active.xc_latency = nominal + 32'(amount_ns << OFFSET_FRAC_W);
+    wait_ticks(10);
+    @(negedge clk_sys);
+    cfg_if.active.xc_latency = nominal;
+    // each held tick gives back one tick of the lowered latency
+    wait_ticks(int'(amount_ns / 20) + 10);
+    latency_moving = 1'b0;
+    wait_ticks(4);
+    interp_check_en = 1'b1;
+    decay_check_en = 1'b1;
+    wait_ticks(4);
+  endtask
+
+  task automatic run_latency_lower();
+    latency_swing(400);
+    check(!tb_status.on_secondary && tb_valid, "output on the primary");
+    manual_switch_secondary();
+    wait_ticks(200);
+    check(tb_status.on_secondary, "manual switch to the secondary");
+    latency_swing(400);
+    check(tb_status.on_secondary && tb_valid, "output on the secondary");
+    check(mono_faults == 0, "no monotonic fault");
+    $display("latency swing: %0d held cycles, %0d running cycles", latency_holds, latency_runs);
+    check(latency_holds > 0, "interpolator held above the lowered clamp");
   endtask
 
   initial begin
@@ -1427,7 +1849,16 @@ module tb_failover;
       "refreset": run_refreset();
       "skipped": run_skipped();
       "stall_reset": run_stall_reset();
+      "short_stall": run_short_stall();
       "switch_phase": run_switch_phase();
+      "wrap": run_wrap();
+      "gap_clip": run_gap_clip();
+      "reset_request": run_reset_request();
+      "late_primary": begin
+        pri_late_first = 1'b1;
+        run_reset_request();
+      end
+      "latency_lower": run_latency_lower();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

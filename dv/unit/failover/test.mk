@@ -3,7 +3,9 @@ FAILOVER_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_slew
 FAILOVER_SRCS := dv/common/wtb_osc.sv dv/unit/failover/tb_failover.sv
 FAILOVER_TESTS := failover_interp_fast failover_interp_slow failover_switch failover_decay_clamp \
 	failover_rephase failover_refreset failover_skipped failover_switch_phase \
-	failover_stall_reset
+	failover_stall_reset failover_wrap failover_gap_clip \
+	failover_reset_request failover_short_stall failover_late_primary \
+	failover_latency_lower
 
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_TOP := tb_failover))
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_SRCS := $(FAILOVER_SRCS)))
@@ -22,3 +24,9 @@ failover_refreset_ARGS    := +seed=1 +test=refreset
 failover_skipped_ARGS     := +seed=1 +test=skipped
 failover_stall_reset_ARGS := +seed=1 +test=stall_reset
 failover_switch_phase_ARGS := +seed=1 +test=switch_phase +sys_slow
+failover_wrap_ARGS        := +seed=1 +test=wrap
+failover_gap_clip_ARGS    := +seed=1 +test=gap_clip
+failover_reset_request_ARGS := +seed=1 +test=reset_request
+failover_short_stall_ARGS := +seed=1 +test=short_stall +watchdog=100000
+failover_late_primary_ARGS := +seed=1 +test=late_primary
+failover_latency_lower_ARGS := +seed=1 +test=latency_lower

@@ -94,6 +94,14 @@ module tb_commit_ctrl;
     tick_lkg_update = 1'b0;
   endtask
 
+  // Tick whose bundle announces a commit load or a rollback, until the next step
+  task automatic announce_load(input bit rollback);
+    tick = 1'b1;
+    tick_cfg_load = !rollback;
+    tick_lkg_load = rollback;
+    tick_load_gen = !tick_load_gen;
+  endtask
+
   // A pending commit whose timeout falls due in the cycle of its own cfg_load tick, then a
   // second commit while clk_ref is in reset, which must be applied after COMMIT_TIMEOUT cycles
   // of that reset
@@ -113,9 +121,7 @@ module tb_commit_ctrl;
     end
 
     // the tick load in the very cycle in which the timeout falls due
-    tick = 1'b1;
-    tick_cfg_load = 1'b1;
-    tick_load_gen = !tick_load_gen;
+    announce_load(1'b0);
     #1ps;
     check(active_we && !active_from_lkg, $sformatf("limit %0d: cfg_load tick applies the commit",
                                                     limit));
@@ -159,15 +165,56 @@ module tb_commit_ctrl;
     // clk_ref returns and loads it
     ref_in_reset = 1'b0;
     repeat (3) step();
-    tick = 1'b1;
-    tick_cfg_load = 1'b1;
-    tick_load_gen = !tick_load_gen;
+    announce_load(1'b0);
     #1ps;
     check(!timeout_event, $sformatf("limit %0d: no second timeout at the load", limit));
     step();
     idle_inputs();
     #1ps;
     check(!pending && status_code == CS_OK, $sformatf("limit %0d: second commit loaded", limit));
+    repeat (4) step();
+  endtask
+
+  // A rollback tick in the cycle in which the timeout falls due: the rollback loads, and the
+  // timeout fires in the next cycle. At the largest limit the counter stands at all ones
+  // across that cycle.
+  task automatic timeout_meets_rollback(input int unsigned limit);
+    timeout_limit = TIMEOUT_W'(limit);
+    ref_stalled = 1'b1;
+    commit_start = 1'b1;
+    step();
+    commit_start = 1'b0;
+    repeat (limit) begin
+      check(!timeout_event && !active_we, $sformatf("limit %0d: nothing before the limit",
+                                                    limit));
+      step();
+    end
+
+    announce_load(1'b1);
+    #1ps;
+    check(active_we && active_from_lkg && rollback_event, $sformatf(
+          "limit %0d: the rollback loads in the cycle the timeout falls due", limit));
+    check(!timeout_event, $sformatf("limit %0d: no timeout in the rollback cycle", limit));
+    step();
+    idle_inputs();
+    #1ps;
+    check(timeout_event && active_we && !active_from_lkg, $sformatf(
+          "limit %0d: the timeout fires one cycle after the rollback", limit));
+    step();
+    #1ps;
+    check(!timeout_event && !active_we, $sformatf("limit %0d: one timeout only", limit));
+    check(pending && applied_by_timeout && status_code == CS_PENDING, $sformatf(
+          "limit %0d: commit applied by the timeout and still pending, code %0d", limit,
+          status_code));
+
+    ref_stalled = 1'b0;
+    repeat (3) step();
+    announce_load(1'b0);
+    step();
+    idle_inputs();
+    #1ps;
+    check(!pending && status_code == CS_OK, $sformatf("limit %0d: commit loaded after the stall",
+                                                      limit));
     repeat (4) step();
   endtask
 
@@ -185,6 +232,8 @@ module tb_commit_ctrl;
     timeout_meets_load(0);
     timeout_meets_load(1);
     timeout_meets_load(3);
+    timeout_meets_rollback(3);
+    timeout_meets_rollback((1 << TIMEOUT_W) - 1);
 
     if (failures != 0) begin
       $display("TEST FAILED: %0d of %0d checks failed", failures, checks);

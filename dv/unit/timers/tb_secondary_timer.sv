@@ -198,7 +198,7 @@ module tb_secondary_timer;
       step_vis[slot(k)] = (wide_t'(cfg.active.sec_inc) * wide_t'(cfg.active.slew_rate)) >> 20;
       request = tgl_sync != tgl_seen;
       take = request && op.kind != OP_NONE && !snaps.sys_in_reset;
-      seed = !model_seeded && snaps.snap_valid && !reseed_req;
+      seed = snaps.snap_valid && (!model_seeded || reseed_req);
       slew_cancel = reseed_req || seed || snaps.sys_in_reset;
       apply_next = take;
       if (take) applies++;
@@ -250,7 +250,7 @@ module tb_secondary_timer;
       corr_flag[slot(m)] = corr;
       valid[slot(m)] = seeded_before && !reseed_req;
       if (reseed_req) begin
-        model_seeded = 1'b0;
+        model_seeded = seed;
         valid[slot(m-1)] = 1'b0;
         valid[slot(m-2)] = 1'b0;
         valid[slot(k+1)] = 1'b0;
