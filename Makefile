@@ -23,18 +23,24 @@ VJOBS        ?= 2
 # is its real bound. Coverage counting makes a run take up to four times as long.
 TEST_TIMEOUT ?= 3000
 # The C++ compiler runs unoptimized, because some generated files take minutes at -Os
-# while the simulations are short.
-VOPT         ?= -O0
-VBUILD_FLAGS := --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=$(VOPT) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(VOPT)"
+# while most simulations are short. The builds of the tests in VOPT_RUN_TESTS carry most of
+# the simulation time of make test, so their per-cycle code and the simulator's library are
+# compiled at VOPT_RUN instead. Their set-up code, which runs once, stays at VOPT.
+VOPT           ?= -O0
+VOPT_RUN       ?= -O2
+VOPT_RUN_TESTS ?=
+# $(1) build
+vopt_of      = $(if $(filter $(1),$(foreach t,$(VOPT_RUN_TESTS),$($(t)_BUILD))),$(VOPT_RUN),$(VOPT))
+vbuild_flags = --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial unique \
+	-MAKEFLAGS "OPT_FAST=$(call vopt_of,$(1)) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(call vopt_of,$(1))" \
+	$(if $(filter-out $(VOPT),$(call vopt_of,$(1))),-MAKEFLAGS "-f $(abspath dv/top/verilated_opt.mk)")
 # Registers start random, so a missing reset shows up in simulation
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
 # Coverage instrumentation of the test builds
 # The builds of the tests that make coverage merges (COV_TESTS) get line and user coverage, and
 # each run writes its own data file, so the coverage step only merges (make COVERAGE=1 test
-# coverage). The instrumented runs take two to four times as long, which puts CI past its time
-# limit, so the default builds are plain and coverage is run by hand.
+# coverage). CI builds with coverage. By hand the builds are plain unless COVERAGE=1 is given.
 COVERAGE  ?= 0
 COV_DIR   := $(BUILD_DIR)/coverage
 COV_FLAGS := --coverage-line --coverage-user
@@ -43,28 +49,44 @@ cov_builds = $(if $(filter 1,$(COVERAGE)),$(sort $(foreach t,$(COV_TESTS),$($(t)
 cov_build_flags = $(if $(filter $(1),$(cov_builds)),$(COV_FLAGS))
 cov_run_flags   = +verilator+coverage+file+$(COV_DIR)/$(2).dat
 
-# make ci CI_EXTRA=... adds further steps
-CI_STEPS ?= lint elab formal mutants sim-alt test
-CI_EXTRA ?=
+# make ci CI_EXTRA=... adds further steps. The mutant step comes after the test step, because
+# it takes the runs of the unchanged design from there.
+CI_STEPS    ?= lint elab formal test coverage mutants sim-alt
+CI_EXTRA    ?=
+CI_COVERAGE ?= 1
 .DEFAULT_GOAL := ci
 
 TESTS :=
+LONG_TESTS :=
 KNOWN_FAIL :=
 KNOWN_FAIL_ALT :=
 include tools/tools.mk
 include $(wildcard dv/*/*/test.mk dv/*/test.mk)
 -include dv/known_fail.mk
 TESTS := $(sort $(TESTS))
+# The longest runs start first under make -j, so that none of them is left for the end
+TESTS_BY_LENGTH := $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
 RESULTS := $(BUILD_DIR)/results
 LOGS    := $(BUILD_DIR)/logs
 
-.PHONY: ci lint elab formal test sim-alt mutants mutants-draw clean tools-check rtl-check FORCE
+.PHONY: ci lint elab formal test sim-alt sim-alt-all mutants mutants-draw clean tools-check rtl-check FORCE
+# Each step prints its wall time and the processor time of its processes
 ci:
-	@status=0; \
+	@mkdir -p $(BUILD_DIR); \
+	status=0; tested=0; \
 	for step in $(CI_STEPS) $(CI_EXTRA); do \
 	  echo "== $$step"; \
-	  $(MAKE) --no-print-directory $$step || status=1; \
+	  times > $(BUILD_DIR)/ci_times.before; start=$$(date +%s); \
+	  base=""; [ $$tested = 1 ] && base=MUTANT_BASE_RESULTS=$(abspath $(RESULTS)); \
+	  $(MAKE) --no-print-directory COVERAGE=$(CI_COVERAGE) $$base $$step || status=1; \
+	  [ $$step = test ] && tested=1; \
+	  times > $(BUILD_DIR)/ci_times.after; \
+	  awk -v step=$$step -v wall=$$(( $$(date +%s) - start )) \
+	    'function sec(t) { split(t, p, "m"); return p[1] * 60 + p[2] } \
+	     FNR == 2 { cpu[FILENAME] = sec($$1) + sec($$2) } \
+	     END { printf "== %s: %.1f min wall, %.1f min processor\n", step, wall / 60, \
+	           (cpu[ARGV[2]] - cpu[ARGV[1]]) / 60 }' $(BUILD_DIR)/ci_times.before $(BUILD_DIR)/ci_times.after; \
 	done; \
 	exit $$status
 
@@ -97,7 +119,10 @@ elab-%: rtl-check
 # Proofs: every task of every formal/*.sby must end in PASS; an error or an undecided run
 # fails. A cover task passes only when each cover statement is reached.
 SBY      ?= sby
+# The longest proofs start first
+PROOFS_LONG := event_resets event_resets_free cfg_sets fault_core fault_unit event_bridge
 PROOFS   := $(basename $(notdir $(wildcard formal/*.sby)))
+PROOFS   := $(filter $(PROOFS),$(PROOFS_LONG)) $(filter-out $(PROOFS_LONG),$(PROOFS))
 
 formal: $(PROOFS:%=$(RESULTS)/%.proof)
 	$(call summary,$(PROOFS),proof,proof,$(KNOWN_FAIL))
@@ -132,7 +157,7 @@ $(foreach t,$(TESTS),$(eval build_key := \
 $(BUILD_DIR)/%/build.status: FORCE
 	@mkdir -p $(BUILD_DIR)/$* $(LOGS)
 	@echo "build $*$(if $(call cov_build_flags,$*), with coverage)"
-	@if $(VERILATOR) $(VBUILD_FLAGS) $(call cov_build_flags,$*) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/$* -o sim \
+	@if $(VERILATOR) $(call vbuild_flags,$*) $(call cov_build_flags,$*) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/$* -o sim \
 	    $($*_VFLAGS) $($*_RTL) $($*_SRCS) > $(LOGS)/$*.build.log 2>&1; then \
 	  echo ok > $@; \
 	else \
@@ -172,15 +197,19 @@ define summary
 	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
 endef
 
-test: $(TESTS:%=$(RESULTS)/%.res)
+test: $(TESTS_BY_LENGTH:%=$(RESULTS)/%.res)
 	$(call summary,$(TESTS),res,test,$(KNOWN_FAIL))
 
 test-%: $(RESULTS)/%.res
 	@cat $<
 	@grep -q '^PASS' $<
 
-# Second simulator, top-level tests by default
-SIM_ALT_TESTS ?= $(foreach t,$(TESTS),$(if $(filter dv/top/%,$($(t)_SRCS)),$(t))) $(ALT_RANDOM_RUNS)
+# Second simulator
+# CI runs the concurrent assertions of the proofs (SIM_ALT_SVA) and the random-start runs.
+# sim-alt-all repeats every top-level test there as well, outside CI.
+SIM_ALT_SVA       ?= $(filter top_formal_sva_%,$(TESTS))
+SIM_ALT_TESTS     ?= $(SIM_ALT_SVA) $(ALT_RANDOM_RUNS)
+SIM_ALT_ALL_TESTS ?= $(foreach t,$(TESTS),$(if $(filter dv/top/%,$($(t)_SRCS)),$(t))) $(ALT_RANDOM_RUNS)
 
 $(RESULTS)/%.alt: FORCE
 	$(call known_test,$*)
@@ -193,13 +222,21 @@ $(RESULTS)/%.alt: FORCE
 sim-alt: $(SIM_ALT_TESTS:%=$(RESULTS)/%.alt)
 	$(call summary,$(SIM_ALT_TESTS),alt,top-level test for the second simulator,$(KNOWN_FAIL) $(KNOWN_FAIL_ALT))
 
+sim-alt-all: $(SIM_ALT_ALL_TESTS:%=$(RESULTS)/%.alt)
+	$(call summary,$(SIM_ALT_ALL_TESTS),alt,top-level test for the second simulator,$(KNOWN_FAIL) $(KNOWN_FAIL_ALT))
+
 # Mutants: deliberate bugs planted in copies of rtl/
 # as many rows at once as make -j allows
 make_jobs   := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
 MUTANT_JOBS ?= $(or $(make_jobs),1)
 
+# make ci hands the results of its own test step over, so that a test that passed there is not
+# run again on the unchanged design. The rows of the slowest tests start first.
+MUTANT_BASE_RESULTS ?=
+MUTANT_LONG_FIRST   ?= failover_decay_clamp regs_ fresh_ detector_
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) BASE_RESULTS=$(MUTANT_BASE_RESULTS) \
+	  LONG_FIRST='$(MUTANT_LONG_FIRST)' scripts/mutants_run.sh
 
 mutants-draw:
 	@test -n "$(COUNT)" -a -n "$(TEST)" -a -n "$(FILES)" || \

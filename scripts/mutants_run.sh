@@ -15,6 +15,13 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 
 row() { awk -F'\t' -v id="$1" '$1 == id' "$table"; }
 
+# Job lines in the order of LONG_FIRST, a list of test name prefixes, the rest after them
+order_jobs() {
+  awk -F'\t' -v first="${LONG_FIRST:-}" 'BEGIN { n = split(first, prefix, " ") }
+    { rank = n + 1; for (i = 1; i <= n; i++) if (index($2, prefix[i]) == 1) { rank = i; break }
+      printf "%d\t%d\t%s\n", rank, NR, $0 }' | sort -n -k1,1 -k2,2 | cut -f3-
+}
+
 # Build and run one test on a copy of rtl/, with row ID applied unless ID is base-TEST
 # prints the status word and the test result
 run_one() {
@@ -80,13 +87,20 @@ for id in "${ids[@]}"; do
   [ -n "$(row "$id")" ] || { echo "ERROR: no mutant row $id" >&2; exit 1; }
 done
 
-# Each named test must pass on the unchanged design first
+# Each named test must pass on the unchanged design first. A pass in BASE_RESULTS, the results
+# of a test step that ran on this tree just before, counts as that run.
 mkdir -p "$work"
 mapfile -t tests < <(for id in "${ids[@]}"; do row "$id" | cut -f7; done | sort -u)
 {
-  for t in "${tests[@]}"; do printf 'base-%s\t%s\n' "$t" "$t"; done
+  for t in "${tests[@]}"; do
+    if [ -n "${BASE_RESULTS:-}" ] && grep -q '^PASS' "$BASE_RESULTS/$t.res" 2> /dev/null; then
+      echo SURVIVED > "$work/base-$t.status"
+    else
+      printf 'base-%s\t%s\n' "$t" "$t"
+    fi
+  done
   for id in "${ids[@]}"; do printf '%s\t%s\n' "$id" "$(row "$id" | cut -f7)"; done
-} | xargs -P "$jobs" -L 1 "$0" --one
+} | order_jobs | xargs -P "$jobs" -L 1 "$0" --one
 
 # Report
 killed=0 failed=0 waived=0
