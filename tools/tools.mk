@@ -120,6 +120,9 @@ EQCHECK    ?= eqcheck
 EQ_OUT     ?= $(BUILD_DIR)/eq
 EQ_THREADS ?= 3
 EQ_WALL    ?= 3600
+# Both resets low for this many ticks before the comparison starts; empty compares from every
+# power-up state, which did not finish on the default build within EQ_WALL
+EQ_RESET_CYCLES ?= 8
 EQ_NETLIST_synth = $(SYNTH_OUT)/$(1)/netlist.v
 EQ_NETLIST_pnr   = $(PNR_OUT)/$(1)/results/asap7/wtb_top_$(1)/base/6_final.v
 
@@ -147,6 +150,7 @@ eq-$(1)-%: rtl-check
 	   echo "coarse_cells: true"; \
 	   echo "clock: [$$(subst $$(space),$$(comma) ,$$(strip $$(SYNTH_CLOCKS)))]"; \
 	   echo "control_rule: off"; \
+	   $(if $(EQ_RESET_CYCLES),echo "reset: {rst_sys_n: 0$(comma) rst_ref_n: 0}"; echo "reset_cycles: $(EQ_RESET_CYCLES)";) \
 	   echo "hints: ['in/stages']"; \
 	   echo "threads: $$(EQ_THREADS)"; \
 	   echo "budget_wall_s: $$(EQ_WALL)"; \
