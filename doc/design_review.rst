@@ -9,7 +9,9 @@ was fixed for each finding (DR-1 to DR-8). A second review of the fixed plan and
 the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
 the design decisions. A review of the landed RTL and one synthesis run of each
 build raised further faults, and so did later tests and proofs. Their rows are
-named RR and carry the number under which each was raised.
+named RR. Up to RR-14 each carries the number under which it was raised. RR-15
+to RR-25 are faults that tests and proofs found after the review of the landed
+RTL and that were fixed in the design before they had a row.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -24,6 +26,8 @@ ms, an in-tolerance offset gives 3 counts against a threshold of 74 and 47
 against 94, a lost clk_ref is declared within 22 clk_sys cycles (30 with the
 limit at 24), a lost clk_sys within exactly 4 clk_ref cycles with no margin, and
 a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
+Every datapath width holds its largest value, and every array stores fewer than
+4,096 bits.
 
 .. list-table::
    :header-rows: 1
@@ -54,8 +58,11 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - A per-slot trim history 2^(W-10) + M + 4 entries deep. Holdover restores
        the trim from before the window of the first over-threshold evaluation
        and corrects the secondary base by the phase the excess trim added.
-     - servo_hold_slow and servo_hold_fast (unit, with models of the
-       secondary and detector), top_holdover
+     - servo_hold_slow and servo_hold_fast_settled (unit, with models of the
+       secondary and detector), top_holdover, top_holdover_model_slow,
+       top_holdover_model_fast, and ``make top-holdover-rate`` outside CI.
+       servo_hold_fast, the same fast fault 30 slots earlier, is a known
+       failure (see the known issues)
    * - DR-3
      - A primary flaps at the fast threshold. The second confirmation arrives
        while the sticky status is still set, so it has no status edge, no log
@@ -72,8 +79,12 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The clk_sys active set holds the failover reaction bits of the clk_sys
        faults, and the failover controller acts on them directly. The fault unit
        still logs them.
-     - top_sys_fault_failover (access violation), failover_switch (unit,
-       monotonic guard)
+     - top_sys_fault_failover (access violation, one switch timed),
+       top_fo_predict (access violations at random times, each switch
+       predicted within its window), top_fresh_failover (freshness fault 19),
+       failover_switch (unit, monotonic guard). The monotonic guard and the
+       clk_sys register integrity fault with the failover reaction are not run
+       at the top level
    * - DR-5
      - A 0.5% fault is confirmed 62 to 83 us after onset, so the primary is 300
        to 400 ns off when the output switches. Switching to the secondary value
@@ -82,9 +93,12 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - At a failover the output offset takes up output minus secondary and
        decays at the slew rate, as at failback. The output never steps.
      - top_discontinuity (0.5% fault after 64 disciplined slots),
-       top_transient_recovery, failover_switch (unit, primary 300 ns ahead and
-       behind). A 300 ppm fault and a manual switch are not yet covered at the
-       top level
+       top_failover_onset (a fault of 0.5% to 3% or 300 to 1,000 ppm after 64
+       disciplined slots, one seed in CI and 16 by ``make top-failover-seeds``
+       outside CI), top_transient_recovery, failover_switch (unit, primary
+       300 ns ahead and behind). The top-level checker judges the manual
+       switches of top_manual_switch against 40 ns too, but not after 64
+       disciplined slots
    * - DR-6
      - clk_ref stalls for 1 us without a reset. The slot that spans the stall
        counts 360 extra clk_sys cycles, the fast and phase checks confirm a
@@ -94,7 +108,8 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - A slot that spans a lost-clock episode or a reset contributes zero
        deviation. The end of a clk_ref stall is handled like a clk_ref reset, and
        the secondary is reseeded from the selected source time of the first pair.
-     - top_ref_stall, detector_directed (unit), bridges_stall (unit)
+     - top_ref_stall, top_fo_refreset (a stall in every failover state),
+       top_cov_states, detector_directed (unit), bridges_stall (unit)
    * - DR-7
      - A clk_ref reset while the output is on the secondary and the primary is
        5 ms ahead. The secondary reseeds from the primary and the output jumps
@@ -105,7 +120,8 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        selected source time, never from the primary. The failover controller
        keeps its select and the last failover request until a full slow window
        of fresh evaluations exists.
-     - top_ref_reset, failover_refreset (unit)
+     - top_ref_reset, top_fo_refreset (a reset in every failover state, with a
+       ref-window read right after it), failover_refreset (unit)
    * - DR-8
      - Software switches back to the primary one slot after a fast-fault
        failover while clk_sys is still 0.5% fast. The manual switch back and a
@@ -113,7 +129,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - Medium
      - A manual switch back and a source-selection commit go through the
        failback gate. A manual switch to the secondary stays immediate.
-     - top_manual_switch, failover_rephase (unit)
+     - top_manual_switch, top_fo_predict, failover_rephase (unit)
    * - SR-1
      - clk_sys stops and restarts without a reset. The secondary was reseeded
        from the output time, which is stale by the length of the stop, so both
@@ -142,8 +158,9 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
      - The correction is sent in the tick bundle with the first corrected
        value, and the failover controller subtracts it from the output offset
        when the interpolator loads that value.
-     - servo_case3 (unit, with a model of the failover offset), top_holdover
-       (largest output step around the correction)
+     - servo_case3 (unit, with a model of the failover offset), top_holdover,
+       top_holdover_model_slow and top_holdover_model_fast (largest output
+       step around the correction)
    * - SR-4
      - A positive output offset decays while the interpolator is clamped (clk_sys
        fast). The source stands still and the output decreases by the decrement.
@@ -195,8 +212,8 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        the base correction counts the trims in force against it.
      - servo_hold_noise, servo_hold_slow, servo_hold_fast_only, servo_case3,
        servo_case6 (unit, the model restores the integrator). ``make
-       top-holdover-rate`` measured the rate against the crystal at the top
-       level: 0.91 ppm at nominal clocks and 46.49 ppm at a +50 ppm clk_sys
+       top-holdover-rate``, outside CI, measured the rate against the crystal
+       at the top level: 0.91 ppm at nominal clocks and 46.49 ppm at a +50 ppm clk_sys
        offset, 3.51 ppm from the disciplined rate
    * - RR-3
      - clk_sys is stopped over the slot tick whose bundle carries cfg_load.
@@ -210,7 +227,9 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        no further announced load before it sees it.
      - regs_missed_load (unit): commit, LKG update and rollback each missed in
        a clk_sys stall, and a stall over a commit and the end of its grace
-       period. Not covered at the top level
+       period. top_load_deferred: a clk_sys stall over a commit load and the
+       end of its grace period. A rollback missed in a stall is not run at the
+       top level
    * - RR-4
      - clk_sys restarts after a stall. tb_time holds its value from before the
        stall with tb_valid high until clk_sys observes a skipped tick, up to 16
@@ -220,7 +239,7 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        gates tb_valid. The synchronizer still holds its low level from before
        the stop, so tb_valid falls at the second edge after the restart.
      - top_sys_stall_valid (ten stalls of 120 ns to 3 us at random phases),
-       top_sys_stall, bridges_* (the level through the tick bridge)
+       top_sys_stall, every bridges test (the level through the tick bridge)
    * - RR-5
      - Software makes two access violations. Fault 11 was the sticky SYS_FAULT
        bit, so the second was neither confirmed nor logged. A sys-side fault
@@ -374,3 +393,127 @@ a failover for a clk_ref fault within 31.25 clk_sys cycles with clk_sys 3% fast.
        it, expects no step of zero, ends a slew for good at a clk_ref reset and
        clears busy there.
      - top_cov_bus, top_cov_op_resets
+   * - RR-15
+     - At power-on the delayed reset of a lockstep copy started from any value
+       and was cleared only at the first clock edge, so the copy could run for
+       one edge while its domain was already in reset.
+     - Low
+     - The reset of each copy also follows its domain's reset directly.
+     - lockstep (proof: no mismatch in any cycle from the first edge of reset
+       on, in reset too), lockstep_random (unit)
+   * - RR-16
+     - A reload after a clk_sys stall put the primary below the output, or a
+       reload on the secondary cleared a positive output offset. The output
+       followed any candidate while it was invalid, so it took the lower value
+       and stepped back.
+     - High
+     - The output takes a value only from a valid source and keeps its last
+       value through an invalid interval, so the first value after the gap is
+       guarded like any other and a reload below the output is held. A reload
+       on the secondary keeps the offset.
+     - failover_switch (unit: a reload on the secondary that keeps the offset,
+       a reload 200 ns below the output that the guard holds), the failover
+       checker's assertion that the output never decreases
+   * - RR-17
+     - A configuration-sensitive confirmation in the last clk_ref cycle of a
+       slot. The rollback request was registered first, so the rollback came
+       one slot late, and in the last cycle of the grace period it came after
+       the grace period had ended.
+     - Medium
+     - A confirmation rolls back at the boundary that its cycle ends, and the
+       rollback fault level stays up for the cycle after the load. A
+       confirmation after the grace period requests no rollback.
+     - regs_grace_edges (unit), top_grace_end
+   * - RR-18
+     - A commit timeout fell due in the cycle of the commit's own load tick. The
+       load ended the commit while the timeout set its applied flag, which then
+       stayed set, so the next commit could not time out.
+     - Medium
+     - The load alone completes the commit, and a new commit clears the flag.
+     - commit_timeout (proof, which found it), regs_commit_ctrl (unit: the
+       timeout due in the cycle of the load, then a second commit that times
+       out in a clk_ref reset)
+   * - RR-19
+     - XC_OFFSET_LO and XC_OFFSET_HI are read in two ref-window accesses, and a
+       new pair may come between them. Software could combine LO of one pair
+       with HI of the next, 2^32 LSB off when the offset changed sign
+       (top_servo_model saw this).
+     - Low
+     - A read of XC_OFFSET_LO keeps bits 47:32 of the same offset, and
+       XC_OFFSET_HI returns them until the next LO read.
+     - regs_offset_read (unit, the offset changed between the reads),
+       top_servo_model
+   * - RR-20
+     - A clk_sys reset within a clk_ref cycle of a snapshot load toggled the
+       load flag straight back, so snap_valid stayed high for two clk_ref
+       cycles and the pair was passed on twice. The snapshot bridge checker
+       flagged it in top_cov_held.
+     - Low
+     - A flag change in the clk_ref cycle after another is dropped.
+     - top_cov_held (a transfer held over each of 28 clk_sys resets, with the
+       bridge checker)
+   * - RR-21
+     - A clk_ref reset with the output on the primary. clk_sys took the return
+       of the tick count to zero for a skipped tick, so tb_valid was low for the
+       whole reset although the primary ran on. In the first cycle of a clk_ref
+       outage the failover controller also used the requests held from the
+       previous outage instead of the live ones.
+     - Medium
+     - The failover unit does not pass that skip on, and the controller takes
+       the live requests at the start of an outage.
+     - top_fo_refreset (tb_valid high on the primary through every reset, the
+       held request predicted by the failover model), top_fo_both
+   * - RR-22
+     - The first bundles after a clk_sys reset carry a failover request, as after a
+       confirmed failover whose request stays up in clk_ref across a clk_sys reset, and
+       the secondary is at 3 s. The controller switched before the interpolator's first
+       load, so the switch gap was taken against its reset value of zero. The gap was
+       clipped, and tb_time became valid 1,073,741,823 ns ahead of the secondary and
+       decayed only at the slew rate (failover_reset_request). With a secondary below
+       1.07 s the whole secondary time would have been added.
+     - High
+     - The select still moves at once, but the switch gap waits for the interpolator's
+       first load since reset. Until then the offset is held at zero and tb_valid is low,
+       and the gap is taken up in the cycle after that load. A switch from a primary that
+       has not been valid since reset clears the offset instead, because the primary
+       still holds zero. The switch bounds are unchanged.
+     - top_sys_reset_failover, failover_reset_request and failover_late_primary
+       (unit), fo_ctrl (full,
+       pdr), lockstep
+   * - RR-23
+     - A commit that lowered XC_LATENCY by 400 ns, with the output on the
+       primary, left the interpolator running on the old latency for the rest
+       of the tick, 383 ns above the lowered clamp, and its next load would have
+       stepped it back by about 380 ns. The specification did not say how a new
+       latency reaches the interpolator.
+     - Medium
+     - A lowered latency freezes the interpolator from the cycle after the
+       commit. No tick loads until a base prepared after the commit is at least
+       the frozen value, so the value only moves forward. The high half of the
+       base takes the latency latched at the tick, so a commit right after a
+       tick no longer mixes two latencies. The failover checker accepts a held
+       value above a lowered clamp.
+     - failover_latency_lower
+   * - RR-24
+     - A ref-window read of REF_SCRATCH that clk_ref does not answer ended
+       with PSLVERR two cycles after REF_TIMEOUT, after 3, 4, 6 and 10 wait
+       states for a REF_TIMEOUT of 1, 2, 4 and 8. The count started only in the
+       cycle after the access phase began, and the end of the access took
+       another registered cycle.
+     - Low
+     - The count now holds the cycles since the access phase began and is
+       compared with REF_TIMEOUT minus one, taken a cycle ahead into a register,
+       so the compare is still one compare of two registers. The access
+       phase's own cycle ends the access at once when REF_TIMEOUT is 1 (or 0),
+       and no request is sent then. The access ends after exactly REF_TIMEOUT
+       wait states.
+     - top_ref_timeout, regs_refwin, top_ref_window
+   * - RR-25
+     - After clk_ref was declared lost and ran again, a write of 1 to SYS_FAULT
+       bit 0 followed without an idle cycle by a read of STATUS gave 0x180.
+       SYS_FAULT bit 0 was clear, but STATUS bit 7 still showed the flag,
+       because the clear reached the lost clk_ref check through a register.
+     - Low
+     - The clear leaves the register unit without the register, so the flag
+       drops at the same edge as SYS_FAULT bit 0.
+     - top_lost_flag_clear

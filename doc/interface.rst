@@ -236,6 +236,18 @@ from tick c + 4 on.
 At power-on the secondary therefore starts from zero, and the primary is then
 loaded from it. Software sets the absolute time with a step.
 
+A clk_ref stall stops the secondary with its tick count, and it runs on from where
+it stopped, so on the secondary the interpolator resumes from its frozen clamp at the
+first tick after the restart. The reseed takes the pair with the ref_lost flag, which
+belongs to the first snapshot tick j after the restart, and sets
+``secondary(j) = src_time - lat``. On the secondary, src_time is the interpolator in
+the clk_sys cycle that observes tick j. That is ``secondary(j-1) + lat`` plus the
+PRI_INC steps taken since, clamped at ``secondary(j) + lat`` of the running
+secondary, so the reseed leaves the secondary where it was or sets it back by less
+than one increment. For example, with clk_sys 3% fast and clk_ref stopped after tick
+104,650, src_time stood 7 steps past ``secondary(104,655) + lat``, and the reseed set
+secondary(104,656) back by 0.56 ns (``make test-top_holdover_model_fast``).
+
 
 Timebase output
 ===============
@@ -269,6 +281,17 @@ holds until the next tick. With clk_sys slow it jumps forward at the next load.
 Either way it never decreases. The interpolator runs in every mode, so it is
 ready at a failover, and it holds while the bundle reports the secondary as not
 valid.
+
+The ``lat`` of a load is the XC_LATENCY in force in the cycle of the previous
+observed tick, so a new latency reaches the interpolator at the second tick
+after its commit. A raised latency moves the value forward at that load, as a
+slow clk_sys does. A lowered latency would put the clamp and the next load below
+the value already reached, so the interpolator keeps the value it shows in the
+first cycle with the lowered latency, and it loads no tick until the value
+prepared at a tick observed in or after the commit cycle is at least the kept
+value. It then follows the formula again, so a latency change moves the
+interpolator only forward, and it stays above its clamp for about one tick per
+20 ns of the lowering (20 ticks for 400 ns).
 
 The exact distance to the clamp takes three cycles to form, so the first four
 cycles after a load use a quick check. With ``d = (sec_next[39:32] -
@@ -338,7 +361,8 @@ tb_valid is high while the output runs on a valid source. It is low:
   is not a skipped tick, so a clk_ref reset leaves tb_valid high on the primary
 * on the secondary, while clk_ref is declared lost or in reset, while the last
   bundle reported the secondary as not valid, and until the interpolator has been
-  loaded once.
+  loaded once (one cycle longer after a switch that waited for that load, see
+  `Switch to the secondary`_).
 * on either source, while the lost clk_sys declaration of clk_ref (the level of
   fault 0), synchronized into clk_sys by two stages, is high (see `clk_sys
   stall`_).
@@ -374,6 +398,11 @@ These bounds hold at every clk_sys cycle outside a clk_sys reset:
   interpolator starts in the switch cycle is therefore taken into the offset. The
   discontinuity, the output's advance in the switch cycle minus PRI_INC, is at
   most 40 ns in magnitude, and in practice one increment plus rounding.
+* A switch gap beyond 2^62 LSB is clipped (see `Output offset`_), and the
+  discontinuity bound does not hold for it. The output of the switch cycle then
+  differs from the old source plus the old offset by the excess over the clip.
+  It steps forward by that excess when the new source is ahead, and the
+  monotonic guard holds it when the new source is behind.
 * While a trusted source drives the output, and outside a both-distrusted
   episode, tb_time is that source plus the output offset. The trusted source is
   the primary while the output is on the primary and the interpolated secondary
@@ -474,6 +503,13 @@ bundle carries the failover request, and 11 cycles after a clk_sys fault level
 or a manual switch. For a fault judged in clk_ref the whole path from the
 confirmation is within 32 clk_sys cycles.
 
+A switch never takes up a gap against a source that has not been loaded since
+the clk_sys reset. Before the interpolator's first load (as with a request in
+the first bundles after a clk_sys reset) the select still moves at once, but the
+offset stays at zero and tb_valid low until the gap is taken up in the cycle
+after that load, and before the primary is first valid the switch clears the
+offset instead.
+
 Re-phase, lockout and failback
 ------------------------------
 
@@ -548,10 +584,13 @@ Both sources distrusted
 If clk_ref is declared lost, is in reset or has an unseeded secondary while the
 select is on the secondary, the output stays on the interpolator, which freezes
 at its clamp, tb_valid falls and tb_status.both_bad is set. The level of fault
-13 follows both_bad. The select stays on the secondary. When clk_ref runs again,
+13 follows both_bad. The select stays on the secondary. After a clk_ref reset
 the secondary is seeded from the frozen source time and the output resumes from
-it, so it lags the crystal by the length of the outage. While the select is on the
-primary, a failed secondary changes nothing on the output.
+it. After a clk_ref stall the output resumes at the first tick after the restart,
+from the frozen clamp, and the reseed that follows moves the secondary back by
+less than one increment (see `Secondary timer`_). Either way the output lags the
+crystal by the length of the outage. While the select is on the primary, a failed
+secondary changes nothing on the output.
 
 
 Cross-check
@@ -1926,10 +1965,17 @@ seed from the first snapshot after it and the load at the first tick with a
 valid secondary, about 20 observed ticks in all (``make test-failover_stall_reset``). The
 output then runs 1 us behind the crystal with tb_valid high.
 
-A stall shorter than the declaration (4 clk_ref cycles) with clk_ref running is
-seen through the missed edges and the skipped tick, but no reload follows, so
-the output is then behind by less than the stall. A stall that spans at most
-one clk_ref edge is not seen at all. The one-cycle fault 0 pulse
+With clk_ref running, the sys_reload episode follows every stall across which
+clk_ref takes two or more still samples of the activity code, which is every
+stall that spans three clk_ref edges and so every stall longer than 3 clk_ref
+cycles. Its load takes the primary from the secondary, which ran on through the
+stall, so the output wins back the stall and any lag from before it. A stall that spans two clk_ref edges is
+seen through the missed edges and the skipped tick, and fault 0 pulses for one
+cycle, but no reload follows, so the primary, and with it tb_time on the
+primary, stays behind the crystal by the time that clk_sys lost (under 60 ns).
+A stall that spans at most one clk_ref edge is not seen at all, so tb_valid
+stays high and the lost time (under 40 ns) also stays in the lag, which grows
+with every such stall. The one-cycle fault 0 pulse
 that can follow a clk_ref stall (see `Lost clocks`_) lowers tb_valid for about 8
 clk_sys cycles.
 

@@ -382,8 +382,72 @@ model agrees with the design in all four top_fo tests in both simulators, with
 every move shown 14 or 15 edges after its tick, 12 after a clk_sys request and 19
 after a re-phase tick. In top_fo_refreset (seed 164) the model judged 9 or 10
 first usable pairs after an outage, 5 or 6 of them band excursions, whose
-holdover showed at most 50 edges after the pair's tick. In top_fo_both no pair
+holdover showed at most 50 edges after the pair's tick. Its two rounds with the
+outage in the re-phase widen the report's figure for a re-phase tick to 12 to 62
+edges in both simulators, because after the outage the model knows the re-phase
+tick only to the window of the first valid bundle. In top_fo_both no pair
 left the band of 20 us.
+
+Secondary time model
+--------------------
+
+The class wtb_sec_model (package wtb_model_sec_pkg) follows the absolute
+secondary time of every tick in top_servo_model and in both top_holdover_model
+runs, the tests that read the servo's trim in every slot. It computes
+secondary(k) as a seed plus SEC_INC for every tick since the seed, plus the trim
+of every tick and the base correction. A trim visible at slot position 41
+applies from tick 45 of its slot and a base correction from tick 44. The trims
+are those of the exact servo model, which the tests compare with SERVO_TRIM_ACT
+in every slot, so the expected values never come from the design.
+
+The seed depends on when a snapshot crosses, so the model keeps every seed the
+specification allows as a reading. At power-on the secondary starts from zero at
+a tick between the first snapshot tick (16) and the next one (32). After a clk_ref
+stall on the secondary it is reseeded at the first snapshot tick j after the
+stop, from the interpolator in the cycle that observes j. The readings are
+secondary(j-1) plus 5 or more PRI_INC steps, where 5 is the fewest cycles between
+two loaded ticks, and the clamp secondary(j), beyond which the reseed never goes.
+When j-1 is the last tick before the stop, only the clamp is kept, because the
+interpolator stood at it through the stall. The test reads the tick count at the
+last clk_ref edge before or after the model counts that edge, so both ticks are
+taken as the stop. Every value seen at the ports must fit at least one reading.
+Readings that do not fit are dropped,
+and the model fails when none is left. The readings that remain at the end are
+printed.
+
+==================  ================================================  ============================================
+Seen at             Check                                             When
+==================  ================================================  ============================================
+XC_OFFSET           The boundary pair exactly, against the primary    Every slot, while the output runs on the
+                    of either cycle that may observe the tick (the    primary with no offset in both cycles
+                    output 12 and 13 cycles after its clk_ref edge)
+SEC_TIME            Each word exactly, for one of the ticks from the  Once per slot, and after the holdover
+                    one before the access to the one at its end       entry, the decay and the clk_ref stall
+LOG_TIME            The nanoseconds of secondary(S + 17) exactly,     Holdover runs, entries of the detector
+                    for a check whose level DET_STATUS first shows    confirmations that end the loop
+                    in the slot that starts at S
+tb_time             secondary(k) + lat + PRI_INC exactly, in one of   Every tick on the secondary once the
+                    the two cycles that may start tick k (13 or 14    offset has decayed, except slot positions
+                    after its clk_ref edge)                           43 and 44
+==================  ================================================  ============================================
+
+Some values cannot be seen. While the offset decays, tb_time is the
+interpolator plus an offset that no port shows, and while the output runs on the
+secondary the primary is not shown, so pairs are not checked then. Between a
+clk_ref reset or stall and the first valid value after the seed the
+specification gives the secondary no value. The interpolator's clamp,
+secondary(k + 1) + lat, shows exactly in the cycles where it holds, but the model
+compares only the first value of each tick.
+
+On this tree top_servo_model (seed 129) checked 84 pairs and 252 SEC_TIME words,
+and top_holdover_model_slow (seed 151) 110 pairs, 336 words, one log time and
+8,954 ticks of the output, with no mismatch in Verilator or the second simulator.
+The reading left was the zero at tick 16 in every run.
+top_holdover_model_fast (seed 152) checked 67 pairs, 210 words, one log time and
+16,455 ticks of the output, with no mismatch in Verilator or the second simulator.
+Its reading left was the reseed at tick 104,656, 7 PRI_INC steps past
+secondary(104,655). With this reseed, top_servo_model and top_holdover_model_slow
+were run again in Verilator only, with the same counts.
 
 Scoreboard of the transfers
 ---------------------------
@@ -439,10 +503,10 @@ draw, so two logs show that the seed took effect. The testbenches of the
 detector, the bridges, the servo and the clock sources draw from their own
 generator seeded from ``+seed``, and the failover and commit sequencing
 testbenches draw nothing. The Verilator runs start
-every register from a random value. The second simulator starts the design from
-X, and ``make sim-alt`` runs seven top-level tests a second time with the design
-started from a random two-state state drawn from the test's seed (the runs named
-``random_start.<test>``).
+every register from a random value. In ``make sim-alt-all`` the second simulator
+starts the design from X, and ``make sim-alt`` runs seven top-level tests a second
+time with the design started from a random two-state state drawn from the test's
+seed (the runs named ``random_start.<test>``).
 
 Unit tests
 ----------
@@ -476,6 +540,9 @@ timers_sec_basic         Secondary recurrence, rebase and increment changes
 timers_sec_ops           Secondary step and slew at the apply tick
 timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stall
 timers_sec_random        Random increments, trims and operations against the model
+timers_sec_corr          Holdover base corrections of both signs and at their extremes,
+                         before and right after the seed, back to back, with steps and
+                         slews, and at slot boundaries with and without a trim change
 timers_align             Both timers aligned at the apply tick across steps and slews
 xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
                          missing pairs, all with self-test injections in the free
@@ -488,6 +555,9 @@ detector_reload          A set reloaded on the first edge after a clk_ref reset 
                          the first evaluation, and sets reloaded between boundaries (as
                          after a stall) judge the next one, against the model
 detector_targets         Detection targets and false alarms with modelled oscillators
+detector_phase           The phase sum driven to +2^39 by clamped slot deviations, held
+                         there, and moved off it by one slot below the expectation, against
+                         the phase formula, with the phase fault at the limit
 lost_ref                 Lost clk_ref limit and the ref reset exception
 selftest                 Round schedule at the reset period, every slot and random
                          periods and enables, thresholds and band changed at random
@@ -510,13 +580,47 @@ failover_switch_phase    Manual switches at 16 phases against the ticks with clk
                          and the next cycle by the new one's (checked at every switch
                          of every failover test)
 failover_rephase         Re-phase, lockout, excursion, failback, manual switch back
-failover_refreset        clk_ref reset during a decay (SR-5, DR-7)
+failover_wrap            The output crossing 2^32 ns ahead of its source with a positive
+                         offset and behind it with a negative one, within 400 ns of the
+                         source in every such cycle
+failover_gap_clip        A switch to a secondary 2 s ahead takes up exactly -2^62 LSB and
+                         the output steps by the rest in the switch cycle itself, and a switch
+                         away from a primary 2 s ahead leaves the output held by the guard
+                         with an offset just below +2^62 LSB. The switch-cycle check of the
+                         other tests is left out here. The clipped gap of a failback is
+                         formed but never taken up, because a failback follows a re-phase
+                         that loads the primary from the secondary
+failover_latency_lower   XC_LATENCY 400 ns up and back down on the primary and on the
+                         secondary: the interpolator never decreases, lies above its
+                         clamp only at a held value, and matches the formula with the
+                         new latency once it resumes, and tb_time never decreases
+failover_reset_request   A failover request in the first bundles after a clk_sys reset,
+                         with the secondary at 3 s: the output within 40 ns of the
+                         secondary after the switch (RR-22)
+failover_late_primary    The same with a primary whose first load comes at the
+                         interpolator's first load, as after bundles with op_apply, and
+                         which shows zero until four cycles after it. The switch clears
+                         the offset, and the output is within 40 ns of the secondary (RR-22)
+failover_refreset        clk_ref reset during a decay (SR-5, DR-7): the count returns to
+                         zero with an empty bundle, tb_valid stays low until the reseeded
+                         secondary is loaded, src_time at the first snapshot is the
+                         interpolator frozen at its clamp, and the held output lies at
+                         most two ticks below it plus the offset
+failover_skipped         clk_sys stalls without a reload (one skipped tick, the output
+                         invalid for about eight ticks) and with the reload episode at
+                         the skipped tick, a few ticks later and around it
 failover_stall_reset     The same stalls against a clk_ref reset on the primary: tb_valid
                          low from the third edge after the restart, one reload at the
                          first tick with a reseeded secondary and tb_valid back 4 to 15
                          cycles later, or, for a reset that clk_sys never saw, no reload
                          and eight stale ticks, then one rise of tb_valid and the output
                          on the primary (RR-9)
+failover_short_stall     92 clk_sys stalls of 10 to 120 ns at four phases with clk_ref
+                         running and the lost clk_sys check of clk_ref modelled: tb_valid
+                         high over at most one clk_ref edge and low from the third edge
+                         otherwise, a reload exactly after two or more still samples,
+                         and the lag of the output behind the crystal, which grows by
+                         the time lost or is within half a cycle after a reload
 fault_simultaneous       Several confirmations in one cycle share one entry
 fault_flapping           Every confirmation of a flapping input is logged (DR-3)
 fault_w1c                W1C rules, and a W1C meeting a new confirmation
@@ -532,10 +636,15 @@ regs_map_minimal         The same on the minimal build
 regs_lock                Unlock sequence and relock cases
 regs_commit              Validation codes, shadow freeze, load at the slot tick
 regs_commit_ctrl         Commit sequencing alone: a timeout due in the cycle of the commit's
-                         own load, then a second commit that times out in a clk_ref reset
+                         own load, then a second commit that times out in a clk_ref reset,
+                         and a rollback in the cycle in which the timeout falls due (limits 3
+                         and 15, the largest of the test's 4-bit counter)
 regs_commit_wait         The wait state of a commit right behind a PRI_INC or SLEW_RATE
                          write, and none behind other words or after an idle cycle
 regs_rollback            Grace period, rollback and LKG update
+regs_grace               The reset grace period of 64 slots and one of a single slot: no
+                         LKG update inside it, exactly one at its end, active set and
+                         clk_ref copy unchanged by it
 regs_timeout             Commit timeout with clk_ref stopped or in reset
 regs_refwin              Ref-window wait, timeout, late answer and immediate errors
 regs_integrity           Complement mismatch of each stored set
@@ -625,7 +734,7 @@ build except top_minimal.
    * - top_commit
      - Every validation code and the order of the rules, shadow freeze and CS_BUSY, old active set before and new after the slot boundary, grace and LKG update, commit timeout with clk_ref stopped, placed by the model
    * - top_ref_window
-     - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset
+     - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset, and a read with a clk_ref reset at 15 points from 4 cycles before its access phase to 3 cycles into it, in half cycles, each ending with PSLVERR and zero data
    * - top_step_slew
      - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew, PRI_INC 100 ppm up and back by commits with a slew under the new increment, each change placed by the time model
    * - top_time_bound
@@ -659,7 +768,9 @@ build except top_minimal.
    * - top_fo_both
      - A clk_ref stall and a clk_ref reset of 2 to 6 us a few ticks after a failover request, and again after a manual switch: both_bad set, tb_valid low and tb_time frozen while clk_ref is away, the output resuming from the frozen value without the outage, the held request, states predicted by the failover model. The band of 20 us holds the lag after each outage, so no excursion is expected
    * - top_fo_refreset
-     - A clk_ref reset and a stall in the primary, holdover (input high across the outage, and input falling in it), re-phase, lockout and ready states, with a ref-window read right after each reset: the held request, the hold of three slot ticks and the moves after it predicted by the failover model, tb_valid high on the primary throughout. With a band of 500 ns, every outage in lockout or ready is followed by the band excursion of the first usable pair, which the model predicts from the length of the outage
+     - A clk_ref reset and a stall in the primary, holdover (input high across the outage, and input falling in it), re-phase (a whole low slot after an access violation, timed from the slot tick's clk_ref edge), lockout (also just after the re-phase that follows a manual switch) and ready states, with a ref-window read right after each reset: the held request, the hold of three slot ticks and the moves after it predicted by the failover model, tb_valid high on the primary throughout. With a band of 500 ns, every outage in lockout or ready is followed by the band excursion of the first usable pair, which the model predicts from the length of the outage
+   * - top_sys_reset_failover
+     - clk_sys resets alone, at random phases and of 64 to 1,500 ns, with the trim held at zero by servo gains of zero, so that the secondary's phase against the crystal is known from the primary it was loaded from. The failover request cleared before the reset (fault_in with the failover reaction, released), a switch to the secondary written in the first cycles after the reset, and a detector failover at 2% whose request stays up, with the first reset of each round ending around the confirmation edge the detector model predicts. After each reset: outputs at their reset values in the reset, tb_valid low through the skipped tick and eight ticks, then within 40 ns of the secondary, never decreasing and with the expected select for 3,000 cycles, a read held across the reset or one placed in the first cycle after it. (RR-22)
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole
@@ -667,9 +778,9 @@ build except top_minimal.
    * - top_rollback_edges
      - A sensitive fault_in confirmation 3 ticks after the end of a grace period (LKG update, no rollback), a fault that is not sensitive within the grace period (no rollback), a rollback and a pending commit at one slot boundary (the rollback first, CS_PENDING kept, the commit one slot later and its own LKG update), and the missing-pair fault made sensitive with the reset reaction in a 600 ns clk_sys stall (rollback), each against the model with every LKG word read, fault 9 logged once per rollback, then a commit written in a clk_ref reset: applied by the commit timeout, pending until clk_ref loads it after the reset, and the LKG set after its grace period
    * - top_grace_end
-     - A sensitive fault_in confirmation 2 and 1 edges before the end of grace periods of 1 and 2 slots, at the end and 1 and 2 edges after it, STATUS polled every 2 ticks: a rollback at the end of the grace period from its last cycle too, none from the edge of the end on, each against the model with every LKG word read
+     - A sensitive fault_in confirmation 2 and 1 edges before the end of grace periods of 1 and 2 slots, at the end and 1 and 2 edges after it, STATUS polled every 2 ticks: a rollback at the end of the grace period from its last cycle too, none from the edge of the end on, each against the model with every LKG word read. Then a commit written in the first slot of a grace period of one slot loads at its end: the LKG set takes the first commit's set, the active set the second's, and the second's own LKG update follows a slot later
    * - top_load_deferred
-     - clk_sys stopped from 300 ticks before a commit load to 400 ticks after the end of its grace period of one slot: the load taken at the restart, the LKG set unchanged until the next slot boundary, where the LKG update comes one slot late. In a second round a sensitive fault_in confirmation in that extra slot rolls back at its end instead, with CS_ROLLED_BACK and SYS_FAULT bit 7, each against the model with every LKG word read
+     - clk_sys stopped from 300 ticks before a commit load to 400 ticks after the end of its grace period of one slot: the load taken at the restart, the LKG set unchanged until the next slot boundary, where the LKG update comes one slot late. In a second round a sensitive fault_in confirmation in that extra slot rolls back at its end instead, with CS_ROLLED_BACK and SYS_FAULT bit 7, each against the model with every LKG word read. A third round stops clk_sys over a commit load and the rollback that a confirmation in its first slot requests, so the rollback loads one slot late, and a fourth stops it over a rollback with a commit pending behind it, which clk_sys takes at the restart with CS_PENDING kept, so the commit loads one slot late
    * - top_commit_ref_reset
      - A commit pending when clk_ref is reset for 400 ns before its slot boundary, and for 1.5 us across it, with a commit timeout of 4,000 cycles: still pending without the timeout after the reset, loaded at tick 1,024 after it with CS_OK, and the LKG set after its grace period of one slot
    * - top_timeout_rollback
@@ -690,10 +801,14 @@ build except top_minimal.
      - ERR_OUT period 50: exact toggle period, toggling with a severity 1 fault, frozen with severity 2 and 3, first toggle one period after the clear
    * - top_discontinuity
      - DR-5: 64 slots disciplined at clk_sys +20 ppm, then +0.5%: failover latency and discontinuity
+   * - top_holdover
+     - DR-2: 64 disciplined slots, then clk_sys drifts by +300 ppm and, after the failback, by -300 ppm until the slow check alone fails the output over. Each time the discontinuity at the switch and the largest output step around the holdover correction (40 ns), SERVO_STATUS, the restored trim among the trims before the drift, the rate against the crystal over 24 slots of holdover (100 ppm) and the output against the ticks times the restored increment (4 PRI_INC), failback within 150 slots of the recovery
+   * - top_nominal_change
+     - SR-6: SEC_INC raised by 100 ppm under the servo, the trim shifted by the change at the load, then clk_sys 1,000 ppm off until the slow check fails the output over about 30 slots later: the restored trim among the trims from before the load plus the load shift
    * - top_minimal
      - Minimal build: BUILD, the register sweep of top_reg_access, optional-unit registers zero, freshness fields not validated, events and heartbeats without effect, faults 14 to 25 never set
    * - top_servo_model
-     - clk_sys +50 ppm from power-on: the boundary pair's offset read as it replaces the pair before it, with LO read again after HI to show that no later pair came in between, and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18)
+     - clk_sys +50 ppm from power-on: the boundary pair's offset read as it replaces the pair before it, with LO read again after HI to show that no later pair came in between, and SERVO_TRIM_ACT read every slot, the trim equal to the exact loop model after every update and within 1 LSB of the real-valued loop, phase error within 20 ns after 64 slots, then 18 slots with gains whose products need the guard bits and the rounding (Ki shift 18). The secondary model checks XC_OFFSET of every boundary pair and SEC_TIME once per slot (see Secondary time model)
    * - top_random
      - 600 random transfers with random PSTRB, PPROT, unlock and errors against the model, 30 fault_in pulses, clk_sys within 80 ppm and clk_ref within 30 ppm with jitter, no detector fault and no failover
    * - top_rollback
@@ -701,7 +816,7 @@ build except top_minimal.
    * - top_servo_phase
      - A constant offset of 50 ppm between the oscillators with jitter on both, reset gains: XC_OFFSET of the boundary pair and the trim of every slot, the trim equal to the exact loop model and against a real-valued model of the loop fed with the same errors (2 LSB), the phase after 64 windows (20 ns)
    * - top_holdover_model_slow, top_holdover_model_fast
-     - 64 slots disciplined at nominal clocks with the trim of every slot against the exact loop model, then clk_sys -300 ppm (slow) or +3% (fast) from the middle of a slot. At the holdover decision the model takes the restore depth from DET_STATUS and the detector values read in every slot, and predicts the restored trim, SERVO_STATUS bits 3 to 5 and the base correction. Checked are SERVO_TRIM_ACT at the decision and after the offset decay, no output step above 40 ns around the correction, the secondary's phase from the boundary of the fault slot to a tick after the decay (the trims of every slot plus the correction, within one PRI_INC) and the rate over 8 slots. The fast run then stops clk_ref for 1.5 us in holdover: tb_valid low and both_bad set while it is stopped, then valid again on the secondary, still in holdover with the same trim and rate
+     - 64 slots disciplined at nominal clocks with the trim of every slot against the exact loop model, then clk_sys -300 ppm (slow) or +3% (fast) from the middle of a slot. At the holdover decision the model takes the restore depth from DET_STATUS and the detector values read in every slot, and predicts the restored trim, SERVO_STATUS bits 3 to 5 and the base correction. Checked are SERVO_TRIM_ACT at the decision and after the offset decay, no output step above 40 ns around the correction, the secondary's phase from the boundary of the fault slot to a tick after the decay (the trims of every slot plus the correction, within one PRI_INC) and the rate over 8 slots. The fast run then stops clk_ref for 1.5 us in holdover: tb_valid low and both_bad set while it is stopped, then valid again on the secondary, still in holdover with the same trim and rate. The secondary model checks XC_OFFSET of every boundary pair on the primary, SEC_TIME once per slot and after the holdover entry, LOG_TIME of the confirmation that starts the holdover, and tb_time at every tick once the offset has decayed, across the reseed of the fast run too
    * - top_failover_onset
      - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% or 300 to 1,000 ppm off, fast or slow, at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns). The kind and the sign are drawn with plain random numbers, and the solver picks the offset within them
    * - top_commit_rules
@@ -728,7 +843,7 @@ build except top_minimal.
    * - top_fresh_late_loosen
      - All eight channels on heartbeats. In each of 12 slots every channel opens an interval whose FRESH_MAX deadline falls a drawn number of cycles before the boundary that loads a looser FRESH_MAX (0 to 6 cycles in half the draws, up to 900 in the rest) or up to 8 cycles after it, and closes it after the load. FRESH_STATUS read 10 cycles after the load shows the alarm of every late interval and of no other, and every late limit has its own log entry of fault 16 + c within 300 ns, with no entry left over. A deadline in the cycle that clk_sys may or may not already run on the new set is left undecided
    * - selftest_pair
-     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round. A rollback at the slot boundary of a commit load defers that load by one slot, so each threshold set waits until STATUS shows no commit pending. It runs in Verilator (``make test-selftest_pair``) and, because its sources are top-level ones, in the second simulator as part of ``make sim-alt`` (``make build/results/selftest_pair.alt``). On its seed 204 it passes in both, and in the second simulator it also passes on seeds 205 to 207 (``selftest_pair_ARGS`` given on the command line), with every write accepted
+     - Two copies of wtb_top on the same clocks and stimulus, self-test every slot in one and off in the other: tb_time, tb_valid, tb_status, sys_irq, completed reads, irq, nmi, reset_req, safe_state and error_out equal in every cycle, fault status and log equal apart from faults 14 and 15, random threshold commits during rounds, no failed round. A rollback at the slot boundary of a commit load defers that load by one slot, so each threshold set waits until STATUS shows no commit pending. It runs in Verilator (``make test-selftest_pair``) and, because its sources are top-level ones, in the second simulator as part of ``make sim-alt-all`` (``make build/results/selftest_pair.alt``). On its seed 204 it passes in both, and in the second simulator it also passes on seeds 205 to 207 (``selftest_pair_ARGS`` given on the command line), with every write accepted
    * - force_selftest_stuck_det, force_selftest_stuck_xc, force_selftest_calm
      - The fast compare of the detector, in the second test the band compare of the cross-check, forced to "not over", and in the third the detector's calm answer forced to false, by the testbench: irq and the fault 14 or 15 status bit within one self-test period plus 17 clk_ref cycles of the force and within 17 cycles of the failing round's start, the fault live, only that fault in the status and one log entry holding it, no failover, the level low again after the first passing round
    * - force_selftest_answer_det, force_selftest_answer_xc
@@ -747,20 +862,30 @@ build except top_minimal.
      - A step of zero, and slews ended early by a clk_ref reset and by a clk_sys reset, each done within its limit
    * - top_cov_states
      - With a lockout of three slots, SLEW_RATE 16, so that the offset decays slowly, and fault_in[0] set to the failover reaction alone, which holds the controller in holdover while it is high: clk_sys stalls in holdover, lockout and ready, a clk_ref stall, a clk_ref reset, a step, a slew and a clk_sys stall while the offset decays after a failback, clk_ref resets in holdover, lockout and ready, a clk_sys stall and a clk_ref reset while both sources are distrusted, a clk_sys reset with a clk_ref reset inside it in each of these states, and a clk_sys reset that meets both distrusted from a clk_ref reset. Holdover, lockout, ready and both distrusted must be reached whenever the test asks for them, and the select must be back on the primary after every clk_sys reset. The events while the offset decays are skipped when the failback leaves no offset
+   * - top_cov_decay
+     - In the offset decay left by a lagging secondary, a slew that ends in the decay, a clk_ref stall with tb_valid high, and a clk_sys stall that shows the missing pair in XC_STATUS and whose reload clears the offset, then XC_STATUS showing pairs ignored after a clk_ref reset
+   * - top_cov_checks
+     - With both gains zero, a fast window of 2^14 ticks and the phase check at N = 2 of M = 3 (ON 5, OFF 3, leak 8 counts): clk_sys 2,200 ppm fast for one slot gives one over evaluation and no fault, for two slots the fault and fault 5 logged once, every evaluation's DET_STATUS, DET_PHASE_VAL and DET_FAST_VAL against the detector model, and the fast value still holding all three slots ten slots later. SERVO_TRIM at -85,000,000 meanwhile lets the secondary fall about 465 ns behind the primary, and a clk_sys stall of 150 ns then reloads the primary below the output: one monotonic guard hold, the output unchanged while guard_hold is set and less than PRI_INC above the held value after it, fault 12 (irq alone) confirmed and logged once, the output still on the primary
+   * - top_ref_timeout
+     - Reads of REF_SCRATCH with REF_TIMEOUT 1, 2, 4 and 8 and no answer in time: PSLVERR, zero data and exactly REF_TIMEOUT wait states, SYS_FAULT bit 6
+   * - top_lost_flag_clear
+     - clk_ref stopped until declared lost and run again, then a write of 1 to SYS_FAULT bit 0 with a read of STATUS, and in a second round of SYS_FAULT, right after it without an idle cycle: the clk_ref lost flag clear in both
 
 
-These top-level tests are planned and do not exist yet: top_detect_fast,
-top_detect_slow, top_false_alarm and top_netlist (one test on the synthesized
-netlist, started from X). The holdover correction (SR-3) is checked at unit level
-only.
+No top-level test measures the detection latency or the false-alarm rate. Those
+figures come from the detector unit testbench (see Targets). The netlist is
+tested by the gate-level runs (see Gate-level runs).
 
 
 Targets
 =======
 
 The targets are the requirements' figures. The measured column is filled only
-from a run of the named make target (here the CI run of ``make ci`` on the landed
-design) and stays empty until then.
+from a run of the named make target and stays empty until then. ``make test``
+and ``make detector-targets`` run tests of CI. ``make detector-stats``, ``make
+top-failover-seeds``, ``make top_commit_random_long`` and the coverage run are
+outside CI and are run by hand, and their figures say so. These figures come from
+earlier trees of this release (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -773,19 +898,22 @@ design) and stays empty until then.
    * - 0.5% deviation flagged within two 4,096-tick windows (164 us)
      - detector_targets
      - detector-targets, detector-stats
-     - 79.34 us worst of 16 onsets, 83.12 us worst of 100 (detector-stats)
+     - 79.34 us worst of 16 onsets, 83.12 us worst of 100 (detector-stats,
+       outside CI)
    * - 300 ppm deviation flagged within two 65,536-tick windows (2.62 ms)
      - detector_targets
      - detector-targets, detector-stats
-     - 1,003.72 us worst of 8 onsets, 1,017.40 us worst of 50 (detector-stats)
+     - 1,003.72 us worst of 8 onsets, 1,017.40 us worst of 50 (detector-stats,
+       outside CI)
    * - At least 99% of injected faults above threshold flagged within their bound
      - detector_targets
      - detector-targets, detector-stats
-     - 200 of 200 (100%), 2,000 of 2,000 (100%, detector-stats)
+     - 200 of 200 (100%), 2,000 of 2,000 (100%, detector-stats, outside CI)
    * - At most one false alarm per 10,000 windows at 100 ppm plus jitter
      - detector_targets (10,000 windows), longer run in detector-stats
      - detector-targets, detector-stats
-     - 0 in 10,037 windows per check, 0 in 100,018 (detector-stats)
+     - 0 in 10,037 windows per check, 0 in 100,018 (detector-stats, outside
+       CI)
    * - Lost clk_ref flagged within 32 clk_sys cycles
      - lost_ref, bridges_stall, top_ref_stall
      - detector-targets
@@ -798,12 +926,13 @@ design) and stays empty until then.
      - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
      - test, top-failover-seeds
      - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
-       21 cycles worst over 16 random onsets (top-failover-seeds, seeds 301 to 316: 5 onsets of
-       0.5% to 3% and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow)
+       21 cycles worst over 16 random onsets (top-failover-seeds outside CI, seeds 301 to 316:
+       5 onsets of 0.5% to 3% and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow)
    * - Discontinuity at most 40 ns after 64 disciplined windows
      - top_discontinuity, failover_switch, top_failover_onset
      - test, top-failover-seeds
      - 0.000 ns (top_discontinuity), 0.000 ns worst over the same 16 random onsets
+       (top-failover-seeds, outside CI)
    * - Servo phase error within 20 ns after 64 windows at 50 ppm
      - servo_lock, servo_lock_neg, servo_track (unit), top_servo_model, top_servo_phase
      - test
@@ -817,7 +946,7 @@ design) and stays empty until then.
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random (40 commits in CI, 1,000 in the long run)
      - top_commit_random_long
-     - 0 in 1,000 commits
+     - 0 in 1,000 commits (outside CI)
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback, top_rollback_edges
      - test-top_rollback
@@ -831,17 +960,10 @@ design) and stays empty until then.
        monitors, the self-test, the lockstep copies, the event crossing, the register unit
        (without the tests that force a net), the detector, the lost-clock check and the servo
      - coverage
-     - Partly measured on this tree (see the known issues). The 20 top-level tests that
-       finished give 93.9% of lines and 90.7% of branches of rtl/ (rtl/chk excluded) and 261
-       of 436 cover bins. The other 48 top-level tests and the 51 unit tests did not run, and
-       these units stay below 90% for that reason: wtb_fault (50.0% of branches), wtb_fresh
-       (83.3% of lines, 50.0% of branches), wtb_fresh_chan (53.1%, 61.1%), wtb_fresh_lane
-       (72.0%, 80.8%), wtb_lockstep_cmp (75.0% of branches), wtb_lost_ref (78.9% of lines),
-       wtb_op_ctrl (50.0%, 62.5%), wtb_primary_timer (72.9% of lines), wtb_regfile (75.0% of
-       branches), wtb_secondary_timer (81.2% of branches), wtb_selftest (89.5% of lines),
-       wtb_servo (84.3% of branches) and wtb_trim_hist (75.0% of branches). On the previous
-       release's tree, with the top-level tests and the first four groups of unit tests only,
-       97.5% of lines and 95.7% of branches and 255 of 441 cover bins, all 61 tests passing
+     - 98.8% of lines (1,425 of 1,443) and 97.6% of branches (703 of 720) of rtl/ (rtl/chk
+       excluded), 380 of 397 cover bins, in the last whole run with coverage, every test merged
+       but the known failing servo_hold_fast. The report failed on a wrong exclusion (see the
+       known issues)
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
@@ -913,12 +1035,14 @@ The covergroups sample these points. Crosses are plain, and coverage is read
 from the coverage database by ``make coverage``, not from the testbench. The
 builds of ``make COVERAGE=1 test`` carry the coverage instrumentation and every
 run writes its own data file, so ``make coverage`` compiles and runs nothing.
-Coverage is run by hand and not in CI (see the known issues). It merges the
-data of the runs that exist and fails when a run that passed left no data, when
-a covergroup declared in the bench or a design file is missing from the merged
-data, or when a section of the report is missing. A failing test is not merged,
-and a known failing one does not fail the step. Missed bins are listed but do
-not fail it.
+CI runs it right after its test step. It merges the data of the tests and fails
+when one of them has not run (``COV_PARTIAL=1`` reports a subset instead), when
+a run that passed left no data, when a covergroup declared in the bench or a
+design file is missing from the merged data, or when a section of the report is
+missing. A failing test is not merged, and a known failing one does not fail
+the step. A missed bin fails the step unless it is listed in
+``dv/top/cov_known_missed.tsv`` with its reason, and a row there whose bin was
+hit fails it too, so the table holds exactly the bins that are still open.
 The simulator takes no ignore_bins in a cross, so the bins that no stimulus at
 the ports can reach are listed in ``dv/top/cov_exclusions.tsv``, each with its
 reason from the specification, and the report leaves them out. It fails when
@@ -958,6 +1082,156 @@ retire, a clear meeting a new confirmation) are left to the unit testbenches.
 * Resets and lost clocks: each in each failover state.
 * Optional units present and absent.
 
+Line and branch points that do not count
+----------------------------------------
+
+A few line and branch points of rtl/ stay at zero in ``make COVERAGE=1 test
+coverage``, and they are counted as misses in its figures. No stimulus reaches
+some of them, one needs a run too long for make test, and the simulator cannot
+count the rest. The report has an exclusion list for cover bins only, so we
+list these points here with the reason. Line numbers are those of the source
+file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Unit
+     - Lines
+     - Reason
+   * - wtb_out_stage
+     - carry and borrow of the top segment, the clipped switch gap
+     - Reached and checked by failover_wrap and failover_gap_clip, but the failover
+       unit tests are not merged, because their shared build stays uninstrumented
+       (failover_rephase runs into its watchdog on the instrumented build, see the
+       known issues).
+   * - wtb_detector
+     - 282 to 283
+     - The slot deviation is clamped at -(2^24 - 1), but the measured count is an
+       unsigned 32-bit difference and the expected count is at most 65,536
+       (DET_EXPECT is Q16.16 in 32 bits), so no deviation is below -65,536.
+   * - wtb_detector, wtb_det_check
+     - 338 to 339, 44 to 45
+     - The phase sum at -2^39, and the magnitude of the phase value -2^31 that only
+       that sum gives. The sum falls by at most 65,536 counts a slot, so it needs at
+       least 32,769 counted slots (34 million clk_ref cycles) with a stopped count
+       and DET_EXPECT at its largest value, and 238,609 slots within the commit rule
+       of 9,000 counts. ``make detector-phase-low`` runs detector_phase with 32,772
+       such slots outside make test and reaches both (5 of 32,775 evaluations at the
+       limit, phase value -2^31 and the phase fault set). It took 161 s of processor
+       time with the coverage instrumentation, and with COVERAGE=1 its data takes the
+       place of the short run's.
+   * - wtb_fo_ctrl
+     - 288
+     - Default arm of the stale-time state, whose two bits name four states, each
+       with an arm of its own.
+   * - wtb_ref_access
+     - 111 (branch), 141 to 142
+     - An access that starts while clk_ref is lost or in reset. The register unit
+       answers such an access with PSLVERR itself and raises start only when
+       lost_ref and ref_in_reset are both low, which are the same signals in the
+       same cycle. Lines 141 to 142 are the default arm of a case over all four
+       states.
+   * - wtb_regfile
+     - 50 (else of the range check)
+     - A read past the last entry. The detector history (64), the cross-check table
+       (16) and the fault log (16) have a power-of-two depth, so no address is out
+       of range. The 84-deep trim history reads at most its fill count back from the
+       write pointer, because the servo clips its reach to that count. This leaves
+       wtb_regfile at 3 of 4 branches, below the 90% target.
+   * - wtb_out_stage, wtb_regs, wtb_servo, wtb_xcheck
+     - 139 (branch), 164 to 166, 89, 90, 103, 104, 115, 116, 133 (branches), 74, 75
+       (branches)
+     - The simulator's coverage puts no counter into an if or case arm that ends
+       in a return, so these arms read zero whatever the stimulus. We ran a scratch
+       copy of rtl/ with these functions rewritten to one return (not committed)
+       with the 17 servo tests, xcheck, regs_lock, regs_refwin, regs_map and
+       regs_traffic. Both clamps of the servo's clamp_acc, the age limit of reach_of
+       and both saturations of the cross-check offset were reached, and xcheck checks
+       the saturated offsets. The first arm of ref_writable was reached once
+       (regs_refwin). Neither saturation of the pair error (saturate_err) nor of the
+       scaled gain product (scale_gain), and not the default arm of ref_writable,
+       was reached in those runs, and no test was added for them. The borrow arm of
+       top_negative in wtb_out_stage is the one taken by the clipped negative gaps of
+       the top-level tests, whose else arm at the same line did count zero.
+
+
+Continuous integration
+======================
+
+CI runs ``bash .ci/run``, which installs what the build needs and calls ``make
+ci``. That runs the steps lint, elab, formal, test, coverage, mutants and
+sim-alt in this order, each under ``make -j`` with CI_JOBS jobs (every core by
+default). A failing step does not stop the ones after it, and each step ends with
+a line giving its wall time and the processor time of its processes.
+
+The test step builds with coverage, so every test is compiled and run once and
+the coverage step only merges. Tests with the same top, sources and flags share
+one build. The shared builds of the default and the minimal top-level tests
+carry most of the simulation time, so their C++ is compiled at -O2 (VOPT_RUN).
+Only their set-up code and the file that holds the task states_reach of tb_top
+stay at -O0. That task becomes one C++ function of about 200,000 lines, and the
+compiler had not finished it at -O2 after 20 minutes. Every other build stays at
+-O0 (VOPT), because there the compile takes longer than the runs. The longest tests (LONG_TESTS in ``dv/top/test.mk``) and the
+longest proofs start first, so that none of them is left running alone at the
+end of its step.
+
+The mutant step comes after the test step and takes the test step's passes as
+the runs of the unchanged design, so it builds only the mutated copies. A
+mutant run is built at -O0 and without coverage. In the second simulator CI runs
+the three top-level runs with the proofs' assertions bound in and the seven
+random-start runs. ``make sim-alt-all`` runs every top-level test there, outside
+CI.
+
+The table gives the step lines of one run of ``bash .ci/run`` with CI_JOBS=2,
+confined to two cores, from a clean clone with an empty HOME. Other jobs kept the
+machine's remaining six cores busy, so these are upper bounds. The requirements
+aim at half an hour for the whole of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Step
+     - Wall time
+     - Processor time
+     - Note
+   * - lint
+     - 0.2 min
+     - 0.4 min
+     -
+   * - elab
+     - 0.0 min
+     - 0.0 min
+     -
+   * - formal
+     - 4.8 min
+     - 8.9 min
+     - 13 of 13 proofs pass
+   * - test
+     - 53.0 min
+     - 103.0 min
+     - 176 pass, servo_hold_fast known failing. The two -O2 top-level builds
+       took the first 11 minutes
+   * - coverage
+     - 0.1 min
+     - 0.1 min
+     - Fails on the excluded bin cg_fault cp_number.internal[10], which was hit
+   * - mutants
+     - more than 15 min
+     - not known
+     - Had not ended when these figures were taken. The 25 runs on the unchanged design
+       came from the test step, and the first 8 of 44 rows (the six of the register unit
+       first) were killed in 15 minutes
+   * - sim-alt
+     - not known
+     - not known
+     - Had not started when these figures were taken
+
+With coverage, top_commit took 34.7 s of processor time at -O0 and 3.2 s at -O2
+(both built on a loaded machine by ``make COVERAGE=1`` with VOPT_RUN set), and
+both wrote the same coverage data. top_holdover took 1,365 s at -O0 in an earlier
+whole run and 136 s at -O2 in the run of the table.
 
 Other runs
 ==========
@@ -975,11 +1249,15 @@ Other runs
    * - test
      - All unit and top-level tests, directed and random on fixed seeds
    * - sim-alt
-     - The top-level tests in the second simulator from X, and seven of them again from a random two-state start of the design, in CI
+     - In the second simulator, the three top-level runs with the proofs' concurrent assertions bound in, and seven top-level tests from a random two-state start of the design, in CI
+   * - sim-alt-all
+     - Every top-level test in the second simulator from X, and the seven random-start runs, outside CI
    * - detector-targets
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
      - A longer run of detector_targets (2,000 injections, about 25 minutes of processor time), outside make test
+   * - detector-phase-low
+     - detector_phase with the phase sum also driven to its lower limit (32,772 slots, about 34 million clk_ref cycles), outside make test
    * - top_commit_random_long
      - top_commit_random with 1,000 commits, outside make test
    * - top-failover-seeds
@@ -988,14 +1266,16 @@ Other runs
      - The holdover rate against the crystal after 64 slots disciplined at clk_sys offsets of 0 and +50 ppm, outside make test
    * - top-seeds
      - Any top-level scenario (SEED_TEST, top_random_mix by default) over the seeds of SEEDS, outside make test
+   * - fresh-seeds
+     - fresh_random over the seeds of FRESH_SEEDS (1 to 8 and 36 by default), outside make test
    * - coverage
-     - Merges the coverage data written by the runs of ``make COVERAGE=1 test`` and reports it against 90% of lines and branches and the cover points, outside CI
+     - Merges the coverage data written by the runs of ``make COVERAGE=1 test`` and reports it against 90% of lines and branches and the cover points, in CI
    * - formal
      - Proofs of formal/\*.sby with SymbiYosys, full or to a stated depth, in CI
    * - gate-sim, gate-x
      - The gate-level test of a netlist in both simulators, outside CI (see `Gate-level runs`_)
    * - mutants
-     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it, in CI
+     - The deliberate one-line RTL faults of ``dv/mutants/mutants.tsv``, each run against the test that must catch it, in CI after the test step
    * - synth
      - Synthesis and timing of both builds at full size, with the netlist check of the redundant registers, outside CI
    * - pnr
@@ -1032,10 +1312,14 @@ the only rule check: the flow has no sign-off DRC or LVS deck for ASAP7, and
 neither was run.
 
 ``make eq-pnr-<build>`` proves the routed netlist equal to the RTL of its build
-(the parameters of the build, ``rtl/wtb.f``). The check runs with the registers
-free (not paired one to one) in the one-way mode, in which every power-up state
-of the netlist has to behave as some power-up state of the RTL, so a register
-that synthesis or layout merged, copied or dropped is still covered. Where the RTL
+(the parameters of the build, ``rtl/wtb.f``). The check starts both designs
+with both reset pins low for eight ticks, so it covers every run that begins with
+a reset of both domains and nothing before it. From there it runs with the
+registers free (not paired one to one) in the one-way mode, so a register that
+synthesis or layout merged, copied or dropped is still covered. Without the
+reset, every power-up state of the netlist had to behave as some power-up state
+of the RTL, and the check of the default build ended without an answer at its
+one-hour limit on an earlier tree. Where the RTL
 leaves a value unknown (the reference names an x constant, a memory read and an
 index that can hold x), the check takes it as a free value, and the netlist has
 to match whatever it holds. Both clocks are listed and the pulse rule is
@@ -1085,7 +1369,11 @@ within a few minutes, bounded model checking where none does.
        failover held on the primary moves the select within 11 cycles, and an
        observed tick whose bundle carries the failover request (with clk_ref
        up) moves it within 10 cycles. These are the specification's figures
-       for tb_status.on_secondary, so they bound the controller's share.
+       for tb_status.on_secondary, so they bound the controller's share. A
+       switch takes up its gap only after the secondary has been valid since
+       reset, the output is stale while the select waits on the secondary for
+       that, and a switch from a primary not yet valid since reset clears the
+       offset.
    * - commit_ctrl
      - Commit controller (16-bit timeout)
      - pdr, full
@@ -1204,7 +1492,7 @@ within a few minutes, bounded model checking where none does.
      - Either clock may stop for any time, so clk_sys can stall around either
        reset and then act on an acknowledge that is several clk_ref cycles
        old. The two pulses that pdr found here before the crossing was changed
-       are described in the design review (RR-9).
+       are described in the design review (RR-12).
 
 The whole run, ``make -j3 formal``, took 9.7 minutes on three cores of a
 shared machine that other jobs kept at a load of about 40 on its 8 cores, and
@@ -1401,23 +1689,26 @@ Each run ends with every control output known.
      - What it runs
    * - gate-sim
      - Both scenarios in Icarus Verilog 13 with the ASAP7 cell models, on the
-       synthesized and on the routed netlist of GATE_BUILD (default
-       ``default``). Icarus notes that it does not support the ifnone paths in
+       synthesized and on the routed netlist of every build of GATE_BUILDS
+       (both shipped builds by default), with +build naming the build, whose
+       BUILD register the test checks. Icarus notes that it does not support the ifnone paths in
        the timing blocks of three sequential cells, which a run without specify
        delays does not use.
    * - gate-x
      - Both scenarios in the second simulator from unknown values, with the
        cells' timing paths off, on the same two netlists.
 
-Every run of the default build gave the same figures as the test on the RTL
-in Verilator. In the basic scenario tb_valid rose 169 clk_sys cycles after
+On the final tree of the release all 16 runs pass: both scenarios on the
+synthesized and the routed netlist of both builds, in both simulators. Every run
+of the default build gave the same figures as the test on the RTL in Verilator. In the basic scenario tb_valid rose 169 clk_sys cycles after
 reset, the commit applied at the 107th poll of STATUS and the rate was checked
 over 9,184 cycles. In the resets scenario 9 reads met the clk_ref reset and 7 of
 them ended with PSLVERR, the first ref-window read after it ended OKAY after 31
 wait states, and the read held over the clk_sys reset took 59 wait states. The
 runs made on the final tree are listed under Gate-level simulation in Known
 issues. In Icarus Verilog a run on the synthesized default build took about 25
-minutes on a loaded machine, and in the second simulator under three minutes.
+minutes on a loaded machine (30 minutes for the routed one of the final tree),
+and in the second simulator under a minute.
 
 The runs take $(BUILD_DIR)/synth/<build>/netlist.v and the routed
 6_final.v of ``make pnr-<build>``, and make a missing netlist first. A routed
@@ -1432,6 +1723,6 @@ once.
 Not yet built
 =============
 
-Every unit is built and has its unit and top-level tests. The synth,
-pnr, equivalence and gate-level targets are not part of CI. The top-level tests listed as
-planned do not exist. Open failures stay in the known issues list.
+Every unit is built and has its unit and top-level tests. The synth, pnr,
+equivalence and gate-level targets and the longer runs of `Other runs`_ are not
+part of CI, and coverage is. Open failures stay in the known issues list.

@@ -23,12 +23,18 @@ run backward.
    tb_time, tb_valid, tb_status                         |
 ```
 
+This is release 1.0. Both shipped builds (the default build with the three optional units and
+the minimal build without them) are linted, tested, synthesized, laid out, proved equal to their
+RTL and simulated at gate level on the tree of this release, with the figures below. What the
+release does not meet, the tests that still fail and the weaknesses we know of are listed in
+doc/known_issues.rst.
+
 The specification of everything seen at the ports and registers is doc/interface.rst. The plan
 review and the cases it raised are in doc/design_review.rst, the test plan and results in
 doc/verification.rst, and what is not done yet in doc/known_issues.rst. The software register
 header is sw/wtb_regs.h.
 
-## What works today
+## Features
 
 - Primary timer in three 32-bit segments with registered carries, slew up to 1,000 ppm and
   step (a negative step is refused), both applied at the same tick in both timers.
@@ -63,13 +69,15 @@ make test        # unit and top-level tests; last line "N passed, M failed"
 make lint        # Verilator -Wall and slang on the default and the minimal build
 make elab        # the synthesis tool reads the whole design: no latch, loop, undriven net
 make formal      # proofs of formal/*.sby, full where the engine finishes
-make mutants     # planted one-line faults of the landed units, each against its test
-make ci          # all of the above and the top-level tests in the second simulator, as CI runs it
+make COVERAGE=1 test coverage   # line, branch and cover-point figures of the test step
+make mutants     # planted one-line faults of every unit, each against its test
+make sim-alt     # the proofs' assertions and random-start runs in the second simulator
+make ci          # lint, elab, formal, test with coverage, coverage, mutants and sim-alt
+make sim-alt-all # every top-level test in the second simulator (outside CI)
 make synth       # synthesis of both builds with the netlist check of the redundant registers
-make pnr         # synthesis and layout of the builds of PNR_BUILDS at both corners (outside CI)
-make eq-pnr-minimal     # equivalence of the routed netlist with the RTL (outside CI)
-make gate-sim           # the synthesized and routed netlists run the gate-level tests (outside CI)
-make COVERAGE=1 test coverage   # line, branch and cover-point figures (outside CI)
+make pnr         # synthesis and layout of both builds at both corners (outside CI)
+make eq-pnr-default eq-pnr-minimal   # routed netlists against the RTL (outside CI)
+make gate-sim gate-x    # both builds' netlists at gate level, in two simulators (outside CI)
 make detector-targets   # detection targets measured at unit level
 ```
 
@@ -114,8 +122,10 @@ each step, with their versions, are listed in tools/README.rst.
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 The detector figures are unit-level, the servo figures come from both levels and the failover
-figures from the top-level testbench. The detector statistics were measured again in this
-release and gave the same figures (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
+figures from the top-level testbench. The figures of targets run in CI come from this tree. Those
+of the longer runs outside CI (`make detector-stats`, `make top-failover-seeds`,
+`make top_commit_random_long` and `make top-holdover-rate`) come from earlier trees of this
+release and were not repeated after the last design fixes (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
@@ -123,13 +133,16 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 
 | Check | Figure | Make target |
 | --- | --- | --- |
-| Line and branch coverage of rtl/ (target 90%) | 98.8% of lines (1,425 of 1,443), 97.6% of branches (703 of 720), 380 of 397 cover bins, every test of make test but the known failure, in a CI run with coverage as its last step; the report then failed because an excluded bin (fault 10 in cg_fault) was hit | `make COVERAGE=1 test coverage` |
+| Line and branch coverage of rtl/ (target 90%), cover points | 98.9% of lines (1,452 of 1,468), 97.9% of branches (715 of 730), 397 of 397 cover bins, every test of make test but the known failure and the failover unit tests, merged by the coverage step from the runs of a CI run on a clean clone | `make ci` (`make COVERAGE=1 test coverage`) |
 | Proofs | 13 of 13 pass, 11 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6), the invariants of the requirements mapped to them in doc/verification.rst | `make formal` |
-| Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of the default build | `make gate-sim` |
-| Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of the default build, every control output known | `make gate-x` |
+| Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs) | `make gate-sim` |
+| Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs), every control output known | `make gate-x` |
 
-Coverage is not a CI step. With the instrumented builds a whole CI run took about two hours on
-8 cores, so `make COVERAGE=1 test coverage` is run by hand (see doc/known_issues.rst).
+Coverage is a CI step. `make ci` builds the tests with coverage and merges their data after the
+test step (see the verification plan, section Continuous integration). On two cores, confined
+with taskset while other jobs ran on the rest of the machine, lint, elab, formal, the test step
+and coverage took 58 minutes, and the whole run about 100 minutes or more, against a target of
+under 100 minutes. That figure is an upper bound and is listed in doc/known_issues.rst.
 
 ### Synthesis
 
@@ -141,55 +154,57 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 44,728 | 34,454 |
-| Cells and area (library units) | 192,385 and 27,542 | 152,920 and 21,626 |
+| Flip-flops | 44,794 | 34,512 |
+| Cells and area (library units) | 193,426 and 27,699 | 153,929 and 21,739 |
 | Register bits turned into constants | 183 | 104 |
-| Register bits of the source without a flip-flop | 1,679 | 518 |
-| clk_sys spare time by the layout estimate (target 10%) | 333 ps (12.0%) | 286 ps (10.3%) |
-| clk_sys spare time, ideal clocks before buffering | 253 ps (9.1%) | 249 ps (9.0%) |
-| clk_ref spare time, ideal clocks before buffering | 8,542 ps (42.7%) | 8,226 ps (41.1%) |
+| Register bits of the source without a flip-flop | 1,712 | 550 |
+| clk_sys spare time by the layout estimate (target 10%) | 323 ps (11.6%) | 302 ps (10.9%) |
+| clk_sys spare time, ideal clocks before buffering | 91 ps (3.3%) | 196 ps (7.1%) |
+| clk_ref spare time, ideal clocks before buffering | 8,669 ps (43.3%) | 8,593 ps (43.0%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-Both builds were synthesized on the final tree of this release, each alone, with a full test run
-beside them on the machine. By the layout estimate the latest clk_sys path of both builds runs
-from the clk_sys reset synchronizer to the pslverr port against its output budget, and the
-latest register path lies inside the monotonic guard of the output stage
-(u_failover.u_out.out_time). With ideal clocks the latest clk_sys path of both builds runs from
-u_failover.u_out.pri_time into pri_advance_q, and the latest clk_ref path from the clk_ref copy of
-the active set (u_cfg_ref.u_copy) into the secondary's product. The layout estimate counts
-wires, the clock tree and buffers at the ports, and names only the latest clock, so clk_ref is
-given by the ideal-clock timing alone. Neither netlist of this tree was laid out, checked for
-equivalence or simulated at gate level, so the layout figures below belong to an earlier tree.
+Both builds were synthesized on the final tree of this release, each alone among the heavy runs,
+with a CI run beside them. With ideal clocks the latest clk_sys path of both builds now runs in
+the interpolator, from the flag value_plus_q, which drives all 32 bits of plus_high_q, into that
+register. Ideal clocks give every net a delay by its fan-out before any buffer is placed, so
+this high-fanout flag looks slow there. The layout buffers it and meets timing with 366 ps to
+spare beyond the uncertainty (below), and the layout estimate of synthesis keeps the 10% rule
+of both builds. The latest clk_ref path runs from the clk_ref copy of the active set
+(u_cfg_ref.u_copy) into the secondary's product.
 
 ### Layout and equivalence
 
 `make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
 scripts, from pnr/config.mk and the same syn/wtb.sdc as synthesis, and times it at the slow (WC)
-and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block: the
-flow took about 8 minutes for each build on three cores of an idle machine (20 minutes for the
-default build on a loaded one), so nothing is gained by splitting them into units. The figures
-are read back from the final layout by pnr/report.tcl, and the run fails on an unrouted net, a router DRC entry, a port without
-delays or a negative slack. The constraints keep their 10% setup uncertainty (278 ps on
-clk_sys) in the layout, so the setup slack below is what remains beyond it.
-`make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build
-(tools/README.rst describes both runs, doc/verification.rst what they check). The default
-build below was laid out from the synthesis above. The minimal build's column comes from the
-earlier tree, because its synthesis did not finish on this one.
+and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block. The
+flow took 6 minutes for the default build and 12 for the minimal one on six cores of a machine
+that ran a CI run beside it, so nothing is gained by splitting them into units. The figures are
+read back from the final layout by pnr/report.tcl, and the run fails on an unrouted net, a
+router DRC entry, a port without delays or a negative slack. The constraints keep their 10%
+setup uncertainty (278 ps on clk_sys) in the layout, so the setup slack below is what remains
+beyond it. `make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build,
+from a reset of both domains (tools/README.rst describes both runs, doc/verification.rst what
+they check). Both builds below were laid out from the synthesis above, on the final tree.
 
-| Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build, earlier tree |
+| Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
 | --- | --- | --- |
-| Die at 50% utilization | 235.7 by 235.7 um | 211.5 by 211.5 um |
-| Cells after layout, without fill and tap cells | 197,701 | 157,700 |
-| Flip-flops | 43,534 | 34,096 |
-| Signal nets routed | 202,559 of 202,559 | 162,100 of 162,100 |
+| Die at 50% utilization | 239.4 by 239.4 um | 212.5 by 212.5 um |
+| Cells after layout, without fill and tap cells | 203,322 | 160,885 |
+| Flip-flops | 44,794 | 34,512 |
+| Signal nets routed | 208,468 of 208,468 | 165,365 of 165,365 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, WC and BC | 323.2 ps and 871.3 ps | 208.4 ps and 817.1 ps |
-| Worst hold slack, WC and BC | 54.8 ps and 19.7 ps | 52.4 ps and 20.7 ps |
-| Routed netlist against the RTL | not proved, the check ran out of its one-hour limit (see doc/known_issues.rst) | equivalent |
+| Worst setup slack, WC and BC | 365.6 ps and 887.4 ps | 290.9 ps and 857.0 ps |
+| Worst hold slack, WC and BC | 45.2 ps and 22.5 ps | 55.6 ps and 21.1 ps |
+| Routed netlist against the RTL, from a reset of both domains | equivalent (3 minutes) | equivalent (4 minutes) |
 
-At the slow corner the latest clk_sys path of the default build runs in the output stage of the
-failover multiplexer, from u_failover.u_out.pi1_q into high_add_q. At the fast corner the
-latest path is the output pslverr against its port budget. The worst hold paths are short
-register-to-register paths in the lockstep comparator of the fault unit, which the flow padded
-with hold buffers.
+At the slow corner the latest clk_sys path of the default build runs in the interpolator, from
+u_failover.u_interp.delta_q into value_plus_q, and that of the minimal build in the output stage,
+from u_failover.u_out.out_time into stretch_q. At the fast corner the latest path is the output
+pslverr against its port budget. The worst hold paths are short register-to-register paths in
+the lockstep comparators of the default build and in the synchronizers and the output stage of
+the minimal build, which the flow padded with hold buffers. The equivalence check names both
+reset pins, so it claims that every run of the netlist that starts with both resets low behaves
+as the RTL does, and says nothing about the state before the first reset. Without the reset the
+check of the default build had to match every power-up state and ended without an answer at its
+one-hour limit on an earlier tree.
