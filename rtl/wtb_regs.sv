@@ -176,7 +176,7 @@ module wtb_regs
   // State read by the setup-phase mux, declared ahead
 
   lock_state_e                    lock_q;
-  logic           [     SF_W-1:0] sys_fault_q;
+  logic           [     SF_W-1:0] sys_fault;
   logic           [     SF_W-1:0] irq_en;
   logic           [TIMEOUT_W-1:0] commit_timeout;
   logic           [TIMEOUT_W-1:0] ref_timeout;
@@ -254,7 +254,7 @@ module wtb_regs
         setup_rdata[ST_LOST_REF] = lost_ref;
         setup_rdata[ST_UNLOCKED] = lock_q == LS_UNLOCKED;
       end
-      R_SYS_FAULT: setup_rdata[SF_W-1:0] = sys_fault_q;
+      R_SYS_FAULT: setup_rdata[SF_W-1:0] = sys_fault;
       R_SYS_IRQ_EN: setup_rdata[SF_W-1:0] = irq_en;
       R_COMMIT_TIMEOUT: setup_rdata[TIMEOUT_W-1:0] = commit_timeout;
       R_REF_TIMEOUT: setup_rdata[TIMEOUT_W-1:0] = ref_timeout;
@@ -689,12 +689,12 @@ module wtb_regs
   // ---------------------------------------------------------------------------------------------
   // Sys faults, interrupt and command pulses
 
-  logic [   SF_W-1:0] fault_set;
+  logic [   SF_W-1:1] sys_fault_q;
+  logic [   SF_W-1:1] fault_set;
   logic [   SF_W-1:0] fault_clear;
   logic               w1c_ok;
   logic               irq_q;
   logic               access_q;
-  logic               lost_ref_q;
   logic               to_secondary_q;
   logic               to_primary_q;
   logic [FRESH_N-1:0] heartbeat_q;
@@ -705,7 +705,6 @@ module wtb_regs
 
   always_comb begin
     fault_set = '0;
-    fault_set[SF_LOST_REF] = lost_ref && !lost_ref_q;
     fault_set[SF_ACCESS] = access_violation;
     fault_set[SF_REG_INTEGRITY] = integrity_q;
     fault_set[SF_STEP_REFUSED] = step_refused;
@@ -723,16 +722,14 @@ module wtb_regs
       integrity_q    <= 1'b0;
       irq_q          <= 1'b0;
       access_q       <= 1'b0;
-      lost_ref_q     <= 1'b0;
       to_secondary_q <= 1'b0;
       to_primary_q   <= 1'b0;
       heartbeat_q    <= '0;
     end else begin
-      sys_fault_q <= (sys_fault_q & ~fault_clear) | fault_set;
+      sys_fault_q <= (sys_fault_q & ~fault_clear[SF_W-1:1]) | fault_set;
       integrity_q <= sets_integrity || ctl_mismatch_irq || ctl_mismatch_commit || ctl_mismatch_ref;
-      irq_q <= |(sys_fault_q & irq_en);
+      irq_q <= |(sys_fault & irq_en);
       access_q <= access_violation;
-      lost_ref_q <= lost_ref;
       to_secondary_q <= cmd_ok && sel_ctrl && to_secondary_bit;
       to_primary_q <= cmd_ok && sel_ctrl && to_primary_bit;
       heartbeat_q <= (EN_FRESH && cmd_ok && sel_heartbeat) ? wdata_q[FRESH_N-1:0] : '0;
@@ -746,9 +743,11 @@ module wtb_regs
   assign fault_access = access_q;
   assign fault_reg_integrity = integrity_q;
 
-  // The sticky lost flag lives in the lost clk_ref check. Its clear leaves here unregistered, so
-  // the flag drops at the same edge as SYS_FAULT bit 0 and a STATUS read right behind the write
-  // sees it clear.
+  // SYS_FAULT bit 0 is the sticky lost flag of the lost clk_ref check itself, not a copy, so it
+  // always agrees with STATUS bit 7. That check ignores the clear while clk_ref is still stalled.
+  // The clear leaves here unregistered, so a read right behind the write already sees the flag
+  // clear.
+  assign sys_fault = {sys_fault_q, lost_ref};
   assign lost_ref_clear = fault_clear[SF_LOST_REF];
 
   // Unused inputs

@@ -20,6 +20,7 @@ module wtb_regs_chk
     input logic           [       31:0] prdata,
     // other outputs, for their reset values
     input logic                         sys_irq,
+    input logic                         lost_ref,
     input logic                         lost_ref_clear,
     input logic                         manual_to_secondary,
     input logic                         manual_to_primary,
@@ -137,6 +138,20 @@ module wtb_regs_chk
 
   assert property (outputs_reset)
   else $error("ASSERTION FAILED: register unit output away from its reset value in reset");
+
+  // SYS_FAULT bit 0 and STATUS bit 7 both return the lost flag of the setup phase
+  property lost_flag_read(reg_addr_t addr, int unsigned index);
+    @(posedge clk) disable iff (!rst_n) $past(
+        psel && !penable && !pwrite && paddr == addr
+    ) && pready && !pslverr |-> prdata[index] == $past(
+        lost_ref
+    );
+  endproperty
+
+  assert property (lost_flag_read(R_SYS_FAULT, 0))
+  else $error("ASSERTION FAILED: SYS_FAULT bit 0 read differs from the clk_ref lost flag");
+  assert property (lost_flag_read(R_STATUS, 7))
+  else $error("ASSERTION FAILED: STATUS bit 7 read differs from the clk_ref lost flag");
 
   // Reference validation with a plain product for the slew step rule, one cycle behind the shadow
   function automatic commit_status_e ref_check(cfg_t c);
@@ -339,6 +354,7 @@ bind wtb_regs wtb_regs_chk #(
     .pslverr             (pslverr),
     .prdata              (apb.prdata),
     .sys_irq             (sys_irq),
+    .lost_ref            (lost_ref),
     .lost_ref_clear      (lost_ref_clear),
     .manual_to_secondary (manual_to_secondary),
     .manual_to_primary   (manual_to_primary),

@@ -639,6 +639,7 @@ module tb_regs #(
       "missed_load": test_missed_load();
       "refwin_reset": test_refwin_reset();
       "ref_reload": test_ref_reload();
+      "lost_clear": test_lost_clear();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

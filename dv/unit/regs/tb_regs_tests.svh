@@ -1926,3 +1926,58 @@ task automatic test_ref_reload();
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   pri_time = '0;
 endtask
+
+// SYS_FAULT bit 0 and STATUS bit 7 read one flag. A write of 1 during the stall must leave it
+// set in both, and the flag must clear after clk_ref runs again and rise again at the next loss.
+task automatic expect_lost_flag(input bit set, input string what);
+  rd_expect(R_SYS_FAULT, set ? 32'h1 : 32'h0, $sformatf("%s: SYS_FAULT bit 0", what), 32'h1);
+  rd_expect(R_STATUS, set ? 32'h80 : 32'h0, $sformatf("%s: STATUS bit 7", what), 32'h80);
+endtask
+
+// The read follows the write of 1 without an idle cycle
+task automatic clear_lost_flag(input reg_addr_t read_addr, input logic [31:0] exp,
+                               input string what);
+  agent.keep_selected = 1'b1;
+  wr_expect(R_SYS_FAULT, 32'h1, 1'b0, what);
+  agent.keep_selected = 1'b0;
+  rd_expect(read_addr, exp, $sformatf("%s, read right behind", what), exp);
+endtask
+
+task automatic test_lost_clear();
+  wait_slots(1);
+  clear_sys_faults();
+  expect_lost_flag(1'b0, "before the first stall");
+
+  for (int loss = 0; loss < 2; loss++) begin
+    string what;
+    what = $sformatf("loss %0d", loss);
+
+    // Declared lost within LOST_REF + 4 clk_sys cycles of the last edge
+    @(posedge clk_ref);
+    u_osc_ref.stop();
+    wait_sys(int'(LOST_REF_LIMIT_RESET) + 4 + 8);
+    check(ref_stalled, $sformatf("%s: clk_ref declared lost", what));
+    expect_lost_flag(1'b1, $sformatf("%s, declared", what));
+    check(sys_irq, $sformatf("%s: sys_irq with the lost flag", what));
+
+    // Writes of 1 while clk_ref is still stalled
+    clear_lost_flag(R_SYS_FAULT, 32'h1, $sformatf("%s, clear during the stall", what));
+    clear_lost_flag(R_STATUS, 32'h80, $sformatf("%s, second clear during the stall", what));
+    wait_sys(100);
+    check(ref_stalled, $sformatf("%s: clk_ref still declared lost after the clears", what));
+    expect_lost_flag(1'b1, $sformatf("%s, after the clears during the stall", what));
+    check(sys_irq, $sformatf("%s: sys_irq kept through the clears", what));
+
+    // clk_ref runs again, the flag stays until it is cleared
+    u_osc_ref.start();
+    wait_sys(100);
+    check(!ref_stalled, $sformatf("%s: declaration ended after the restart", what));
+    expect_lost_flag(1'b1, $sformatf("%s, after the restart", what));
+    clear_lost_flag(R_STATUS, 32'h0, $sformatf("%s, clear after the restart", what));
+    rd_expect(R_SYS_FAULT, 32'h0, $sformatf("%s, SYS_FAULT after the clear", what), 32'h1);
+    wait_sys(3);
+    check(!sys_irq, $sformatf("%s: sys_irq falls with the clear", what));
+    wait_slots(1);
+    expect_lost_flag(1'b0, $sformatf("%s, a slot after the clear", what));
+  end
+endtask

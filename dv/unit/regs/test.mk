@@ -12,7 +12,7 @@ REGS_SRCS := dv/common/wtb_osc.sv dv/common/wtb_seed_pkg.sv dv/unit/regs/tb_apb_
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
 	regs_missed_load regs_refwin_reset regs_commit_wait \
-	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload
+	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload regs_lost_clear
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -42,6 +42,7 @@ regs_grace_edges_ARGS  := +seed=27 +test=grace_edges
 regs_deferred_rollback_ARGS := +seed=28 +test=deferred_rollback
 regs_offset_read_ARGS  := +seed=30 +test=offset_read
 regs_ref_reload_ARGS   := +seed=31 +test=ref_reload
+regs_lost_clear_ARGS   := +seed=32 +test=lost_clear
 
 # Commit sequencing alone, driven cycle by cycle
 TESTS += regs_commit_ctrl
