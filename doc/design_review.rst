@@ -11,7 +11,8 @@ the design decisions. A review of the landed RTL and one synthesis run of each
 build raised further faults, and so did later tests and proofs. Their rows are
 named RR. Up to RR-14 each carries the number under which it was raised. RR-15
 to RR-25 are faults that tests and proofs found after the review of the landed
-RTL and that were fixed in the design before they had a row.
+RTL and that were fixed in the design before they had a row. RR-26 was found by
+reading the landed RTL, and its test was written before the fix.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -517,3 +518,16 @@ Every datapath width holds its largest value, and every array stores fewer than
      - The clear leaves the register unit without the register, so the flag
        drops at the same edge as SYS_FAULT bit 0.
      - top_lost_flag_clear
+   * - RR-26
+     - A write of 1 to SYS_FAULT bit 0 while clk_ref was still declared lost
+       cleared that bit, but the lost clk_ref check kept its flag because the
+       stall won over the clear. STATUS bit 7 then stayed set with SYS_FAULT
+       bit 0 at 0 and sys_irq low, and the bit did not rise again for that
+       loss, because it was set only on the rising edge of the flag.
+     - Medium
+     - SYS_FAULT bit 0 reads the flag of the lost clk_ref check itself, and
+       sys_irq takes it from there, so a clear that the stall wins leaves both
+       set. SYS_FAULT bit 0 and sys_irq now rise in the same cycle as STATUS
+       bit 7, one cycle earlier than before. The register checker asserts
+       that a read of either register returns the flag of its setup phase.
+     - regs_lost_clear, top_lost_flag_clear, top_ref_stall

@@ -654,9 +654,9 @@ clk_sys declares clk_ref lost in the cycle after LOST_REF clk_sys cycles (10 to
 24, reset 16) have passed without an observed tick. Because a tick is observed 2
 to 3 cycles after its edge, this is at most LOST_REF + 4 clk_sys cycles after
 the last clk_ref edge (28 at the largest limit). The declaration ends at the
-next observed tick. It also sets the sticky clk_ref lost flag and SYS_FAULT bit
-0 (see `Field layouts of clk_sys registers`_), and the flag is fault 1 of the
-fault unit once clk_ref runs again. clk_sys never declares clk_ref lost because
+next observed tick. It also sets the sticky clk_ref lost flag, which SYS_FAULT
+bit 0 and STATUS bit 7 show (see `Field layouts of clk_sys registers`_), and
+the flag is fault 1 of the fault unit once clk_ref runs again. clk_sys never declares clk_ref lost because
 of a clk_ref reset. It does not count while it sees rst_ref_n asserted, and from
 the release of rst_ref_n until the first observed tick it uses a limit of 96
 clk_sys cycles instead of LOST_REF, so a clk_ref that never starts is still
@@ -1631,8 +1631,14 @@ until software writes 1 to it, and an event in the same cycle as the write wins.
 Bit 2 is set again in every cycle while a complement mismatch persists. sys_irq
 is high while any bit of SYS_FAULT AND SYS_IRQ_EN is set.
 
-The clk_ref lost flag is sticky. It is set when clk_sys declares clk_ref lost
-and is cleared only by writing 1 to SYS_FAULT bit 0, and STATUS bit 7 shows it.
+The clk_ref lost flag is sticky. SYS_FAULT bit 0 and STATUS bit 7 both read this
+one flag, so they never disagree. It is set when clk_sys declares clk_ref lost
+and is cleared only by writing 1 to SYS_FAULT bit 0. The declaration wins over
+the write in every cycle it lasts, so a write of 1 while clk_ref is still
+declared lost leaves the flag set and is not remembered. For example, software
+that writes 1 to SYS_FAULT bit 0 during a clk_ref stall still reads the flag set
+in both registers, clears it with another write after clk_ref runs again, and
+finds it set again after the next loss.
 Besides fault 1, only the ref window uses the flag. While it is set every
 ref-window access ends with PSLVERR at once, even after clk_ref runs again. Everything else in this
 document that depends on clk_ref being declared lost (tb_valid, both_bad, the

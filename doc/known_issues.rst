@@ -115,7 +115,7 @@ Targets not yet measured
 Every target of the requirements has a figure from a make target, listed in the verification
 plan. The figures of the runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
 ``make top_commit_random_long`` and ``make top-holdover-rate``) come from earlier trees of this
-release, and every one of those runs predates the changes of RR-9 to RR-13 and RR-20 to RR-25
+release, and every one of those runs predates the changes of RR-9 to RR-13 and RR-20 to RR-26
 of the design review. None of them was repeated on this tree.
 
 Mutants
@@ -483,8 +483,3 @@ These behaviours are known and are not covered by a failing test.
        same as with 1, although no cycle has to pass for it. The access phase is decoded from
        registers, so the earliest end that the design can give is the cycle after it began.
        No test writes 0 to REF_TIMEOUT.
-   * - Clear of the lost flag during a stall
-     - A write of 1 to SYS_FAULT bit 0 while clk_ref is still declared lost clears that bit,
-       but the lost clk_ref check keeps its flag, because the stall wins over the clear. STATUS
-       bit 7 then stays set while SYS_FAULT bit 0 reads 0 and does not rise again for the same
-       loss. This was found by reading the design and is not covered by a test.

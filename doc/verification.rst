@@ -667,6 +667,10 @@ regs_ref_reload          Cross-check and detector behind the ref copy: after thr
                          before the first boundary is judged with the committed set, and
                          after a stall the set applied by the timeout judges from the
                          first snapshot with ref_lost (RR-11)
+regs_lost_clear          Two clk_ref losses. During each stall, writes of 1 to SYS_FAULT
+                         bit 0 (each with a read right behind) leave the lost flag set in
+                         SYS_FAULT bit 0, STATUS bit 7 and sys_irq. After the restart it is
+                         still set, and one write clears it in both (RR-26)
 servo_lock               Phase error after 64 slots at +50 ppm
 servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
