@@ -164,12 +164,13 @@ top_commit_random_long:
 # The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
 # event crossing, the register unit, the detector, the lost-clock check and the servo least, so
 # the unit tests of those units are added, except the register tests that force a net and the
-# one on the minimal build. The failover tests share one build, and with that build instrumented
-# failover_rephase runs into its cycle watchdog (see the known issues), so none of them is added.
+# one on the minimal build. Every failover unit test is added as well, because only
+# failover_wrap and failover_gap_clip reach the carry into the top segment and the clipped
+# switch gap of the output stage.
 # A failing test's data is not merged, and a known failing test does not fail the step. A passing
 # run without its data file fails it, and so does a test that has not run, unless COV_PARTIAL=1
 # asks for the report of a subset.
-COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events,$(TESTS)) \
+COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events failover_%,$(TESTS)) \
 	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
 	lost_ref servo_%,$(TESTS)))
 COV_TESTS      ?= $(filter-out top_formal_sva_%,$(filter top_%,$(TESTS))) $(COV_UNIT_TESTS)

@@ -430,7 +430,7 @@ module tb_failover;
       rule_ref_restart = 1'b0;
       rule_wait_episode = 1'b0;
       rule_wait_reload = 1'b0;
-      rule_since_reset = 0;
+      rule_since_reset <= 0;
       rule_known_hist[cycle%HIST] = 1'b0;
     end else begin
       restarting = tick_if.ref_in_reset || rule_ref_restart;
@@ -446,7 +446,8 @@ module tb_failover;
       rule_valid_hist[cycle%HIST] = !stale && !busy;
       rule_stale_hist[cycle%HIST] = stale;
       rule_known_hist[cycle%HIST] = rule_since_reset > 2;
-      rule_since_reset++;
+      // nonblocking, because the tb_valid check below reads it at the same edge
+      rule_since_reset <= rule_since_reset + 1;
 
       // reload requests from sys_reload ticks, against the rule
       if (tick_if.tick && tick_if.bundle.sys_reload) begin
@@ -741,6 +742,7 @@ module tb_failover;
   endtask
 
   task automatic reset_dut();
+    @(negedge clk_sys);
     rst_n = 1'b0;
     fo_req_drv = 1'b0;
     failover_req_other = 1'b0;
@@ -759,12 +761,22 @@ module tb_failover;
     return real'(v) / real'(NS);
   endfunction
 
-  // One-cycle manual switch request to the secondary
-  task automatic manual_switch_secondary();
+  // One-cycle manual switch request, driven from a falling edge so that exactly one
+  // rising edge samples it
+  task automatic manual_switch(input bit to_secondary);
     @(negedge clk_sys);
-    manual_to_secondary = 1'b1;
+    manual_to_secondary = to_secondary;
+    manual_to_primary   = !to_secondary;
     @(negedge clk_sys);
     manual_to_secondary = 1'b0;
+    manual_to_primary   = 1'b0;
+  endtask
+
+  // Failover requests of clk_ref and of the other causes, changed between clk_sys edges
+  task automatic set_requests(input bit band, input bit other);
+    @(negedge clk_sys);
+    fo_req_drv = band;
+    failover_req_other = other;
   endtask
 
   // Drift the primary by the given ns, at 0.5 % of the increment
@@ -817,7 +829,7 @@ module tb_failover;
   task automatic run_interp();
     // on primary, then on the secondary by a manual switch
     wait_ticks(3000);
-    manual_switch_secondary();
+    manual_switch(1'b1);
     wait_ticks(3000);
     check(tb_status.on_secondary, "manual switch to the secondary");
     $display("interpolator: sys period %0.1f ps, %0d clamped cycles, %0d forward steps",
@@ -930,7 +942,7 @@ module tb_failover;
 
     // holdover correction on the secondary, positive and negative
     reset_dut();
-    manual_switch_secondary();
+    manual_switch(1'b1);
     wait_ticks(100);
     foreach (corr_amount_list[i]) begin
       time_t offset_old;
@@ -1060,39 +1072,33 @@ module tb_failover;
 
     // another cause blocks the re-phase until it has been low for a slot
     reset_dut();
-    fo_req_drv = 1'b1;
-    failover_req_other = 1'b1;
+    set_requests(1'b1, 1'b1);
     wait_sys(20);
     check(on_secondary, "failover");
     expect_reload(3 * 1024, seen, at);
     check(!seen, "no re-phase while another cause requests failover");
-    fo_req_drv = 1'b0;
-    failover_req_other = 1'b0;
+    set_requests(1'b0, 1'b0);
     expect_reload(3 * 1024, seen, at);
     check(seen, "re-phase once the request is low for a slot");
 
     // manual switch back during the lockout waits for the gate
     reset_dut();
-    manual_switch_secondary();
+    manual_switch(1'b1);
     wait_sys(20);
     check(on_secondary, "manual switch to the secondary is immediate");
-    manual_to_primary = 1'b1;
-    @(negedge clk_sys);
-    manual_to_primary = 1'b0;
+    manual_switch(1'b0);
     expect_reload(3 * 1024, seen, at);
     check(seen, "re-phase after the manual switch");
     check(on_secondary, "manual switch back deferred during the re-phase");
     wait_slot();
     check(on_secondary, "manual switch back deferred during the lockout");
-    fo_req_drv = 1'b1;
-    failover_req_other = 1'b1;
+    set_requests(1'b1, 1'b1);
     wait_slot();
     wait_slot();
     wait_slot();
     wait_slot();
     check(on_secondary, "manual switch back deferred while a failover is requested");
-    fo_req_drv = 1'b0;
-    failover_req_other = 1'b0;
+    set_requests(1'b0, 1'b0);
     expect_reload(3 * 1024, seen, at);
     check(seen, "re-phase after the request cleared");
     count_slots_to_failback(slots);
@@ -1101,11 +1107,13 @@ module tb_failover;
 
     // committed selection of the secondary and back
     reset_dut();
+    @(negedge clk_sys);
     cfg.fo_sel_secondary = 1'b1;
     cfg_if.active = cfg;
     wait_sys(20);
     check(on_secondary, "commit selecting the secondary switches at once");
     wait_sys(20);
+    @(negedge clk_sys);
     cfg.fo_sel_secondary = 1'b0;
     cfg_if.active = cfg;
     wait_sys(20);
@@ -1146,7 +1154,7 @@ module tb_failover;
       reset_dut();
       wait_ticks(30);
       wait_sys(phase);
-      manual_switch_secondary();
+      manual_switch(1'b1);
       wait_sys(30);
       check(on_secondary, "switched to the secondary");
     end
@@ -1235,7 +1243,7 @@ module tb_failover;
     check(tb_valid, "valid after the episode with a stall");
 
     // on the secondary: a skipped tick drops tb_valid too
-    manual_switch_secondary();
+    manual_switch(1'b1);
     wait_ticks(20);
     check(on_secondary && tb_valid, "valid on the secondary before the stall");
     stale_before = stale_outputs;
@@ -1817,7 +1825,7 @@ module tb_failover;
   task automatic run_latency_lower();
     latency_swing(400);
     check(!tb_status.on_secondary && tb_valid, "output on the primary");
-    manual_switch_secondary();
+    manual_switch(1'b1);
     wait_ticks(200);
     check(tb_status.on_secondary, "manual switch to the secondary");
     latency_swing(400);
