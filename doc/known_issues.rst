@@ -94,9 +94,9 @@ Checks not run
        the machine, took 58 minutes for lint, elab, formal, test and coverage, and its mutant
        step had finished 10 of 44 rows after another 35 minutes, because the other jobs also
        ran on those two cores. So no clean two-core figure exists. The six-job run's test
-       step failed failover_rephase on the instrumented failover build (see failover_rephase
-       on an instrumented build), and its other steps passed. The build is plain again since,
-       and failover_rephase passes on it with COVERAGE=1, which was run alone.
+       step failed failover_rephase on the instrumented failover build, and its other steps
+       passed. That failure came from a race in the failover testbench, which is fixed, and
+       the failover build is now instrumented in the test step as well.
    * - Second simulator
      - The unit tests run in Verilator only. In CI the second simulator runs the three
        top-level runs with the proofs' assertions bound in and seven top-level tests from a
@@ -393,15 +393,6 @@ These behaviours are known and are not covered by a failing test.
        the design are not merged, and a known failing test is run but not merged. Branch points
        are Verilator's own, one per arm of an if or a case, and an arm that ends in a return
        gets no counter (listed in the verification plan).
-   * - failover_rephase on an instrumented build
-     - The failover unit tests share one Verilator build. With that build carrying line and user
-       coverage (``make COVERAGE=1``, when a failover test is in the coverage list), failover_rephase
-       runs into its cycle watchdog after its first failback, at 1,666 us, while the plain build
-       passes at 655 us. The same source and seed behave differently, so the bench or the design
-       depends on an evaluation order that the instrumentation changes. The cause was not
-       analysed. CI keeps the failover build plain, so the failover tests add nothing to the
-       coverage figures (the output stage's carry into the top segment and the clipped switch
-       gap are reached only by failover_wrap and failover_gap_clip).
    * - Cover bins not yet hit
      - The last whole run before this release missed 17 bins, and each now has a scenario (see
        Coverage in CI above). A bin that a later run misses must be listed with its reason in

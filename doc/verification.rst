@@ -25,6 +25,17 @@ Each unit testbench drives its unit through its interfaces with a cycle model of
 its own, written from the specification. It lives in ``dv/unit/<unit>/`` with a
 ``test.mk`` that registers its tests.
 
+A testbench must change an input that the unit samples on a clock either by a
+nonblocking assignment at the clock edge or between two edges (at the falling
+edge, or 1 ps after the rising one). A blocking write in the time step of the
+edge may or may not be sampled by that edge, depending on the order in which the
+simulator runs the processes, and that order changes with the build options. The
+same holds for testbench variables that one process writes and another reads at
+the same edge. For example, the failover testbench used to raise its manual
+switch to the primary in the time step of a rising edge and drop it at the next
+falling edge. The build with coverage never sampled it, so failover_rephase
+waited in the ready state until its cycle watchdog.
+
 =========  ===================  ============================================================
 Unit       Folder               Approach
 =========  ===================  ============================================================
@@ -958,12 +969,13 @@ earlier trees of this release (see the known issues).
    * - 90% of lines and branches covered
      - the top-level tests except the force-point tests, and the unit tests of the freshness
        monitors, the self-test, the lockstep copies, the event crossing, the register unit
-       (without the tests that force a net), the detector, the lost-clock check and the servo
+       (without the tests that force a net), the detector, the lost-clock check, the servo
+       and the failover multiplexer
      - coverage
      - 98.8% of lines (1,425 of 1,443) and 97.6% of branches (703 of 720) of rtl/ (rtl/chk
        excluded), 380 of 397 cover bins, in the last whole run with coverage, every test merged
        but the known failing servo_hold_fast. The report failed on a wrong exclusion (see the
-       known issues)
+       known issues). The failover unit tests were not yet merged in that run
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
@@ -1099,12 +1111,6 @@ file.
    * - Unit
      - Lines
      - Reason
-   * - wtb_out_stage
-     - carry and borrow of the top segment, the clipped switch gap
-     - Reached and checked by failover_wrap and failover_gap_clip, but the failover
-       unit tests are not merged, because their shared build stays uninstrumented
-       (failover_rephase runs into its watchdog on the instrumented build, see the
-       known issues).
    * - wtb_detector
      - 282 to 283
      - The slot deviation is clamped at -(2^24 - 1), but the measured count is an
@@ -1231,7 +1237,11 @@ aim at half an hour for the whole of CI.
 With coverage, top_commit took 34.7 s of processor time at -O0 and 3.2 s at -O2
 (both built on a loaded machine by ``make COVERAGE=1`` with VOPT_RUN set), and
 both wrote the same coverage data. top_holdover took 1,365 s at -O0 in an earlier
-whole run and 136 s at -O2 in the run of the table.
+whole run and 136 s at -O2 in the run of the table. The 15 failover unit tests share
+one -O0 build, and their runs took 137 s of processor time with coverage and 123 s
+without it (``make COVERAGE=1 test-failover_<name>`` and ``make
+test-failover_<name>`` for each, 172 s and 154 s with the build, on a loaded
+machine). failover_decay_clamp took 73 s of the 137 s.
 
 Other runs
 ==========
