@@ -1238,10 +1238,10 @@ With coverage, top_commit took 34.7 s of processor time at -O0 and 3.2 s at -O2
 (both built on a loaded machine by ``make COVERAGE=1`` with VOPT_RUN set), and
 both wrote the same coverage data. top_holdover took 1,365 s at -O0 in an earlier
 whole run and 136 s at -O2 in the run of the table. The 15 failover unit tests share
-one -O0 build, and their runs took 137 s of processor time with coverage and 123 s
+one -O0 build, and their runs took 150 s of processor time with coverage and 137 s
 without it (``make COVERAGE=1 test-failover_<name>`` and ``make
-test-failover_<name>`` for each, 172 s and 154 s with the build, on a loaded
-machine). failover_decay_clamp took 73 s of the 137 s.
+test-failover_<name>`` for each, 189 s and 171 s with the build, on a loaded
+machine). failover_decay_clamp took 76 s of the 150 s.
 
 Other runs
 ==========
