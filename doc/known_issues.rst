@@ -32,6 +32,12 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
+   * - lost_sys
+     - A clk_ref gap that moves the activity code by a multiple of 16 clk_sys cycles gives a
+       one-cycle fault 0 with clk_sys running (see the weakness "Lost clk_sys after a clk_ref
+       stall" below). The test makes gaps of exactly 16k clk_sys edges and a sweep from 4 to 130
+       edges at LOST_REF 10, 16 and 24, and finds 146 false faults in 506 gaps. Its clk_sys stops
+       all raise fault 0 by the fourth clk_ref edge.
 
 Checks not run
 ==============

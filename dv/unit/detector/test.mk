@@ -60,3 +60,17 @@ detector_phase_VFLAGS := $(DETECTOR_VFLAGS)
 detector-phase-low:
 	$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
 	  detector_phase_ARGS="+negative_slots=32772" test-detector_phase
+
+# Lost clk_sys check from the activity code in clk_sys to fault 0, under clk_ref gaps and
+# clk_sys stops
+TESTS += lost_sys
+lost_sys_TOP    := tb_lost_sys
+lost_sys_SRCS   := dv/common/wtb_osc.sv dv/unit/detector/tb_lost_sys.sv
+lost_sys_RTL    := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_snap_if.sv \
+	rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_code_sync.sv rtl/wtb_reset_sync.sv \
+	rtl/wtb_event_bridge.sv rtl/wtb_tick_bridge.sv rtl/wtb_snap_bridge.sv rtl/wtb_lost_ref.sv \
+	rtl/wtb_regfile.sv rtl/wtb_det_check.sv rtl/wtb_detector.sv \
+	rtl/chk/wtb_event_bridge_chk.sv rtl/chk/wtb_tick_bridge_chk.sv rtl/chk/wtb_snap_bridge_chk.sv \
+	rtl/chk/wtb_lost_ref_chk.sv rtl/chk/wtb_det_check_chk.sv rtl/chk/wtb_detector_chk.sv
+lost_sys_ARGS   := +seed=9
+lost_sys_VFLAGS := --timescale 1ns/1ps --no-sched-zero-delay
