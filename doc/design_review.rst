@@ -11,7 +11,8 @@ the design decisions. A review of the landed RTL and one synthesis run of each
 build raised further faults, and so did later tests and proofs. Their rows are
 named RR. Up to RR-14 each carries the number under which it was raised. RR-15
 to RR-25 are faults that tests and proofs found after the review of the landed
-RTL and that were fixed in the design before they had a row.
+RTL and that were fixed in the design before they had a row. RR-26 was listed
+among the known issues before it was fixed.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -517,3 +518,19 @@ Every datapath width holds its largest value, and every array stores fewer than
      - The clear leaves the register unit without the register, so the flag
        drops at the same edge as SYS_FAULT bit 0.
      - top_lost_flag_clear
+   * - RR-26
+     - After a clk_ref stall the two activity samples on either side of the gap
+       could be equal with clk_sys running, so fault 0 pulsed for one clk_ref
+       cycle and was logged. The 4-bit code matched whenever the gap spanned a
+       multiple of 16 clk_sys edges. A gap of exactly 16 edges (about 44 ns),
+       which clk_sys does not declare at the reset LOST_REF, gave it every time.
+     - Medium
+     - The code has 5 bits, so a gap shorter than 31 clk_sys cycles cannot wrap
+       it, and every longer gap is declared in clk_sys before clk_ref restarts.
+       The snapshot bridge toggles a level at each declaration and brings it
+       into clk_ref beside the code, and the detector takes the one comparison
+       in which the toggle changed as a move. The bound of four clk_ref edges
+       for a clk_sys stop is unchanged.
+     - lost_sys (unit: bridges, lost clk_ref check and detector, gaps of 16k
+       clk_sys edges and of 4 to 130 edges at LOST_REF 10, 16 and 24, clk_sys
+       stops, a stop as clk_ref restarts after a gap, a gap right after a stop)

@@ -666,7 +666,7 @@ outside 10 to 24 (CS_BAD_LOST), so the check never sees one in operation. Should
 an active set hold one anyway, the check uses the nearer end of the range.
 
 clk_ref declares clk_sys lost (fault 0) in the cycle after two consecutive
-synchronized samples of the 4-bit activity code, which advances every clk_sys
+synchronized samples of the 5-bit activity code, which advances every clk_sys
 cycle, are equal. That is the fourth clk_ref edge after clk_sys stops, for
 clk_sys between 0.3 and 2.0 times nominal. The declaration ends when the code
 moves again. If the episode lasted two or more still samples (two clk_ref
@@ -674,11 +674,20 @@ cycles), the bundles of the next 4 ticks then carry sys_reload. The check is
 masked while clk_ref sees the clk_sys reset (fault 2 is raised instead), for 4
 clk_ref cycles after that reset ends, and for 4 cycles after a clk_ref reset.
 
-After a clk_ref stall the activity code may have moved by a multiple of 16, so
-the first comparison finds it unchanged with a chance of 1 in 16. Fault 0 then
-pulses for one cycle, which is a known weakness, but no sys_reload follows
-because the episode had a single still sample. The slot is excluded in any
-case.
+A clk_ref gap, a stretch between two clk_ref edges longer than the period, can
+move the code by a multiple of 32 while clk_sys runs, so the two samples on
+either side of it would look still. A gap shorter than 31 clk_sys cycles
+cannot do this. Every longer gap is declared lost in clk_sys (see above)
+before clk_ref restarts, and clk_sys toggles a level at each such declaration.
+The toggle crosses into clk_ref beside the code, and the one comparison across
+a gap in which it changed counts as a move, because clk_sys ran for LOST_REF
+cycles in that gap. This also ends a lost clk_sys episode with its sys_reload.
+A comparison that does not span a declared gap is never changed, so the bound
+of four clk_ref edges is kept, also for a clk_sys stop that begins as clk_ref
+restarts after a gap. For example, with clk_sys at nominal a 44 ns clk_ref
+gap (16 clk_sys edges) is too short to declare and moves the code by 16, which
+is not still, while an 89 ns gap (32 edges) is declared and its comparison is
+taken as a move (``make test-lost_sys``).
 
 Slot arithmetic
 ---------------
@@ -1975,9 +1984,7 @@ cycle, but no reload follows, so the primary, and with it tb_time on the
 primary, stays behind the crystal by the time that clk_sys lost (under 60 ns).
 A stall that spans at most one clk_ref edge is not seen at all, so tb_valid
 stays high and the lost time (under 40 ns) also stays in the lag, which grows
-with every such stall. The one-cycle fault 0 pulse
-that can follow a clk_ref stall (see `Lost clocks`_) lowers tb_valid for about 8
-clk_sys cycles.
+with every such stall.
 
 After either reset
 ------------------

@@ -32,12 +32,6 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
-   * - lost_sys
-     - A clk_ref gap that moves the activity code by a multiple of 16 clk_sys cycles gives a
-       one-cycle fault 0 with clk_sys running (see the weakness "Lost clk_sys after a clk_ref
-       stall" below). The test makes gaps of exactly 16k clk_sys edges and a sweep from 4 to 130
-       edges at LOST_REF 10, 16 and 24, and finds 146 false faults in 506 gaps. Its clk_sys stops
-       all raise fault 0 by the fourth clk_ref edge.
 
 Checks not run
 ==============
@@ -176,20 +170,13 @@ These behaviours are known and are not covered by a failing test.
        top_cov_decay with ``+slew_ns=20`` in the second simulator). The design does what the
        rules of the offset and of the slew say, so the bound needs 2r for this case. The test
        runs its slew against the decay, where the two steps cancel.
-   * - Lost clk_sys after a clk_ref stall
-     - When clk_ref restarts after a stall, one activity sample can match the previous one by
-       chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
-       requested for such a single sample, but the fault is logged. The match needs the code
-       to have moved by a multiple of 16 between the last edge before the gap and the first
-       after it, so a clk_ref gap over exactly 16 clk_sys edges (about 44 ns), which clk_sys
-       does not declare at the reset LOST_REF, gives it every time. By reasoning, a 5-bit
-       code and a mask would remove it without moving the bound of 4 clk_ref cycles. No gap
-       shorter than 32 clk_sys cycles can then match, and every longer gap is declared lost
-       in clk_sys first (within LOST_REF + 4, at most 28 cycles). The declaration, synchronized
-       into clk_ref, would mask only the one comparison of a sample from before the gap with
-       one from after it, which can never be a real still sample because clk_sys ran for
-       LOST_REF cycles after the gap began. This changes the snapshot bridge, the detector,
-       the top and every testbench that drives the code, and it was not built.
+   * - Lost clk_sys at a clk_ref edge
+     - The bound of four clk_ref edges for fault 0 assumes that the last clk_sys edge before a
+       stop is not inside the sampling window of a clk_ref edge. If it is, the synchronizer can
+       take the code before that edge, and fault 0 comes at the fifth edge. The same holds when
+       that last edge also toggled the gap level of a clk_ref stall declared just as clk_ref
+       restarted, because the toggle can then be taken one edge later than the code. We found
+       this by reasoning. The simulation has no metastability, so no test shows it.
    * - clk_sys restart
      - tb_valid falls within three clk_sys cycles of a restart after every stall that
        spans two clk_ref edges or more, because clk_sys sees the missed edges in its own

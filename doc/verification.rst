@@ -559,6 +559,14 @@ detector_phase           The phase sum driven to +2^39 by clamped slot deviation
                          there, and moved off it by one slot below the expectation, against
                          the phase formula, with the phase fault at the limit
 lost_ref                 Lost clk_ref limit and the ref reset exception
+lost_sys                 Lost clk_sys check from the activity code in clk_sys to fault 0,
+                         with the bridges and the lost clk_ref check. No fault 0 after
+                         clk_ref gaps of exactly 16k clk_sys edges (k up to 8) and of 4 to
+                         130 edges at LOST_REF 10, 16 and 24 (RR-26). Fault 0 by the fourth
+                         clk_ref edge after clk_sys stops of 3 to 13 clk_ref cycles and
+                         2 us, also when the stop begins as clk_ref restarts after a
+                         declared gap, and sys_reload after each stop of four still edges,
+                         also when a declared gap follows the restart
 selftest                 Round schedule at the reset period, every slot and random
                          periods and enables, thresholds and band changed at random
                          cycles (rounds included, OFF at zero in a quarter of the
@@ -919,9 +927,10 @@ earlier trees of this release (see the known issues).
      - detector-targets
      - 27 cycles worst (limit 24), in test-lost_ref
    * - Lost clk_sys flagged within 4 clk_ref cycles
-     - detector_directed, top_sys_stall
-     - detector-targets
-     - 4 cycles worst of 16 stops
+     - detector_directed, top_sys_stall, lost_sys
+     - detector-targets, test-lost_sys
+     - 4 cycles worst of 16 stops (detector-targets), 4 clk_ref edges worst of 85 stops
+       (test-lost_sys)
    * - Source switch within 32 clk_sys cycles of confirmation
      - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
      - test, top-failover-seeds

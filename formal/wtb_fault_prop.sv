@@ -19,6 +19,7 @@ module wtb_fault_prop
     input logic                               snap_valid,
     input snap_t                              snap,
     input logic             [ ACT_CODE_W-1:0] act_code,
+    input logic                               ref_gap,
     input logic                               sys_in_reset,
     input fault_vec_t                         sys_faults,
     input cfg_t                               cfg_active,
@@ -40,6 +41,7 @@ module wtb_fault_prop
   assign snap_if.snap_valid   = snap_valid;
   assign snap_if.snap         = snap;
   assign snap_if.act_code     = act_code;
+  assign snap_if.ref_gap      = ref_gap;
   assign snap_if.sys_in_reset = sys_in_reset;
   assign snap_if.sys_faults   = sys_faults;
   assign cfg_if.active        = cfg_active;

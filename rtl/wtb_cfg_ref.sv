@@ -267,6 +267,6 @@ module wtb_cfg_ref
   // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{xfer.op, xfer.op_tgl, snap.snap_valid, snap.snap, snap.act_code,
-                           snap.sys_faults};
+                           snap.ref_gap, snap.sys_faults};
 
 endmodule

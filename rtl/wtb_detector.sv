@@ -175,7 +175,9 @@ module wtb_detector
   logic                  activity_still;
 
   assign activity_masked = snap.sys_in_reset || (hold_q != '0);
-  assign activity_still  = snap.act_code == act_prev_q;
+  // A comparison across a declared clk_ref gap counts as a move, because clk_sys ran for
+  // LOST_REF cycles in that gap. It also ends an episode with its reload.
+  assign activity_still  = (snap.act_code == act_prev_q) && !snap.ref_gap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -198,8 +200,7 @@ module wtb_detector
 
       lost_sys_q <= !activity_masked && activity_still;
 
-      // A single still sample can follow a clk_ref stall by chance (one in 16), so only
-      // an episode of two or more still samples asks clk_sys to reload the primary.
+      // Only an episode of two or more still samples asks clk_sys to reload the primary
       if (!lost_sys_q) begin
         lost_long_q <= 1'b0;
       end else if (!activity_masked && activity_still) begin

@@ -28,7 +28,7 @@ package wtb_pkg;
   localparam int unsigned SLOT_TICKS_LOG2 = 10;
   localparam int unsigned SNAP_TICKS_LOG2 = 4;
   localparam int unsigned SYS_CNT_W = 32;
-  localparam int unsigned ACT_CODE_W = 4;
+  localparam int unsigned ACT_CODE_W = 5;
   localparam int unsigned MISSING_PAIR_TICKS = 20;
 
   typedef logic [TICK_CNT_W-1:0] tick_num_t;

@@ -2,7 +2,9 @@
 // snapshot tick clk_sys loads a holding register and toggles a flag, and clk_ref takes the
 // register one cycle after the synchronized flag changes. The register is left alone for at least
 // GUARD_TICKS observed ticks after a load or a reset, which keeps it stable until clk_ref
-// has read it even around resets and clock stalls.
+// has read it even around resets and clock stalls. Beside the pairs we send a free-running
+// Gray activity code and a toggle per clk_ref stall that clk_sys declares, which the detector
+// needs for its lost clk_sys check.
 module wtb_snap_bridge
   import wtb_pkg::*;
 (
@@ -124,6 +126,24 @@ module wtb_snap_bridge
     end
   end
 
+  // One toggle per declared clk_ref stall. It changes at most LOST_REF + 5 cycles (29) after
+  // the last clk_ref edge, so it has settled before the restart edge of every gap of 31 cycles
+  // or more, the shortest that can wrap the activity code.
+  logic stall_seen_q;
+  logic gap_tgl_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      stall_seen_q <= 1'b0;
+      gap_tgl_q    <= 1'b0;
+    end else begin
+      stall_seen_q <= ref_lost;
+      if (ref_lost && !stall_seen_q) begin
+        gap_tgl_q <= !gap_tgl_q;
+      end
+    end
+  end
+
   // Flag into clk_ref
   logic flag_sync;
 
@@ -191,6 +211,31 @@ module wtb_snap_bridge
   );
 
   assign snap_out.act_code = act_sync;
+
+  // Gap toggle into clk_ref, sampled at the same edges as the activity code. A change marks the
+  // one comparison of a sample from before the gap with one from after it.
+  logic gap_sync;
+  logic gap_seen_q;
+
+  wtb_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_gap_sync (
+      .clk  (clk_ref),
+      .rst_n(rst_ref_n),
+      .d    (gap_tgl_q),
+      .q    (gap_sync)
+  );
+
+  always_ff @(posedge clk_ref) begin
+    if (!rst_ref_n) begin
+      gap_seen_q <= 1'b0;
+    end else begin
+      gap_seen_q <= gap_sync;
+    end
+  end
+
+  assign snap_out.ref_gap = gap_sync != gap_seen_q;
 
   // Fault events, one crossing per sys-side fault
   fault_vec_t fault_pulse;

@@ -8,6 +8,7 @@ module wtb_detector_chk
     input logic                  clk,
     input logic                  rst_n,
     input logic [ACT_CODE_W-1:0] act_code,
+    input logic                  ref_gap,
     input logic                  sys_in_reset,
     input logic                  activity_masked,
     input logic                  lost_sys_q,
@@ -34,14 +35,17 @@ module wtb_detector_chk
     input logic [           2:0] faults
 );
 
-  // Lost clk_sys: two equal samples outside a sys reset give the flag in the next cycle,
-  // which is the fourth reference edge after clk_sys stops
+  // Lost clk_sys: two equal samples outside a sys reset and a declared clk_ref gap give the
+  // flag in the next cycle, which is the fourth reference edge after clk_sys stops
   a_lost_sys_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) !activity_masked && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !activity_masked && !ref_gap && $past(
       rst_n
   ) && (act_code == $past(
       act_code
   )) |=> lost_sys_q);
+
+  a_no_lost_sys_across_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_gap |=> !lost_sys_q);
 
   a_lost_sys_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -128,6 +132,7 @@ bind wtb_detector wtb_detector_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .act_code       (snap.act_code),
+    .ref_gap        (snap.ref_gap),
     .sys_in_reset   (snap.sys_in_reset),
     .activity_masked(activity_masked),
     .lost_sys_q     (lost_sys_q),

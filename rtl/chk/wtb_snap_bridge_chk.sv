@@ -10,6 +10,9 @@ module wtb_snap_bridge_chk
     input logic                   flag_q,
     input logic                   tick,
     input logic  [ACT_CODE_W-1:0] act_gray_q,
+    input logic                   ref_lost,
+    input logic                   stall_seen_q,
+    input logic                   gap_tgl_q,
     input logic                   flag_changed,
     input logic                   snap_valid_q,
     input snap_t                  snap_q
@@ -72,6 +75,20 @@ module wtb_snap_bridge_chk
   assert property (act_one_step)
   else $error("ASSERTION FAILED: activity code moved by other than one bit");
 
+  // Gap toggle changes once per declared clk_ref stall, at the cycle after it starts
+  property gap_toggle_at_stall;
+    @(posedge clk_sys) disable iff (!rst_sys_n) $past(
+        rst_sys_n
+    ) |-> (gap_tgl_q != $past(
+        gap_tgl_q
+    )) == $past(
+        ref_lost && !stall_seen_q
+    );
+  endproperty
+
+  assert property (gap_toggle_at_stall)
+  else $error("ASSERTION FAILED: gap toggle out of step with the declared clk_ref stalls");
+
   // Holding register stable while clk_ref reads it
   property hold_stable_at_read;
     @(posedge clk_ref) disable iff (!rst_ref_n) flag_changed |-> $stable(
@@ -111,6 +128,9 @@ bind wtb_snap_bridge wtb_snap_bridge_chk u_snap_bridge_chk (
     .flag_q      (flag_q),
     .tick        (tick_in.tick),
     .act_gray_q  (act_gray_q),
+    .ref_lost    (ref_lost),
+    .stall_seen_q(stall_seen_q),
+    .gap_tgl_q   (gap_tgl_q),
     .flag_changed(flag_changed),
     .snap_valid_q(snap_valid_q),
     .snap_q      (snap_q)

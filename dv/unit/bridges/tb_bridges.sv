@@ -380,7 +380,7 @@ module tb_bridges;
   realtime                  ref_edge_prev = 0.0;
   realtime                  sys_quiet_since = 0.0;
 
-  function automatic logic [ACT_CODE_W-1:0] from_gray4(logic [ACT_CODE_W-1:0] code);
+  function automatic logic [ACT_CODE_W-1:0] from_gray(logic [ACT_CODE_W-1:0] code);
     logic [ACT_CODE_W-1:0] value;
     value[ACT_CODE_W-1] = code[ACT_CODE_W-1];
     for (int i = ACT_CODE_W - 2; i >= 0; i--) value[i] = value[i+1] ^ code[i];
@@ -437,7 +437,7 @@ module tb_bridges;
     end
 
     // Activity code
-    act_value = from_gray4(snap_if.act_code);
+    act_value = from_gray(snap_if.act_code);
     act_step  = act_value - act_prev;
     act_prev  = act_value;
     if (ref_quiet > 4 && $realtime - sys_quiet_since > 4.0 * REF_PERIOD_MAX_NS) begin

@@ -224,6 +224,7 @@ module tb_det_phase;
     snap.sys_in_reset = 1'b0;
     snap.sys_faults = '0;
     snap.act_code = '0;
+    snap.ref_gap = 1'b0;
     snap.snap_valid = 1'b0;
     expect_q16 = longint'(DET_EXPECT_RESET);
 

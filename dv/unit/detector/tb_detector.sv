@@ -984,6 +984,7 @@ module tb_detector;
     snap.snap_valid = 1'b0;
     snap.snap = '0;
     snap.act_code = '0;
+    snap.ref_gap = 1'b0;
     snap.sys_in_reset = 1'b0;
     snap.sys_faults = '0;
     rst_n = 1'b0;

@@ -191,7 +191,8 @@ module tb_lost_sys;
       .inj_negative    (1'b0),
       .inj_done        (inj_done),
       .inj_over        (inj_over),
-      .inj_under       (inj_under)
+      .inj_under       (inj_under),
+      .inj_off_zero    ()
   );
 
   // Bookkeeping
@@ -302,9 +303,10 @@ module tb_lost_sys;
 
   initial begin
     int unsigned seed;
-    int unsigned limits[3] = '{10, 16, 24};
+    int unsigned limits[3];
     int unsigned false_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    limits = '{10, 16, 24};
     rng_state = 64'hD1B5_4A32_D192_ED03 ^ (longint'(seed) << 24) ^ 64'd1;
     ref_cfg.active = cfg_reset();
     ref_cfg.load   = 1'b0;

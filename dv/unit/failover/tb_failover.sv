@@ -136,22 +136,22 @@ module tb_failover;
   tick_bundle_t bundle_ref = '0;
   tick_num_t    gray_ref = '0;
 
-  // clk_ref's lost clk_sys check, as stimulus. A 4-bit activity code counts clk_sys cycles
+  // clk_ref's lost clk_sys check, as stimulus. The activity code counts clk_sys cycles
   // and crosses into clk_ref through two stages. Two equal consecutive samples declare
   // clk_sys lost until the code moves again, and an episode of two or more still samples
   // puts sys_reload into the bundles of the next 4 ticks. The declaration crosses back
   // through two clk_sys stages, which hold their value while clk_sys is stopped.
-  bit         lost_model = 1'b0;
-  logic [3:0] act_code = '0;
-  logic [3:0] act_meta = '0;
-  logic [3:0] act_sync = '0;
-  logic [3:0] act_prev = '0;
-  logic       lost_level = 1'b0;
-  logic       lost_long = 1'b0;
-  int         lost_reload_left = 0;
-  int         still_samples = 0;
-  logic       lost_meta = 1'b0;
-  logic       lost_sync = 1'b0;
+  bit                    lost_model = 1'b0;
+  logic [ACT_CODE_W-1:0] act_code = '0;
+  logic [ACT_CODE_W-1:0] act_meta = '0;
+  logic [ACT_CODE_W-1:0] act_sync = '0;
+  logic [ACT_CODE_W-1:0] act_prev = '0;
+  logic                  lost_level = 1'b0;
+  logic                  lost_long = 1'b0;
+  int                    lost_reload_left = 0;
+  int                    still_samples = 0;
+  logic                  lost_meta = 1'b0;
+  logic                  lost_sync = 1'b0;
 
   always @(posedge clk_sys) begin
     act_code  <= act_code + 1'b1;

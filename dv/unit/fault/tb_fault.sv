@@ -40,6 +40,7 @@ module tb_fault;
   assign snap_if.snap_valid = 1'b0;
   assign snap_if.snap = '0;
   assign snap_if.act_code = '0;
+  assign snap_if.ref_gap = 1'b0;
   assign snap_if.sys_in_reset = 1'b0;
   assign snap_if.sys_faults = sys_faults;
   assign cfg_if.active = cfg;

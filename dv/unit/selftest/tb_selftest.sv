@@ -545,6 +545,7 @@ module tb_selftest;
     snap_if.snap_valid = 1'b0;
     snap_if.snap = '0;
     snap_if.act_code = '0;
+    snap_if.ref_gap = 1'b0;
     snap_if.sys_in_reset = 1'b0;
     snap_if.sys_faults = '0;
     rounds_seen = 0;

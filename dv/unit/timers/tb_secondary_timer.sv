@@ -652,6 +652,7 @@ module tb_secondary_timer;
     snaps.snap_valid = 1'b0;
     snaps.snap = '0;
     snaps.act_code = '0;
+    snaps.ref_gap = 1'b0;
     snaps.sys_in_reset = 1'b0;
     snaps.sys_faults = '0;
     wait_cycles(4);

@@ -159,6 +159,7 @@ module tb_timers_align;
     snaps.snap_valid = 1'b0;
     snaps.snap = '0;
     snaps.act_code = '0;
+    snaps.ref_gap = 1'b0;
     snaps.sys_in_reset = 1'b0;
     snaps.sys_faults = '0;
     #100;
