@@ -113,10 +113,11 @@ Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. The figures of the runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
-``make top_commit_random_long`` and ``make top-holdover-rate``) come from earlier trees of this
-release, and every one of those runs predates the changes of RR-9 to RR-13 and RR-20 to RR-25
-of the design review. None of them was repeated on this tree.
+plan. The runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
+``make top_commit_random_long``, ``make top-holdover-rate`` and ``make detector-phase-low``)
+were repeated on this release tree, after the changes of RR-9 to RR-13 and RR-20 to RR-25 of
+the design review. Every one of them passed, and each figure meets its target. The holdover
+rate has no target in the requirements. No target is left unmeasured.
 
 Mutants
 =======
@@ -372,10 +373,10 @@ These behaviours are known and are not covered by a failing test.
    * - Failover at random onsets
      - top_failover_onset draws the kind of the deviation and its sign with plain random numbers,
        so the 16 seeds of ``make top-failover-seeds`` (301 to 316) gave 5 onsets of 0.5% to 3% and
-       11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow. The latency is counted from the
+       11 of 300 to 1,000 ppm, 8 with clk_sys fast and 8 slow. The latency is counted from the
        clk_sys cycle that first sees irq, which rises at the confirming clk_ref edge. The test
        does not check the confirmation time against the detector model, and the two differ at some
-       onsets: in seed 308 (about 490 ppm fast) the model confirmed one slot before the design,
+       onsets: in seed 308 (about 500 ppm fast) the model confirmed one slot before the design,
        and in seeds 301 and 303 (2.4% and 3% fast) it confirmed nothing before the switch. In
        top_interp_clamp (seed 137, 3% fast) the model places all three confirmations in slot 7,
        two slots after the design and inside the grace period of the test's PRI_INC commit. There
@@ -410,7 +411,8 @@ These behaviours are known and are not covered by a failing test.
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
-       injections) runs outside CI on one seed and flagged 2,000 of 2,000 in time.
+       injections) runs outside CI on one seed and flagged 2,000 of 2,000 in time on this
+       release tree.
    * - Constrained-random distributions
      - The constraint solver does not spread ``dist`` weights evenly. The tests therefore draw
        the kind of a configuration set, the rule it breaks and the cause of a sensitive set with

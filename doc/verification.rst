@@ -884,8 +884,9 @@ The targets are the requirements' figures. The measured column is filled only
 from a run of the named make target and stays empty until then. ``make test``
 and ``make detector-targets`` run tests of CI. ``make detector-stats``, ``make
 top-failover-seeds``, ``make top_commit_random_long`` and the coverage run are
-outside CI and are run by hand, and their figures say so. These figures come from
-earlier trees of this release (see the known issues).
+outside CI and are run by hand, and their figures say so. Those three, like
+``make top-holdover-rate`` and ``make detector-phase-low``, were run on this
+release tree and passed.
 
 .. list-table::
    :header-rows: 1
@@ -927,7 +928,7 @@ earlier trees of this release (see the known issues).
      - test, top-failover-seeds
      - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
        21 cycles worst over 16 random onsets (top-failover-seeds outside CI, seeds 301 to 316:
-       5 onsets of 0.5% to 3% and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow)
+       5 onsets of 0.5% to 3% and 11 of 300 to 1,000 ppm, 8 with clk_sys fast and 8 slow)
    * - Discontinuity at most 40 ns after 64 disciplined windows
      - top_discontinuity, failover_switch, top_failover_onset
      - test, top-failover-seeds
@@ -946,7 +947,8 @@ earlier trees of this release (see the known issues).
    * - At most one false fault per 1,000 random commits under traffic
      - top_commit_random (40 commits in CI, 1,000 in the long run)
      - top_commit_random_long
-     - 0 in 1,000 commits (outside CI)
+     - 0 in 1,000 commits, no confirmation of any fault source, output exact on the
+       primary over 7,424,539 clk_sys cycles (top_commit_random_long, outside CI)
    * - Every invalid commit rolled back within one grace period
      - regs_rollback, top_rollback, top_rollback_edges
      - test-top_rollback
@@ -977,11 +979,11 @@ test gave 7.131 ppm on the design that restored the whole trim.
 The requirements give no figure for the holdover rate. ``make top-holdover-rate``
 disciplines the secondary for 64 slots, drifts clk_sys by a further 300 ppm until
 the slow check fails the output over, and measures the rate of the output
-against the crystal over 16 slots of holdover after the offset has decayed. It
-measured 0.91 ppm at nominal clocks and 46.49 ppm at a clk_sys offset of +50 ppm,
-which is 3.51 ppm below the disciplined offset. Both runs also check the rate
-within 100 ppm and the output within 4 PRI_INC of the ticks times the secondary
-increment.
+against the crystal over 16 slots of holdover after the offset has decayed. On
+this release tree it measured 0.91 ppm at nominal clocks and 46.49 ppm at a
+clk_sys offset of +50 ppm, which is 3.51 ppm below the disciplined offset. Both
+runs also check the rate within 100 ppm and the output within 4 PRI_INC of the
+ticks times the secondary increment, and both passed.
 
 ``make test-top_holdover_model_slow`` and ``make test-top_holdover_model_fast``
 follow the servo into holdover. In the slow run (clk_sys -300 ppm) the slow check fails the output over in slot 44 of the drift,
@@ -1118,9 +1120,10 @@ file.
        and DET_EXPECT at its largest value, and 238,609 slots within the commit rule
        of 9,000 counts. ``make detector-phase-low`` runs detector_phase with 32,772
        such slots outside make test and reaches both (5 of 32,775 evaluations at the
-       limit, phase value -2^31 and the phase fault set). It took 161 s of processor
-       time with the coverage instrumentation, and with COVERAGE=1 its data takes the
-       place of the short run's.
+       limit, phase value -2^31 and the phase fault set). On this release tree it
+       passed with these figures in 131 s of processor time on the plain build. An
+       earlier run took 161 s with the coverage instrumentation, and with COVERAGE=1
+       its data takes the place of the short run's.
    * - wtb_fo_ctrl
      - 288
      - Default arm of the stale-time state, whose two bits name four states, each
@@ -1255,7 +1258,7 @@ Other runs
    * - detector-targets
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
-     - A longer run of detector_targets (2,000 injections, about 25 minutes of processor time), outside make test
+     - A longer run of detector_targets (2,000 injections, about 28 minutes of processor time), outside make test
    * - detector-phase-low
      - detector_phase with the phase sum also driven to its lower limit (32,772 slots, about 34 million clk_ref cycles), outside make test
    * - top_commit_random_long

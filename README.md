@@ -121,11 +121,11 @@ each step, with their versions, are listed in tools/README.rst.
 | Holdover entry at the top level: restored trim and base correction against the servo model | exact trim, 0.000 ns phase error (slow and fast fault) | `make test-top_holdover_model_slow`, `make test-top_holdover_model_fast` |
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
+
 The detector figures are unit-level, the servo figures come from both levels and the failover
-figures from the top-level testbench. The figures of targets run in CI come from this tree. Those
-of the longer runs outside CI (`make detector-stats`, `make top-failover-seeds`,
-`make top_commit_random_long` and `make top-holdover-rate`) come from earlier trees of this
-release and were not repeated after the last design fixes (see doc/known_issues.rst). After a clk_sys stall, tb_valid fell at the second clk_sys edge
+figures from the top-level testbench. Every figure in the table comes from this release tree,
+the longer runs outside CI (`make detector-stats`, `make top-failover-seeds`,
+`make top_commit_random_long` and `make top-holdover-rate`) included. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
