@@ -129,7 +129,7 @@ $(eval $(call top_test,lockstep_fault_main,214,400000,$$(TOP_FORCE_VFLAGS),,forc
 $(eval $(call top_test,lockstep_fault_copy,215,400000,$$(TOP_FORCE_VFLAGS),,force))
 
 # Longer run of commit_random, 1,000 commits against the requirement of at most one false fault
-# per 1,000. It takes about 20 minutes, so it is run by hand and is not in TESTS, make test or CI.
+# per 1,000. It takes about 3 minutes of processor time, so it is run by hand and is not in TESTS, make test or CI.
 # The runs outside CI get a wall-clock limit of 3 hours, because a shared machine can slow them
 # down several times.
 LONG_TIMEOUT ?= 10800
@@ -227,7 +227,7 @@ $(BUILD_DIR)/results/$(1).res: FORCE
 endef
 
 # Failover latency and discontinuity at random onsets over many seeds, reported as worst case.
-# About 80 s a seed, run by hand and not part of make test or CI.
+# About 15 s of processor time a seed, run by hand and not part of make test or CI.
 ONSET_SEEDS ?= $(shell seq 301 316)
 $(foreach seed,$(ONSET_SEEDS),$(eval $(call top_long_run,failover_onset.seed$(seed),+test=failover_onset +seed=$(seed) +watchdog=2000000)))
 
