@@ -34,6 +34,14 @@ vopt_of      = $(if $(filter $(1),$(foreach t,$(VOPT_RUN_TESTS),$($(t)_BUILD))),
 vbuild_flags = --binary --timing --assert -Wno-fatal -j $(VJOBS) --x-initial unique \
 	-MAKEFLAGS "OPT_FAST=$(call vopt_of,$(1)) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(call vopt_of,$(1))" \
 	$(if $(filter-out $(VOPT),$(call vopt_of,$(1))),-MAKEFLAGS "-f $(abspath dv/top/verilated_opt.mk)")
+# Compiler cache of the simulation builds. A mutant's build differs from the design's in the
+# objects of one module, so the mutant step takes most of its objects from the cache.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE       := $(CCACHE)
+export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(abspath $(BUILD_DIR))
+endif
 # Registers start random, so a missing reset shows up in simulation
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
