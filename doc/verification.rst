@@ -266,6 +266,10 @@ exactly:
   source, and a tick that starts in the switch cycle to the secondary is taken
   into the offset. Both readings of a tick next to the switch stay open as long
   as the tick's load window allows either.
+* A cycle on the secondary that the monotonic guard holds, a switch cycle
+  included, must repeat the output before it. The model then follows the
+  interpolator afresh from the first cycle after the hold, because the output
+  trails its source by the held distance.
 * A tick's increment minus SEC_INC, which is the trim, is within the servo
   clamp. A reading that needs a larger trim is dropped, so a secondary that
   leaves the clamp ends with no fitting reading and fails.

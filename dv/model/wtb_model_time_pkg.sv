@@ -1031,6 +1031,13 @@ package wtb_model_time_pkg;
       servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
       if (servo_clamp > 32'h7FFF_FFFF) servo_clamp = 32'h7FFF_FFFF;
       relaxed = relax_countdown > 0 || cycle < relax_until || increment_deadline >= 0 || slew_step_deadline >= 0;
+      // A guard hold on the secondary, the switch cycle included, keeps the output above its source,
+      // so guard_edge judges it and the interpolator is followed afresh once the hold ends.
+      if (time_valid && status[ON_SECONDARY] && status[GUARD_HOLD]) begin
+        interp.stop();
+        previous_on_secondary = 1'b0;
+        return;
+      end
       if (!on_secondary) begin
         // failback: the switch cycle advances by the interpolator's own advance
         if (interp.active && previous_on_secondary && previous_valid && time_valid && !status[BOTH_BAD] &&
