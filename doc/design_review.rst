@@ -200,7 +200,11 @@ Every datapath width holds its largest value, and every array stores fewer than
        lockstep copy with its comparator named in syn/redundant.txt is missing
        from the netlist. The lockstep copies are kept without attributes: the
        run does not find them equal to the delayed main units.
-     - ``make synth`` (both builds), regs_integrity
+     - ``make synth`` (both builds), regs_integrity. At the top level
+       top_sys_fault_failover (access violation), top_fresh_failover
+       (freshness) and top_sys_fault_switch (clk_sys register integrity
+       mismatch, forced for one cycle, and the monotonic guard, caused from the
+       ports), each with the failover reaction
    * - RR-2
      - Review of the landed RTL, item 2. Holdover restores the whole trim from
        the history, which holds the proportional response to that slot's pair
@@ -228,8 +232,8 @@ Every datapath width holds its largest value, and every array stores fewer than
      - regs_missed_load (unit): commit, LKG update and rollback each missed in
        a clk_sys stall, and a stall over a commit and the end of its grace
        period. top_load_deferred: a clk_sys stall over a commit load and the
-       end of its grace period. A rollback missed in a stall is not run at the
-       top level
+       end of its grace period. top_rollback_missed: a clk_sys stall over the
+       tick of a rollback, taken at the first tick after the restart
    * - RR-4
      - clk_sys restarts after a stall. tb_time holds its value from before the
        stall with tb_valid high until clk_sys observes a skipped tick, up to 16

@@ -104,6 +104,11 @@ Checks not run
        with one start state drawn from the test's seed. The other top-level tests run there only
        in ``make sim-alt-all``, outside CI. In the last whole run of all of them, on 8 cores,
        they took about 70 of the 75 minutes that the runs of that step added up to.
+   * - clk_sys register integrity at the top level
+     - No port can corrupt a stored register, so top_sys_fault_events and top_sys_fault_switch
+       force the register unit's integrity line at the top for one clk_sys cycle. The force acts
+       behind the register unit, so SYS_FAULT bit 2 is not set and not checked there, and the
+       complement check itself runs only in regs_integrity.
    * - Detection at the top level
      - No top-level test measures the detection latency, the share of injected faults flagged or
        the false-alarm rate. These figures come from detector_targets (``make detector-targets``),
@@ -488,3 +493,13 @@ These behaviours are known and are not covered by a failing test.
        but the lost clk_ref check keeps its flag, because the stall wins over the clear. STATUS
        bit 7 then stays set while SYS_FAULT bit 0 reads 0 and does not rise again for the same
        loss. This was found by reading the design and is not covered by a test.
+   * - Monotonic guard example
+     - The specification's example of a guard hold (a primary 200 ns ahead of the secondary,
+       reloaded after a clk_sys stall shorter than 200 ns) leaves out two conditions. The stall
+       must be long enough for clk_ref to declare clk_sys lost, or no bundle carries sys_reload
+       and the primary is not reloaded at all. And the reloaded primary runs on through the
+       invalid interval after the restart, about 20 cycles (55 ns), while the guard compares only
+       the first valid output with the held one, so the lead must exceed the stall by more than
+       that. An earlier version of top_sys_fault_switch held no output after stalls of 43 to
+       76 ns with leads 51 to 60 ns above the stall, nor after a stall of 40 ns with a lead of
+       204 ns. The test now keeps the lead 150 ns above stalls of 100 to 150 ns.

@@ -785,6 +785,8 @@ build except top_minimal.
      - A sensitive fault_in confirmation 2 and 1 edges before the end of grace periods of 1 and 2 slots, at the end and 1 and 2 edges after it, STATUS polled every 2 ticks: a rollback at the end of the grace period from its last cycle too, none from the edge of the end on, each against the model with every LKG word read. Then a commit written in the first slot of a grace period of one slot loads at its end: the LKG set takes the first commit's set, the active set the second's, and the second's own LKG update follows a slot later
    * - top_load_deferred
      - clk_sys stopped from 300 ticks before a commit load to 400 ticks after the end of its grace period of one slot: the load taken at the restart, the LKG set unchanged until the next slot boundary, where the LKG update comes one slot late. In a second round a sensitive fault_in confirmation in that extra slot rolls back at its end instead, with CS_ROLLED_BACK and SYS_FAULT bit 7, each against the model with every LKG word read. A third round stops clk_sys over a commit load and the rollback that a confirmation in its first slot requests, so the rollback loads one slot late, and a fourth stops it over a rollback with a commit pending behind it, which clk_sys takes at the restart with CS_PENDING kept, so the commit loads one slot late
+   * - top_rollback_missed
+     - RR-3: three nominal sets made too tight (the fast check over one slot with DET_EXPECT 8 counts high), each with PRI_INC one LSB up, so that the output shows which set clk_sys uses. clk_sys is stopped from 50 to 400 ticks before the rollback tick the model predicts to 20 to 700 ticks after it, at random instants of a tick. Checked: the new set's PRI_INC at the output before the stall, the active PRI_INC_LO of the LKG set in a read 5 to 7 cycles after the restart, before a second tick can be observed, CS_ROLLED_BACK and SYS_FAULT bit 7, the LKG PRI_INC in every output advance for 400 cycles after the restart (the first valid outputs after an invalid interval and guard holds left out), the output continuing from its value before the stall by the elapsed time less the primary's lead, within two PRI_INC, every active word against the LKG set the model held, the model taking the rollback without a wait, fault 9 logged once and faults 3 to 5 as the detector model confirms them, tb_time never decreasing and no switch
    * - top_commit_ref_reset
      - A commit pending when clk_ref is reset for 400 ns before its slot boundary, and for 1.5 us across it, with a commit timeout of 4,000 cycles: still pending without the timeout after the reset, loaded at tick 1,024 after it with CS_OK, and the LKG set after its grace period of one slot
    * - top_timeout_rollback
@@ -797,6 +799,8 @@ build except top_minimal.
      - DR-4: fault 11 with the failover reaction set by a commit, cycles from the PSLVERR edge to on_secondary, failback without software, fault 11 logged once
    * - top_sys_fault_events
      - RR-5: two access violations back to back logged twice, a third while SYS_FAULT bit 1 and the status bit are set logged again, a one-cycle clk_sys integrity mismatch confirmed and logged once
+   * - top_sys_fault_switch
+     - DR-4: faults 10 and 12 with the failover reaction set by a commit. Four clk_sys register integrity mismatches of one cycle at random clk_sys edges of a tick, forced on the register unit's fault line at the top as in top_sys_fault_events, because no port can cause one (the force is behind SYS_FAULT, so bit 2 is not checked). Then three monotonic guard holds caused from the ports: with servo gains of zero, a trim of -85,000,000 LSB lets the secondary fall behind by 20 ns a slot until the primary leads it by the stall plus 150 ns, and a clk_sys stall of 100 to 150 ns at a random instant of a tick, long enough for clk_ref to declare clk_sys lost, reloads the primary below the output. Checked for each: on_secondary within 32 clk_sys cycles, counted from the edge that samples the forced level or from the first output with guard_hold, no switch before the hold, holdover, the discontinuity of the switch and of the failback without software (40 ns), the fault confirmed and logged once, no detector or band fault, tb_time never decreasing
    * - top_step_failback
      - A +1,000 ns step in the decay after a failback (slew rate 32 so that the offset outlives the failback): one exact step at the output placed by the time model within the decay, cross-check offset small
    * - top_fault_log
@@ -927,9 +931,11 @@ earlier trees of this release (see the known issues).
      - detector-targets
      - 4 cycles worst of 16 stops
    * - Source switch within 32 clk_sys cycles of confirmation
-     - failover_switch, top_sys_fault_failover, top_discontinuity, top_failover_onset
+     - failover_switch, top_sys_fault_failover, top_sys_fault_switch, top_discontinuity,
+       top_failover_onset
      - test, top-failover-seeds
-     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 10 and 11 (failover_switch),
+     - 20 cycles (top_discontinuity), 12 (top_sys_fault_failover), 11 for every one of
+       4 integrity mismatches and 3 guard holds (top_sys_fault_switch), 10 and 11 (failover_switch),
        21 cycles worst over 16 random onsets (top-failover-seeds outside CI, seeds 301 to 316:
        5 onsets of 0.5% to 3% and 11 of 300 to 1,000 ppm, 9 with clk_sys fast and 7 slow)
    * - Discontinuity at most 40 ns after 64 disciplined windows

@@ -495,6 +495,7 @@ module tb_top;
   `include "tb_top_fo_tests.svh"
   `include "tb_top_fresh_late_tests.svh"
   `include "tb_top_sys_reset_fo_tests.svh"
+  `include "tb_top_sys_fault_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -533,6 +534,7 @@ module tb_top;
       "manual_switch": test_manual_switch();
       "random": test_random();
       "sys_fault_failover": test_sys_fault_failover();
+      "sys_fault_switch": test_sys_fault_switch();
       "step_failback": test_step_failback();
       "fault_log": test_fault_log();
       "error_out": test_error_out();
@@ -553,6 +555,7 @@ module tb_top;
       "rollback_edges": test_rollback_edges();
       "grace_end": test_grace_end();
       "load_deferred": test_load_deferred();
+      "rollback_missed": test_rollback_missed();
       "commit_ref_reset": test_commit_ref_reset();
       "timeout_rollback": test_timeout_rollback();
       "interp_clamp": test_interp_clamp();

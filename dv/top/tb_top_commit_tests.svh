@@ -713,6 +713,221 @@ task automatic test_load_deferred();
   model.told_causes = UNMODELLED_FAULTS;
 endtask
 
+// Output advances on the primary over the given clk_sys cycles, each against the increment. The
+// first valid output after an invalid interval and the outputs the guard holds are left out.
+task automatic check_advances(input logic [39:0] increment, input int cycles, input string what,
+                              output int checked);
+  logic [95:0] previous_time;
+  logic [2:0] valid_history;
+  bit held_before;
+  int wrong;
+  checked = 0;
+  wrong = 0;
+  valid_history = '0;
+  held_before = 1'b1;
+  @(negedge clk_sys);
+  previous_time = tb_time;
+  repeat (cycles) begin
+    @(negedge clk_sys);
+    valid_history = {valid_history[1:0], tb_valid};
+    if (valid_history == 3'b111 && !tb_status[2] && !held_before && tb_status[3:0] == 4'h0) begin
+      checked++;
+      if (tb_time - previous_time != 96'(increment)) begin
+        wrong++;
+        if (wrong <= 4)
+          check(1'b0, $sformatf("%s: tb_time advanced by %h, PRI_INC %h", what, tb_time - previous_time, increment));
+      end
+    end
+    held_before = tb_status[2];
+    previous_time = tb_time;
+  end
+  check(wrong == 0, $sformatf("%s: %0d of %0d advances off PRI_INC %h", what, wrong, checked, increment));
+endtask
+
+// Active set read back word by word against a set the model held
+task automatic check_active_words(input logic [31:0] expected[CFG_WORDS], input string what);
+  logic [31:0] data;
+  int wrong;
+  wrong = 0;
+  for (int i = 0; i < CFG_WORDS; i++) begin
+    bit mapped;
+    logic [31:0] mask;
+    logic [31:0] value;
+    cfg_word_info(i, mapped, mask, value, EN_FRESH);
+    if (!mapped) continue;
+    rd(A_PRI_INC_LO + ACTIVE_OFFSET + 12'(4 * i), data);
+    if ((data & mask) != (expected[i] & mask)) begin
+      wrong++;
+      check(1'b0, $sformatf("%s: active 0x%03h = %h, expected %h", what, A_PRI_INC_LO + 12'(4 * i), data,
+                            expected[i] & mask));
+    end
+  end
+  check(wrong == 0, $sformatf("%s: %0d active words differ from the LKG set", what, wrong));
+endtask
+
+// RR-3 at the top level. A set too tight for the clocks (the fast check over a single slot, with
+// DET_EXPECT 8 counts high) is rolled back at the boundary after its confirmation, and clk_sys is
+// stopped over that boundary. The set also raises PRI_INC by one LSB, so the output shows which
+// set clk_sys uses. clk_sys must take the rollback at the first tick it observes after the
+// restart, so a read 5 to 7 cycles after the restart, before a second tick can be observed,
+// already finds the LKG set.
+localparam int RBM_ROUNDS = 3;
+
+task automatic test_rollback_missed();
+  wtb_cfg_set set;
+  logic [31:0] data;
+  logic [31:0] lkg_words[CFG_WORDS];
+  logic [39:0] lkg_increment;
+  logic [39:0] bad_increment;
+  bit error;
+  longint done_tick;
+  int deferred_before;
+  int predicted_before[3];
+  reseed_from_plusarg();
+  agent.unlock();
+  wait_slots(2);
+  wait_tick_phase(100);
+
+  // detector and band faults raise irq and roll back, but do not fail the output over
+  begin
+    cfg_write_t writes[$];
+    for (int f = 3; f <= 6; f++) writes.push_back(cw(A_FAULT_CFG + 12'(4 * f), 32'h10B));
+    writes.push_back(cw(A_GRACE, 32'd1));
+    commit(writes, error);
+    check(!error, "setup commit accepted");
+    wait_commit_done(2, done_tick);
+  end
+  wait_slots(2);
+  clear_fault_status();
+  drain_log();
+  log_read.delete();
+  // the stalls confirm faults 0 and 7, which are not sensitive
+  model.told_causes = (64'h1 << 0) | (64'h1 << 7);
+  deferred_before = model.deferred_loads;
+  set = new();
+
+  for (int round = 0; round < RBM_ROUNDS; round++) begin
+    string what;
+    longint boundary;
+    longint rollback;
+    longint restart;
+    int rollbacks_before;
+    int requests_before;
+    int checked;
+    int slow_level;
+    logic [95:0] time_before;
+    realtime stop_time;
+    real lead_ns;
+    real expected_ns;
+    real seen_ns;
+    what = $sformatf("round %0d", round);
+    for (int slot = 0; slot < 10 && model.det.over_within(8); slot++) wait_slots(1);
+    check(!model.det.over_within(8), $sformatf("%s: no over evaluation left in the detector histories", what));
+    check(irq === 1'b0, $sformatf("%s: irq low before the commit", what));
+    lkg_words = model.lkg;
+    lkg_increment = model.pri_inc();
+    check(model.active == model.lkg, $sformatf("%s: model active set is the LKG set", what));
+    for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
+    rollbacks_before = model.rollbacks;
+    requests_before = model.rollback_requests;
+
+    // the too-tight set
+    slow_level = model.det.window_value(16);
+    set.slow_level = (slow_level < 0) ? -slow_level : slow_level;
+    check(set.randomize() with { kind == SET_NOMINAL; }, "set randomized");
+    make_too_tight(set, ROLL_FAST);
+    set.pri_inc = lkg_increment + 40'd1;
+    bad_increment = set.pri_inc;
+    $display("rollback missed: %s, %s", what, set.describe());
+    write_set(set);
+    commit_mid_slot(error);
+    check(!error, $sformatf("%s: commit accepted", what));
+    boundary = model.commit_boundary;
+    wait_commit_done(3, done_tick);
+    check(done_tick >= 0 && done_tick <= boundary + 16, $sformatf("%s: commit of boundary %0d loaded by tick %0d",
+                                                                 what, boundary, done_tick));
+    // the new increment reaches the output 13 cycles after the load
+    wait_sys(16);
+    check_advances(bad_increment, 200, {what, ", new set"}, checked);
+    check(checked >= 150, $sformatf("%s: %0d advances checked with the new set", what, checked));
+
+    // the model places the rollback after the fast check confirms
+    while (!model.rollback_pending && model.tick < boundary + longint'(set.grace) * SLOT_TICKS) wait_ticks(4);
+    check(model.rollback_pending, $sformatf("%s: model requests a rollback in the grace period", what));
+    rollback = model.rollback_tick;
+    $display("rollback missed: %s, load at %0d, requested at %0d, rollback due at %0d", what, boundary,
+             model.rollback_request_tick, rollback);
+    check(rollback > boundary && (rollback - boundary) % SLOT_TICKS == 0 &&
+          rollback <= boundary + longint'(set.grace) * SLOT_TICKS,
+          $sformatf("%s: rollback due %0d ticks after the load", what, rollback - boundary));
+    read_lead_ns(lead_ns);
+
+    // clk_sys stopped 50 to 400 ticks before the rollback tick and restarted 20 to 700 ticks after it
+    restart = rollback + longint'($urandom_range(20, 700));
+    do @(negedge clk_ref); while (model.tick < rollback - longint'($urandom_range(50, 400)));
+    #(real'($urandom_range(0, 19_999)) / 1000.0);
+    @(negedge clk_sys);
+    time_before = tb_time;
+    stop_time = $realtime;
+    mark_disturbed_until(restart + 3 * SLOT_TICKS);
+    u_osc_sys.stop();
+    model.sys_stop_event();
+    do @(negedge clk_ref); while (model.tick < restart);
+    #(real'($urandom_range(0, 19_999)) / 1000.0);
+    u_osc_sys.start();
+    model.sys_start_event();
+    check(model.rollbacks == rollbacks_before + 1, $sformatf("%s: model rolled back in clk_ref", what));
+
+    wait_sys(5);
+    agent.access(A_PRI_INC_LO + ACTIVE_OFFSET, 1'b0, 32'h0, data, error, 4'h0, 3'b001, 1'b1);
+    $display("rollback missed: %s, stopped %.0f ns, active PRI_INC_LO %h 7 cycles after the restart", what,
+             $realtime - stop_time, data);
+    check(!error && data == lkg_increment[31:0], $sformatf("%s: active PRI_INC_LO %h right after the restart, LKG %h",
+                                                           what, data, lkg_increment[31:0]));
+    agent.access(A_STATUS, 1'b0, 32'h0, data, error, 4'h0, 3'b001, 1'b1);
+    check(!data[STATUS_PENDING] && data[3:0] == 4'(CS_ROLLED_BACK),
+          $sformatf("%s: STATUS %h right after the restart", what, data));
+    check_advances(lkg_increment, 400, {what, ", after the restart"}, checked);
+    check(checked >= 300, $sformatf("%s: %0d advances checked after the restart", what, checked));
+
+    // The primary was reloaded from the secondary, so the output continues from its value before
+    // the stall by the time elapsed, less the lead of the primary before it.
+    @(negedge clk_sys);
+    expected_ns = ($realtime - stop_time) - lead_ns;
+    seen_ns = ns_of(tb_time - time_before);
+    $display("rollback missed: %s, output advanced %.3f ns over the stall, %.3f ns expected", what, seen_ns,
+             expected_ns);
+    check(seen_ns - expected_ns <= 2.0 * ns_of(96'(lkg_increment)) &&
+          expected_ns - seen_ns <= 2.0 * ns_of(96'(lkg_increment)),
+          $sformatf("%s: output %.3f ns off the elapsed time", what, seen_ns - expected_ns));
+
+    // sets, status and log against the model
+    rd(A_SYS_FAULT, data);
+    check(data[SF_ROLLBACK], $sformatf("%s: SYS_FAULT %h after the restart", what, data));
+    check_active_words(lkg_words, what);
+    read_set_words(ACTIVE_OFFSET);
+    read_set_words(LKG_OFFSET);
+    check(model.last_rollback_tick == rollback && model.deferred_loads == deferred_before,
+          $sformatf("%s: model took the rollback of %0d without a wait", what, rollback));
+    wait_slots(2);
+    agent.unlock();
+    drain_log();
+    check(count_log(FAULT_ROLLBACK) == model.rollback_requests - requests_before &&
+          model.rollback_requests - requests_before == 1,
+          $sformatf("%s: fault 9 logged %0d times, once expected", what, count_log(FAULT_ROLLBACK)));
+    for (int f = 3; f <= 5; f++)
+      check(count_log(f) == model.det.confirmations[f - 3] - predicted_before[f - 3],
+            $sformatf("%s: fault %0d logged %0d times, model %0d", what, f, count_log(f),
+                      model.det.confirmations[f - 3] - predicted_before[f - 3]));
+    log_read.delete();
+    clear_fault_status();
+  end
+  check(model.ambiguous_rises == 0, "every rise of a reaction pin attributed");
+  check(dut.u_chk.decrease_count == 0, $sformatf("tb_time decreased %0d times", dut.u_chk.decrease_count));
+  check(!tb_status[0], "still on the primary");
+  model.told_causes = UNMODELLED_FAULTS;
+endtask
+
 // A commit pending when clk_ref is reset, for less than the commit timeout. The commit waits
 // through the reset and loads at the first slot boundary after it, where its grace period starts.
 // The reset comes before the commit's boundary in the first round and spans it in the second.

@@ -85,6 +85,8 @@ $(eval $(call top_test,fo_flap,162,3000000))
 $(eval $(call top_test,fo_both,163,2000000))
 $(eval $(call top_test,fo_refreset,164,4000000))
 $(eval $(call top_test,sys_reset_failover,165,1500000))
+$(eval $(call top_test,sys_fault_switch,227,1500000))
+$(eval $(call top_test,rollback_missed,228,1000000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
@@ -157,9 +159,9 @@ top_commit_random_long:
 # if, else and case arm, taken from the same line coverage. The bound checkers under rtl/chk/ are
 # not counted, because they are testbench code and are not part of the design's file list. The
 # tests that force signals inside the design stay out, because a forced net is covered by the
-# force and not by the design's own inputs. top_sys_fault_events is the exception: it forces the
-# clk_sys integrity mismatch for one cycle on the plain build, so it is in the run and reaches
-# fault 10.
+# force and not by the design's own inputs. top_sys_fault_events and top_sys_fault_switch are the
+# exception: they force the clk_sys integrity mismatch for one cycle on the plain build, so they
+# are in the run and reach fault 10.
 #
 # The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
 # event crossing, the register unit, the detector, the lost-clock check and the servo least, so

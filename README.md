@@ -108,6 +108,7 @@ each step, with their versions, are listed in tools/README.rst.
 | At most 1 false fault per 1,000 random commits under traffic, every fault source counted | 0 in 1,000 commits, output exact on the primary over 7.4 million clk_sys cycles | `make top_commit_random_long` |
 | Failover within 32 sys cycles (0.5% fault, 64 disciplined slots) | 20 cycles | `make test-top_discontinuity` |
 | Failover within 32 sys cycles (sys-side fault 11) | 12 cycles | `make test-top_sys_fault_failover` |
+| Failover within 32 sys cycles (clk_sys register integrity fault 10 and monotonic guard fault 12) | 11 cycles for each of 4 mismatches and 3 guard holds | `make test-top_sys_fault_switch` |
 | Discontinuity at most 40 ns (0.5% fault, 64 disciplined slots) | 0.000 ns | `make test-top_discontinuity` |
 | Failover and discontinuity at random onsets (0.5% to 3% or 300 to 1,000 ppm, either sign) | 21 cycles and 0.000 ns worst over 16 seeds | `make top-failover-seeds` |
 | Discontinuity at most 40 ns (failover and failback after a transient) | 0.000 ns and 0.556 ns | `make test-top_transient_recovery` |
