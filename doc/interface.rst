@@ -443,6 +443,12 @@ increments of the source, where:
 The two increments cover the phase of the tick observation and of the
 interpolator at both ends of the interval.
 
+A slew and an offset decay can run at the same time, and a slew in the
+direction of the decay then adds its step to every decay move. While they run
+together the bound widens to the sum of their rates, so an interval in which
+both run in at least one clk_sys cycle is bounded by ``2 * r * t`` plus the two
+increments.
+
 Failover
 ========
 
@@ -1161,16 +1167,17 @@ crossing. PREADY stays low until the answer returns, which normally takes about
 read value of zero:
 
 * when REF_TIMEOUT clk_sys cycles (reset 64) have passed since its access phase
-  began without an answer
+  began without an answer, or after one wait state for a REF_TIMEOUT of 0 or 1
+  (see REF_TIMEOUT in `Field layouts of clk_sys registers`_)
 * at once, without a wait state, while clk_sys sees clk_ref in reset or the
   clk_ref lost flag is set (the flag is sticky until software clears SYS_FAULT
   bit 0)
 * at once when clk_ref enters reset or is declared lost during the wait.
 
-A write that ends with a timeout may or may not have taken effect, and SYS_FAULT
-bit 6 is set. A late answer is recognised by its toggle parity and dropped. The
-next ref-window access first waits, within its own timeout, for that late answer
-before its request is sent.
+A write that ends with a timeout of 2 cycles or more may or may not have taken
+effect. SYS_FAULT bit 6 is set after every timeout. A late answer is recognised
+by its toggle parity and dropped. The next ref-window access first waits, within
+its own timeout, for that late answer before its request is sent.
 
 An answer is never mistaken across a reset of either domain. The request is a
 code of a toggle and a live bit, and clk_ref answers with the code of the
@@ -1622,7 +1629,12 @@ Field layouts of clk_sys registers
    * - OUT_STATUS
      - 5:0 tb_status, 8 tb_valid
    * - REF_TIMEOUT
-     - 15:0 clk_sys cycles
+     - 15:0 clk_sys cycles that a ref-window access waits for its answer. A
+       value of 0 acts as 1. With either value no request is sent to clk_ref,
+       and the access ends with PSLVERR and read data zero in the cycle after
+       its access phase began (exactly one wait state), whether clk_ref runs or
+       not, so a write has no effect. An access that `Wait states`_ ends at once
+       still ends without a wait state.
    * - HEARTBEAT
      - 7:0 one heartbeat event per channel written with 1
 

@@ -159,17 +159,6 @@ These behaviours are known and are not covered by a failing test.
        generation and kind, and are kept for the testbenches. The second select bit of the
        failover controller mirrors the first. No bit of a register pair, compare or integrity
        level is among them.
-   * - Rate bound with a slew during an offset decay
-     - The rate bound of the output against the crystal (Bounds of the output in the
-       specification) allows one slew rate, r, when a slew or an offset decay runs. On the
-       primary both can run at once, and when the slew has the direction of the decay the
-       output advances by PRI_INC plus two slew steps in every cycle, so it gains 2r. With a
-       slew of +20 ns during the decay of a negative offset of about 1.5 us, the time model
-       measured 20,520.767 ns over 20,480.556 ns of crystal time against a bound of 20,506.580
-       ns, while every cycle's advance matched the slew and the decay exactly (a probe of
-       top_cov_decay with ``+slew_ns=20`` in the second simulator). The design does what the
-       rules of the offset and of the slew say, so the bound needs 2r for this case. The test
-       runs its slew against the decay, where the two steps cancel.
    * - Lost clk_sys after a clk_ref stall
      - When clk_ref restarts after a stall, one activity sample can match the previous one by
        chance (one in 16), so fault 0 pulses for one clk_ref cycle. The primary reload is not
@@ -284,6 +273,9 @@ These behaviours are known and are not covered by a failing test.
        length here. The top_fo tests predict them from the fault levels with the failover model
        (see Failover model at the top level). A slew that is running when the output returns to the primary is followed only
        until it ends, without its remaining amount.
+       The rate bound takes 2r for an interval with a cycle in which the offset decays while
+       the model holds a slew pending (up to 96 cycles after its acceptance), so a slew that
+       is accepted just before a decay ends and starts after it still gets the wider bound.
        A clk_ref reset that meets an operation 16 or more cycles after its acceptance may come
        before or after the apply tick, so the model then allows the step, or the first addends
        of the slew, without requiring them, and the register scoreboard does not compare
@@ -386,13 +378,14 @@ These behaviours are known and are not covered by a failing test.
      - The coverage step of this release's CI run (``make ci`` on a clean clone) gave 98.9% of
        the lines (1,452 of 1,468) and 97.9% of the branches (715 of 730) of rtl/, without
        rtl/chk, and 397 of 397 cover bins. Two units are below 90% on their own. In
-       wtb_ref_access (28 of 32 lines) no test writes 0 to REF_TIMEOUT, and the default arm of
-       its state case cannot be reached. In wtb_regfile (3 of 4 branches) no read outside the
-       array can happen, because three instances have a power-of-two depth and the servo clips
-       the read of the 84-deep history to its fill count. The tests that force signals inside
-       the design are not merged, and a known failing test is run but not merged. Branch points
-       are Verilator's own, one per arm of an if or a case, and an arm that ends in a return
-       gets no counter (listed in the verification plan).
+       wtb_ref_access (28 of 32 lines) no test of that run wrote 0 to REF_TIMEOUT, and the
+       default arm of its state case cannot be reached. top_ref_timeout_zero writes 0 now,
+       and the coverage was not measured again. In wtb_regfile (3 of 4 branches) no read
+       outside the array can happen, because three instances have a power-of-two depth and the
+       servo clips the read of the 84-deep history to its fill count. The tests that force
+       signals inside the design are not merged, and a known failing test is run but not
+       merged. Branch points are Verilator's own, one per arm of an if or a case, and an arm
+       that ends in a return gets no counter (listed in the verification plan).
    * - failover_rephase on an instrumented build
      - The failover unit tests share one Verilator build. With that build carrying line and user
        coverage (``make COVERAGE=1``, when a failover test is in the coverage list), failover_rephase
@@ -478,11 +471,6 @@ These behaviours are known and are not covered by a failing test.
        restore across a load shift and a clk_ref reset in holdover are not run at the top level. With
        jitter on both clocks the trim wanders by about 20 ppm around the offset (from 40 to 72 ppm at
        a 50 ppm offset), for which the specification gives no figure.
-   * - REF_TIMEOUT of zero
-     - A ref-window access with REF_TIMEOUT at 0 ends with PSLVERR after one wait state, the
-       same as with 1, although no cycle has to pass for it. The access phase is decoded from
-       registers, so the earliest end that the design can give is the cycle after it began.
-       No test writes 0 to REF_TIMEOUT.
    * - Clear of the lost flag during a stall
      - A write of 1 to SYS_FAULT bit 0 while clk_ref is still declared lost clears that bit,
        but the lost clk_ref check keeps its flag, because the stall wins over the clear. STATUS

@@ -1438,7 +1438,8 @@ package wtb_model_pkg;
             end
           end
           REG_REF: begin
-            if (ref_in_reset || ref_lost) expect_out.error = 1'b1;
+            if (ref_timeout <= 32'd1) ref_short_timeout(expect_out, ref_unknown);
+            else if (ref_in_reset || ref_lost) expect_out.error = 1'b1;
             else if (ref_unknown || ref_timeout < 32'd48) begin
               expect_out.error_known = 1'b0;
               sys_fault_known[SF_REF_TIMEOUT] = 1'b0;
@@ -1727,8 +1728,22 @@ package wtb_model_pkg;
       endcase
     endfunction
 
+    // A REF_TIMEOUT of 0 or 1 ends a ref-window access with PSLVERR after one wait state, and no
+    // request reaches clk_ref. A clk_ref reset or the lost flag ends it at once without bit 6.
+    function void ref_short_timeout(ref apb_expect_t expect_out, input bit ref_unknown);
+      expect_out.error = 1'b1;
+      if (ref_unknown || (ref_stopped && !ref_lost)) sys_fault_known[SF_REF_TIMEOUT] = 1'b0;
+      else if (!ref_in_reset && !ref_lost) sys_fault[SF_REF_TIMEOUT] = 1'b1;
+    endfunction
+
     function void read_ref(logic [11:0] offset, ref apb_expect_t expect_out, input bit ref_unknown);
       expect_out.care = 32'h0;
+      if (ref_timeout <= 32'd1) begin
+        ref_short_timeout(expect_out, ref_unknown);
+        expect_out.data = 32'h0;
+        expect_out.care = 32'hFFFF_FFFF;
+        return;
+      end
       if (ref_timeout < 32'd48) ref_unknown = 1'b1;
       if (ref_stopped && !ref_lost) ref_unknown = 1'b1;
       if (ref_in_reset || ref_lost) begin

@@ -81,6 +81,7 @@ package wtb_model_time_pkg;
     real         crystal_ns;
     real         increment_sum_ns;
     bit          slewing;
+    bit          slew_in_decay;
     bit          on_secondary;
   } interval_t;
 
@@ -662,6 +663,7 @@ package wtb_model_time_pkg;
     interval_t interval;
     real       slot_ns;
     int        rate_checks;
+    int        slew_in_decay_checks;
     real       max_rate_error_ns;
 
     bit        trace;
@@ -702,6 +704,7 @@ package wtb_model_time_pkg;
       max_offset_ns = 0.0;
       last_offset_ns = 0.0;
       rate_checks = 0;
+      slew_in_decay_checks = 0;
       max_rate_error_ns = 0.0;
       lockouts_timed = 0;
       moves_timed = 0;
@@ -1092,6 +1095,8 @@ package wtb_model_time_pkg;
 
     function void take_events(bit new_increment, bit with_step, int slew_choice, logic [95:0] decay_move,
                               bit decaying_now);
+      bit slew_added;
+      slew_added = 1'b0;
       if (new_increment) begin
         increment = increment_next;
         increment_deadline = -1;
@@ -1119,6 +1124,7 @@ package wtb_model_time_pkg;
           end
         endcase
         if (taken) begin
+          slew_added = 1'b1;
           magnitude = slew_negative ? -addend : addend;
           slew_remaining = slew_remaining - magnitude;
           if (slew_state == SLEW_STOPPING) slew_stop_seen = 1'b1;
@@ -1137,6 +1143,7 @@ package wtb_model_time_pkg;
         decay_sign = decay_move[95] ? -1 : 1;
         decay_sum = decay_sum + decay_move;
         interval.slewing = 1'b1;
+        if (slew_added) interval.slew_in_decay = 1'b1;
       end
       if (!decaying_now && decay_sign != 0) begin
         last_offset_ns = time_to_ns(decay_sum[95] ? -decay_sum : decay_sum);
@@ -1283,6 +1290,7 @@ package wtb_model_time_pkg;
       end
       interval.increment_sum_ns += time_to_ns(increment);
       if (status[DECAYING] || slew_state != SLEW_NONE) interval.slewing = 1'b1;
+      if (status[DECAYING] && slew_state != SLEW_NONE) interval.slew_in_decay = 1'b1;
       if (crystal_ns - interval.crystal_ns >= slot_ns) begin
         judge_interval(time_value, crystal_ns);
         start_interval(time_value, status, crystal_ns);
@@ -1296,9 +1304,12 @@ package wtb_model_time_pkg;
       interval.increment_sum_ns = 0.0;
       interval.on_secondary = status[ON_SECONDARY];
       interval.slewing = status[DECAYING] || slew_state != SLEW_NONE;
+      interval.slew_in_decay = status[DECAYING] && slew_state != SLEW_NONE;
     endfunction
 
-    // Advance against t * (1 + f), within r * t plus two increments of the source
+    // Advance against t * (1 + f), within r * t plus two increments of the source. A slew in the
+    // direction of an offset decay adds its step to every decay move, so an interval in which the
+    // two overlap gets 2r.
     function void judge_interval(logic [95:0] time_value, real crystal_ns);
       real t;
       real advance_ns;
@@ -1310,6 +1321,10 @@ package wtb_model_time_pkg;
       t = crystal_ns - interval.crystal_ns;
       advance_ns = time_to_ns(time_value - interval.time_value);
       rate = interval.slewing ? real'(model.active[cfg_index(A_SLEW_RATE)][10:0]) / 1048576.0 : 0.0;
+      if (interval.slew_in_decay) begin
+        rate = 2.0 * rate;
+        slew_in_decay_checks++;
+      end
       if (interval.on_secondary) begin
         real sec_inc_ns;
         real clamp_ns;
@@ -1333,9 +1348,9 @@ package wtb_model_time_pkg;
       error_ns = (advance_ns < low_ns) ? low_ns - advance_ns : (advance_ns > high_ns ? advance_ns - high_ns : 0.0);
       if (error_ns > max_rate_error_ns) max_rate_error_ns = error_ns;
       if (trace)
-        $display("time model: %0t interval on the %s, %.3f ns over %.3f ns, bound %.3f to %.3f, slewing %0d",
+        $display("time model: %0t interval on the %s, %.3f ns over %.3f ns, bound %.3f to %.3f, slewing %0d, slew in decay %0d",
                  $realtime, interval.on_secondary ? "secondary" : "primary", advance_ns, t, low_ns, high_ns,
-                 interval.slewing);
+                 interval.slewing, interval.slew_in_decay);
       if (error_ns > 0.0)
         fail($sformatf("output advanced %.3f ns over %.3f ns of crystal time on the %s, bound %.3f to %.3f ns",
                        advance_ns, t, interval.on_secondary ? "secondary" : "primary", low_ns, high_ns));
@@ -1394,8 +1409,9 @@ package wtb_model_time_pkg;
     endfunction
 
     function void report();
-      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals, %0d lockouts timed, %0d freezes",
-               exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks, lockouts_timed, freezes);
+      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals (%0d with a slew in a decay), %0d lockouts timed, %0d freezes",
+               exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks,
+               slew_in_decay_checks, lockouts_timed, freezes);
       $display("time model: %0d cycles on the secondary exact (%0d clamped, %0d decaying), %0d loads at a held clamp, %0d holdover corrections, %0d anchors, %0d mismatches",
                interp.exact_cycles, interp.clamped_cycles, interp.decay_cycles, interp.clamp_loads, interp.corrections,
                interp.anchors, interp.mismatches);

@@ -1163,6 +1163,7 @@ task automatic run_optv_test(input string name, output bit known);
     "cov_decay": test_cov_decay();
     "cov_checks": test_cov_checks();
     "ref_timeout": test_ref_timeout();
+    "ref_timeout_zero": test_ref_timeout_zero();
     "lost_flag_clear": test_lost_flag_clear();
 `ifdef OPTV_FORCES
     "selftest_stuck_det": selftest_force(ST_FORCE_FAST_OVER);

@@ -1584,6 +1584,132 @@ task automatic test_ref_timeout();
   end
 endtask
 
+// One ref-window access, with PREADY, PSLVERR and PRDATA taken in every cycle of its access
+// phase: PREADY low for exactly the given number of wait states, then PSLVERR and zero data
+task automatic ref_error_access(input logic [11:0] address, input bit write, input logic [31:0] wdata,
+                                input bit no_gap, input int waits, input string what);
+  apb_txn t;
+  bit ready[$];
+  bit slave_error[$];
+  logic [31:0] read_data[$];
+  bit watching;
+  int last;
+  string kind;
+  kind = write ? "write" : "read";
+  t = new();
+  t.address = address;
+  t.write = write;
+  t.wdata = wdata;
+  t.strobe = write ? 4'hF : 4'h0;
+  t.prot = 3'b001;
+  watching = 1'b1;
+  fork
+    begin
+      agent.driver.run(t, no_gap);
+      watching = 1'b0;
+    end
+    while (watching) begin
+      @(negedge clk_sys);
+      #0.1;
+      if (apb.psel && apb.penable) begin
+        ready.push_back(apb.pready);
+        slave_error.push_back(apb.pslverr);
+        read_data.push_back(apb.prdata);
+      end
+    end
+  join
+  agent.board.check(t);
+  agent.transfers++;
+  last = ready.size() - 1;
+  $display("ref timeout zero: %s, %s of 0x%03h, %0d access cycles, PREADY %p, PSLVERR %p", what, kind, address,
+           ready.size(), ready, slave_error);
+  check(ready.size() == waits + 1 && t.waits == waits,
+        $sformatf("%s, %s: %0d access cycles, %0d wait states, %0d expected", what, kind, ready.size(), t.waits,
+                  waits));
+  for (int c = 0; c < last; c++)
+    check(!ready[c] && !slave_error[c], $sformatf("%s, %s: PREADY %0d PSLVERR %0d in wait state %0d", what, kind,
+                                                  ready[c], slave_error[c], c));
+  if (last >= 0)
+    check(ready[last] && slave_error[last] && (write || read_data[last] == 32'h0),
+          $sformatf("%s, %s: last access cycle PREADY %0d PSLVERR %0d PRDATA %h", what, kind, ready[last],
+                    slave_error[last], read_data[last]));
+endtask
+
+// A REF_TIMEOUT of 0 acts as 1. Every ref-window access ends with PSLVERR and zero data after one
+// wait state, with clk_ref running and with clk_ref stopped until it is declared lost, and the
+// writes leave REF_SCRATCH alone. Once the lost flag is set an access ends without a wait state.
+task automatic test_ref_timeout_zero();
+  logic [31:0] data;
+  logic [31:0] kept;
+  logic [11:0] addresses[4];
+  int timeouts[2];
+  bit error;
+  addresses = '{A_REF_SCRATCH, A_SERVO_TRIM, A_LOG_STATUS, 12'hAFC};
+  timeouts = '{0, 1};
+  agent.unlock();
+  wait_slots(1);
+  kept = $urandom();
+  wr(A_REF_SCRATCH, kept);
+
+  // clk_ref running
+  foreach (timeouts[i]) begin
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_TIMEOUT);
+    agent.access(A_REF_TIMEOUT, 1'b1, 32'(timeouts[i]), data, error);
+    for (int n = 0; n < 24; n++) begin
+      bit write;
+      write = (n % 3 == 1);
+      // the first access follows the REF_TIMEOUT write without an idle cycle
+      ref_error_access(write ? A_REF_SCRATCH : addresses[n % 4], write, ~kept ^ 32'(n), n == 0, 1,
+                       $sformatf("REF_TIMEOUT %0d, clk_ref running, access %0d", timeouts[i], n));
+      wait_sys($urandom_range(0, 7));
+    end
+    rd(A_SYS_FAULT, data);
+    check(data[SF_REF_TIMEOUT], $sformatf("SYS_FAULT %h after the accesses with REF_TIMEOUT %0d", data,
+                                          timeouts[i]));
+    wr(A_REF_TIMEOUT, 32'd64);
+    rd(A_REF_SCRATCH, data);
+    check(data == kept, $sformatf("REF_SCRATCH %h after the writes with REF_TIMEOUT %0d, %h expected", data,
+                                  timeouts[i], kept));
+  end
+
+  // clk_ref stopped just after an edge, so that two accesses end long before LOST_REF
+  wr(A_REF_TIMEOUT, 32'd0);
+  for (int round = 0; round < 3; round++) begin
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_TIMEOUT);
+    @(posedge clk_ref);
+    #0.5;
+    u_osc_ref.stop();
+    model.ref_stop_event();
+    model.ref_state_unknown($realtime + 200.0);
+    wait_sys(round);
+    ref_error_access(A_REF_SCRATCH, 1'b0, 32'h0, 1'b1, 1, $sformatf("clk_ref stopped, round %0d", round));
+    ref_error_access(A_REF_SCRATCH, 1'b1, ~kept, 1'b1, 1, $sformatf("clk_ref stopped, round %0d", round));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_REF_TIMEOUT], $sformatf("SYS_FAULT %h after the accesses with clk_ref stopped", data));
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_TIMEOUT);
+
+    wait_sys(60);
+    model.ref_declared_event();
+    ref_error_access(A_REF_SCRATCH, 1'b0, 32'h0, 1'b0, 0, $sformatf("clk_ref lost, round %0d", round));
+    ref_error_access(A_REF_SCRATCH, 1'b1, ~kept, 1'b0, 0, $sformatf("clk_ref lost, round %0d", round));
+    rd(A_SYS_FAULT, data);
+    check(!data[SF_REF_TIMEOUT] && data[SF_REF_LOST],
+          $sformatf("SYS_FAULT %h after the accesses with clk_ref lost", data));
+
+    u_osc_ref.start();
+    model.ref_start_event();
+    slot_disturbed = 1'b1;
+    model.ref_state_unknown($realtime + 500.0);
+    wait_ticks(40);
+    wr(A_SYS_FAULT, 32'h1 << SF_REF_LOST);
+  end
+
+  wr(A_REF_TIMEOUT, 32'd64);
+  agent.access(A_REF_SCRATCH, 1'b0, 32'h0, data, error);
+  check(!error && data == kept,
+        $sformatf("REF_SCRATCH read with REF_TIMEOUT 64 at the end: PSLVERR %0d, %h, %h expected", error, data, kept));
+endtask
+
 // STATUS bit 7 and SYS_FAULT bit 0 show one sticky clk_ref lost flag, so a read right after the
 // write of 1 to SYS_FAULT bit 0 finds it clear in both
 task automatic test_lost_flag_clear();

@@ -361,14 +361,14 @@ task automatic decay_after_lag();
                                                                  tb_status));
 endtask
 
-// A slew that ends inside the decay, placed cycle by cycle by the time model. The decay of a
-// negative offset adds the slew step in every cycle, so a slew of the same sign would double the
-// rate error that the time model bounds by one slew rate. The slew is therefore negative unless
-// +slew_ns gives another amount.
+// A slew that ends inside the decay, placed cycle by cycle by the time model. The decay of this
+// negative offset adds the slew step in every cycle, so the default slew of -20 ns cancels it,
+// and +slew_ns=20 (top_decay_slew) adds a second step, for which the rate bound allows 2r.
 task automatic decay_slew();
   int slews_before;
   longint amount;
   if (!$value$plusargs("slew_ns=%d", amount)) amount = DECAY_SLEW_NS;
+  $display("decay slew: %0d ns", amount);
   slews_before = tsb.slews_done;
   agent.unlock();
   wr(A_OP_AMOUNT_LO, amount[31:0]);
@@ -484,4 +484,5 @@ task automatic test_cov_decay();
   wait_slots(1);
   xc_ignored_after_ref_reset();
   wait_slots(1);
+  check(tsb.slew_in_decay_checks > 0, "a rate interval with the slew inside the decay was judged");
 endtask

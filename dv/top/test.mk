@@ -110,8 +110,11 @@ $(eval $(call top_test,cov_bus,217,3000000))
 $(eval $(call top_test,cov_op_resets,220,2000000))
 $(eval $(call top_test,cov_states,218,2000000))
 $(eval $(call top_test,cov_decay,225,600000))
+$(eval $(call top_test,decay_slew,225,600000,,cov_decay))
+top_decay_slew_ARGS += +slew_ns=20
 $(eval $(call top_test,cov_checks,224,1000000))
 $(eval $(call top_test,ref_timeout,225,400000))
+$(eval $(call top_test,ref_timeout_zero,227,400000))
 $(eval $(call top_test,lost_flag_clear,226,400000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
