@@ -868,13 +868,13 @@ build except top_minimal.
    * - top_cov_decay
      - In the offset decay left by a lagging secondary, a slew of -20 ns, against the decay, that ends in the decay, a clk_ref stall with tb_valid high, and a clk_sys stall that shows the missing pair in XC_STATUS and whose reload clears the offset, then XC_STATUS showing pairs ignored after a clk_ref reset. At least one rate interval with the slew inside the decay must be judged
    * - top_decay_slew
-     - The scenario of top_cov_decay on the same seed with a slew of +20 ns, in the direction of the decay, so that the output gains PRI_INC plus two slew steps in the cycles where both run: every advance exact, and every rate interval within the bound, with 2r where the slew ran inside the decay. Run by hand on a copy of the testbench that kept the bound at r, it failed with 20,520.767 ns over 20,480.556 ns of crystal time against at most 20,506.580 ns
+     - The scenario of top_cov_decay on the same seed with a slew of +20 ns, in the direction of the decay, so that the output gains PRI_INC plus two slew steps in the cycles where both run: every advance exact, and every rate interval within the bound, with 2r where the slew ran inside the decay. Run by hand on a copy of the testbench that kept the bound at r, it failed with 20,520.767 ns over 20,480.556 ns of crystal time against at most 20,506.580 ns. It also passes in the second simulator (``make build/results/top_decay_slew.alt``)
    * - top_cov_checks
      - With both gains zero, a fast window of 2^14 ticks and the phase check at N = 2 of M = 3 (ON 5, OFF 3, leak 8 counts): clk_sys 2,200 ppm fast for one slot gives one over evaluation and no fault, for two slots the fault and fault 5 logged once, every evaluation's DET_STATUS, DET_PHASE_VAL and DET_FAST_VAL against the detector model, and the fast value still holding all three slots ten slots later. SERVO_TRIM at -85,000,000 meanwhile lets the secondary fall about 465 ns behind the primary, and a clk_sys stall of 150 ns then reloads the primary below the output: one monotonic guard hold, the output unchanged while guard_hold is set and less than PRI_INC above the held value after it, fault 12 (irq alone) confirmed and logged once, the output still on the primary
    * - top_ref_timeout
      - Reads of REF_SCRATCH with REF_TIMEOUT 1, 2, 4 and 8 and no answer in time: PSLVERR, zero data and exactly REF_TIMEOUT wait states, SYS_FAULT bit 6
    * - top_ref_timeout_zero
-     - REF_TIMEOUT 0 and then 1 with clk_ref running: 24 ref-window accesses each (reads of REF_SCRATCH, SERVO_TRIM, LOG_STATUS and an unmapped offset, writes of REF_SCRATCH), the first right after the REF_TIMEOUT write. PREADY, PSLVERR and PRDATA are taken in every access cycle, and each access must have exactly one wait state with PREADY and PSLVERR low, then PSLVERR and zero data. SYS_FAULT bit 6 is set and REF_SCRATCH keeps its value. Then REF_TIMEOUT 0 in three rounds with clk_ref stopped just after an edge: a read and a write with exactly one wait state before clk_ref is declared lost, and with none once the lost flag is set, which leaves bit 6 clear
+     - REF_TIMEOUT 0 and then 1 with clk_ref running: 24 ref-window accesses each (reads of REF_SCRATCH, SERVO_TRIM, LOG_STATUS and an unmapped offset, writes of REF_SCRATCH), the first right after the REF_TIMEOUT write. PREADY, PSLVERR and PRDATA are taken in every access cycle, and each access must have exactly one wait state with PREADY and PSLVERR low, then PSLVERR and zero data. SYS_FAULT bit 6 is set and REF_SCRATCH keeps its value. Then REF_TIMEOUT 0 in three rounds with clk_ref stopped just after an edge: a read and a write with exactly one wait state before clk_ref is declared lost, and with none once the lost flag is set, which leaves bit 6 clear. It also passes in the second simulator (``make build/results/top_ref_timeout_zero.alt``). Run by hand on a copy of the testbench that wrote 2 where the test writes 0, it failed 30 checks, with two wait states and REF_SCRATCH taking the writes
    * - top_lost_flag_clear
      - clk_ref stopped until declared lost and run again, then a write of 1 to SYS_FAULT bit 0 with a read of STATUS, and in a second round of SYS_FAULT, right after it without an idle cycle: the clk_ref lost flag clear in both
 
