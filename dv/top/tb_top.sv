@@ -495,6 +495,7 @@ module tb_top;
   `include "tb_top_fo_tests.svh"
   `include "tb_top_fresh_late_tests.svh"
   `include "tb_top_sys_reset_fo_tests.svh"
+  `include "tb_top_decay_window_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -563,6 +564,9 @@ module tb_top;
       "fo_both": test_fo_both();
       "fo_refreset": test_fo_refreset();
       "sys_reset_failover": test_sys_reset_failover();
+      "ref_reset_decay": test_ref_reset_decay();
+      "manual_switch_disciplined": test_manual_switch_disciplined();
+      "ref_window_stall": test_ref_window_stall();
       default: begin
         bit known;
         run_optv_test(test_name, known);

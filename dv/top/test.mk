@@ -20,7 +20,8 @@ VOPT_RUN_TESTS += top_reg_access top_minimal
 LONG_TESTS += top_holdover top_minimal_holdover top_nominal_change top_holdover_model_slow \
 	top_rollback top_minimal_rollback top_holdover_model_fast top_servo_model top_fo_refreset \
 	top_timeout_rollback top_discontinuity top_servo_phase top_failover_onset detector_targets \
-	top_minimal_discontinuity top_flapping_primary regs_grace top_fo_predict top_manual_switch
+	top_minimal_discontinuity top_flapping_primary regs_grace top_fo_predict \
+	top_manual_switch_disciplined top_ref_reset_decay top_manual_switch
 
 # name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name,
 # name prefix (top unless given)
@@ -85,6 +86,9 @@ $(eval $(call top_test,fo_flap,162,3000000))
 $(eval $(call top_test,fo_both,163,2000000))
 $(eval $(call top_test,fo_refreset,164,4000000))
 $(eval $(call top_test,sys_reset_failover,165,1500000))
+$(eval $(call top_test,ref_reset_decay,166,800000))
+$(eval $(call top_test,manual_switch_disciplined,167,1000000))
+$(eval $(call top_test,ref_window_stall,168,200000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
