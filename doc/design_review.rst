@@ -97,8 +97,8 @@ Every datapath width holds its largest value, and every array stores fewer than
        disciplined slots, one seed in CI and 16 by ``make top-failover-seeds``
        outside CI), top_transient_recovery, failover_switch (unit, primary
        300 ns ahead and behind). The top-level checker judges the manual
-       switches of top_manual_switch against 40 ns too, but not after 64
-       disciplined slots
+       switches of top_manual_switch against 40 ns too, and those of
+       top_manual_switch_disciplined after 64 disciplined slots at +50 ppm
    * - DR-6
      - clk_ref stalls for 1 us without a reset. The slot that spans the stall
        counts 360 extra clk_sys cycles, the fast and phase checks confirm a
@@ -175,8 +175,9 @@ Every datapath width holds its largest value, and every array stores fewer than
      - High
      - The secondary is seeded from the selected source time (output minus
        offset), and the interpolator holds until the seeded value arrives.
-     - failover_refreset (unit). Top level not yet covered: top_ref_reset
-       resets clk_ref during a failover but not during a decay
+     - failover_refreset (unit), top_ref_reset_decay (three clk_ref resets
+       in the decay on the secondary after a manual switch with the primary
+       400 ns ahead, and one on the primary after the failback)
    * - SR-6
      - A load changes the nominal secondary increment and the servo absorbs the
        change in its integrator. A later holdover restores a trim from before the

@@ -32,6 +32,19 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
+   * - top_ref_window_stall
+     - A design fault. When clk_sys stops with a ref-window access waiting, and clk_ref is reset
+       and released before clk_sys runs again, clk_sys never sees the reset and never withdraws
+       the request, so clk_ref serves it again after its reset. For example, REF_SCRATCH holds
+       0x5A00_0000 and a read of it starts. clk_sys stops in the first cycle of the access
+       phase, clk_ref is reset 97 ns later for 177 ns, and clk_sys restarts 87 ns after the
+       release. The specification (Register interface, Wait states) expects PSLVERR with zero
+       data or the answer clk_ref gave before the reset. The read ends OKAY after 33 wait states
+       with 0x0000_0000, the value after the reset. A write of 0xC300_0001 treated the same way
+       one cycle into its access phase ends OKAY, and REF_SCRATCH then reads 0xC300_0001, so the
+       write took effect after the reset. All 12 accesses of the test whose clk_sys restarts after
+       the release fail this way. The 4 whose clk_sys restarts inside the reset end with PSLVERR
+       and zero data as specified.
 
 Checks not run
 ==============
@@ -259,8 +272,13 @@ These behaviours are known and are not covered by a failing test.
        to the reset.
    * - Ref-window crossing with a stalled clk_sys
      - The ref-window request crossing, like the fault event crossing before its fix, takes the
-       zero code as the answer of clk_ref from its reset. No proof covers it, so whether a
-       clk_sys that stalls across a clk_ref reset can take a stale answer there is not known.
+       zero code as the answer of clk_ref from its reset. No proof covers it. top_ref_window_stall
+       runs 16 accesses over a clk_sys stall that spans a clk_ref reset, and none of them took a
+       stale answer: every OKAY read returned the register's value from before the reset or its
+       reset value. The accesses whose clk_sys restarts after the release are served again after
+       the reset, which is a known failing test (see Known failing tests). A write served both
+       before and after the reset cannot be told at the ports from one served only after it,
+       because the clk_ref reset clears every writable window register.
    * - Sys-side fault events
      - A clk_sys event of fault 10 while the clk_ref integrity level is high is not confirmed,
        because the two share one input. An event in flight when clk_ref resets is sent again

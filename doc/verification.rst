@@ -735,6 +735,8 @@ build except top_minimal.
      - Every validation code and the order of the rules, shadow freeze and CS_BUSY, old active set before and new after the slot boundary, grace and LKG update, commit timeout with clk_ref stopped, placed by the model
    * - top_ref_window
      - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset, and a read with a clk_ref reset at 15 points from 4 cycles before its access phase to 3 cycles into it, in half cycles, each ending with PSLVERR and zero data
+   * - top_ref_window_stall
+     - 16 accesses to REF_SCRATCH, reads and writes in turn, each with clk_sys stopped 0 to 20 cycles into the access phase, a clk_ref reset of 80 to 300 ns that starts 20 to 200 ns into the stall, and clk_sys restarted 10 to 300 ns after the release or, in four cases, inside the reset. Each access must end within REF_TIMEOUT wait states, with PSLVERR and zero data or, for a read, OKAY with the value from before the reset, with a timeout only on PSLVERR. REF_SCRATCH must be back at its reset value after the reset unless a timed-out write may have landed. The test is a known failing test (see the known issues)
    * - top_step_slew
      - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew, PRI_INC 100 ppm up and back by commits with a slew under the new increment, each change placed by the time model
    * - top_time_bound
@@ -753,6 +755,8 @@ build except top_minimal.
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
      - DR-7: clk_ref reset during reads, REF_SCRATCH reset, still on the primary, and after a 0.5% failover no failback onto the bad primary for 10 slots
+   * - top_ref_reset_decay
+     - SR-5: with the detector thresholds raised, clk_sys runs 3% fast for 13.3 us so that the primary leads by 400 ns, and a manual switch to the secondary follows. In the decay on the secondary clk_ref is reset for 400 ns at slot positions 300, 700 and 20, then the output fails back in the decay and one more reset comes on the primary. The output phase against the crystal is averaged over 36 cycles before and after each reset, and the source's loss over a reset on the secondary is counted in clk_ref edges, from the clamp it froze at to the snapshot of tick 16 that seeds it. The phase after the decay is the source phase, which gives the offset of every sample. The offset must be 400 ns within 40 ns at the switch, stay between zero and that value, never rise by more than one tick and two increments, and never fall by more than the decay allows, across each reset too. Every valid cycle advances within 40 ns of PRI_INC except the first interpolator load after each reseed, which jumps over the ticks from the seeding snapshot and is held to 15 ticks. No guard hold and no fault 12
    * - top_clamp_decay
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_interp_clamp
@@ -789,6 +793,8 @@ build except top_minimal.
      - DR-3: clk_sys 0.8% fast for 3 slots and then nominal, four times, faults 3 to 5 logged exactly as often as the detector model confirms them
    * - top_manual_switch
      - DR-8: manual switch to the secondary at once, switch back deferred through re-phase and lockout, cancelled by a later request, deferred during an active fault
+   * - top_manual_switch_disciplined
+     - DR-5: clk_sys +50 ppm from power-on and 64 disciplined slots, with the servo driving a positive trim, then a manual switch to the secondary and a switch back that waits for the re-phase and a lockout of two slots. The discontinuity of each switch is within 40 ns, as the checker requires at every switch
    * - top_sys_fault_failover
      - DR-4: fault 11 with the failover reaction set by a commit, cycles from the PSLVERR edge to on_secondary, failback without software, fault 11 logged once
    * - top_sys_fault_events
