@@ -34,19 +34,25 @@ module wtb_ref_access
 );
 
   // The request is a code of a toggle and a live bit, and the ref side answers by copying the code
-  // it served. Both sides reset their code to zero, which a live request never is, so a reset of
-  // either side cannot pass for an answer. An issue either raises the live bit or flips the
-  // toggle, never both. While the ref side is in reset the request is withdrawn to zero, which
-  // matches its reset answer, so the first access after that reset is sent at once. A reset
-  // changes both bits of a code at once, so an answer counts only when sampled twice. The
-  // answer synchronizer restarts from a code that no request has, so after a sys reset the first
-  // access waits until the ref side has taken the zero request.
+  // it took. clk_ref serves a code only when it follows a live one, so it serves toggle flips.
+  // A sys reset drops the code to zero, and once clk_ref has answered the zero we raise the live
+  // bit without an access. The zero answer can be older than our reset, with an abandoned
+  // request still crossing behind it, and only a code that clk_ref never serves is safe to send
+  // on such an answer. The answer synchronizer restarts from a code that no request has, so
+  // every access waits for that raise to be answered.
+  // A request is not withdrawn when clk_ref resets. clk_ref keeps taking codes through its
+  // reset and answers every live code it takes there with an error, without serving it, because
+  // such a code can be older than the reset and we may have been stopped over the whole reset.
+  // Outside a sys reset the code changes only after the previous one has been answered, so an
+  // old answer never matches a newer code. A reset changes both bits of a code at once, so an
+  // answer counts only when sampled twice.
   // An answer that arrives after a timeout leaves ack != req, so the next access first waits in
   // STALE until the old answer has come in and is dropped, and only then issues again. The
   // request fields change only with an issue and are taken from the APB inputs, which the
-  // requester holds for the whole access. The answer is held for the completing cycle only,
-  // because the APB front also shows rdata for window accesses that end at once and never reach
-  // clk_ref.
+  // requester holds for the whole access. Their reset to zero is kept on purpose, because offset
+  // zero lies outside the window, so a request still crossing at a sys reset can only be served
+  // as an error without effect. The answer is held for the completing cycle only, because the
+  // APB front also shows rdata for window accesses that end at once and never reach clk_ref.
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_STALE,
@@ -73,6 +79,8 @@ module wtb_ref_access
   logic      [         31:0] wdata_q;
   logic      [          3:0] strb_q;
   logic                      answered;
+  logic                      ready;
+  logic                      arm;
   logic                      expired;
   logic                      ref_down;
   logic                      issue;
@@ -94,6 +102,8 @@ module wtb_ref_access
   );
 
   assign answered = ack_stable && ack_code_sync == req_q;
+  assign ready    = answered && req_q.live;
+  assign arm      = answered && !req_q.live;
 
   // count_q holds the cycles since the access phase began, and the access ends in the cycle
   // after the count reaches REF_TIMEOUT - 1. The limit is taken a cycle ahead with that one
@@ -111,7 +121,7 @@ module wtb_ref_access
 
   assign expired = count_q >= last_count_q;
   assign ref_down = lost_ref || ref_in_reset;
-  assign issue = (start || state_q == ST_STALE) && answered && !expired && !ref_down;
+  assign issue = (start || state_q == ST_STALE) && ready && !expired && !ref_down;
 
   // Access sequencing
   always_ff @(posedge clk) begin
@@ -131,7 +141,7 @@ module wtb_ref_access
               rdata_q <= '0;
               state_q <= ST_DONE;
             end else begin
-              state_q <= answered ? ST_WAIT : ST_STALE;
+              state_q <= ready ? ST_WAIT : ST_STALE;
             end
           end
         end
@@ -142,12 +152,12 @@ module wtb_ref_access
             rdata_q <= '0;
             state_q <= ST_DONE;
           end else if (state_q == ST_STALE) begin
-            if (answered) begin
+            if (ready) begin
               state_q <= ST_WAIT;
             end
           end else if (answered) begin
             err_q   <= ack_err;
-            rdata_q <= ack_rdata;
+            rdata_q <= ack_err ? '0 : ack_rdata;
             state_q <= ST_DONE;
           end
         end
@@ -171,13 +181,10 @@ module wtb_ref_access
       write_q <= 1'b0;
       wdata_q <= '0;
       strb_q  <= '0;
-    end else if (ref_in_reset) begin
-      req_q <= '0;
-    end else if (issue) begin
-      if (req_q.live) begin
-        req_q.toggle <= !req_q.toggle;
-      end
+    end else if (arm) begin
       req_q.live <= 1'b1;
+    end else if (issue) begin
+      req_q.toggle <= !req_q.toggle;
       addr_q <= addr;
       write_q <= write;
       wdata_q <= wdata;

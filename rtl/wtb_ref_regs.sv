@@ -26,10 +26,17 @@ module wtb_ref_regs
   localparam int unsigned LOG_NEXT_SEQ_LSB = 16;
 
   // The request code (toggle and live bit) is followed once it has been sampled twice, because a
-  // sys reset changes both bits at once. A live code that differs from the last one is served,
-  // and a code with its live bit low is only taken. The acknowledge is the code last taken, so
-  // after our own reset it is zero, which never matches a live request. The answer data are not
-  // reset, so an answer seen in clk_sys always carries the data of its own request.
+  // sys reset changes both bits at once. A live code that follows a live one is served, other
+  // codes are only taken, and the acknowledge is the code last taken. clk_sys raises the live
+  // bit without an access after its own reset, so a live code that follows one with the live bit
+  // low is answered with an error and not served.
+  // We keep taking codes through our own reset, so the acknowledge is never reset, and every
+  // live code taken in reset is answered with an error too. A request of before the reset has
+  // been sampled twice within the 5 edges that the shortest reset lasts, so it is never served,
+  // even when a stalled clk_sys could not learn of the reset. The request that clk_sys held
+  // before the reset is usually taken before it, so its next access is served at once
+  // afterwards. The answer data are not reset, so an answer seen in clk_sys always carries the
+  // data of its own request.
   typedef struct packed {
     logic toggle;
     logic live;
@@ -41,6 +48,7 @@ module wtb_ref_regs
   code_t                      seen_q;
   logic                       take;
   logic                       due;
+  logic                       refuse;
   logic       [         31:0] read_data;
   logic                       read_err;
   logic                       write_err;
@@ -59,18 +67,20 @@ module wtb_ref_regs
 
   assign req_code = '{toggle: req_tgl, live: req_live};
 
+  // The synchronizer runs through our reset, so we can take the request in reset
   wtb_code_sync #(
       .WIDTH($bits(code_t))
   ) u_req_sync (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (1'b1),
       .d     (req_code),
       .q     (req_sync),
       .stable(req_stable)
   );
 
-  assign take = req_stable && req_sync != seen_q;
-  assign due  = take && req_sync.live;
+  assign take   = req_stable && req_sync != seen_q;
+  assign due    = rst_n && take && req_sync.live && seen_q.live;
+  assign refuse = take && req_sync.live && !(rst_n && seen_q.live);
 
   // Read mux, no side effects
   always_comb begin
@@ -125,21 +135,23 @@ module wtb_ref_regs
 
   assign write_ok = due && req_write && !write_err;
 
+  // In reset a stable code is also taken when it equals ours. That changes nothing, but it gives
+  // the register a known value after power-up in a simulation that starts it unknown.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seen_q <= '0;
-    end else begin
-      if (take) begin
-        seen_q <= req_sync;
-      end
+    if (take || (!rst_n && req_stable)) begin
+      seen_q <= req_sync;
     end
   end
 
-  // Answer data, left alone by the reset
+  // Answer data, left alone by the reset. A refused request changes only the error flag, so a
+  // clk_sys that samples the answer at this edge reads either the earlier answer or an error,
+  // never a mix of the two.
   always_ff @(posedge clk) begin
     if (due) begin
       ack_rdata_q <= req_write ? '0 : read_data;
       ack_err_q   <= req_write ? write_err : read_err;
+    end else if (refuse) begin
+      ack_err_q <= 1'b1;
     end
   end
 

@@ -284,8 +284,6 @@ module wtb_regs_chk
   property request_waits_for_answer;
     @(posedge clk) disable iff (!rst_n) {reg_req_tgl, reg_req_live} != $past(
         {reg_req_tgl, reg_req_live}
-    ) && !$past(
-        ref_in_reset
     ) |-> $past(
         reg_answered
     );
