@@ -638,6 +638,7 @@ module tb_regs #(
       "deferred_rollback": test_deferred_rollback();
       "missed_load": test_missed_load();
       "refwin_reset": test_refwin_reset();
+      "refwin_stall": test_refwin_stall();
       "ref_reload": test_ref_reload();
       default: begin
         $display("TEST FAILED: unknown test %s", test);

@@ -1725,7 +1725,7 @@ endtask
 // A ref-window read cut by a clk_ref reset at every cycle of its access. An OKAY answer must
 // carry the value clk_ref held before the reset. A second pass keeps clk_sys blind to the reset,
 // as a late synchronizer would, so only the answer code can tell: a reset acknowledge must never
-// end the read, and an OKAY zero may only come from clk_ref serving the read after its reset.
+// end the read, and clk_ref must not serve the read again after its reset.
 task automatic test_refwin_reset();
   localparam logic [31:0] SCRATCH_VALUE = 32'h2468_ACE1;
   apb_result_t r;
@@ -1778,7 +1778,7 @@ task automatic test_refwin_reset();
         answered++;
       end else begin
         served_after++;
-        check(blind && r.rdata == 32'h0 && ended > ref_out_of_reset, $sformatf(
+        check(1'b0, $sformatf(
               "read cut after %0d cycles ended OKAY with 0x%08h, clk_ref out of reset %0s",
               delay, r.rdata, ended > ref_out_of_reset ? "before" : "after"));
       end
@@ -1788,7 +1788,7 @@ task automatic test_refwin_reset();
     end
     $display("%s reset: %0d answered before it, %0d ended with PSLVERR, %0d served after it",
              blind ? "blind" : "seen", answered, aborted, served_after);
-    check(answered > 0 && (aborted > 0 || served_after > 0), "cut reads cover both outcomes");
+    check(answered > 0 && aborted > 0, "cut reads cover both outcomes");
   end
   unlock();
   wr_expect(R_REF_TIMEOUT, 32'd64, 1'b0, "ref timeout back to reset");
@@ -1925,4 +1925,60 @@ task automatic test_ref_reload();
   wr_expect(R_COMMIT_TIMEOUT, 32'd1024, 1'b0, "commit timeout back to reset");
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   pri_time = '0;
+endtask
+
+// clk_sys stops during a window access and stays stopped over a whole clk_ref reset of the
+// required length, so it never sees the reset. The access must end with the answer clk_ref gave
+// before the reset or with PSLVERR, and a write must not take effect after the reset.
+task automatic test_refwin_stall();
+  localparam logic [31:0] OLD_VALUE = 32'h1357_9BDF;
+  localparam logic [31:0] NEW_VALUE = 32'hCAFE_0042;
+  apb_result_t r;
+  int answered;
+  int refused;
+
+  for (int write = 0; write < 2; write++) begin
+    answered = 0;
+    refused  = 0;
+    for (int delay = 0; delay <= 40; delay++) begin
+      unlock();
+      wr_expect(R_REF_SCRATCH, OLD_VALUE, 1'b0, "scratch before the stall");
+      fork
+        agent.transfer(write[0], R_REF_SCRATCH, write ? NEW_VALUE : '0, write ? 4'hF : 4'h0, PRIV,
+                       r);
+        begin
+          wait (port.psel && port.penable);
+          repeat (delay + 1) @(posedge clk_sys);
+          u_osc_sys.stop();
+          repeat (2) @(posedge clk_ref);
+          rst_ref_pin_n = 1'b0;
+          repeat (4) @(posedge clk_ref);
+          @(negedge clk_ref);
+          rst_ref_pin_n = 1'b1;
+          wait (rst_ref_n);
+          repeat (10) @(posedge clk_ref);
+          u_osc_sys.start();
+        end
+      join
+      if (r.err) begin
+        refused++;
+        check(r.rdata == 32'h0, $sformatf("%s stalled after %0d cycles: error with 0x%08h",
+                                          write ? "write" : "read", delay, r.rdata));
+      end else begin
+        answered++;
+        check(write || r.rdata == OLD_VALUE, $sformatf(
+              "read stalled after %0d cycles ended OKAY with 0x%08h, not the value of before the reset",
+              delay, r.rdata));
+      end
+      wait_sys(60);
+      clear_sys_faults();
+      rd_expect(R_REF_SCRATCH, 32'h0, $sformatf("scratch after a %s stalled after %0d cycles",
+                                                write ? "write" : "read", delay));
+    end
+    $display("%s stalled over a clk_ref reset: %0d answered before it, %0d ended with PSLVERR",
+             write ? "write" : "read", answered, refused);
+    check(answered > 0 && refused > 0, "stalled accesses cover both outcomes");
+  end
+  unlock();
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
 endtask

@@ -11,7 +11,7 @@ REGS_SRCS := dv/common/wtb_osc.sv dv/common/wtb_seed_pkg.sv dv/unit/regs/tb_apb_
 
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
-	regs_missed_load regs_refwin_reset regs_commit_wait \
+	regs_missed_load regs_refwin_reset regs_refwin_stall regs_commit_wait \
 	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload
 TESTS += $(REGS_TESTS)
 
@@ -37,6 +37,7 @@ regs_traffic_ARGS     := +seed=21 +test=traffic
 regs_grace_ARGS       := +seed=23 +test=grace
 regs_missed_load_ARGS := +seed=24 +test=missed_load
 regs_refwin_reset_ARGS := +seed=25 +test=refwin_reset
+regs_refwin_stall_ARGS := +seed=32 +test=refwin_stall
 regs_commit_wait_ARGS  := +seed=26 +test=commit_wait
 regs_grace_edges_ARGS  := +seed=27 +test=grace_edges
 regs_deferred_rollback_ARGS := +seed=28 +test=deferred_rollback
