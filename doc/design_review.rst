@@ -10,7 +10,7 @@ the design decisions found six more cases (SR-1 to SR-6), and each was fixed in
 the design decisions. A review of the landed RTL and one synthesis run of each
 build raised further faults, and so did later tests and proofs. Their rows are
 named RR. Up to RR-14 each carries the number under which it was raised. RR-15
-to RR-25 are faults that tests and proofs found after the review of the landed
+to RR-26 are faults that tests and proofs found after the review of the landed
 RTL and that were fixed in the design before they had a row.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
@@ -517,3 +517,34 @@ Every datapath width holds its largest value, and every array stores fewer than
      - The clear leaves the register unit without the register, so the flag
        drops at the same edge as SYS_FAULT bit 0.
      - top_lost_flag_clear
+   * - RR-26
+     - The ref-window crossing was proved over resets with both clocks free.
+       clk_sys has not yet had a clock edge at power-up, so its request
+       registers hold no reset value, and clk_ref leaves its reset and serves
+       whatever live code and fields they show. The same path serves an access
+       twice when clk_sys stops over a whole clk_ref reset of the required
+       length. It cannot withdraw the request, clk_ref returns its acknowledge
+       to zero and serves the request again after the reset, so a read ends
+       OKAY with a value of after the reset and a write takes effect after it.
+       Two further cases followed while the fix was worked out. With the
+       request withdrawn at a clk_ref reset, and again at a clk_sys reset, the
+       code changes without an answer, and a zero acknowledge from before that
+       change let the next access reuse the code of the abandoned request. That
+       access ended OKAY with the old answer, and the one after it was served
+       twice.
+     - High
+     - clk_ref serves a live code only when it follows a live code. Its
+       synchronizer runs through its reset, and it answers every live code it
+       takes in reset, and every live code that follows one with the live bit
+       low, with an error and without effect. A refusal changes only the error
+       flag of the answer. clk_sys no longer withdraws the request at a clk_ref
+       reset. After a clk_sys reset it raises the live bit without an access
+       once the zero code is answered, and every error returns read data zero.
+       The first access after a clk_sys reset now waits for two answers. The
+       first after a clk_ref reset needs no extra answer, because clk_ref has
+       taken the held request before or during its reset.
+     - refwin_resets (proof, which found it), regs_refwin_stall (unit: a read
+       and a write with clk_sys stopped over a clk_ref reset from each of 41
+       cycles of the access, which failed before the fix), regs_refwin_reset
+       (no read served after the reset, blind or not), top_ref_window,
+       top_ref_timeout

@@ -1172,18 +1172,25 @@ bit 6 is set. A late answer is recognised by its toggle parity and dropped. The
 next ref-window access first waits, within its own timeout, for that late answer
 before its request is sent.
 
-An answer is never mistaken across a reset of either domain. The request is a
-code of a toggle and a live bit, and clk_ref answers with the code of the
-request it served. Both codes are zero in reset, and a live request is never
-zero, so neither reset can make an outstanding request look answered. The
-answer data are held in clk_ref registers that the clk_ref reset does not
-clear, so an answer carries the data of its own request. An access in flight
-when clk_ref enters reset therefore ends either with the answer clk_ref gave
-before the reset or with PSLVERR and read data zero. It never ends OKAY with a
-value clk_ref did not send for it. While clk_ref is in reset, clk_sys withdraws
-the request, so clk_ref does not serve it after the reset. After a clk_sys
-reset, clk_ref takes the zero code without serving anything, and the first
-ref-window access waits until clk_ref has done so.
+An answer is never mistaken across a reset of either domain, and clk_ref
+serves each request at most once. The request is a code of a toggle and a live
+bit, and clk_ref answers with the code it took last. clk_sys changes the code
+only after the previous one has been answered, and each access flips the
+toggle. clk_ref serves a live code only when it follows a live code. It keeps
+taking the request through its own reset and answers every live code it takes
+there with an error and without serving it, because that request can be older
+than the reset (clk_sys may have been stopped over the whole reset). The answer
+data are held in clk_ref registers that the
+clk_ref reset does not clear, so an answer carries the data of its own request.
+An access in flight when clk_ref enters reset therefore ends either with the
+answer clk_ref gave before the reset or with PSLVERR and read data zero, and a
+write in flight does not take effect after the reset. It never ends OKAY with a
+value clk_ref did not send for it.
+
+A clk_sys reset returns the code to zero. Once clk_ref has answered the zero
+code, clk_sys raises the live bit without an access and waits for that answer
+as well, so the first ref-window access after a clk_sys reset waits for two
+answers.
 
 The lock, PPROT and PSTRB rules are checked in clk_sys, so a ref-window access
 that breaks one of them ends with PSLVERR without a wait state and never reaches

@@ -68,7 +68,13 @@ Checks not run
        is proved only until the first reset after power-up (event_bridge). Over any number of
        resets only the rule that no pulse is invented or repeated is proved (event_resets,
        event_resets_free). No proof bounds the crossing's delay or shows that an event is not
-       lost.
+       lost. The ref-window proof (refwin_resets) runs with a 3-bit REF_TIMEOUT, with
+       accesses to four offsets (REF_SCRATCH, LOG_RETIRE, XC_OFFSET_LO and an unmapped one) and
+       with one free bit of write data and of clk_ref status, because the full words kept pdr from
+       finishing in 25 minutes. Its free task, where either clock may stop, does not check that
+       clk_ref serves a request with its own fields and that an OKAY read returns the answer
+       clk_ref gave to it, because pdr had not decided these two after 22 minutes. The steady
+       task proves them with clk_sys running at least as fast as clk_ref.
    * - Coverage in CI
      - ``make ci`` builds the tests with coverage and runs ``make coverage`` after its test step.
        The optimized top-level builds find the file to leave unoptimized by the name of the
@@ -252,15 +258,18 @@ These behaviours are known and are not covered by a failing test.
      - Simulation has no metastability. A torn tick bundle is possible in theory when clk_sys
        stops with a count change inside its synchronizer and restarts with a ref edge on the
        capture edge.
-   * - Ref-window access across a clk_ref reset
-     - If clk_sys does not see a clk_ref reset (a pulse shorter than the specification allows),
-       the request stays live and clk_ref serves it again after its reset, so a write in flight
-       can take effect after the reset. regs_refwin_reset shows this with clk_sys held blind
-       to the reset.
-   * - Ref-window crossing with a stalled clk_sys
-     - The ref-window request crossing, like the fault event crossing before its fix, takes the
-       zero code as the answer of clk_ref from its reset. No proof covers it, so whether a
-       clk_sys that stalls across a clk_ref reset can take a stale answer there is not known.
+   * - Ref-window writes that end without an answer
+     - A write that ends with PSLVERR without an answer can still take effect once afterwards,
+       because its request stays live and clk_ref serves it when it can. That happens after a
+       timeout, as the specification states, after a clk_ref loss, and after a clk_ref reset that
+       clk_sys sees only after it sent the write, which needs clk_sys to stall around the reset.
+       SYS_FAULT bit 6 marks only the timeout. The refwin_resets proof allows these cases. It
+       proves that no write takes effect after a clk_ref reset that came after the write was sent.
+   * - Ref-window errors after a stall
+     - An access that a stalled clk_sys sends while clk_ref is in reset, because it has not seen
+       the reset, can end with PSLVERR and no effect. After a clk_sys reset with clk_sys stalled
+       around it, clk_ref can miss the raise of the live bit, and the first access then ends with
+       PSLVERR and no effect too. Neither case is run in a test.
    * - Sys-side fault events
      - A clk_sys event of fault 10 while the clk_ref integrity level is high is not confirmed,
        because the two share one input. An event in flight when clk_ref resets is sent again

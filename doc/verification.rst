@@ -662,6 +662,8 @@ regs_grace_edges         Confirmations in the last cycle of a slot, in the last 
                          the grace period and in the first cycle after it
 regs_refwin_reset        A ref-window read cut by a clk_ref reset at each of 41 cycles,
                          seen by clk_sys and hidden from it (RR-6)
+regs_refwin_stall        A ref-window read and write with clk_sys stopped over a whole
+                         clk_ref reset, from each of 41 cycles of the access (RR-26)
 regs_ref_reload          Cross-check and detector behind the ref copy: after three clk_ref
                          resets with a 20 us band and pairs 5 us apart, every pair and slot
                          before the first boundary is judged with the committed set, and
@@ -1493,6 +1495,26 @@ within a few minutes, bounded model checking where none does.
        reset and then act on an acknowledge that is several clk_ref cycles
        old. The two pulses that pdr found here before the crossing was changed
        are described in the design review (RR-12).
+   * - refwin_resets
+     - Ref-window crossing, both halves, with both reset synchronizers and the
+       clk_ref reset level as clk_sys sees it
+     - pdr, full (the free task without the field and data checks)
+     - Clocks and reset pins are free as in event_resets, with any number of
+       resets of either domain. The steady task gives clk_sys a rising edge
+       between any two of clk_ref, and the free task lets either clock stop for
+       any time. An access starts only while the unit is idle and holds its
+       fields until it ends, and REF_TIMEOUT is a free constant of 3 bits.
+       clk_ref serves a request at most once, with the fields it was sent
+       with, and never once a clk_ref reset has begun after it was sent. An
+       access ends once, OKAY only with the answer clk_ref gave to its own
+       request, and with read data zero on an error. It ends after at most
+       REF_TIMEOUT wait states (one when REF_TIMEOUT is 0). A clk_sys reset
+       counts as sending the zero fields it leaves in the request registers.
+       Offsets and data are reduced as the known issues list. The free task
+       leaves out the two checks of fields and data (DATA_CHECKS at 0),
+       because pdr had not decided them after 22 minutes there. The steady
+       task proves all of them. The cases that pdr found before the crossing
+       was changed are described in the design review (RR-26).
 
 The whole run, ``make -j3 formal``, took 9.7 minutes on three cores of a
 shared machine that other jobs kept at a load of about 40 on its 8 cores, and
@@ -1520,6 +1542,12 @@ fo_ctrl              5
 lockstep             43
 out_stage            7
 ===================  =========
+
+refwin_resets and the shared clock rules of wtb_prop_clocks came after that
+run. ``make build/results/refwin_resets.proof`` ran both of its tasks in
+parallel on the same machine at a load of about 25, and the steady task took 17
+minutes (4.7 minutes of processor time). The free task without the two checks
+took 2 minutes in a run of that task alone.
 
 In a bounded proof the first cycles are spent leaving reset. For example, the
 output stage first shows two valid cycles in a row at step 12, so its former
