@@ -1180,12 +1180,12 @@ toggle. clk_ref serves a live code only when it follows a live code. It keeps
 taking the request through its own reset and answers every live code it takes
 there with an error and without serving it, because that request can be older
 than the reset (clk_sys may have been stopped over the whole reset). The answer
-data are held in clk_ref registers that the
-clk_ref reset does not clear, so an answer carries the data of its own request.
-An access in flight when clk_ref enters reset therefore ends either with the
-answer clk_ref gave before the reset or with PSLVERR and read data zero, and a
-write in flight does not take effect after the reset. It never ends OKAY with a
-value clk_ref did not send for it.
+data are held in clk_ref registers that the clk_ref reset does not clear, so an
+answer carries the data of its own request. An access in flight when clk_ref
+enters reset therefore ends either with the answer clk_ref gave before the
+reset or with PSLVERR and read data zero, and a write in flight does not take
+effect after the reset. It never ends OKAY with a value clk_ref did not send for
+it.
 
 A clk_sys reset returns the code to zero. Once clk_ref has answered the zero
 code, clk_sys raises the live bit without an access and waits for that answer
