@@ -1544,10 +1544,9 @@ out_stage            7
 ===================  =========
 
 refwin_resets and the shared clock rules of wtb_prop_clocks came after that
-run. ``make build/results/refwin_resets.proof`` ran both of its tasks in
-parallel on the same machine at a load of about 25, and the steady task took 17
-minutes (4.7 minutes of processor time). The free task without the two checks
-took 2 minutes in a run of that task alone.
+run. ``make build/results/refwin_resets.proof`` took 202 s for the steady task
+and 61 s for the free task, which ran in parallel on the same machine. With
+them, event_resets took 189 s and event_resets_free 78 s.
 
 In a bounded proof the first cycles are spent leaving reset. For example, the
 output stage first shows two valid cycles in a row at step 12, so its former
