@@ -615,10 +615,11 @@ module tb_selftest;
     load(cfg);
     wait_slots(3);
 
-    // clk_ref stall in the middle of a round
+    // clk_ref stall in the middle of a round. It ends off the 10 ns grid of the clock process,
+    // so that process never sees clk_run change in its own time step.
     wait_position(ROUND_POSITION + 3);
     clk_run = 1'b0;
-    #2000;
+    #2005;
     clk_run = 1'b1;
     wait_slots(4);
 
