@@ -16,21 +16,22 @@ module tb_lost_ref;
   localparam real SYS_PERIOD = 1000.0 / 360.0;
   localparam real REF_PERIOD = 20.0;
 
-  logic clk_sys;
-  logic clk_ref;
+  // The clocks and their controls are set at their declaration, so that no process sees them
+  // change at time 0. Later changes of the clk_ref controls are nonblocking, because they may
+  // fall in the time step of a clk_ref edge.
+  logic clk_sys = 1'b0;
+  logic clk_ref = 1'b0;
   logic rst_n;
-  real  sys_scale;
-  real  ref_scale;
-  bit   ref_run;
-  bit   ref_reset;
+  real  sys_scale = 1.0;
+  real  ref_scale = 1.0;
+  bit   ref_run = 1'b1;
+  bit   ref_reset = 1'b0;
 
   initial begin
-    clk_sys = 1'b0;
     forever #(SYS_PERIOD * sys_scale / 2.0) clk_sys = ~clk_sys;
   end
 
   initial begin
-    clk_ref = 1'b0;
     forever begin
       #(REF_PERIOD * ref_scale / 2.0);
       if (ref_run) clk_ref = ~clk_ref;
@@ -159,9 +160,9 @@ module tb_lost_ref;
     clear_flag();
     sys_wait(50 + seed_step % 37);
     #(real'($urandom_range(0, 2000)) / 100.0);
-    ref_run = 0;
-    edge_at = last_ref_edge;
+    ref_run <= 0;
     sys_wait(3);
+    edge_at = last_ref_edge;
     while (!lost_ref && sys_cycles - edge_at < 100) @(negedge clk_sys);
     latency = int'(sys_cycles - edge_at);
     `CHECK(lost_ref, "clk_ref stop flagged");
@@ -176,7 +177,7 @@ module tb_lost_ref;
     sys_wait(40);
     clear_flag();
     `CHECK(lost_ref, "clear while still stalled keeps the flag");
-    ref_run = 1;
+    ref_run <= 1;
     sys_wait(30);
     `CHECK(!ref_stalled, "stall ends with the next tick");
     `CHECK(lost_ref, "flag stays set after clk_ref returns");
@@ -192,10 +193,6 @@ module tb_lost_ref;
 
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5_000_000;
     seed = reseed_process("test");
-    sys_scale = 1.0;
-    ref_scale = 1.0;
-    ref_run = 1;
-    ref_reset = 0;
     ref_count = '0;
     sys_cycles = 0;
     last_tick = 0;
@@ -212,20 +209,20 @@ module tb_lost_ref;
 
     // Worst running case: clk_sys 3 % fast, clk_ref 3 % slow
     sys_scale = 0.97;
-    ref_scale = 1.03;
+    ref_scale <= 1.03;
     foreach (limits[i]) begin
       set_limit(limits[i]);
       run_clean(20000, $sformatf("no lost flag at limit %0d with clk_ref running", limits[i]));
     end
     sys_scale = 1.0;
-    ref_scale = 1.0;
+    ref_scale <= 1.0;
 
     foreach (limits[i]) begin
       set_limit(limits[i]);
       worst_latency = 0;
       for (int j = 0; j < 40; j++) begin
         sys_scale = 0.97 + 0.06 * real'($urandom_range(0, 100)) / 100.0;
-        ref_scale = 0.97 + 0.06 * real'($urandom_range(0, 100)) / 100.0;
+        ref_scale <= 0.97 + 0.06 * real'($urandom_range(0, 100)) / 100.0;
         stop_and_measure(j);
       end
       worst_per_limit[i] = worst_latency;
@@ -242,35 +239,35 @@ module tb_lost_ref;
     // A ref-only reset is not a lost clock, with clk_ref running or stopped
     set_limit(16);
     sys_scale = 1.0;
-    ref_scale = 1.0;
+    ref_scale <= 1.0;
     clear_flag();
-    ref_reset = 1;
+    ref_reset <= 1;
     sys_wait(500);
-    ref_run = 0;
+    ref_run <= 0;
     sys_wait(500);
     `CHECK(!lost_ref, "no lost flag during a ref reset");
-    ref_run = 1;
+    ref_run <= 1;
     sys_wait(20);
-    ref_reset = 0;
+    ref_reset <= 0;
     sys_wait(500);
     `CHECK(!lost_ref, "no lost flag after a ref reset");
 
     // clk_ref starts well after the ref reset ends: no count until its first tick
     clear_flag();
-    ref_reset = 1;
+    ref_reset <= 1;
     sys_wait(20);
-    ref_run = 0;
+    ref_run <= 0;
     sys_wait(20);
-    ref_reset = 0;
+    ref_reset <= 0;
     sys_wait(3 * limit);
     `CHECK(!lost_ref, "no lost flag while waiting for the first tick after a ref reset");
-    ref_run = 1;
+    ref_run <= 1;
     sys_wait(100);
     `CHECK(!lost_ref, "no lost flag after the late first tick");
-    ref_run = 0;
+    ref_run <= 0;
     sys_wait(limit + 8);
     `CHECK(lost_ref, "the limit applies again from the first tick");
-    ref_run = 1;
+    ref_run <= 1;
     sys_wait(30);
     clear_flag();
     `CHECK(!lost_ref, "software clear after the stop");
