@@ -122,21 +122,25 @@ module tb_bridges;
     if (!condition) fail(message);
   endtask
 
-  // Own random stream
-  longint unsigned rng_state;
+  // Own random streams, one for each clock's process and one for the scenario. A clk_ref and a
+  // clk_sys edge can fall in the same time step, and a shared stream would then hand out its
+  // values in the order the simulator runs the two processes.
+  longint unsigned ref_rng;
+  longint unsigned sys_rng;
+  longint unsigned scenario_rng;
 
-  function automatic longint unsigned rand64();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
+  function automatic longint unsigned rand64(ref longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
   endfunction
 
   // Slot ticks are multiples of 1024 in the design, so an odd tick never carries the slot flag
   function automatic tick_bundle_t random_bundle(tick_num_t k);
     logic [255:0] bits;
     tick_bundle_t bundle;
-    bits = {rand64(), rand64(), rand64(), rand64()};
+    bits = {rand64(ref_rng), rand64(ref_rng), rand64(ref_rng), rand64(ref_rng)};
     bundle = tick_bundle_t'(bits[BUNDLE_W-1:0]);
     if (k[0]) bundle.slot = 1'b0;
     return bundle;
@@ -188,9 +192,9 @@ module tb_bridges;
     end
     tick_num_next <= tick_num_t'(ref_k + 1);
     bundle_next   <= random_bundle(tick_num_t'(ref_k + 1));
-    if (rand64() % 16 == 0) begin
+    if (rand64(ref_rng) % 16 == 0) begin
       sys_lost        <= !sys_lost;
-      sys_lost_change = $realtime;
+      sys_lost_change <= $realtime;
     end
   end
 
@@ -203,6 +207,8 @@ module tb_bridges;
   } expect_snap_t;
 
   expect_snap_t    expect_snaps             [      $];
+  realtime         stale_until = -1.0;
+  realtime         droppable_until = -1.0;
   snap_t           last_loaded;
   realtime         last_load_time = -1000.0;
   bit              flag_model = 1'b0;
@@ -223,6 +229,12 @@ module tb_bridges;
   realtime         ref_pin_change = 0.0;
   realtime         sys_pin_change = 0.0;
 
+  function automatic expect_snap_t marked(expect_snap_t entry);
+    if (entry.t <= stale_until) entry.stale = 1'b1;
+    if (entry.t <= droppable_until) entry.droppable = 1'b1;
+    return entry;
+  endfunction
+
   function automatic longint find_sent(tick_num_t number, realtime limit_time);
     for (int i = sent.size() - 1; i >= 0 && i >= sent.size() - 300; i--) begin
       if (sent[i].t < limit_time && tick_num_t'(sent[i].k) == number) return longint'(i);
@@ -236,6 +248,7 @@ module tb_bridges;
     real          latency;
     longint       g;
     expect_snap_t entry;
+    int           newest;
 
     sys_cycles++;
     if (sys_cycles > WATCHDOG_SYS_CYCLES) begin
@@ -285,9 +298,12 @@ module tb_bridges;
       end
     end
 
-    // Every tick older than three sys cycles has been observed
-    if (rst_sys_n && !sys_disturbed() && sys_quiet > 8 && sent.size() > 1) begin
-      for (int i = sent.size() - 1; i >= sent.size() - 2; i--) begin
+    // Every tick older than three sys cycles has been observed. A tick sent in this time step
+    // is left out, because it is queued only if the clk_ref process ran first.
+    newest = sent.size() - 1;
+    if (newest >= 0 && sent[newest].t == $realtime) newest--;
+    if (rst_sys_n && !sys_disturbed() && sys_quiet > 8 && newest > 0) begin
+      for (int i = newest; i >= newest - 1; i--) begin
         if (sent[i].t < capture_time - 3.0 * (capture_time - edge_time[4]) / 3.0 - jitter_tolerance
             * SYS_PERIOD_NS) begin
           check(last_g >= longint'(i), $sformatf(
@@ -366,13 +382,15 @@ module tb_bridges;
     end
 
     // New inputs for the next cycle
-    pri_time     <= time_t'({rand64(), rand64()});
-    src_time     <= time_t'({rand64(), rand64()});
-    on_secondary <= rand64() % 2 == 0;
-    span         <= rand64() % 2 == 0;
-    ref_lost     <= rand64() % 2 == 0;
-    src_valid    <= rand64() % 2 == 0;
-    if (random_faults && rand64() % 64 == 0) sys_faults <= sys_faults ^ (64'd1 << (rand64() % 64));
+    pri_time     <= time_t'({rand64(sys_rng), rand64(sys_rng)});
+    src_time     <= time_t'({rand64(sys_rng), rand64(sys_rng)});
+    on_secondary <= rand64(sys_rng) % 2 == 0;
+    span         <= rand64(sys_rng) % 2 == 0;
+    ref_lost     <= rand64(sys_rng) % 2 == 0;
+    src_valid    <= rand64(sys_rng) % 2 == 0;
+    if (random_faults && rand64(sys_rng) % 64 == 0) begin
+      sys_faults <= sys_faults ^ (64'd1 << (rand64(sys_rng) % 64));
+    end
   end
 
   // Ref side observation
@@ -400,13 +418,12 @@ module tb_bridges;
     if (sys_disturbed()) sys_quiet_since = $realtime;
 
     // Pairs captured before a ref reset ended belong to the old tick count and must not
-    // be delivered. Those captured while the flag synchronizer refills may be.
+    // be delivered. Those captured while the flag synchronizer refills may be. Pairs are
+    // marked by their capture time when they are taken from the queue, because one captured
+    // in the time step of this edge may not be queued yet.
     ref_run_edges = rst_ref_n ? ref_run_edges + 1 : 0;
-    if (!rst_ref_n) begin
-      foreach (expect_snaps[i]) expect_snaps[i].stale = 1'b1;
-    end else if (ref_run_edges < 3) begin
-      foreach (expect_snaps[i]) expect_snaps[i].droppable = 1'b1;
-    end
+    if (!rst_ref_n) stale_until = $realtime;
+    else if (ref_run_edges < 3) droppable_until = $realtime;
 
     if (rst_ref_n && snap_if.snap_valid) begin
       if ($test$plusargs("debug"))
@@ -414,7 +431,7 @@ module tb_bridges;
       matched = 1'b0;
       snaps_checked++;
       while (expect_snaps.size() > 0) begin
-        entry = expect_snaps.pop_front();
+        entry = marked(expect_snaps.pop_front());
         if (entry.value == snap_if.snap) begin
           matched = 1'b1;
           check(!entry.stale, $sformatf(
@@ -475,7 +492,10 @@ module tb_bridges;
   localparam int unsigned CYCLE_MOD = 1024;
   localparam int unsigned STALL_READ_EDGES = 3;
 
-  int unsigned ref_edges_since = 0;
+  // clk_ref edges as a running count, updated nonblocking, so that clk_sys reads the count from
+  // before a clk_ref edge of its own time step, as the design's flops do
+  int unsigned ref_edge_count = 0;
+  int unsigned ref_edge_count_seen = 0;
   int unsigned edges_per_sys[STALL_READ_EDGES + 1];
   int unsigned sys_run_edges = 0;
   bit          single_step_seen = 1'b0;
@@ -483,13 +503,13 @@ module tb_bridges;
   int unsigned stalls_expected = 0;
   int unsigned stall_checks = 0;
 
-  always @(posedge clk_ref) ref_edges_since++;
+  always @(posedge clk_ref) ref_edge_count <= ref_edge_count + 1;
 
   always @(posedge clk_sys) begin
     bit expected;
     for (int i = STALL_READ_EDGES; i > 0; i--) edges_per_sys[i] = edges_per_sys[i-1];
-    edges_per_sys[0] = ref_edges_since;
-    ref_edges_since  = 0;
+    edges_per_sys[0] = ref_edge_count - ref_edge_count_seen;
+    ref_edge_count_seen = ref_edge_count;
     if (!rst_sys_n) begin
       sys_run_edges    = 0;
       single_step_seen = 1'b0;
@@ -729,7 +749,7 @@ module tb_bridges;
   endtask
 
   function automatic real rand_range(input real low, input real high);
-    return low + (high - low) * real'(rand64() >> 11) / 9007199254740992.0;
+    return low + (high - low) * real'(rand64(scenario_rng) >> 11) / 9007199254740992.0;
   endfunction
 
   task automatic set_ppm(input real sys_ppm, input real ref_ppm);
@@ -743,7 +763,9 @@ module tb_bridges;
     real stall_lengths[5] = '{100.0, 300.0, 1_000.0, 3_000.0, 10_000.0};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "nominal";
-    rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
+    ref_rng      = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
+    sys_rng      = 64'h94D0_49BB_1331_11EB ^ longint'(seed);
+    scenario_rng = 64'hBF58_476D_1CE4_E5B9 ^ longint'(seed);
     for (int i = 0; i < HIST_BINS; i++) hist[i] = 0;
     for (int i = 0; i < FAULT_N; i++) begin
       events_sent[i] = 0;
@@ -921,6 +943,7 @@ module tb_bridges;
 
     // Pairs still owed
     foreach (expect_snaps[i]) begin
+      expect_snaps[i] = marked(expect_snaps[i]);
       if (!expect_snaps[i].droppable && !expect_snaps[i].stale && $realtime - expect_snaps[i].t > 5.0 * REF_PERIOD_MAX_NS) begin
         fail($sformatf("snapshot of tick %0d never delivered", expect_snaps[i].value.tick));
       end
