@@ -307,8 +307,9 @@ module tb_lockstep;
     if (started && sys_mismatch && !sys_armed) sys_false++;
   end
 
+  // nonblocking, because the watchdog reads it at the same edge
   always @(posedge clk_ref) begin
-    ref_cycle++;
+    ref_cycle <= ref_cycle + 1;
     if (started && ref_mismatch && !ref_armed) ref_false++;
   end
 
