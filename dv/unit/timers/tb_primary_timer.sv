@@ -212,7 +212,8 @@ module tb_primary_timer;
                         done_exp[slot(cycle-3)], cycle - 3));
       end
     end
-    cycle++;
+    // nonblocking, because the watchdog reads it at the same edge
+    cycle <= cycle + 1;
   end
 
   // Watchdog

@@ -132,7 +132,8 @@ module tb_timers_align;
     op.kind   = kind;
     op.amount = amount;
     repeat (4) @(negedge clk_sys);
-    op_tgl = !op_tgl;
+    // nonblocking, because a falling clk_sys edge can meet a rising clk_ref edge
+    op_tgl <= !op_tgl;
     @(posedge clk_sys iff (ticks.tick && ticks.bundle.op_apply));
     repeat (200) @(negedge clk_sys);
     while (slew_busy) @(negedge clk_sys);
