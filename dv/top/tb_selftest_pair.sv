@@ -322,8 +322,10 @@ module tb_selftest_pair;
           u_osc_sys.set_ppm(0.0);
         end
         2: begin
+          @(negedge clk_ref);
           fault_in[$urandom_range(3)] = 1'b1;
           repeat ($urandom_range(3, 40)) @(posedge clk_ref);
+          @(negedge clk_ref);
           fault_in = '0;
         end
         default: ;
