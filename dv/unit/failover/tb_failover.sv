@@ -122,6 +122,7 @@ module tb_failover;
 
   // Secondary timer model on clk_ref
   // The bridge returns the count to zero with an empty bundle in a clk_ref reset
+  // The clk_ref reset level, read at the edges of both clocks, so it changes nonblocking
   logic         ref_in_reset = 1'b0;
   longint       ref_k = 0;
   logic         sec_seeded = 1'b1;
@@ -130,6 +131,8 @@ module tb_failover;
   time_t        corr_total = '0;
   longint       corr_from_k = -1;
   time_t        corr_amount = '0;
+  // Bundle inputs, read at clk_ref edges. Code timed by clk_sys changes them nonblocking,
+  // because a clk_sys edge can fall in the time step of a clk_ref edge.
   logic         fo_req_drv = 1'b0;
   logic         sys_reload_drv = 1'b0;
   logic         slot_seen = 1'b0;
@@ -744,7 +747,7 @@ module tb_failover;
   task automatic reset_dut();
     @(negedge clk_sys);
     rst_n = 1'b0;
-    fo_req_drv = 1'b0;
+    fo_req_drv <= 1'b0;
     failover_req_other = 1'b0;
     sys_faults = '0;
     pri_drift = 0;
@@ -775,7 +778,7 @@ module tb_failover;
   // Failover requests of clk_ref and of the other causes, changed between clk_sys edges
   task automatic set_requests(input bit band, input bit other);
     @(negedge clk_sys);
-    fo_req_drv = band;
+    fo_req_drv <= band;
     failover_req_other = other;
   endtask
 
@@ -849,7 +852,7 @@ module tb_failover;
     @(posedge clk_sys);
     while (!(tick_if.tick)) @(posedge clk_sys);
     #1ps;
-    fo_req_drv = 1'b1;
+    fo_req_drv <= 1'b1;
     failover_req_other = 1'b1;
     @(posedge clk_sys);
     while (!(tick_if.tick && tick_if.bundle.failover_req)) @(posedge clk_sys);
@@ -914,7 +917,7 @@ module tb_failover;
       @(posedge clk_sys);
       while (!tick_if.tick) @(posedge clk_sys);
       #1ps;
-      sys_reload_drv = 1'b1;
+      sys_reload_drv <= 1'b1;
       fork
         begin
           repeat (4) @(posedge clk_ref);
@@ -1047,8 +1050,8 @@ module tb_failover;
     int slots;
 
     // band-only request: re-phase goes ahead although the request stays high
-    band_fault_model = 1'b1;
-    fo_req_drv = 1'b1;
+    band_fault_model <= 1'b1;
+    fo_req_drv <= 1'b1;
     wait_sys(20);
     check(on_secondary, "band fault failed over");
     expect_reload(3 * 1024, seen, at);
@@ -1056,7 +1059,7 @@ module tb_failover;
     check(fo_req_drv, "request still high at the re-phase");
     wait_sys(400);
     check(!band_fault_model, "restart reached the cross-check");
-    fo_req_drv = band_fault_model;
+    fo_req_drv <= band_fault_model;
     // excursion during the lockout: new re-phase and a fresh lockout
     wait_slot();
     wait_slot();
@@ -1196,7 +1199,7 @@ module tb_failover;
       stall_sys(100.0);
       begin
         #(60.0);
-        sys_reload_drv = 1'b1;
+        sys_reload_drv <= 1'b1;
       end
     join
     repeat (4) @(posedge clk_ref);
@@ -1291,12 +1294,12 @@ module tb_failover;
     // follow until the first snapshot pair
     @(posedge clk_ref);
     #1ps;
-    ref_in_reset = 1'b1;
+    ref_in_reset <= 1'b1;
     sec_seeded = 1'b0;
     valid_seen = 1'b0;
     repeat (10) @(posedge clk_ref);
     #1ps;
-    ref_in_reset = 1'b0;
+    ref_in_reset <= 1'b0;
     // first snapshot tick after the restart
     @(posedge clk_sys);
     while (!(tick_if.tick && tick_if.tick_num[3:0] == 0)) begin
@@ -1353,10 +1356,10 @@ module tb_failover;
   task automatic ref_reset_reseed(input real reset_ns);
     time_t  src;
     longint k;
-    ref_in_reset = 1'b1;
-    sec_seeded   = 1'b0;
+    ref_in_reset <= 1'b1;
+    sec_seeded   <= 1'b0;
     #(reset_ns);
-    ref_in_reset = 1'b0;
+    ref_in_reset <= 1'b0;
     @(posedge clk_sys);
     while (!(tick_if.tick && tick_if.tick_num != 0 && tick_if.tick_num[3:0] == 0)) begin
       @(posedge clk_sys);
