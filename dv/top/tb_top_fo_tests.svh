@@ -310,6 +310,7 @@ task automatic test_fo_both();
     join
     check(tb_status[0] === 1'b1, "still on the secondary after the outage");
     wait_slots(5);
+    @(negedge clk_ref);
     fault_in[index] = 1'b0;
     if (round >= 2) fo_switch(1'b0);
     fo_wait_primary(12, "back on the primary");
@@ -405,6 +406,7 @@ task automatic test_fo_refreset();
     if (reset) rd(A_REF_SCRATCH, data);
     if (scenario == 1) begin
       wait_slots(5);
+      @(negedge clk_ref);
       fault_in[index] = 1'b0;
     end
     if (scenario >= 3 && scenario <= 5) begin

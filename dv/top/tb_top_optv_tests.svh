@@ -665,7 +665,7 @@ task automatic test_fresh_resets();
   fork
     begin
       @(posedge clk_sys);
-      fresh_evt_tgl[5] = ~fresh_evt_tgl[5];
+      fresh_evt_tgl[5] <= ~fresh_evt_tgl[5];
     end
     first_cycle_access(A_FRESH_STATUS, data, error, ready_first, 3, waits);
   join

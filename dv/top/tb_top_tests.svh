@@ -1073,6 +1073,7 @@ task automatic test_commit_fault_same_cycle();
     do @(negedge clk_ref); while (model.tick + 1 < target);
     fault_in[0] = 1'b1;
     wait_ticks(6);
+    @(negedge clk_ref);
     fault_in[0] = 1'b0;
     wait_slots(1);
     wait_ticks(20);
