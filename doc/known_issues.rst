@@ -474,3 +474,31 @@ These behaviours are known and are not covered by a failing test.
        same as with 1, although no cycle has to pass for it. The access phase is decoded from
        registers, so the earliest end that the design can give is the cycle after it began.
        No test writes 0 to REF_TIMEOUT.
+   * - Process order in the testbenches
+     - The waits of the top-level testbench for a tick phase (wait_tick_phase and wait_slots)
+       read the model's tick count at the clk_ref edge at which the model process advances it,
+       so they return at that edge or at the next one, depending on the order in which the
+       simulator runs the two processes. The models run on the clock edges themselves, so no
+       check depends on it, but the stimulus that follows such a wait can move by one clk_ref
+       cycle from one build to another. Several top-level scenarios also assert a reset pin,
+       set a checker enable or toggle a freshness event pin right after a rising edge, and
+       the lockstep flip tests drop fault_in[3] after a rising clk_ref edge. The resets are
+       asserted asynchronously, the enables only open or close a check window, the events fall
+       in loops that expect them to be ignored and no later check reads fault 35, so these were
+       left as they are. In the gate-level testbench a falling clk_sys edge meets a rising clk_ref edge
+       every 27.78 us, and there the count of reads that met a clk_ref reset may include a read
+       or not, but that count is only printed. The power-on reset of the register testbench and
+       the reset pulses of the bridge testbench end at fixed or random times, which can meet an
+       oscillator edge by chance, and the windows around each reset in those checks absorb the
+       cycle this moves.
+   * - Plain and coverage runs that differ
+     - Two unit tests pass in both builds but do not repeat each other. The plain and the
+       coverage build of selftest give the same first draw of each process but different draws
+       after it, so the stuck-case latencies and round counts differ (142 rounds and 743,303
+       checks plain, 133 rounds and 778,090 checks with coverage, ``make test-selftest``). In
+       lockstep_random the resets are the same (115 and 137) but the traffic is not (157
+       failovers, 48 failbacks and 7,242 confirmations plain, 164, 53 and 7,330 with coverage,
+       ``make test-lockstep_random``). Both runs gave the same figures on the tree before the
+       testbench race fixes. A small probe with two processes that reseed and draw in the same
+       time steps gave the same values in both builds, so the per-process random streams are
+       not the cause by themselves. The cause was not found.

@@ -36,6 +36,17 @@ switch to the primary in the time step of a rising edge and drop it at the next
 falling edge. The build with coverage never sampled it, so failover_rephase
 waited in the ready state until its cycle watchdog.
 
+The oscillator models of clk_sys and clk_ref run free, so an edge of one clock can fall
+in the time step of an edge of the other, and a delay after one clock's edge does not keep
+a write away from the other clock. Code timed by one clock therefore changes an input or a
+testbench variable that is read at the edges of the other clock by a nonblocking
+assignment. A count kept by the process of one clock and read by the process of the other
+is updated nonblocking as well, so that the reader always gets the value from before its
+own edge. The processes of the two clocks draw from random streams of their own, because a
+shared stream would hand out its values in process order whenever two edges meet. Clock
+controls such as a stop flag or a period scale are set at their declaration and changed off
+the clock's own edge times.
+
 =========  ===================  ============================================================
 Unit       Folder               Approach
 =========  ===================  ============================================================
