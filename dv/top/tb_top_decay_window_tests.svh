@@ -3,7 +3,8 @@
 
 // Offset decay over clk_ref resets
 
-// clk_sys 3% fast for 13.3 us puts the primary 400 ns ahead of the secondary. The raised detector
+// clk_sys 3% fast for 13.3 us puts the primary 400 ns ahead of the secondary, and with +behind 3%
+// slow puts it 400 ns behind, for a negative offset. The raised detector
 // thresholds keep that burst from confirming, and slow windows of one slot keep the request hold
 // after each clk_ref reset at three slot ticks.
 localparam real         RRD_BURST_PPM = 30000.0;
@@ -155,7 +156,11 @@ task automatic test_ref_reset_decay();
   real phase_final;
   real offsets[$];
   real slew_ns;
+  real sign;
+  real lead_ns;
   logic [31:0] data;
+  sign = $test$plusargs("behind") ? -1.0 : 1.0;
+  lead_ns = sign * RRD_LEAD_NS;
   agent.unlock();
   wait_slots(3);
   wait_tick_phase(200);
@@ -177,16 +182,16 @@ task automatic test_ref_reset_decay();
     rrd_watch_steps();
   join_none
 
-  // primary ahead, then the switch to the secondary
+  // primary off, then the switch to the secondary
   wait_tick_phase(100);
-  u_osc_sys.set_ppm(RRD_BURST_PPM);
+  u_osc_sys.set_ppm(sign * RRD_BURST_PPM);
   #(RRD_BURST_NS * 1ns);
   u_osc_sys.set_ppm(0.0);
   agent.unlock();
   wr(A_CTRL, 32'h2);
   wait_sys(40);
   check(tb_status[0] && tb_status[3], $sformatf("on the secondary with a decaying offset, tb_status %h", tb_status));
-  $display("reset decay: manual switch with the primary %.0f ns ahead, discontinuity %.3f ns", RRD_LEAD_NS,
+  $display("reset decay: manual switch with the primary %.0f ns from the secondary, discontinuity %.3f ns", lead_ns,
            dut.u_chk.last_discontinuity_ns);
   rrd_sample("after the switch to the secondary");
 
@@ -228,20 +233,25 @@ task automatic test_ref_reset_decay();
   rrd_watching = 1'b0;
   phase_final = rrd_samples[$].phase_ns;
 
-  // offset of every sample: its phase less the source phase at the end and the later losses
+  // offset of every sample: its phase less the source phase at the end and the later losses. The
+  // checks take it in the sign of the lead.
   foreach (rrd_samples[i]) begin
     offsets.push_back(rrd_samples[i].phase_ns - phase_final - rrd_samples[i].later_loss_ns);
     $display("reset decay: offset %8.2f ns %s", offsets[i], rrd_samples[i].what);
   end
-  check(offsets[0] > RRD_LEAD_NS - 40.0 && offsets[0] < RRD_LEAD_NS + 40.0,
-        $sformatf("offset %.2f ns at the switch, the primary led by %.0f ns", offsets[0], RRD_LEAD_NS));
+  check(offsets[0] > lead_ns - 40.0 && offsets[0] < lead_ns + 40.0,
+        $sformatf("offset %.2f ns at the switch, the primary led by %.0f ns", offsets[0], lead_ns));
   for (int i = 1; i < offsets.size(); i++) begin
     real decay_max;
+    real size;
+    real size_before;
     decay_max = real'(rrd_samples[i].cycle - rrd_samples[i-1].cycle) * slew_ns;
-    check(offsets[i] >= -RRD_TOLERANCE_NS && offsets[i] <= offsets[0] + RRD_TOLERANCE_NS,
+    size = sign * offsets[i];
+    size_before = sign * offsets[i-1];
+    check(size >= -RRD_TOLERANCE_NS && size <= sign * offsets[0] + RRD_TOLERANCE_NS,
           $sformatf("%s: offset %.2f ns outside 0 to the %.2f ns of the switch", rrd_samples[i].what, offsets[i],
                     offsets[0]));
-    check(offsets[i] - offsets[i-1] <= RRD_TOLERANCE_NS && offsets[i-1] - offsets[i] <= decay_max + RRD_TOLERANCE_NS,
+    check(size - size_before <= RRD_TOLERANCE_NS && size_before - size <= decay_max + RRD_TOLERANCE_NS,
           $sformatf("%s: offset moved by %.2f ns since the sample before, decay at most %.2f ns", rrd_samples[i].what,
                     offsets[i] - offsets[i-1], decay_max));
   end

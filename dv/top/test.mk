@@ -21,7 +21,7 @@ LONG_TESTS += top_holdover top_minimal_holdover top_nominal_change top_holdover_
 	top_rollback top_minimal_rollback top_holdover_model_fast top_servo_model top_fo_refreset \
 	top_timeout_rollback top_discontinuity top_servo_phase top_failover_onset detector_targets \
 	top_minimal_discontinuity top_flapping_primary regs_grace top_fo_predict \
-	top_manual_switch_disciplined top_ref_reset_decay top_manual_switch
+	top_manual_switch_disciplined top_ref_reset_decay top_ref_reset_decay_behind top_manual_switch
 
 # name, seed, cycle watchdog, extra build flags, scenario of tb_top if not the name,
 # name prefix (top unless given)
@@ -87,6 +87,8 @@ $(eval $(call top_test,fo_both,163,2000000))
 $(eval $(call top_test,fo_refreset,164,4000000))
 $(eval $(call top_test,sys_reset_failover,165,1500000))
 $(eval $(call top_test,ref_reset_decay,166,800000))
+$(eval $(call top_test,ref_reset_decay_behind,169,800000,,ref_reset_decay))
+top_ref_reset_decay_behind_ARGS += +behind
 $(eval $(call top_test,manual_switch_disciplined,167,1000000))
 $(eval $(call top_test,ref_window_stall,168,200000))
 
