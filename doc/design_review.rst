@@ -177,7 +177,8 @@ Every datapath width holds its largest value, and every array stores fewer than
        offset), and the interpolator holds until the seeded value arrives.
      - failover_refreset (unit), top_ref_reset_decay (three clk_ref resets
        in the decay on the secondary after a manual switch with the primary
-       400 ns ahead, and one on the primary after the failback)
+       400 ns ahead, and one on the primary after the failback),
+       top_ref_reset_decay_behind (the same with the primary 400 ns behind)
    * - SR-6
      - A load changes the nominal secondary increment and the servo absorbs the
        change in its integrator. A later holdover restores a trim from before the

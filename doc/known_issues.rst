@@ -44,7 +44,9 @@ CI.
        one cycle into its access phase ends OKAY, and REF_SCRATCH then reads 0xC300_0001, so the
        write took effect after the reset. All 12 accesses of the test whose clk_sys restarts after
        the release fail this way. The 4 whose clk_sys restarts inside the reset end with PSLVERR
-       and zero data as specified.
+       and zero data as specified. We expect a late write of FAULT_STATUS or LOG_RETIRE to act
+       on the status and log of after the reset in the same way, so it could clear a fault or
+       retire an entry confirmed after the reset. No test runs that case. The fix is open.
 
 Checks not run
 ==============

@@ -755,8 +755,8 @@ build except top_minimal.
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
      - DR-7: clk_ref reset during reads, REF_SCRATCH reset, still on the primary, and after a 0.5% failover no failback onto the bad primary for 10 slots
-   * - top_ref_reset_decay
-     - SR-5: with the detector thresholds raised, clk_sys runs 3% fast for 13.3 us so that the primary leads by 400 ns, and a manual switch to the secondary follows. In the decay on the secondary clk_ref is reset for 400 ns at slot positions 300, 700 and 20, then the output fails back in the decay and one more reset comes on the primary. The output phase against the crystal is averaged over 36 cycles before and after each reset, and the source's loss over a reset on the secondary is counted in clk_ref edges, from the clamp it froze at to the snapshot of tick 16 that seeds it. The phase after the decay is the source phase, which gives the offset of every sample. The offset must be 400 ns within 40 ns at the switch, stay between zero and that value, never rise by more than one tick and two increments, and never fall by more than the decay allows, across each reset too. Every valid cycle advances within 40 ns of PRI_INC except the first interpolator load after each reseed, which jumps over the ticks from the seeding snapshot and is held to 15 ticks. No guard hold and no fault 12
+   * - top_ref_reset_decay, top_ref_reset_decay_behind
+     - SR-5: with the detector thresholds raised, clk_sys runs 3% fast for 13.3 us so that the primary leads by 400 ns (3% slow in the second run, so that it trails by 400 ns and the offset is negative), and a manual switch to the secondary follows. In the decay on the secondary clk_ref is reset for 400 ns at slot positions 300, 700 and 20, then the output fails back in the decay and one more reset comes on the primary. The output phase against the crystal is averaged over 36 cycles before and after each reset, and the source's loss over a reset on the secondary is counted in clk_ref edges, from the clamp it froze at to the snapshot of tick 16 that seeds it. The phase after the decay is the source phase, which gives the offset of every sample. The offset must be the lead within 40 ns at the switch, stay between zero and that value, never rise by more than one tick and two increments, and never fall by more than the decay allows, across each reset too. Every valid cycle advances within 40 ns of PRI_INC except the first interpolator load after each reseed, which jumps over the ticks from the seeding snapshot and is held to 15 ticks. No guard hold and no fault 12
    * - top_clamp_decay
      - SR-4: clk_sys 3% fast, failover latency, offset decaying while the interpolator is clamped, no guard hold, no fault 12, rate bound
    * - top_interp_clamp
