@@ -664,7 +664,10 @@ package wtb_model_pkg;
     bit          timeout_counting;
     realtime     timeout_due;
     realtime     timeout_margin;
+    // sticky clk_ref lost flag, read as STATUS bit 7 and SYS_FAULT bit 0, known when
+    // sys_fault_known[SF_REF_LOST] is set
     bit          ref_lost;
+    realtime     declaration_end_by;
     bit          sys_in_reset;
     logic [31:0] ref_scratch;
     logic [31:0] servo_trim;
@@ -705,6 +708,7 @@ package wtb_model_pkg;
       ref_stopped = 1'b0;
       ref_declared = 1'b0;
       ref_lost = 1'b0;
+      declaration_end_by = 0;
       ref_unknown_until = 0;
       rollback_requests = 0;
       rollbacks = 0;
@@ -1052,18 +1056,54 @@ package wtb_model_pkg;
       ref_unknown_until = until_time;
     endfunction
 
-    // clk_ref stopped: clk_sys declares it lost within LOST_REF + 4 clk_sys cycles
+    // clk_ref stopped: clk_sys declares it lost within LOST_REF + 4 clk_sys cycles. A flag that
+    // is clear rises at a moment the model does not know, and a set one stays set.
     function void ref_stop_event();
       ref_stopped = 1'b1;
-      sys_fault_known[SF_REF_LOST] = 1'b0;
+      if (!ref_lost) sys_fault_known[SF_REF_LOST] = 1'b0;
     endfunction
 
     function void ref_declared_event();
       ref_declared = 1'b1;
       timeout_condition();
-      ref_lost = 1'b1;
-      sys_fault[SF_REF_LOST] = 1'b1;
-      sys_fault_known[SF_REF_LOST] = 1'b1;
+      set_lost_flag(1'b1, 1'b1);
+    endfunction
+
+    function void set_lost_flag(bit value, bit known);
+      ref_lost = value;
+      sys_fault[SF_REF_LOST] = value;
+      sys_fault_known[SF_REF_LOST] = known;
+    endfunction
+
+    function bit lost_flag_known();
+      return sys_fault_known[SF_REF_LOST] && $realtime >= ref_unknown_until;
+    endfunction
+
+    // The declaration wins over a clear in every cycle it lasts. It ends at the first observed
+    // tick after the restart, which the model places no later than declaration_end_by.
+    function void clear_lost_flag();
+      if (ref_declared) return;
+      if (ref_stopped || $realtime < declaration_end_by) sys_fault_known[SF_REF_LOST] = 1'b0;
+      else set_lost_flag(1'b0, 1'b1);
+    endfunction
+
+    function logic [31:0] sys_fault_care();
+      logic [31:0] care;
+      care = ~SYS_FAULT_MASK | sys_fault_known;
+      if (rollback_near()) care[SF_ROLLBACK] = 1'b0;
+      if (timeout_near()) care[SF_TIMEOUT_APPLIED] = 1'b0;
+      care[SF_REF_LOST] = lost_flag_known();
+      return care;
+    endfunction
+
+    // sys_irq, not known while an enabled bit that is not known to be set is unknown
+    function void sys_irq_expected(output bit value, output bit known);
+      logic [31:0] enabled;
+      logic [31:0] care;
+      care = sys_fault_care();
+      enabled = sys_irq_enable & SYS_FAULT_MASK;
+      value = |(sys_fault & care & enabled);
+      known = value || (enabled & ~care) == 32'h0;
     endfunction
 
     // clk_sys stopped and started again without a reset. It takes a load that it missed at the first
@@ -1102,6 +1142,7 @@ package wtb_model_pkg;
     function void ref_start_event();
       ref_stopped = 1'b0;
       ref_declared = 1'b0;
+      declaration_end_by = $realtime + REF_PERIOD_NS + 8 * SYS_PERIOD_NS;
       timeout_condition();
     endfunction
 
@@ -1439,7 +1480,7 @@ package wtb_model_pkg;
           end
           REG_REF: begin
             if (ref_in_reset || ref_lost) expect_out.error = 1'b1;
-            else if (ref_unknown || ref_timeout < 32'd48) begin
+            else if (ref_unknown || !sys_fault_known[SF_REF_LOST] || ref_timeout < 32'd48) begin
               expect_out.error_known = 1'b0;
               sys_fault_known[SF_REF_TIMEOUT] = 1'b0;
             end
@@ -1555,12 +1596,8 @@ package wtb_model_pkg;
           for (int b = 0; b < 8; b++) begin
             if (!wdata[b]) continue;
             if (b == SF_REF_LOST) begin
-              // the declaration may still be on while clk_ref is stopped
-              if (ref_stopped) begin
-                sys_fault_known[b] = 1'b0;
-                continue;
-              end
-              ref_lost = 1'b0;
+              clear_lost_flag();
+              continue;
             end
             sys_fault[b] = 1'b0;
             sys_fault_known[b] = 1'b1;
@@ -1693,7 +1730,8 @@ package wtb_model_pkg;
           expect_out.care = 32'hFFFF_FE1F;
           // clk_ref state is known only away from its transitions
           if ($realtime >= ref_unknown_until && !(ref_stopped && !ref_lost))
-            expect_out.care |= 32'h0C0;
+            expect_out.care[STATUS_REF_RESET] = 1'b1;
+          expect_out.care[STATUS_REF_LOST] = lost_flag_known();
           if (timeout_applied_known && !timeout_near()) expect_out.care |= 32'h020;
           if (commit_uncertain() || load_pending_in_sys()) expect_out.care &= ~32'h1F;
           if (rollback_near()) expect_out.care &= ~32'h0F;
@@ -1701,10 +1739,7 @@ package wtb_model_pkg;
         end
         A_SYS_FAULT: begin
           expect_out.data = sys_fault & SYS_FAULT_MASK;
-          expect_out.care = ~SYS_FAULT_MASK | sys_fault_known;
-          if (rollback_near()) expect_out.care[SF_ROLLBACK] = 1'b0;
-          if (timeout_near()) expect_out.care[SF_TIMEOUT_APPLIED] = 1'b0;
-          if ($realtime < ref_unknown_until) expect_out.care[SF_REF_LOST] = 1'b0;
+          expect_out.care = sys_fault_care();
         end
         A_SYS_IRQ_EN: expect_out.data = sys_irq_enable;
         A_COMMIT_TIMEOUT: expect_out.data = commit_timeout;
@@ -1730,7 +1765,7 @@ package wtb_model_pkg;
     function void read_ref(logic [11:0] offset, ref apb_expect_t expect_out, input bit ref_unknown);
       expect_out.care = 32'h0;
       if (ref_timeout < 32'd48) ref_unknown = 1'b1;
-      if (ref_stopped && !ref_lost) ref_unknown = 1'b1;
+      if (!sys_fault_known[SF_REF_LOST]) ref_unknown = 1'b1;
       if (ref_in_reset || ref_lost) begin
         expect_out.error = 1'b1;
         expect_out.care = 32'hFFFF_FFFF;

@@ -1164,6 +1164,7 @@ task automatic run_optv_test(input string name, output bit known);
     "cov_checks": test_cov_checks();
     "ref_timeout": test_ref_timeout();
     "lost_flag_clear": test_lost_flag_clear();
+    "lost_clear_stall": test_lost_clear_stall();
 `ifdef OPTV_FORCES
     "selftest_stuck_det": selftest_force(ST_FORCE_FAST_OVER);
     "selftest_stuck_xc": selftest_force(ST_FORCE_BAND);

@@ -1617,3 +1617,124 @@ task automatic test_lost_flag_clear();
     wait_slots(1);
   end
 endtask
+
+task automatic check_sys_irq(string when);
+  bit value;
+  bit known;
+  model.sys_irq_expected(value, known);
+  check(known && sys_irq === value, $sformatf("sys_irq %b %s, model %b (known %0d)", sys_irq, when, value, known));
+endtask
+
+// A transfer without an idle cycle in front of it, compared with the model
+task automatic lost_access(input logic [11:0] address, input bit write, output logic [31:0] data);
+  bit error;
+  agent.access(address, write, write ? 32'h1 << SF_REF_LOST : 32'h0, data, error, write ? 4'hF : 4'h0, 3'b001,
+               1'b1);
+endtask
+
+// Writes of 1 to SYS_FAULT bit 0 while clk_ref is declared lost leave the flag set in both registers.
+// Once clk_ref runs again a write clears it, and the next loss sets it again.
+task automatic test_lost_clear_stall();
+  logic [31:0] data;
+  logic [31:0] other;
+  agent.unlock();
+  wait_slots(1);
+  clear_fault_status();
+  wait_ticks(10);
+  rd(A_SYS_FAULT, data);
+  check(data[7:0] == 8'h0, $sformatf("SYS_FAULT %h before the first loss", data));
+  check_sys_irq("before the first loss");
+
+  for (int loss = 0; loss < 2; loss++) begin
+    int polls;
+    int straddled;
+    u_osc_ref.stop();
+    model.ref_stop_event();
+    if (loss == 0) begin
+      // the rise of sys_irq marks the cycle of the declaration
+      fork
+        wait (sys_irq === 1'b1);
+        begin
+          #500;
+          check(1'b0, "clk_ref not declared lost");
+        end
+      join_any
+      disable fork;
+      model.ref_declared_event();
+      lost_access(A_SYS_FAULT, 1'b1, data);
+      lost_access(A_SYS_FAULT, 1'b0, data);
+      lost_access(A_STATUS, 1'b0, other);
+      $display("lost clear: first cycle after the declaration, SYS_FAULT %h and STATUS %h after a clear", data,
+               other);
+      check(data[SF_REF_LOST] && other[STATUS_REF_LOST],
+            $sformatf("clear in the first cycle of the loss: SYS_FAULT %h STATUS %h", data, other));
+      check_sys_irq("after a clear in the first cycle of the loss");
+    end else begin
+      // Back-to-back reads of both registers until the flag rises. A read must show sys_irq
+      // whenever the pin has the same level before and after the transfer.
+      polls = 0;
+      straddled = 0;
+      while (polls < 400) begin
+        bit irq_before;
+        logic [11:0] address;
+        address = polls[0] ? A_SYS_FAULT : A_STATUS;
+        irq_before = sys_irq;
+        lost_access(address, 1'b0, data);
+        if (irq_before !== sys_irq) straddled++;
+        else
+          check(data[address == A_STATUS ? STATUS_REF_LOST : SF_REF_LOST] === irq_before,
+                $sformatf("%s %h with sys_irq %b during the second loss", address == A_STATUS ? "STATUS" : "SYS_FAULT",
+                          data, irq_before));
+        polls++;
+        if (sys_irq === 1'b1 && irq_before === 1'b1) break;
+      end
+      $display("lost clear: flag seen after %0d reads during the second loss, %0d reads straddled the rise", polls,
+               straddled);
+      check(sys_irq === 1'b1 && polls < 400 && straddled <= 1, "second loss declared");
+      model.ref_declared_event();
+    end
+
+    // repeated clears during the stall, each read right behind
+    for (int i = 0; i < 4; i++) begin
+      lost_access(A_SYS_FAULT, 1'b1, data);
+      lost_access((i % 2) ? A_STATUS : A_SYS_FAULT, 1'b0, data);
+      check((i % 2) ? data[STATUS_REF_LOST] : data[SF_REF_LOST],
+            $sformatf("%s %h after clear %0d during the stall", (i % 2) ? "STATUS" : "SYS_FAULT", data, i));
+      check_sys_irq("after a clear during the stall");
+      wait_sys(7 + 5 * i);
+    end
+
+    // sys_irq follows SYS_IRQ_EN while the flag is set. No cycle is given for an enable change,
+    // and the pin was seen to lag the write, so it is checked two cycles after it.
+    if (loss == 1) begin
+      wr(A_SYS_IRQ_EN, 32'h0);
+      wait_sys(2);
+      check_sys_irq("with SYS_IRQ_EN 0 during the stall");
+      lost_access(A_SYS_FAULT, 1'b1, data);
+      lost_access(A_SYS_FAULT, 1'b0, data);
+      check_sys_irq("after a clear with SYS_IRQ_EN 0");
+      wr(A_SYS_IRQ_EN, 32'h1 << SF_REF_LOST);
+      wait_sys(2);
+      check_sys_irq("with SYS_IRQ_EN back to 1 during the stall");
+    end
+    #300;
+
+    u_osc_ref.start();
+    model.ref_start_event();
+    slot_disturbed = 1'b1;
+    wait_ticks(20);
+    rd(A_SYS_FAULT, data);
+    rd(A_STATUS, other);
+    $display("lost clear: loss %0d, after the restart SYS_FAULT %h STATUS %h sys_irq %b", loss, data, other, sys_irq);
+    check(data[SF_REF_LOST] && other[STATUS_REF_LOST], "flag still set after the restart");
+    check_sys_irq("after the restart");
+    lost_access(A_SYS_FAULT, 1'b1, data);
+    lost_access(A_SYS_FAULT, 1'b0, data);
+    lost_access(A_STATUS, 1'b0, other);
+    check(!data[SF_REF_LOST] && !other[STATUS_REF_LOST],
+          $sformatf("clear after the restart: SYS_FAULT %h STATUS %h", data, other));
+    check_sys_irq("after the clear");
+    rd(A_REF_SCRATCH, data);
+    wait_slots(1);
+  end
+endtask

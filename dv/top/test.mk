@@ -113,6 +113,7 @@ $(eval $(call top_test,cov_decay,225,600000))
 $(eval $(call top_test,cov_checks,224,1000000))
 $(eval $(call top_test,ref_timeout,225,400000))
 $(eval $(call top_test,lost_flag_clear,226,400000))
+$(eval $(call top_test,lost_clear_stall,227,400000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
