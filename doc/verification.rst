@@ -468,6 +468,18 @@ The scoreboard compares every completed APB transfer with the reference model
 the model can only place to within a cycle). The detector part of the model is
 fed with the clk_sys edge count of every slot, counted by the testbench.
 
+The model keeps one sticky clk_ref lost flag and predicts STATUS bit 7 and
+SYS_FAULT bit 0 from it, so the two are compared with the same value at every
+read. The flag is set when the test tells the model that clk_ref has been
+declared lost. A write of 1 to SYS_FAULT bit 0 leaves it set while clk_ref is
+declared lost and clears it once clk_ref runs again. Between the stop and the
+declaration the model cannot place the rise, and after the restart the
+declaration may last until the first observed tick, so the flag is masked from
+the stop until the declaration and after a clear written within one clk_ref
+period and 8 clk_sys cycles of the restart. Tests that check sys_irq compare the
+pin with the enabled bits of the modelled SYS_FAULT and fail where an enabled bit
+is unknown.
+
 In every tb_top test the testbench watches the fault 14, 15, 24 and 25 levels of
 the self-test and the lockstep comparators in every cycle and fails the test when
 one rises that the test does not expect. At the end it also reads FAULT_STATUS_LO
@@ -885,6 +897,8 @@ build except top_minimal.
      - Reads of REF_SCRATCH with REF_TIMEOUT 1, 2, 4 and 8 and no answer in time: PSLVERR, zero data and exactly REF_TIMEOUT wait states, SYS_FAULT bit 6
    * - top_lost_flag_clear
      - clk_ref stopped until declared lost and run again, then a write of 1 to SYS_FAULT bit 0 with a read of STATUS, and in a second round of SYS_FAULT, right after it without an idle cycle: the clk_ref lost flag clear in both
+   * - top_lost_clear_stall
+     - Two clk_ref losses with every read compared with the model, which predicts the lost flag exactly. In the first loss a write of 1 to SYS_FAULT bit 0 in the first cycle after the declaration (marked by the rise of sys_irq), with reads of SYS_FAULT and STATUS right behind it: the flag set in both and sys_irq high. In the second loss back-to-back reads of STATUS and SYS_FAULT from the stop until the flag rises, each equal to sys_irq whenever the pin has the same level before and after the read. A read that spans the rise is not compared, so a sys_irq one cycle behind the flag would pass. In each loss four writes of 1 to SYS_FAULT bit 0 with a read right behind leave the flag set and sys_irq high. In the second loss sys_irq then follows SYS_IRQ_EN at 0 and back at 1, checked two clk_sys cycles after each write because the specification gives no cycle for an enable change. After each restart the flag is still set, one write clears it in both registers with sys_irq low, and a ref-window read is accepted
 
 
 No top-level test measures the detection latency or the false-alarm rate. Those
