@@ -1165,6 +1165,7 @@ task automatic run_optv_test(input string name, output bit known);
     "ref_timeout": test_ref_timeout();
     "ref_timeout_zero": test_ref_timeout_zero();
     "lost_flag_clear": test_lost_flag_clear();
+    "lost_clear_stall": test_lost_clear_stall();
 `ifdef OPTV_FORCES
     "selftest_stuck_det": selftest_force(ST_FORCE_FAST_OVER);
     "selftest_stuck_xc": selftest_force(ST_FORCE_BAND);
