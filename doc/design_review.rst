@@ -538,7 +538,7 @@ Every datapath width holds its largest value, and every array stores fewer than
        set. SYS_FAULT bit 0 and sys_irq now rise in the same cycle as STATUS
        bit 7, one cycle earlier than before. The register checker asserts
        that a read of either register returns the flag of its setup phase.
-     - regs_lost_clear, top_lost_flag_clear, top_ref_stall
+     - regs_lost_clear, top_lost_clear_stall, top_lost_flag_clear, top_ref_stall
    * - RR-27
      - After a clk_ref stall the two activity samples on either side of the gap
        could be equal with clk_sys running, so fault 0 pulsed for one clk_ref

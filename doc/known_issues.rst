@@ -496,6 +496,12 @@ These behaviours are known and are not covered by a failing test.
        that. An earlier version of top_sys_fault_switch held no output after stalls of 43 to
        76 ns with leads 51 to 60 ns above the stall, nor after a stall of 40 ns with a lead of
        204 ns. The test now keeps the lead 150 ns above stalls of 100 to 150 ns.
+   * - Interrupt timing of the lost flag
+     - The specification gives no cycle for sys_irq after a write to SYS_IRQ_EN, and
+       top_lost_clear_stall checks the pin two clk_sys cycles after such a write. That test
+       places its first access after a clk_ref loss by the rise of sys_irq, so it cannot see
+       whether sys_irq lags the lost flag by a cycle, and a read that spans the rise is not
+       compared.
    * - Process order in the testbenches
      - The waits of the top-level testbench for a tick phase (wait_tick_phase and wait_slots)
        read the model's tick count at the clk_ref edge at which the model process advances it,
