@@ -344,13 +344,13 @@ These behaviours are known and are not covered by a failing test.
      - A first over-threshold slot older than the 84-entry history is clipped to the oldest
        entry, so such a restore keeps part of the excess trim.
    * - Lockstep copies in synthesis
-     - ``make synth`` keeps 51 of the 52 state bits of the failover controller's copy and 281 of
+     - ``make synth`` keeps 53 of the 55 state bits of the failover controller's copy and 281 of
        the 305 of the fault core's copy in the default build, and checks that each comparator
        reads them. The 24 missing bits of the fault core copy are constant, as in the main core,
-       and the missing bit of the controller copy equals another bit. The synthesis keeps the
-       polarity of every register, so the copies store their state inverted as written. Only the
-       routed netlist of the minimal build was proved equal to its RTL (see Layout and
-       equivalence).
+       and the two missing bits of the controller copy are twins of other bits, as one bit of the
+       main controller is. The synthesis keeps the polarity of every register, so the copies
+       store their state inverted as written. Both routed netlists were proved equal to their RTL
+       (see Layout and equivalence).
    * - Lockstep coverage of the log storage
      - The fault log storage has no copy, as the specification allows. A flipped log entry is
        not detected, and neither is a fault in the fault_in synchronizers or in the merge of
