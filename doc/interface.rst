@@ -449,6 +449,16 @@ together the bound widens to the sum of their rates, so an interval in which
 both run in at least one clk_sys cycle is bounded by ``2 * r * t`` plus the two
 increments.
 
+A guard hold can last longer than a tick after tb_valid rises, and an interval
+can then start while the monotonic guard holds the output (tb_status.guard_hold
+set). A held output stands still above its source. For an interval that contains
+held outputs the upper limit of the bound applies as usual, and the lower limit
+is replaced by the value held, which tb_time at the end of the interval must
+reach. The full bound applies again to an interval that starts at the first
+output after the hold or later. On the primary with a zero offset that output
+lies less than PRI_INC above the held value, because it is the first source
+value that is not below it.
+
 Failover
 ========
 

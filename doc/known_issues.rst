@@ -311,15 +311,14 @@ These behaviours are known and are not covered by a failing test.
        failover_interp_fast kills it in the cycles after reset, before the interpolator's first
        load, while the interpolator still holds zero. The output does not show the interpolator
        until it has been loaded, so we found no top-level stimulus that shows the mutant.
-   * - Guard hold and the rate bound
-     - The rate bound of the output (Bounds of the output in the specification) lists no
-       guard hold among its exceptions, yet a held output trails its source by up to the held
-       distance. In top_cov_checks a clk_sys stall of 150 ns with the primary 465 ns ahead of
-       the secondary holds the output for 91 cycles (253 ns), so an interval that starts in the
-       hold falls short of the bound by up to that distance. The output time scoreboard
-       therefore starts no rate interval while guard_hold is set. It checks that a held output
-       keeps its value and, on the primary, that the first output after the hold lies less than
-       PRI_INC above it. A guard hold on the secondary is not modelled, and no test makes one.
+   * - Guard hold on the secondary
+     - The output time scoreboard checks that a held output keeps its value on either source,
+       but it does not model where the interpolator stands during a hold. It follows the
+       interpolator afresh from the first output after a hold on the secondary, so that output
+       is checked only against tb_time never decreasing and the rate bound. In
+       top_sys_fault_switch the switch that fault 12 causes comes inside the hold. The test
+       counts 12 held outputs before each of its three switches, and the scoreboard 89 held
+       outputs in all (``make test-top_sys_fault_switch``).
    * - Latency change and the interpolator
      - The interpolator now holds its value after a lowered XC_LATENCY (RR-23), and the
        failover unit test failover_latency_lower runs the change on both sources. No

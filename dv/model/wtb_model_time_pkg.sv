@@ -83,6 +83,8 @@ package wtb_model_time_pkg;
     bit          slewing;
     bit          slew_in_decay;
     bit          on_secondary;
+    bit          held;
+    logic [95:0] held_value;
   } interval_t;
 
   // Output phase against the crystal across a clk_sys stall, where tb_valid fell after the restart
@@ -664,6 +666,7 @@ package wtb_model_time_pkg;
     real       slot_ns;
     int        rate_checks;
     int        slew_in_decay_checks;
+    int        held_checks;
     real       max_rate_error_ns;
 
     bit        trace;
@@ -705,6 +708,7 @@ package wtb_model_time_pkg;
       last_offset_ns = 0.0;
       rate_checks = 0;
       slew_in_decay_checks = 0;
+      held_checks = 0;
       max_rate_error_ns = 0.0;
       lockouts_timed = 0;
       moves_timed = 0;
@@ -1282,9 +1286,7 @@ package wtb_model_time_pkg;
     function void rate_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status, real crystal_ns,
                             bit crystal_running);
       bit usable;
-      // A guard hold is left out, because the output then trails its source by up to the held
-      // distance, which the rate bound does not allow for.
-      usable = valid_cycles > VALID_SETTLE_CYCLES && !status[BOTH_BAD] && !status[GUARD_HOLD] && crystal_running &&
+      usable = valid_cycles > VALID_SETTLE_CYCLES && !status[BOTH_BAD] && crystal_running &&
           restart_countdown == 0 && previous_valid &&
           status[ON_SECONDARY] == previous_status[ON_SECONDARY] && !step_pending;
       if (!usable) begin
@@ -1296,6 +1298,10 @@ package wtb_model_time_pkg;
         return;
       end
       interval.increment_sum_ns += time_to_ns(increment);
+      if (status[GUARD_HOLD]) begin
+        interval.held = 1'b1;
+        interval.held_value = time_value;
+      end
       if (status[DECAYING] || slew_state != SLEW_NONE) interval.slewing = 1'b1;
       if (status[DECAYING] && slew_state != SLEW_NONE) interval.slew_in_decay = 1'b1;
       if (crystal_ns - interval.crystal_ns >= slot_ns) begin
@@ -1312,11 +1318,14 @@ package wtb_model_time_pkg;
       interval.on_secondary = status[ON_SECONDARY];
       interval.slewing = status[DECAYING] || slew_state != SLEW_NONE;
       interval.slew_in_decay = status[DECAYING] && slew_state != SLEW_NONE;
+      interval.held = status[GUARD_HOLD];
+      interval.held_value = time_value;
     endfunction
 
     // Advance against t * (1 + f), within r * t plus two increments of the source. A slew in the
     // direction of an offset decay adds its step to every decay move, so an interval in which the
-    // two overlap gets 2r.
+    // two overlap gets 2r. A held output stands still above its source, so an interval with a guard
+    // hold keeps the upper limit and is bounded below only by the value held.
     function void judge_interval(logic [95:0] time_value, real crystal_ns);
       real t;
       real advance_ns;
@@ -1348,6 +1357,10 @@ package wtb_model_time_pkg;
         low_ns = interval.increment_sum_ns - slack_ns;
         high_ns = interval.increment_sum_ns + slack_ns;
       end
+      if (interval.held) begin
+        low_ns = time_to_ns(interval.held_value - interval.time_value);
+        held_checks++;
+      end
       rate_checks++;
       checks++;
       if (interval.on_secondary) cg_time_model.sample(interval.slewing ? EV_RATE_SECONDARY_SLEWING : EV_RATE_SECONDARY);
@@ -1355,9 +1368,9 @@ package wtb_model_time_pkg;
       error_ns = (advance_ns < low_ns) ? low_ns - advance_ns : (advance_ns > high_ns ? advance_ns - high_ns : 0.0);
       if (error_ns > max_rate_error_ns) max_rate_error_ns = error_ns;
       if (trace)
-        $display("time model: %0t interval on the %s, %.3f ns over %.3f ns, bound %.3f to %.3f, slewing %0d, slew in decay %0d",
+        $display("time model: %0t interval on the %s, %.3f ns over %.3f ns, bound %.3f to %.3f, slewing %0d, slew in decay %0d, held %0d",
                  $realtime, interval.on_secondary ? "secondary" : "primary", advance_ns, t, low_ns, high_ns,
-                 interval.slewing, interval.slew_in_decay);
+                 interval.slewing, interval.slew_in_decay, interval.held);
       if (error_ns > 0.0)
         fail($sformatf("output advanced %.3f ns over %.3f ns of crystal time on the %s, bound %.3f to %.3f ns",
                        advance_ns, t, interval.on_secondary ? "secondary" : "primary", low_ns, high_ns));
@@ -1416,9 +1429,9 @@ package wtb_model_time_pkg;
     endfunction
 
     function void report();
-      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals (%0d with a slew in a decay), %0d lockouts timed, %0d freezes",
+      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals (%0d with a slew in a decay, %0d with a guard hold), %0d lockouts timed, %0d freezes",
                exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks,
-               slew_in_decay_checks, lockouts_timed, freezes);
+               slew_in_decay_checks, held_checks, lockouts_timed, freezes);
       $display("time model: %0d cycles on the secondary exact (%0d clamped, %0d decaying), %0d loads at a held clamp, %0d holdover corrections, %0d anchors, %0d mismatches",
                interp.exact_cycles, interp.clamped_cycles, interp.decay_cycles, interp.clamp_loads, interp.corrections,
                interp.anchors, interp.mismatches);

@@ -1508,14 +1508,21 @@ task automatic test_cov_checks();
     real increment_ns;
     int held;
     int episodes;
+    int invalid;
+    int invalid_first;
+    int invalid_last;
+    int hold_first;
+    int hold_last;
+    int invalid_moves;
+    logic [95:0] previous_time;
     bit previous_hold;
-    rd(A_XC_OFFSET_LO, low);
-    rd(A_XC_OFFSET_HI, high);
-    lead_ns = real'(longint'({{16{high[15]}}, high[15:0], low})) / 65536.0;
     stall_ns = 150.0;
     increment_ns = ns_of(96'(model.pri_inc()));
     clear_fault_status();
     wait_tick_phase(300);
+    rd(A_XC_OFFSET_LO, low);
+    rd(A_XC_OFFSET_HI, high);
+    lead_ns = real'(longint'({{16{high[15]}}, high[15:0], low})) / 65536.0;
     slot_disturbed = 1'b1;
     u_osc_sys.stop();
     model.sys_stop_event();
@@ -1524,16 +1531,34 @@ task automatic test_cov_checks();
     model.sys_start_event();
     held = 0;
     episodes = 0;
+    invalid = 0;
+    invalid_first = -1;
+    invalid_last = -1;
+    hold_first = -1;
+    hold_last = -1;
+    invalid_moves = 0;
+    previous_time = tb_time;
     previous_hold = 1'b0;
-    repeat (400) begin
+    for (int edge_index = 1; edge_index <= 400; edge_index++) begin
       @(posedge clk_sys);
       #0.05;
-      if (tb_status[2]) held++;
+      if (!tb_valid) begin
+        invalid++;
+        if (tb_time != previous_time) invalid_moves++;
+        if (invalid_first < 0) invalid_first = edge_index;
+        invalid_last = edge_index;
+      end
+      if (tb_status[2]) begin
+        held++;
+        if (hold_first < 0) hold_first = edge_index;
+        hold_last = edge_index;
+      end
+      previous_time = tb_time;
       if (tb_status[2] && !previous_hold) episodes++;
       previous_hold = tb_status[2];
     end
-    $display("cov checks: primary %.1f ns ahead, stall %.0f ns, guard hold of %0d cycles in %0d episodes", lead_ns,
-             stall_ns, held, episodes);
+    $display("cov checks: primary %.1f ns ahead, stall %.0f ns, tb_valid low for %0d cycles (edges %0d to %0d after the restart, output moved in %0d), guard hold of %0d cycles in %0d episodes (edges %0d to %0d)",
+             lead_ns, stall_ns, invalid, invalid_first, invalid_last, invalid_moves, held, episodes, hold_first, hold_last);
     check(lead_ns > stall_ns + 100.0, $sformatf("primary %.1f ns ahead before the stall", lead_ns));
     check(episodes == 1 && held > 0 && real'(held) <= (lead_ns - stall_ns) / increment_ns + 4.0,
           $sformatf("one guard hold of %0d cycles, at most %.0f", held, (lead_ns - stall_ns) / increment_ns + 4.0));
@@ -1545,6 +1570,10 @@ task automatic test_cov_checks();
   drain_log();
   check(count_log(12) == 1, $sformatf("fault 12 logged %0d times, once expected", count_log(12)));
   check(!tb_status[0], "still on the primary");
+
+  // a rate interval that starts in the hold ends a slot later
+  wait_slots(2);
+  check(tsb.held_checks > 0, "a rate interval with a guard hold judged");
   model.told_causes = UNMODELLED_FAULTS;
 endtask
 
