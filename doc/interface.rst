@@ -340,10 +340,26 @@ for that cycle and 32 more. Its rising edge is one event of fault 12, so a hold
 that comes within that time is not confirmed again.
 
 The guard compares the first valid value after an invalid interval with the
-value held from before it. For example, a primary that ran 200 ns ahead of the
-secondary and is then reloaded from it after a clk_sys stall shorter than
-200 ns comes back below tb_time. The output holds until the reloaded primary
-has caught up, with guard_hold set, instead of stepping back.
+value held from before it. A clk_sys stall on the primary shows when a hold
+comes about. The output holds the primary time at the stop, and the primary
+runs on from there after the restart unless it is reloaded. It is reloaded only
+when the stall is longer than 3 clk_ref cycles (60 ns), because only then does
+clk_ref declare clk_sys lost and send sys_reload (see `clk_sys stall`_). The
+load takes the secondary, which ran on through the stall, so a primary that led
+the secondary by more than the stall comes back below the held value by the
+lead less the stall. The reloaded primary is not valid until 4 cycles after the
+load, which comes at the first observed tick with sys_reload, and it runs on in
+that time. The first valid value is therefore below tb_time only when the lead
+exceeds the stall by more than the time from the restart until the reloaded
+primary is valid. The output then holds, with guard_hold set, until the primary
+has caught up, instead of stepping back.
+
+For example, with the primary 486 ns ahead of the secondary, a 150 ns stall
+left tb_valid low from the second to the 44th clk_sys edge after the restart,
+so the reloaded primary was valid from about the 36th edge (9 cycles earlier,
+100 ns after the restart). The output then held for 88 cycles (244 ns), which
+is the lead less the stall and less those 100 ns, plus three cycles (``make
+test-top_cov_checks``).
 
 Output status
 -------------

@@ -483,16 +483,6 @@ These behaviours are known and are not covered by a failing test.
        restore across a load shift and a clk_ref reset in holdover are not run at the top level. With
        jitter on both clocks the trim wanders by about 20 ppm around the offset (from 40 to 72 ppm at
        a 50 ppm offset), for which the specification gives no figure.
-   * - Monotonic guard example
-     - The specification's example of a guard hold (a primary 200 ns ahead of the secondary,
-       reloaded after a clk_sys stall shorter than 200 ns) leaves out two conditions. The stall
-       must be long enough for clk_ref to declare clk_sys lost, or no bundle carries sys_reload
-       and the primary is not reloaded at all. And the reloaded primary runs on through the
-       invalid interval after the restart, about 20 cycles (55 ns), while the guard compares only
-       the first valid output with the held one, so the lead must exceed the stall by more than
-       that. An earlier version of top_sys_fault_switch held no output after stalls of 43 to
-       76 ns with leads 51 to 60 ns above the stall, nor after a stall of 40 ns with a lead of
-       204 ns. The test now keeps the lead 150 ns above stalls of 100 to 150 ns.
    * - Process order in the testbenches
      - The waits of the top-level testbench for a tick phase (wait_tick_phase and wait_slots)
        read the model's tick count at the clk_ref edge at which the model process advances it,

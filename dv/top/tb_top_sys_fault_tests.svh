@@ -125,8 +125,8 @@ task automatic test_sys_fault_switch();
 
   // Monotonic guard, stalls of 100 to 150 ns at a random instant of a tick. These are long enough
   // for clk_ref to declare clk_sys lost, so the bundles carry sys_reload and the primary load ends
-  // the invalid interval. The output is invalid for about 20 cycles after the restart while the
-  // reloaded primary runs on, so the lead must exceed the stall by well over 55 ns for the first
+  // the invalid interval. The reloaded primary runs on until it is valid, about 100 ns after the
+  // restart in top_cov_checks, so the lead must exceed the stall by more than that for the first
   // valid value to come back below the output.
   wr(A_SERVO_TRIM, SFS_LEAD_TRIM);
   for (int round = 0; round < SFS_GUARD_ROUNDS; round++) begin
