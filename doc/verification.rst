@@ -923,7 +923,7 @@ build except top_minimal.
    * - top_decay_slew
      - The scenario of top_cov_decay on the same seed with a slew of +20 ns, in the direction of the decay, so that the output gains PRI_INC plus two slew steps in the cycles where both run: every advance exact, and every rate interval within the bound, with 2r where the slew ran inside the decay. Run by hand on a copy of the testbench that kept the bound at r, it failed with 20,520.767 ns over 20,480.556 ns of crystal time against at most 20,506.580 ns. It also passes in the second simulator (``make build/results/top_decay_slew.alt``)
    * - top_cov_checks
-     - With both gains zero, a fast window of 2^14 ticks and the phase check at N = 2 of M = 3 (ON 5, OFF 3, leak 8 counts): clk_sys 2,200 ppm fast for one slot gives one over evaluation and no fault, for two slots the fault and fault 5 logged once, every evaluation's DET_STATUS, DET_PHASE_VAL and DET_FAST_VAL against the detector model, and the fast value still holding all three slots ten slots later. SERVO_TRIM at -85,000,000 meanwhile lets the secondary fall about 486 ns behind the primary, and a clk_sys stall of 150 ns then reloads the primary below the output: one monotonic guard hold, the output unchanged while guard_hold is set and less than PRI_INC above the held value after it, fault 12 (irq alone) confirmed and logged once, the output still on the primary, and two slots later at least one rate interval judged that started in the hold
+     - With both gains zero, a fast window of 2^14 ticks and the phase check at N = 2 of M = 3 (ON 5, OFF 3, leak 8 counts): clk_sys 2,200 ppm fast for one slot gives one over evaluation and no fault, for two slots the fault and fault 5 logged once, every evaluation's DET_STATUS, DET_PHASE_VAL and DET_FAST_VAL against the detector model, and the fast value still holding all three slots ten slots later. SERVO_TRIM at -85,000,000 meanwhile lets the secondary fall about 486 ns behind the primary, and a clk_sys stall of 150 ns then reloads the primary below the output: one monotonic guard hold, the output unchanged while guard_hold is set and less than PRI_INC above the held value after it, fault 12 (irq alone) confirmed and logged once, the output still on the primary, and two slots later at least one rate interval judged that started in the hold. Run by hand on a copy of the testbench that kept the full lower limit for an interval with a guard hold, it failed with 20,281.437 ns over 20,480.556 ns of crystal time against at least 20,475.000 ns, while top_sys_fault_switch, whose three such intervals lie on the secondary with its wider bound, still passed
    * - top_ref_timeout
      - Reads of REF_SCRATCH with REF_TIMEOUT 1, 2, 4 and 8 and no answer in time: PSLVERR, zero data and exactly REF_TIMEOUT wait states, SYS_FAULT bit 6
    * - top_ref_timeout_zero
