@@ -313,15 +313,14 @@ These behaviours are known and are not covered by a failing test.
        failover_interp_fast kills it in the cycles after reset, before the interpolator's first
        load, while the interpolator still holds zero. The output does not show the interpolator
        until it has been loaded, so we found no top-level stimulus that shows the mutant.
-   * - Guard hold and the rate bound
-     - The rate bound of the output (Bounds of the output in the specification) lists no
-       guard hold among its exceptions, yet a held output trails its source by up to the held
-       distance. In top_cov_checks a clk_sys stall of 150 ns with the primary 465 ns ahead of
-       the secondary holds the output for 91 cycles (253 ns), so an interval that starts in the
-       hold falls short of the bound by up to that distance. The output time scoreboard
-       therefore starts no rate interval while guard_hold is set. It checks that a held output
-       keeps its value and, on the primary, that the first output after the hold lies less than
-       PRI_INC above it. A guard hold on the secondary is not modelled, and no test makes one.
+   * - Guard hold on the secondary
+     - The output time scoreboard checks that a held output keeps its value on either source,
+       but it does not model where the interpolator stands during a hold. It follows the
+       interpolator afresh from the first output after a hold on the secondary, so that output
+       is checked only against tb_time never decreasing and the rate bound. In
+       top_sys_fault_switch the switch that fault 12 causes comes inside the hold. The test
+       counts 12 held outputs before each of its three switches, and the scoreboard 89 held
+       outputs in all (``make test-top_sys_fault_switch``).
    * - Latency change and the interpolator
      - The interpolator now holds its value after a lowered XC_LATENCY (RR-23), and the
        failover unit test failover_latency_lower runs the change on both sources. No
@@ -486,16 +485,6 @@ These behaviours are known and are not covered by a failing test.
        restore across a load shift and a clk_ref reset in holdover are not run at the top level. With
        jitter on both clocks the trim wanders by about 20 ppm around the offset (from 40 to 72 ppm at
        a 50 ppm offset), for which the specification gives no figure.
-   * - Monotonic guard example
-     - The specification's example of a guard hold (a primary 200 ns ahead of the secondary,
-       reloaded after a clk_sys stall shorter than 200 ns) leaves out two conditions. The stall
-       must be long enough for clk_ref to declare clk_sys lost, or no bundle carries sys_reload
-       and the primary is not reloaded at all. And the reloaded primary runs on through the
-       invalid interval after the restart, about 20 cycles (55 ns), while the guard compares only
-       the first valid output with the held one, so the lead must exceed the stall by more than
-       that. An earlier version of top_sys_fault_switch held no output after stalls of 43 to
-       76 ns with leads 51 to 60 ns above the stall, nor after a stall of 40 ns with a lead of
-       204 ns. The test now keeps the lead 150 ns above stalls of 100 to 150 ns.
    * - Interrupt timing of the lost flag
      - The specification gives no cycle for sys_irq after a write to SYS_IRQ_EN, and
        top_lost_clear_stall checks the pin two clk_sys cycles after such a write. That test
