@@ -139,9 +139,9 @@ Targets not yet measured
 Every target of the requirements has a figure from a make target, listed in the verification
 plan. The runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
 ``make top_commit_random_long``, ``make top-holdover-rate`` and ``make detector-phase-low``)
-were repeated on a tree of this release with the changes of RR-9 to RR-13 and RR-20 to RR-25
-of the design review, before those of RR-26 to RR-28. Every one of them passed, and each
-figure meets its target. The holdover rate has no target in the requirements.
+and ``make test-servo_hold_fast_settled`` were run again on this release tree, which holds
+every design change of the design review, RR-26 to RR-28 included. Every one of them passed,
+and each figure meets its target. The holdover rate has no target in the requirements.
 
 Mutants
 =======

@@ -943,7 +943,7 @@ and ``make detector-targets`` run tests of CI. ``make detector-stats``, ``make
 top-failover-seeds``, ``make top_commit_random_long`` and the coverage run are
 outside CI and are run by hand, and their figures say so. Those three, like
 ``make top-holdover-rate`` and ``make detector-phase-low``, were run on this
-release tree and passed.
+release tree with every design change of the design review and passed.
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1176,7 @@ file.
        of 9,000 counts. ``make detector-phase-low`` runs detector_phase with 32,772
        such slots outside make test and reaches both (5 of 32,775 evaluations at the
        limit, phase value -2^31 and the phase fault set). On this release tree it
-       passed with these figures in 131 s of processor time on the plain build. An
+       passed with these figures in 138 s of processor time on the plain build. An
        earlier run took 161 s with the coverage instrumentation, and with COVERAGE=1
        its data takes the place of the short run's.
    * - wtb_fo_ctrl
@@ -1317,7 +1317,7 @@ Other runs
    * - detector-targets
      - The detector, lost-clock and detection-target tests, printing their TARGET lines and failing on a missed target
    * - detector-stats
-     - A longer run of detector_targets (2,000 injections, about 28 minutes of processor time), outside make test
+     - A longer run of detector_targets (2,000 injections, about 30 minutes of processor time), outside make test
    * - detector-phase-low
      - detector_phase with the phase sum also driven to its lower limit (32,772 slots, about 34 million clk_ref cycles), outside make test
    * - top_commit_random_long

@@ -126,7 +126,8 @@ each step, with their versions, are listed in tools/README.rst.
 The detector figures are unit-level, the servo figures come from both levels and the failover
 figures from the top-level testbench. Every figure in the table comes from this release tree,
 the longer runs outside CI (`make detector-stats`, `make top-failover-seeds`,
-`make top_commit_random_long` and `make top-holdover-rate`) included. After a clk_sys stall, tb_valid fell at the second clk_sys edge
+`make top_commit_random_long` and `make top-holdover-rate`) included, and those were run after
+the last design change of the design review. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
