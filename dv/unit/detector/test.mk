@@ -33,7 +33,7 @@ detector-targets: $(addprefix $(BUILD_DIR)/results/,detector_directed.res detect
 	@for r in $^; do grep -q '^PASS' $$r || { echo "FAIL $$r: $$(cat $$r)"; exit 1; }; done
 	@! grep -h '^TARGET' $(LOGS)/detector_targets.log $(LOGS)/detector_directed.log $(LOGS)/lost_ref.log | grep -q MISSED
 
-# Longer statistical run of the detection targets (about 25 minutes of processor time), not part
+# Longer statistical run of the detection targets (about 30 minutes of processor time), not part
 # of make test
 detector-stats:
 	$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
