@@ -585,4 +585,9 @@ Every datapath width holds its largest value, and every array stores fewer than
        and a write with clk_sys stopped over a clk_ref reset from each of 41
        cycles of the access, which failed before the fix), regs_refwin_reset
        (no read served after the reset, blind or not), top_ref_window,
-       top_ref_timeout
+       top_ref_timeout, top_ref_window_stall (top level through both reset
+       synchronizers, 16 reads and writes with clk_sys stopped 0 to 20 cycles
+       after the first edge of the access phase and restarted inside the
+       clk_ref reset or after it). A stop before the first edge of the access phase is
+       not covered by the fix and stays open (top_ref_window_setup_stall, see
+       the known issues).

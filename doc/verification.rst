@@ -791,7 +791,9 @@ build except top_minimal.
    * - top_ref_window
      - REF_SCRATCH and SERVO_TRIM, wait states, an unmapped window offset, partial PSTRB, a timeout with zero data, a late answer dropped, immediate errors while clk_ref is lost or in reset, an access waiting when clk_ref enters reset, reset values after a clk_ref reset, and a read with a clk_ref reset at 15 points from 4 cycles before its access phase to 3 cycles into it, in half cycles, each ending with PSLVERR and zero data
    * - top_ref_window_stall
-     - 16 accesses to REF_SCRATCH, reads and writes in turn, each with clk_sys stopped 0 to 20 cycles into the access phase, a clk_ref reset of 80 to 300 ns that starts 20 to 200 ns into the stall, and clk_sys restarted 10 to 300 ns after the release or, in four cases, inside the reset. Each access must end within REF_TIMEOUT wait states, with PSLVERR and zero data or, for a read, OKAY with the value from before the reset, with a timeout only on PSLVERR. REF_SCRATCH must be back at its reset value after the reset unless a timed-out write may have landed. The test is a known failing test (see the known issues)
+     - 16 accesses to REF_SCRATCH, reads and writes in turn, each with clk_sys stopped 0 to 20 cycles after the first rising edge of the access phase, a clk_ref reset of 80 to 300 ns that starts 20 to 200 ns into the stall, and clk_sys restarted 10 to 300 ns after the release or, in four cases, inside the reset. Each access must end within REF_TIMEOUT wait states, with PSLVERR and zero data or, for a read, OKAY with the value from before the reset, with a timeout only on PSLVERR. REF_SCRATCH must be back at its reset value after the reset unless a timed-out write may have landed
+   * - top_ref_window_setup_stall
+     - The cases and checks of top_ref_window_stall, with clk_sys stopped after the setup phase instead, so the first rising edge of the access phase comes after the clk_ref reset. The test is a known failing test (see the known issues)
    * - top_step_slew
      - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew, PRI_INC 100 ppm up and back by commits with a slew under the new increment, each change placed by the time model
    * - top_time_bound

@@ -341,7 +341,8 @@ task automatic test_manual_switch_disciplined();
   u_osc_sys.set_ppm(0.0);
 endtask
 
-// Ref-window accesses over a clk_sys stall that spans a clk_ref reset
+// Ref-window accesses over a clk_sys stall that spans a clk_ref reset. With +setup_stop clk_sys
+// stops after the setup phase, before the first edge of the access phase.
 
 localparam int RWS_CASES = 16;
 // the answer normally returns 20 to 30 cycles after the access phase, so a stop by cycle 20 finds
@@ -351,6 +352,7 @@ localparam int RWS_SHORTEST_RESET_NS = 80;
 
 typedef struct {
   bit  write;
+  bit  setup_stop;
   int  stop_cycle;
   int  lead_ns;
   int  reset_ns;
@@ -363,12 +365,15 @@ int rws_late_serves = 0;
 function automatic string rws_describe(rws_case_t c);
   string kind;
   string restart;
+  string stop;
   kind = "read";
   if (c.write) kind = "write";
   restart = $sformatf("%0d ns after", c.restart_ns);
   if (c.restart_ns < 0) restart = $sformatf("%0d ns before", -c.restart_ns);
-  return $sformatf("%s, clk_sys stopped %0d cycles into the access phase, clk_ref reset %0d ns later for %0d ns, clk_sys restarted %s the release",
-                   kind, c.stop_cycle, c.lead_ns, c.reset_ns, restart);
+  stop = $sformatf("%0d cycles into the access phase", c.stop_cycle);
+  if (c.setup_stop) stop = "after the setup phase";
+  return $sformatf("%s, clk_sys stopped %s, clk_ref reset %0d ns later for %0d ns, clk_sys restarted %s the release",
+                   kind, stop, c.lead_ns, c.reset_ns, restart);
 endfunction
 
 // Stop clk_sys, reset clk_ref inside the stall and restart clk_sys before or after the release
@@ -431,8 +436,13 @@ task automatic rws_run(input int index, input rws_case_t c);
   fork
     agent.driver.run(t, 1'b1);
     begin
-      wait (apb.psel === 1'b1 && apb.penable === 1'b1);
-      repeat (c.stop_cycle) @(posedge clk_sys);
+      // The read before leaves PSEL and PENABLE high until its idle assignments land, so we
+      // first wait for the setup phase of this transfer
+      wait (apb.psel === 1'b1 && apb.penable === 1'b0);
+      if (!c.setup_stop) begin
+        wait (apb.penable === 1'b1);
+        repeat (c.stop_cycle) @(posedge clk_sys);
+      end
       #0.3;
       in_flight = apb.pready !== 1'b1;
       rws_stall_reset(c);
@@ -496,6 +506,7 @@ task automatic test_ref_window_stall();
   for (int i = 0; i < RWS_CASES; i++) begin
     rws_case_t c;
     c.write = i % 2;
+    c.setup_stop = $test$plusargs("setup_stop");
     c.stop_cycle = (i * RWS_LAST_STOP) / (RWS_CASES - 1);
     c.lead_ns = $urandom_range(20, 200);
     c.reset_ns = $urandom_range(RWS_SHORTEST_RESET_NS, 300);
