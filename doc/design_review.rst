@@ -588,6 +588,6 @@ Every datapath width holds its largest value, and every array stores fewer than
        top_ref_timeout, top_ref_window_stall (top level through both reset
        synchronizers, 16 reads and writes with clk_sys stopped 0 to 20 cycles
        after the first edge of the access phase and restarted inside the
-       clk_ref reset or after it). A stop before the first edge of the access phase is
-       not covered by the fix and stays open (top_ref_window_setup_stall, see
-       the known issues).
+       clk_ref reset or after it). A transfer that no edge of its access
+       phase has sampled before the reset is an access after the reset, as the
+       specification states (top_ref_window_setup_stall).

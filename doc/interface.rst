@@ -1227,7 +1227,11 @@ answer carries the data of its own request. An access in flight when clk_ref
 enters reset therefore ends either with the answer clk_ref gave before the
 reset or with PSLVERR and read data zero, and a write in flight does not take
 effect after the reset. It never ends OKAY with a value clk_ref did not send for
-it.
+it. An access is in flight from the first clk_sys edge of its access phase, at
+which clk_sys sends its request. A transfer whose access phase no clk_sys edge
+has sampled before a clk_ref reset, because clk_sys was stopped, takes place
+after that reset and is served as any access after it. For example, a read of
+REF_SCRATCH then returns the reset value, and a write takes effect once.
 
 A clk_sys reset returns the code to zero. Once clk_ref has answered the zero
 code, clk_sys raises the live bit without an access and waits for that answer

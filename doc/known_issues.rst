@@ -32,23 +32,6 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
-   * - top_ref_window_setup_stall
-     - A design fault. The request of a ref-window access leaves clk_sys at the first rising edge of
-       its access phase. When clk_sys stops after the setup phase, before that edge, and clk_ref is
-       reset and released before clk_sys runs again, clk_sys never sees the reset, because it sees
-       clk_ref in reset only through a synchronizer of the reset pin. The request is then sent
-       after the reset and served with the state of after it. For example, REF_SCRATCH holds
-       0x5A00_0000 and clk_sys stops after the setup phase of a read of it. clk_ref is reset 100 ns
-       later for 243 ns, and clk_sys restarts 44 ns after the release. The read ends OKAY after 28
-       wait states with 0x0000_0000, the value after the reset. A write of 0xC300_0001 treated the
-       same way ends OKAY, and REF_SCRATCH then reads 0xC300_0001. All 12 accesses of the test
-       whose clk_sys restarts after the release fail this way, and the 4 that restart inside the
-       reset end with PSLVERR and zero data. The specification (Register interface, Wait states)
-       allows only PSLVERR with zero data or the answer of before the reset for an access in flight
-       when clk_ref enters reset, if a transfer past its setup phase counts as in flight. The proof
-       refwin_resets cannot find the case, because its access starts at the edge that sends the
-       request. We expect a late write of FAULT_STATUS or LOG_RETIRE to act on the status and log of
-       after the reset in the same way. No test runs that case. The fix is open.
 
 Checks not run
 ==============

@@ -796,7 +796,7 @@ build except top_minimal.
    * - top_ref_window_stall
      - 16 accesses to REF_SCRATCH, reads and writes in turn, each with clk_sys stopped 0 to 20 cycles after the first rising edge of the access phase, a clk_ref reset of 80 to 300 ns that starts 20 to 200 ns into the stall, and clk_sys restarted 10 to 300 ns after the release or, in four cases, inside the reset. Each access must end within REF_TIMEOUT wait states, with PSLVERR and zero data or, for a read, OKAY with the value from before the reset, with a timeout only on PSLVERR. REF_SCRATCH must be back at its reset value after the reset unless a timed-out write may have landed
    * - top_ref_window_setup_stall
-     - The cases and checks of top_ref_window_stall, with clk_sys stopped after the setup phase instead, so the first rising edge of the access phase comes after the clk_ref reset. The test is a known failing test (see the known issues)
+     - The cases of top_ref_window_stall, with clk_sys stopped once the setup phase is driven, so the first rising edge of the access phase comes after the clk_ref reset. Such an access takes place after the reset, so a read must end OKAY with the reset value or, when clk_sys restarts inside the reset, with PSLVERR and zero data, and a write must take effect exactly when it ends OKAY
    * - top_step_slew
      - Exact PRI_INC advance with exactly one step, busy second step, cross-check offset after the step, refused negative step and kind 3, ignored kind 0, slews of both signs absorbed exactly in the predicted number of cycles, step during a slew, out-of-range slew, PRI_INC 100 ppm up and back by commits with a slew under the new increment, each change placed by the time model
    * - top_time_bound

@@ -342,7 +342,8 @@ task automatic test_manual_switch_disciplined();
 endtask
 
 // Ref-window accesses over a clk_sys stall that spans a clk_ref reset. With +setup_stop clk_sys
-// stops after the setup phase, before the first edge of the access phase.
+// stops once the setup phase is driven, before any edge has sampled the transfer, so the access
+// happens after the reset and must be served as any access after it.
 
 localparam int RWS_CASES = 16;
 // the answer normally returns 20 to 30 cycles after the access phase, so a stop by cycle 20 finds
@@ -461,7 +462,10 @@ task automatic rws_run(input int index, input rws_case_t c);
   check(!timed_out || t.error, $sformatf("%s: SYS_FAULT %h shows a timeout, the access ended OKAY", what, sys_fault));
   if (t.error)
     check(t.rdata == 32'h0, $sformatf("%s: PSLVERR with data %h", what, t.rdata));
-  else if (!c.write) begin
+  else if (!c.write && c.setup_stop) begin
+    // no edge sampled the access before the reset, so it is an access after the reset
+    check(t.rdata == 32'h0, $sformatf("%s: read ended OKAY with %h, the reset value is 0", what, t.rdata));
+  end else if (!c.write) begin
     if (t.rdata == 32'h0 && held != 32'h0) rws_late_serves++;
     check(t.rdata == held, $sformatf("%s: read ended OKAY with %h, the register held %h before the reset", what,
                                        t.rdata, held));
@@ -485,8 +489,11 @@ task automatic rws_run(input int index, input rws_case_t c);
   check(returned, $sformatf("%s: tb_valid back after the stall", what));
   raw_rd(A_REF_SCRATCH, data, error);
   check(!error, $sformatf("%s: REF_SCRATCH read after the reset ended with PSLVERR", what));
-  if (c.write && !error && data == t.wdata) rws_late_serves++;
-  if (c.write && !error && !(t.error && timed_out))
+  if (c.write && !error && data == t.wdata && !c.setup_stop) rws_late_serves++;
+  if (c.write && !error && c.setup_stop)
+    check(data == (t.error ? 32'h0 : t.wdata), $sformatf(
+          "%s: REF_SCRATCH %h after the reset, the write ended with PSLVERR %0d", what, data, t.error));
+  else if (c.write && !error && !(t.error && timed_out))
     check(data == 32'h0, $sformatf("%s: REF_SCRATCH %h after the reset, the write ended with PSLVERR %0d", what, data,
                                    t.error));
   else if (!error)
