@@ -156,21 +156,21 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 44,794 | 34,512 |
-| Cells and area (library units) | 193,426 and 27,699 | 153,929 and 21,739 |
+| Flip-flops | 44,802 | 34,520 |
+| Cells and area (library units) | 193,466 and 27,688 | 153,475 and 21,732 |
 | Register bits turned into constants | 183 | 104 |
 | Register bits of the source without a flip-flop | 1,712 | 550 |
-| clk_sys spare time by the layout estimate (target 10%) | 323 ps (11.6%) | 302 ps (10.9%) |
-| clk_sys spare time, ideal clocks before buffering | 91 ps (3.3%) | 196 ps (7.1%) |
-| clk_ref spare time, ideal clocks before buffering | 8,669 ps (43.3%) | 8,593 ps (43.0%) |
+| clk_sys spare time by the layout estimate (target 10%) | 311 ps (11.2%) | 291 ps (10.5%) |
+| clk_sys spare time, ideal clocks before buffering | 107 ps (3.9%) | 156 ps (5.6%) |
+| clk_ref spare time, ideal clocks before buffering | 8,744 ps (43.7%) | 8,315 ps (41.6%) |
 | Paths from an input port to an output port | 0 | 0 |
 | Rules of syn/redundant.txt not met | 0 of 23 | 0 of 19 |
 
-Both builds were synthesized on the final tree of this release, each alone among the heavy runs,
-with a CI run beside them. With ideal clocks the latest clk_sys path of both builds now runs in
+Both builds were synthesized from the RTL of this release, one after the other, with simulation
+runs on the other cores. With ideal clocks the latest clk_sys path of both builds now runs in
 the interpolator, from the flag value_plus_q, which drives all 32 bits of plus_high_q, into that
 register. Ideal clocks give every net a delay by its fan-out before any buffer is placed, so
-this high-fanout flag looks slow there. The layout buffers it and meets timing with 366 ps to
+this high-fanout flag looks slow there. The layout buffers it and meets timing with 335 ps to
 spare beyond the uncertainty (below), and the layout estimate of synthesis keeps the 10% rule
 of both builds. The latest clk_ref path runs from the clk_ref copy of the active set
 (u_cfg_ref.u_copy) into the secondary's product.
@@ -179,9 +179,9 @@ of both builds. The latest clk_ref path runs from the clk_ref copy of the active
 
 `make pnr-<build>` places and routes a synthesized build on ASAP7 with the stock OpenROAD flow
 scripts, from pnr/config.mk and the same syn/wtb.sdc as synthesis, and times it at the slow (WC)
-and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block. The
-flow took 6 minutes for the default build and 12 for the minimal one on six cores of a machine
-that ran a CI run beside it, so nothing is gained by splitting them into units. The figures are
+and fast (BC) corners with the extracted wires. Each build is laid out whole, as one block.
+`make pnr` took 24 minutes for both builds, synthesis included, on six cores of a machine that
+ran simulations beside it, so nothing is gained by splitting them into units. The figures are
 read back from the final layout by pnr/report.tcl, and the run fails on an unrouted net, a
 router DRC entry, a port without delays or a negative slack. The constraints keep their 10%
 setup uncertainty (278 ps on clk_sys) in the layout, so the setup slack below is what remains
@@ -191,21 +191,21 @@ they check). Both builds below were laid out from the synthesis above, on the fi
 
 | Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
 | --- | --- | --- |
-| Die at 50% utilization | 239.4 by 239.4 um | 212.5 by 212.5 um |
-| Cells after layout, without fill and tap cells | 203,322 | 160,885 |
-| Flip-flops | 44,794 | 34,512 |
-| Signal nets routed | 208,468 of 208,468 | 165,365 of 165,365 |
+| Die at 50% utilization | 239.3 by 239.3 um | 212.5 by 212.5 um |
+| Cells after layout, without fill and tap cells | 204,586 | 159,329 |
+| Flip-flops | 44,802 | 34,520 |
+| Signal nets routed | 209,757 of 209,757 | 163,800 of 163,800 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, WC and BC | 365.6 ps and 887.4 ps | 290.9 ps and 857.0 ps |
-| Worst hold slack, WC and BC | 45.2 ps and 22.5 ps | 55.6 ps and 21.1 ps |
-| Routed netlist against the RTL, from a reset of both domains | equivalent (3 minutes) | equivalent (4 minutes) |
+| Worst setup slack, WC and BC | 334.7 ps and 880.7 ps | 292.5 ps and 883.6 ps |
+| Worst hold slack, WC and BC | 47.1 ps and 18.1 ps | 50.5 ps and 22.5 ps |
+| Routed netlist against the RTL, from a reset of both domains | equivalent (4 minutes) | equivalent (5 minutes) |
 
-At the slow corner the latest clk_sys path of the default build runs in the interpolator, from
-u_failover.u_interp.delta_q into value_plus_q, and that of the minimal build in the output stage,
-from u_failover.u_out.out_time into stretch_q. At the fast corner the latest path is the output
+At the slow corner the latest clk_sys path of the default build runs in the output stage, from
+u_failover.u_out.pri_time into pri_advance_q, and that of the minimal build in the interpolator,
+from u_failover.u_interp.step_inc_q into probe_q. At the fast corner the latest path is the output
 pslverr against its port budget. The worst hold paths are short register-to-register paths in
-the lockstep comparators of the default build and in the synchronizers and the output stage of
-the minimal build, which the flow padded with hold buffers. The equivalence check names both
+the lockstep comparators of the default build and in the output stage, the servo and the
+cross-check of the minimal build, which the flow padded with hold buffers. The equivalence check names both
 reset pins, so it claims that every run of the netlist that starts with both resets low behaves
 as the RTL does, and says nothing about the state before the first reset. Without the reset the
 check of the default build had to match every power-up state and ended without an answer at its
