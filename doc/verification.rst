@@ -1260,10 +1260,21 @@ the three top-level runs with the proofs' assertions bound in and the seven
 random-start runs. ``make sim-alt-all`` runs every top-level test there, outside
 CI.
 
+The simulation builds go through ccache when it is installed (``.ci/run`` installs
+it). A mutant build differs from the design's in the objects of one module, so in
+the two-core run below 533 of the 955 compiles of the whole run came from the
+cache, and the mutant step took 36 minutes of processor time, against 58 minutes
+without the cache in an earlier run on eight loaded cores.
+
 The table gives the step lines of one run of ``bash .ci/run`` with CI_JOBS=2,
-confined to two cores, from a clean clone with an empty HOME. Other jobs kept the
-machine's remaining six cores busy, so these are upper bounds. The requirements
-aim at half an hour for the whole of CI.
+confined to cores 0 and 1 with taskset, from a clean clone with an empty HOME.
+Every other process of the machine was kept on its other six cores, where the
+synthesis, layout and gate-level runs of the release and simulations ran at the
+same time, so the figures are upper bounds. The tree was that of this release
+before the testbench race fixes and the last five top-level tests. The whole run
+took 72.4 minutes of wall time and 139 minutes of processor time, against the
+target of under 100 minutes on two cores. The requirements aim at half an hour
+for the whole of CI, which only a machine with more cores meets.
 
 .. list-table::
    :header-rows: 1
@@ -1275,35 +1286,33 @@ aim at half an hour for the whole of CI.
      - Note
    * - lint
      - 0.2 min
-     - 0.4 min
+     - 0.3 min
      -
    * - elab
      - 0.0 min
      - 0.0 min
      -
    * - formal
-     - 4.8 min
-     - 8.9 min
-     - 13 of 13 proofs pass
+     - 5.9 min
+     - 8.6 min
+     - 14 of 14 proofs pass
    * - test
-     - 53.0 min
-     - 103.0 min
-     - 176 pass, servo_hold_fast known failing. The two -O2 top-level builds
-       took the first 11 minutes
+     - 47.3 min
+     - 92.8 min
+     - 197 pass, servo_hold_fast and top_ref_window_stall known failing (the latter
+       passes since its testbench fix)
    * - coverage
      - 0.1 min
      - 0.1 min
-     - Fails on the excluded bin cg_fault cp_number.internal[10], which was hit
+     - Every target met, 397 of 397 cover bins
    * - mutants
-     - more than 15 min
-     - not known
-     - Had not ended when these figures were taken. The 25 runs on the unchanged design
-       came from the test step, and the first 8 of 44 rows (the six of the register unit
-       first) were killed in 15 minutes
+     - 18.1 min
+     - 35.7 min
+     - 43 killed, m026 waived
    * - sim-alt
-     - not known
-     - not known
-     - Had not started when these figures were taken
+     - 0.7 min
+     - 1.3 min
+     - 10 of 10 pass
 
 With coverage, top_commit took 34.7 s of processor time at -O0 and 3.2 s at -O2
 (both built on a loaded machine by ``make COVERAGE=1`` with VOPT_RUN set), and
