@@ -79,30 +79,14 @@ Checks not run
      - ``make ci`` builds the tests with coverage and runs ``make coverage`` after its test step.
        The optimized top-level builds find the file to leave unoptimized by the name of the
        task states_reach in the generated C++, so a renamed or a new task of that size would
-       again hold the test step for more than 20 minutes of compiling. The last whole run
-       before this release missed 17 cover bins, and its report failed because
-       cg_fault cp_number.internal[10] was left out as unreachable but was hit.
-       top_sys_fault_events reaches fault 10 by forcing the clk_sys integrity mismatch for one
-       cycle, so that bin now counts, and only faults 14, 15, 24 and 25 stay excluded. Each of
-       the 17 bins now has a scenario: top_cov_decay, the re-phase rounds of top_fo_refreset,
-       top_grace_end, top_load_deferred, top_cov_checks, top_commit_fault_same_cycle and
-       top_ref_timeout, which needs the timeout fix of RR-24. Two
-       of them could not be hit as the testbench sampled them (cg_commit_load same_tick and
-       cg_rollback load_edge), and the sampling is corrected. Bins that a run still misses are
-       listed with their reason in dv/top/cov_known_missed.tsv, and a missed bin not listed
-       there fails the step.
-       CI time is not shown to meet its target of under 100 minutes on two cores. A whole
-       ``.ci/run`` on a clean clone of this release with CI_JOBS=6, beside the synthesis,
-       layout and gate-level runs, took 49 minutes of wall time and 184 minutes of processor
-       time (lint 0.2, elab 0.1, formal 3.0, test 34.8, coverage 0.1, mutants 10.4 and sim-alt
-       0.3 minutes of wall time). On two cores that processor time alone is at least 92
-       minutes. A run confined to two cores with taskset, while other jobs loaded the rest of
-       the machine, took 58 minutes for lint, elab, formal, test and coverage, and its mutant
-       step had finished 10 of 44 rows after another 35 minutes, because the other jobs also
-       ran on those two cores. So no clean two-core figure exists. The six-job run's test
-       step failed failover_rephase on the instrumented failover build, and its other steps
-       passed. That failure came from a race in the failover testbench, which is fixed, and
-       the failover build is now instrumented in the test step as well.
+       again hold the test step for more than 20 minutes of compiling. Bins that a run misses
+       must be listed with their reason in dv/top/cov_known_missed.tsv, which is empty, and a
+       missed bin not listed there fails the step. The two-core figure of CI (72.4 minutes, see
+       Continuous integration in the verification plan) was taken with other jobs on the
+       machine's other cores and on a tree before the testbench race fixes and the last five
+       top-level tests, which add under a minute of processor time. The compiler cache that
+       the mutant step relies on for its time is installed by ``.ci/run``. Without it the
+       step takes about 20 more minutes of processor time.
    * - Second simulator
      - The unit tests run in Verilator only. In CI the second simulator runs the three
        top-level runs with the proofs' assertions bound in and seven top-level tests from a
