@@ -136,15 +136,14 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 | Check | Figure | Make target |
 | --- | --- | --- |
 | Line and branch coverage of rtl/ (target 90%), cover points | 98.9% of lines (1,452 of 1,468), 97.9% of branches (715 of 730), 397 of 397 cover bins, every test of make test but the known failure and the failover unit tests, merged by the coverage step from the runs of a CI run on a clean clone | `make ci` (`make COVERAGE=1 test coverage`) |
-| Proofs | 13 of 13 pass, 11 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6), the invariants of the requirements mapped to them in doc/verification.rst | `make formal` |
+| Proofs | 14 of 14 pass, 12 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6). refwin_resets proves the fields and data of the ref-window answers only in its task where clk_sys runs. The invariants of the requirements are mapped to the proofs in doc/verification.rst | `make formal` |
 | Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs) | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs), every control output known | `make gate-x` |
 
 Coverage is a CI step. `make ci` builds the tests with coverage and merges their data after the
-test step (see the verification plan, section Continuous integration). On two cores, confined
-with taskset while other jobs ran on the rest of the machine, lint, elab, formal, the test step
-and coverage took 58 minutes, and the whole run about 100 minutes or more, against a target of
-under 100 minutes. That figure is an upper bound and is listed in doc/known_issues.rst.
+test step (see the verification plan, section Continuous integration). A whole `bash .ci/run`
+confined to two cores with taskset took 72.4 minutes (target under 100), with other jobs on the
+machine's other cores, on a tree of this release before its last testbench changes.
 
 ### Synthesis
 
