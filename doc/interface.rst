@@ -1209,8 +1209,11 @@ read value of zero:
   bit 0)
 * at once when clk_ref enters reset or is declared lost during the wait.
 
-A write that ends with a timeout of 2 cycles or more may or may not have taken
-effect. SYS_FAULT bit 6 is set after every timeout. A late answer is recognised
+A write that ends with PSLVERR without an answer, after a timeout of 2 cycles or
+more or because clk_ref entered reset or was declared lost during the wait, may
+or may not have taken effect, and clk_ref can still serve it once after it
+ended. It never takes effect after a clk_ref reset that followed its request.
+SYS_FAULT bit 6 is set after every timeout. A late answer is recognised
 by its toggle parity and dropped. The next ref-window access first waits, within
 its own timeout, for that late answer before its request is sent.
 
