@@ -366,22 +366,15 @@ These behaviours are known and are not covered by a failing test.
        fault whose level stays high, kept it, so the commit clears cfg_sensitive of faults 3 to 6.
        Why the detector model confirms late at large offsets was not analysed.
    * - Coverage
-     - The coverage step of this release's CI run (``make ci`` on a clean clone) gave 98.9% of
-       the lines (1,452 of 1,468) and 97.9% of the branches (715 of 730) of rtl/, without
-       rtl/chk, and 397 of 397 cover bins. Two units are below 90% on their own. In
-       wtb_ref_access (28 of 32 lines) no test of that run wrote 0 to REF_TIMEOUT, and the
-       default arm of its state case cannot be reached. top_ref_timeout_zero writes 0 now,
-       and the coverage was not measured again. In wtb_regfile (3 of 4 branches) no read
-       outside the array can happen, because three instances have a power-of-two depth and the
-       servo clips the read of the 84-deep history to its fill count. The tests that force
-       signals inside the design are not merged, and a known failing test is run but not
-       merged. Branch points are Verilator's own, one per arm of an if or a case, and an arm
-       that ends in a return gets no counter (listed in the verification plan).
-   * - Cover bins not yet hit
-     - The last whole run before this release missed 17 bins, and each now has a scenario (see
-       Coverage in CI above). A bin that a later run misses must be listed with its reason in
-       dv/top/cov_known_missed.tsv, which is empty now. ``make coverage`` fails on a missed bin
-       outside that table and on a row whose bin was hit.
+     - The coverage step of this release's CI run (``make ci`` on a clean clone) gave 99.2% of
+       the lines (1,460 of 1,472) and 98.4% of the branches (722 of 734) of rtl/, without
+       rtl/chk, and 397 of 397 cover bins, with no bin missed. One unit is below 90% on its own:
+       in wtb_regfile (3 of 4 branches) no read outside the array can happen, because three
+       instances have a power-of-two depth and the servo clips the read of the 84-deep history
+       to its fill count. The tests that force signals inside the design are not merged, and a
+       known failing test is run but not merged. Branch points are Verilator's own, one per arm
+       of an if or a case, and an arm that ends in a return gets no counter (listed in the
+       verification plan).
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000

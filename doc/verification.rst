@@ -1042,10 +1042,9 @@ release tree with every design change of the design review and passed.
        (without the tests that force a net), the detector, the lost-clock check, the servo
        and the failover multiplexer
      - coverage
-     - 98.8% of lines (1,425 of 1,443) and 97.6% of branches (703 of 720) of rtl/ (rtl/chk
-       excluded), 380 of 397 cover bins, in the last whole run with coverage, every test merged
-       but the known failing servo_hold_fast. The report failed on a wrong exclusion (see the
-       known issues). The failover unit tests were not yet merged in that run
+     - 99.2% of lines (1,460 of 1,472) and 98.4% of branches (722 of 734) of rtl/ (rtl/chk
+       excluded), 397 of 397 cover bins, in the CI run of this release, every test in the
+       list merged but the known failing servo_hold_fast (``make ci``)
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
