@@ -1273,7 +1273,11 @@ same time, so the figures are upper bounds. The tree was that of this release
 before the testbench race fixes and the last five top-level tests. The whole run
 took 72.4 minutes of wall time and 139 minutes of processor time, against the
 target of under 100 minutes on two cores. The requirements aim at half an hour
-for the whole of CI, which only a machine with more cores meets.
+for the whole of CI. On the final tree of this release, ``bash .ci/run`` with
+CI_JOBS=6, confined to six cores that ran nothing else, took 30.8 minutes of wall
+time and 149 minutes of processor time (lint 0.3, elab 0.1, formal 6.1, test
+16.3, coverage 0.2, mutants 7.4 and sim-alt 0.4 minutes), with 201 tests passing
+and servo_hold_fast known failing.
 
 .. list-table::
    :header-rows: 1

@@ -143,7 +143,8 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 Coverage is a CI step. `make ci` builds the tests with coverage and merges their data after the
 test step (see the verification plan, section Continuous integration). A whole `bash .ci/run`
 confined to two cores with taskset took 72.4 minutes (target under 100), with other jobs on the
-machine's other cores, on a tree of this release before its last testbench changes.
+machine's other cores, on a tree of this release before its last testbench changes. On six
+otherwise idle cores the run of the final tree took 30.8 minutes.
 
 ### Synthesis
 
