@@ -13,8 +13,8 @@ RTL_CHK := $(call read_list,$(CHK_F))
 
 # Shipped builds
 BUILDS         := default minimal
-PARAMS_default := -GEN_FRESH=1 -GEN_SELFTEST=1 -GEN_LOCKSTEP=1
-PARAMS_minimal := -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
+PARAMS_default := -GEN_FRESH=1 -GEN_SELFTEST=1 -GEN_LOCKSTEP=1 -GEN_NET=1
+PARAMS_minimal := -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0 -GEN_NET=0
 
 VERILATOR    ?= verilator
 SLANG        ?= slang

@@ -6,6 +6,8 @@ rtl/wtb_snap_if.sv
 rtl/wtb_cfg_if.sv
 rtl/wtb_xfer_if.sv
 rtl/wtb_ref_stat_if.sv
+rtl/wtb_net_if.sv
+rtl/wtb_vote_if.sv
 
 // Primitives
 rtl/wtb_sync.sv

@@ -48,6 +48,37 @@ package wtb_pkg;
   localparam logic [LOST_REF_LIMIT_W-1:0] LOST_REF_LIMIT_MIN = 5'd10;
   localparam logic [LOST_REF_LIMIT_W-1:0] LOST_REF_LIMIT_MAX = 5'd24;
 
+  // Network time input and the vote
+  localparam int unsigned NET_SEC_W = 48;
+  localparam int unsigned NET_NSEC_W = 30;
+  localparam int unsigned NET_ACT_W = 4;
+  localparam int unsigned NET_LAT_W = 16;
+  localparam int unsigned NET_THR_W = 16;
+  localparam int unsigned NET_DEV_W = 32;
+  localparam int unsigned NET_KINDS = 3;
+  localparam int unsigned EPISODE_KINDS = 4;
+  localparam int unsigned VOTE_CNT_W = 16;
+  localparam logic [29:0] NS_PER_SEC = 30'd1_000_000_000;
+
+  typedef struct packed {
+    logic [NET_SEC_W-1:0]  sec;
+    logic [NET_NSEC_W-1:0] nsec;
+  } net_time_t;
+
+  // Check kinds: index into the NR, PN and episode vectors
+  localparam int unsigned KIND_FAST = 0;
+  localparam int unsigned KIND_SLOW = 1;
+  localparam int unsigned KIND_PHASE = 2;
+  localparam int unsigned KIND_BAND = 3;
+
+  // Admission of the network source
+  typedef enum logic [1:0] {
+    NET_OFF      = 2'd0,
+    NET_QUALIFY  = 2'd1,
+    NET_ADMITTED = 2'd2,
+    NET_EXCLUDED = 2'd3
+  } net_state_e;
+
   // Cross-check offset, signed ns Q16.16
   localparam int unsigned OFFSET_W = 48;
   localparam int unsigned OFFSET_FRAC_W = 16;
@@ -95,6 +126,9 @@ package wtb_pkg;
     F_FRESH0        = 6'd16,
     F_LS_FAILOVER   = 6'd24,
     F_LS_FAULT      = 6'd25,
+    F_REF_OUTLIER   = 6'd26,
+    F_NET_OUTLIER   = 6'd27,
+    F_NET_LOST      = 6'd28,
     F_EXT0          = 6'd32
   } fault_id_e;
 
@@ -187,6 +221,17 @@ package wtb_pkg;
     // self-test
     logic [15:0] selftest_period;
     logic selftest_en;
+    // network input and vote
+    logic net_enable;
+    logic net_rearm;
+    logic [NET_LAT_W-1:0] net_latency;
+    logic [NET_THR_W-1:0] net_fast_on;
+    logic [NET_THR_W-1:0] net_fast_off;
+    logic [NET_THR_W-1:0] net_slow_on;
+    logic [NET_THR_W-1:0] net_slow_off;
+    logic [NET_THR_W-1:0] net_phase_on;
+    logic [NET_THR_W-1:0] net_phase_off;
+    logic [15:0] net_phase_leak;
     // per fault and per channel
     fault_cfg_t [FAULT_N-1:0] fault;
     fresh_cfg_t [FRESH_N-1:0] fresh;
@@ -197,6 +242,9 @@ package wtb_pkg;
   // 2.5 sys cycles of crossing delay (6.944 ns) and a 500 ns band, both Q16.16 ns
   localparam logic [31:0] XC_LATENCY_RESET = 32'h0006_F1C7;
   localparam logic [31:0] XC_BAND_RESET = 32'h01F4_0000;
+
+  // 2.5 clk_net cycles at 125 MHz, whole ns
+  localparam logic [NET_LAT_W-1:0] NET_LATENCY_RESET = 16'd20;
 
   // Servo gains are mantissa times 2^-shift; clamp is 200 ppm of 20 ns in 2^-32 ns
   localparam logic [GAIN_W-1:0] SERVO_KP_RESET = 16'd16384;
@@ -227,6 +275,10 @@ package wtb_pkg;
     logic failover_req_other;
     logic hold_corr_valid;
     logic signed [31:0] hold_corr;
+    logic vote_valid;
+    net_state_e net_state;
+    logic sec_distrusted;
+    logic pri_blamed;
     time_t sec_time;
     time_t sec_next;
   } tick_bundle_t;
@@ -342,6 +394,11 @@ package wtb_pkg;
   localparam reg_addr_t R_GRACE = 12'h150;
   localparam reg_addr_t R_ERR_OUT = 12'h154;
   localparam reg_addr_t R_SELFTEST_CTRL = 12'h158;
+  localparam reg_addr_t R_NET_CTRL = 12'h15C;
+  localparam reg_addr_t R_NET_FAST_THR = 12'h160;
+  localparam reg_addr_t R_NET_SLOW_THR = 12'h164;
+  localparam reg_addr_t R_NET_PHASE_THR = 12'h168;
+  localparam reg_addr_t R_NET_PHASE_LEAK = 12'h16C;
   localparam reg_addr_t R_FRESH_BASE = 12'h180;
   localparam reg_addr_t FRESH_STRIDE = 12'h00C;
   localparam reg_addr_t R_FAULT_CFG_BASE = 12'h200;
@@ -377,6 +434,15 @@ package wtb_pkg;
   localparam reg_addr_t R_SEC_TIME_LO = 12'hA90;
   localparam reg_addr_t R_SEC_TIME_MID = 12'hA94;
   localparam reg_addr_t R_SEC_TIME_HI = 12'hA98;
+  localparam reg_addr_t R_NET_STATUS = 12'hAA0;
+  localparam reg_addr_t R_NET_NR_FAST = 12'hAA4;
+  localparam reg_addr_t R_NET_NR_SLOW = 12'hAA8;
+  localparam reg_addr_t R_NET_NR_PHASE = 12'hAAC;
+  localparam reg_addr_t R_NET_PN_FAST = 12'hAB0;
+  localparam reg_addr_t R_NET_PN_SLOW = 12'hAB4;
+  localparam reg_addr_t R_NET_PN_PHASE = 12'hAB8;
+  localparam reg_addr_t R_VOTE_BLAMES = 12'hABC;
+  localparam reg_addr_t R_VOTE_NET = 12'hAC0;
   localparam reg_addr_t R_REF_SCRATCH = 12'hAF0;
 
   // freshness status, clk_sys
@@ -387,9 +453,9 @@ package wtb_pkg;
   function automatic fault_cfg_t fault_cfg_reset(int unsigned id);
     fault_cfg_t f;
     f = '0;
-    f.enable = id < 26;
+    f.enable = id < 29;
     f.sev = 2'd2;
-    f.react.irq = id < 26;
+    f.react.irq = id < 29;
     case (fault_id_e'(id))
       F_LOST_SYS: f.sev = 2'd3;
       F_SYS_RESET: f.sev = 2'd1;
@@ -423,6 +489,7 @@ package wtb_pkg;
         f.react.nmi = 1'b1;
         f.react.safe = 1'b1;
       end
+      F_REF_OUTLIER, F_NET_OUTLIER: f.cfg_sensitive = 1'b1;
       default: begin
         if (id >= 16 && id < 24) f.sev = 2'd1;
       end
@@ -469,6 +536,14 @@ package wtb_pkg;
     c.err_sev = 2'd2;
     c.selftest_period = SELFTEST_PERIOD_RESET;
     c.selftest_en = 1'b1;
+    c.net_latency = NET_LATENCY_RESET;
+    c.net_fast_on = 16'd206;
+    c.net_fast_off = 16'd103;
+    c.net_slow_on = 16'd261;
+    c.net_slow_off = 16'd167;
+    c.net_phase_on = 16'd711;
+    c.net_phase_off = 16'd356;
+    c.net_phase_leak = 16'h042B;
     for (int unsigned i = 0; i < FAULT_N; i++) c.fault[i] = fault_cfg_reset(i);
     for (int unsigned i = 0; i < FRESH_N; i++) begin
       c.fresh[i].max_interval = '1;

@@ -36,6 +36,13 @@ interface wtb_ref_stat_if;
   // self-test
   logic       [         31:0] selftest_status;
 
+  // network checks and vote, in the layouts of their window registers
+  logic [NET_KINDS-1:0][NET_DEV_W-1:0] net_nr_val;
+  logic [NET_KINDS-1:0][NET_DEV_W-1:0] net_pn_val;
+  logic       [         31:0] net_status;
+  logic       [         31:0] vote_blames;
+  logic       [         31:0] vote_net;
+
   modport regs(
       input fault_status,
       input fault_live,
@@ -60,7 +67,12 @@ interface wtb_ref_stat_if;
       input servo_status,
       output manual_trim,
       input sec_time,
-      input selftest_status
+      input selftest_status,
+      input net_nr_val,
+      input net_pn_val,
+      input net_status,
+      input vote_blames,
+      input vote_net
   );
 
   modport fault(
@@ -93,4 +105,8 @@ interface wtb_ref_stat_if;
   modport sec(output sec_time);
 
   modport selftest(output selftest_status);
+
+  modport net(output net_nr_val, output net_pn_val);
+
+  modport vote(output net_status, output vote_blames, output vote_net);
 endinterface

@@ -10,6 +10,11 @@ interface wtb_tick_if;
   logic         sys_lost;
   logic         stall;
 
+  // last vote state of a bundle with vote_valid, kept over clk_ref resets and stalls
+  net_state_e   net_state_kept;
+  logic         sec_distrusted_kept;
+  logic         pri_blamed_kept;
+
   modport bridge(
       output tick,
       output skipped,
@@ -17,7 +22,10 @@ interface wtb_tick_if;
       output bundle,
       output ref_in_reset,
       output sys_lost,
-      output stall
+      output stall,
+      output net_state_kept,
+      output sec_distrusted_kept,
+      output pri_blamed_kept
   );
 
   modport sink(
@@ -27,6 +35,9 @@ interface wtb_tick_if;
       input bundle,
       input ref_in_reset,
       input sys_lost,
-      input stall
+      input stall,
+      input net_state_kept,
+      input sec_distrusted_kept,
+      input pri_blamed_kept
   );
 endinterface

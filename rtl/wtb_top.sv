@@ -6,12 +6,18 @@ module wtb_top
 #(
     parameter bit EN_FRESH    = 1'b1,
     parameter bit EN_SELFTEST = 1'b1,
-    parameter bit EN_LOCKSTEP = 1'b1
+    parameter bit EN_LOCKSTEP = 1'b1,
+    parameter bit EN_NET      = 1'b1
 ) (
     input  logic                     clk_sys,
     input  logic                     rst_sys_n,
     input  logic                     clk_ref,
     input  logic                     rst_ref_n,
+    input  logic                     clk_net,
+    input  logic                     rst_net_n,
+    input  logic  [   NET_SEC_W-1:0] net_sec,
+    input  logic  [  NET_NSEC_W-1:0] net_nsec,
+    input  logic                     net_valid,
     input  logic  [  APB_ADDR_W-1:0] paddr,
     input  logic                     psel,
     input  logic                     penable,
@@ -390,6 +396,10 @@ module wtb_top
     bundle_next.failover_req_other = failover_req_other;
     bundle_next.hold_corr_valid    = hold_corr_valid;
     bundle_next.hold_corr          = hold_corr;
+    bundle_next.vote_valid         = 1'b0;
+    bundle_next.net_state          = NET_OFF;
+    bundle_next.sec_distrusted     = 1'b0;
+    bundle_next.pri_blamed         = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -601,6 +611,7 @@ module wtb_top
   // Event inputs of the minimal build and the tick count above the slot index
   logic unused_inputs;
   assign unused_inputs = ^{
+    {clk_net, rst_net_n, net_sec, net_nsec, net_valid},
     EN_FRESH ? '0 : {fresh_evt_tgl, fresh_evt_seq, fresh_evt_crc, heartbeat},
     tick_count[RAW_TICK_W-1:SLOT_TICKS_LOG2+SLOT_IDX_W]
   };
