@@ -497,6 +497,7 @@ module tb_top;
   `include "tb_top_sys_reset_fo_tests.svh"
   `include "tb_top_sys_fault_tests.svh"
   `include "tb_top_decay_window_tests.svh"
+  `include "tb_top_net_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -573,6 +574,7 @@ module tb_top;
       default: begin
         bit known;
         run_optv_test(test_name, known);
+        if (!known) run_net_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -317,3 +317,4 @@ $(BUILD_DIR)/results/random_start.%.alt: FORCE
 	  +seed=%,$($*_ARGS))),wtb_top),$(BUILD_DIR)/alt/random_start.$*) \
 	  > $(BUILD_DIR)/logs/random_start.$*.alt.log 2>&1 || rc=$$?; \
 	$(call verdict,$(BUILD_DIR)/logs/random_start.$*.alt.log,rc) > $@
+include dv/top/net_tests.mk
