@@ -15,15 +15,18 @@ frequency deviation between the two clocks is attributed to clk_sys. A dead
 clk_ref stops the fault unit, and error_out then stops toggling, which the
 external PMIC catches.
 
-This document specifies everything seen at the ports and registers of the first
-release. A limit named here is the specification's. The reference model and the
+A third source, the network time of the SoC's PTP hardware clock, can join
+as a voter (`Network time input and vote`_). It never drives the output. It
+only tells which of the two clocks is at fault when they disagree.
+
+This document specifies everything seen at the ports and registers. A limit named here is the specification's. The reference model and the
 top-level tests are written from it.
 
 
 Builds and parameters
 =====================
 
-wtb_top has three bit parameters. Each includes an optional unit.
+wtb_top has four bit parameters. Each includes an optional unit.
 
 ============  =======  ===============================================
 Parameter     Default  Unit
@@ -31,26 +34,29 @@ Parameter     Default  Unit
 EN_FRESH      1        Eight event-freshness channels
 EN_SELFTEST   1        Latent-fault self-test of detector and cross-check
 EN_LOCKSTEP   1        Delayed copies of the failover controller and fault core
+EN_NET        1        Network time input, network checks and the vote
 ============  =======  ===============================================
 
 Two builds are shipped and both are linted, tested and timed. The default build
-sets all three parameters and the minimal build clears all three. When a unit is
+sets all four parameters and the minimal build clears all four. When a unit is
 absent its status registers read as zero, its inputs are ignored, and its fault
 inputs are tied low. Its configuration fields stay in the configuration sets and
-can be written and read back, but they have no effect. The freshness words and
-SELFTEST_CTRL are the exceptions: they are not stored and read as zero (see
-`Freshness monitors in the minimal build`_ and `Self-test in the minimal build`_). The BUILD register tells software which
+can be written and read back, but they have no effect. The freshness words,
+SELFTEST_CTRL and the NET words are the exceptions: they are not stored and read
+as zero (see `Freshness monitors in the minimal build`_, `Self-test in the
+minimal build`_ and `Network time input and vote`_). The BUILD register tells software which
 units are present.
 
 
 Clocks and resets
 =================
 
-clk_sys runs at 360 MHz (2.778 ns) and clk_ref at 50 MHz (20 ns). They are
-asynchronous to each other. The APB port and the timebase output run on clk_sys.
+clk_sys runs at 360 MHz (2.778 ns) and clk_ref at 50 MHz (20 ns). clk_net, the
+clock of the PTP hardware clock, runs at any frequency from 100 to 250 MHz
+(125 MHz in the constraints). The three are asynchronous to each other. The APB port and the timebase output run on clk_sys.
 The fault reaction outputs run on clk_ref.
 
-Each domain has its own active-low reset pin. The pin asserts the domain's reset
+Each domain has its own active-low reset pin (rst_sys_n, rst_ref_n, rst_net_n). The pin asserts the domain's reset
 at once and is released through a two-stage synchronizer, so the logic leaves
 reset on the second rising edge of its clock after the pin rises. Each reset pin
 must be held low for at least 3 clk_ref cycles, so that the other domain is sure
@@ -72,6 +78,11 @@ clk_sys            in    1      \-          \-           System clock, 360 MHz
 rst_sys_n          in    1      async       \-           clk_sys domain reset, active low
 clk_ref            in    1      \-          \-           Reference clock, 50 MHz crystal
 rst_ref_n          in    1      async       \-           clk_ref domain reset, active low
+clk_net            in    1      \-          \-           PTP clock, 100 to 250 MHz
+rst_net_n          in    1      async       \-           clk_net domain reset, active low
+net_sec            in    48     net         \-           PTP time, seconds
+net_nsec           in    30     net         \-           PTP time, nanoseconds (0 to 999,999,999)
+net_valid          in    1      net         \-           The PTP clock is locked to its grandmaster
 paddr              in    12     sys         \-           APB address (byte address, bits 1:0 ignored)
 psel               in    1      sys         \-           APB select
 penable            in    1      sys         \-           APB enable
@@ -96,6 +107,9 @@ tb_time            out   96     sys         0            Safe timebase, ns in 95
 tb_valid           out   1      sys         0            tb_time is running on a trusted source
 tb_status          out   6      sys         0            Output status, see `Output status`_
 =================  ====  =====  ==========  ===========  =======================================
+
+net_sec and net_nsec are sampled on rising clk_net edges and may change on
+every edge. Without EN_NET the five network ports are ignored.
 
 fault_in is synchronized in clk_ref by two stages. A fault_in level must stay
 high for at least two clk_ref cycles to be seen. fresh_evt_seq and fresh_evt_crc
@@ -490,7 +504,9 @@ It acts on these requests:
   directly, without the round trip through clk_ref
 * a band excursion, which the cross-check reports for every usable pair outside
   the band
-* the requested source (see `Manual switch and source selection`_).
+* the requested source (see `Manual switch and source selection`_)
+* the secondary-distrusted and primary-blamed levels of the vote (see
+  `Failover with a distrusted secondary`_).
 
 Controller states
 -----------------
@@ -1023,7 +1039,10 @@ Fault    Name                       Domain  Source
 16-23    Freshness channel 0-7      sys     Freshness channels (tied low when absent)
 24       Lockstep failover          sys     Lockstep comparator (tied low when absent)
 25       Lockstep fault core        ref     Lockstep comparator (tied low when absent)
-26-31    Spare                      \-      Tied low
+26       Reference outlier          ref     Vote, an episode blamed on clk_ref
+27       Network outlier            ref     Vote, network source excluded
+28       Network source lost        ref     Vote, see `Admission`_
+29-31    Spare                      \-      Tied low
 32-63    fault_in[0] to [31]        async   Synchronized in clk_ref
 =======  =========================  ======  =============================================
 
@@ -1104,7 +1123,9 @@ Fault     Enable  Sev  Reactions                  cfg_sensitive  Word
 16 to 23  1       1    irq                        0              0x00B
 24        1       3    irq, nmi                   0              0x01F
 25        1       3    irq, nmi, safe             0              0x09F
-26 to 63  0       2    none                       0              0x004
+26, 27    1       2    irq                        1              0x10D
+28        1       2    irq                        0              0x00D
+29 to 63  0       2    none                       0              0x004
 ========  ======  ===  =========================  =============  ==========
 
 Confirmation, status and reactions
@@ -1181,6 +1202,293 @@ entry, and the remaining ones move up by one position. A retire of an empty log
 has no effect. New entries are added behind the existing ones, so the reads of
 one entry stay consistent unless a retire comes between them. No read has a side
 effect. The overflow count is cleared only by a clk_ref reset.
+
+
+Network time input and vote
+===========================
+
+With two timers the block can only tell that they disagree, and it blames
+clk_sys. The network time of the SoC's PTP hardware clock is a third clock that
+lets the block tell which of the two is the odd one out. It never drives the
+output. Its epoch is the grandmaster's, and steps and slews of our timebase
+never reach it, so the vote compares how fast the three clocks run and never
+where a timer stands.
+
+Network samples
+---------------
+
+clk_net synchronizes the Gray tick count of clk_ref. At every snapshot tick (a
+tick number that is a multiple of 16) it captures net_sec, net_nsec and
+net_valid together with the tick number and hands them to clk_ref, which reads
+them while they are held for the next 16 ticks. The time captured is that of a
+clk_net edge 2 to 4 clk_net cycles after the clk_ref edge of the tick, so one
+sample carries up to one clk_net period of noise. The sample of a slot-boundary
+tick is in clk_ref by tick position 8 of the slot at 100 MHz. A sample is never
+invented or repeated, also across resets of clk_net or clk_ref.
+
+clk_net is declared lost when its activity code is unchanged between two
+consecutive clk_ref samples, which happens within 4 clk_ref cycles of clk_net
+stopping. From 100 to 250 MHz, with clk_ref up to 3% off, a running clk_net is
+never declared lost. clk_ref also sees the rst_net_n pin through its own
+synchronizer, so a clk_net reset is seen while clk_net is stopped, and net_valid
+through two stages.
+
+Slot deviations
+---------------
+
+At every slot boundary the network checks form two slot deviations in whole
+nanoseconds, from clock counts and never from timer values:
+
+* NR, the network time elapsed over the slot minus 1,024 times the secondary
+  increment SEC_INC
+* PN, the slot's clk_sys cycle count times the primary increment PRI_INC,
+  minus the network time elapsed.
+
+A clk_ref running fast makes NR negative, a clk_sys running fast makes PN
+positive, and a network clock running fast makes NR positive and PN negative.
+Steps, slews, re-phase loads and reseeds of our timers never enter NR or PN.
+The increments are those of the active set in force during the slot, never the
+slewed one. The cycle count is the difference of the counts of the two
+boundary snapshots, as the detector measures it. The fractions of both products
+are carried from slot to slot, so the sum of the slot deviations over any run of
+slots is exact.
+
+The network time of a sample is its time minus NET_CTRL.latency nanoseconds.
+The elapsed time is formed on differences. With dsec the difference of the
+seconds and dnsec that of the nanoseconds, the elapsed time is dnsec when dsec
+is 0 and dnsec + 10^9 when dsec is 1. Any other dsec saturates both slot
+deviations, with the sign of the error, and every slot deviation is saturated to
++-(2^24 - 1) ns, so the 32-bit window sums never overflow.
+
+A slot contributes zero to both deviations when:
+
+* the boundary sample at either end is missing or was captured with net_valid
+  low
+* net_valid was low, clk_net was lost or clk_net was in reset at any time in
+  the slot
+* the detector does not count the slot (a clk_sys or clk_ref event or a
+  re-phase, see `Slot arithmetic`_)
+* it is the first slot after a restart of the network checks
+* a load at its end changed NET_CTRL.latency, PRI_INC or SEC_INC.
+
+Network checks
+--------------
+
+NR and PN each have the three checks of the detector, on the detector's windows
+(DET_WIN) and with the detector's N-of-M (DET_NOFM), so the vote always compares
+like with like. The fast and slow values are running-sum differences over the
+window, taken from a 64-entry history of each deviation. The phase value is the
+leaky sum of the slot deviations, formed as the detector forms its own, with the
+leak NET_PHASE_LEAK in Q8.8 ns per slot. Thresholds and leak are in
+nanoseconds. Their reset values are the detector's converted at the nominal
+clk_sys period (2.778 ns).
+
+=====  ===========  ======  =======  =====  =====
+Check  Window       ON      OFF      N      M
+=====  ===========  ======  =======  =====  =====
+Fast   2^12 ticks   206 ns  103 ns   2      3
+Slow   2^16 ticks   261 ns  167 ns   2      3
+Phase  leaky sum    711 ns  356 ns   1      1
+=====  ===========  ======  =======  =====  =====
+
+Each check confirms and clears by the rules of `Checks, hysteresis and
+confirmation`_. The network checks evaluate in the same clk_ref cycles as the
+detector, so the vote has this slot's NR and PN values when a detector level of
+this slot rises. They evaluate only while the network source is not off. A
+restart of the network checks clears the sums, histories, phase values and
+confirmations.
+
+Episodes and blame
+------------------
+
+The vote decides whom each episode of a primary-reference check blames. An
+episode of fast, slow or phase (faults 3 to 5) or of the cross-check band
+(fault 6) lasts while the check's level is high.
+
+A detector episode is decided in the clk_ref cycle in which its level rises. It
+blames the reference when the network source is admitted and the NR value of
+the same kind for the same slot is above that network check's OFF threshold and
+larger than the PN value, both taken as magnitudes. It blames the primary
+otherwise. The gated fault rises in the same cycle as the detector's level, so
+the vote adds nothing to the failover path.
+
+A band episode usually starts inside a slot, before any network window has seen
+the cause. While the network source is admitted its decision is therefore
+pending from its rise. At every network evaluation while it is pending:
+
+* it blames the reference if for some kind the NR magnitude is above that
+  kind's OFF threshold and larger than the PN magnitude
+* otherwise it blames the primary if for some kind the PN magnitude is above
+  that kind's OFF threshold
+* otherwise it stays pending.
+
+A pending band episode blames the primary once 2^(W-10) evaluations have passed
+since its rise, with W the slow window, or when the network source leaves the
+admitted state, or when the band level falls. In the last case fault 6 is high
+for one clk_ref cycle, so that every episode raises exactly one fault. A band
+episode that rises while the network source is not admitted blames the primary
+at once, as in release 1.0. For example, clk_ref going 0.5% fast at tick 10 of a
+slot adds about 100 ns to NR by the next evaluation, just below the fast OFF
+threshold, so the band episode is decided one slot later, and a 300 ppm
+deviation is decided by the slow window after about 28 slots.
+
+=========  ===============================================================
+Blamed     Effect while the episode lasts
+=========  ===============================================================
+Primary    Fault 3, 4, 5 or 6 is high, with its reactions (failover at reset)
+Reference  Fault 26 is high instead, the secondary is distrusted, and band
+           excursions do not reach the failover controller
+Pending    Neither fault 6 nor fault 26 is high for this episode
+=========  ===============================================================
+
+A blame is held for the whole episode, through an exclusion of the network
+source, a commit that disables the vote, a clk_net reset and any load. A
+confirmation in the cycle of a load is voted with the state and thresholds of
+before the load, as it is judged by the old set. While any episode blamed on the
+reference is open, the secondary is distrusted. While any episode blamed on the
+primary is open, the primary is blamed.
+
+The vote judges clock rates only. A band episode without a rate deviation on
+either side, such as a corrupted timer value, blames the primary when its
+pending time ends, one slow window after its rise at the latest.
+
+Admission
+---------
+
+The network source takes part in the vote only once it has shown that it agrees
+with the primary and the reference.
+
+=========  ================================================================
+State      Meaning and exit
+=========  ================================================================
+off        NET_CTRL.enable is 0 in the active set. A load that enables it
+           goes to qualify
+qualify    The network checks run. After 2^(W-10) consecutive evaluations
+           of counted slots in which no NR or PN check was above its ON
+           threshold, it goes to admitted (W the slow window). An evaluation
+           above an ON threshold restarts the count
+admitted   The vote uses NR and PN
+excluded   The network source was blamed. A load of a set with
+           NET_CTRL.rearm set, or net_valid falling and rising again, goes to
+           qualify
+=========  ================================================================
+
+A network event is any of: clk_net lost, clk_net in reset, net_valid low, or a
+boundary sample missing at an evaluation. In qualify and admitted a network
+event returns the state to the start of qualify and restarts the network checks,
+and they stay restarted while the event lasts. In excluded a network event keeps
+the state. A load that disables the vote goes to off from every state, and the
+open episodes keep their blame. Every entry to qualify restarts the network
+checks.
+
+The network source is blamed when, for some kind, the NR check and the PN check
+of that kind are both confirmed while the primary-reference check of that kind
+(fault 3, 4 or 5) is low. The state then goes to excluded.
+
+======  ================================================================
+Fault   Level
+======  ================================================================
+26      An episode blamed on the reference is open
+27      The network source is excluded
+28      The state is not off and clk_net is lost, clk_net is in reset,
+        net_valid is low, or the last evaluation found its boundary sample
+        missing
+======  ================================================================
+
+Fault 28 is not configuration-sensitive, because no setting causes it. A PTP
+step inside a grace period (with net_valid low around it, as the integrator must
+do) therefore rolls nothing back.
+
+Failover with a distrusted secondary
+------------------------------------
+
+The secondary-distrusted level and the primary-blamed level cross to clk_sys in
+the tick bundle, and the failover controller acts on them:
+
+* On the primary, the controller does not switch to a distrusted secondary. A
+  failover request or a clk_sys fault with the failover reaction that meets a
+  distrusted secondary leaves the output on the primary, drops tb_valid and
+  raises fault 13 while both last. If the request is still high when the
+  secondary is trusted again, the switch happens then.
+* A manual switch to the secondary or a commit that selects it waits until the
+  secondary is trusted.
+* On the secondary with the secondary distrusted and the primary not blamed,
+  the controller cancels a pending re-phase and the lockout and fails back at
+  once. The output offset takes up output minus primary and decays at the slew
+  rate, so the output never steps.
+* On the secondary with the primary also blamed, both sources are distrusted as
+  in `Both sources distrusted`_.
+* A re-phase never reloads the primary while the secondary is distrusted.
+
+While the secondary is distrusted the servo holds its trim and integrator. While
+it is distrusted and the output is on the primary, the secondary reseeds from
+the output time of every snapshot pair, as after a clk_ref reset, so it never
+strays from the output by more than one pair interval of the crystal's
+deviation (1.6 ns at 0.5%). A clk_sys reset, which loads the primary from the
+tick bundle, then resumes at the right time.
+
+Configuration
+-------------
+
+NET_CTRL holds the enable, the re-arm command and the latency compensation.
+The network thresholds and leak are in NET_FAST_THR, NET_SLOW_THR,
+NET_PHASE_THR and NET_PHASE_LEAK. They belong to the configuration set, are
+validated at a commit like the detector's thresholds and load at a slot
+boundary like them. New thresholds apply from the evaluation after the load, and
+the confirmation histories are kept. NET_CTRL.rearm acts at every load of a set
+in which it is set, so software sets it for one commit and clears it in the
+next. A load that enables the vote starts qualify and changes no open episode.
+
+Resets
+------
+
+A clk_net reset alone restarts the clk_net logic. While the network source is
+not off, the reset is a network event: fault 28 rises and the state returns to
+qualify, except in excluded. No sample captured before the reset is used after
+it. The APB port, the output and the other domains are not affected.
+
+A clk_ref reset or stall must not forget a blame. The admission state is
+therefore kept in clk_sys from every bundle that carries it, and clk_ref reloads
+it with the active set after its reset or stall (off if the reloaded set
+disables the vote, qualify if the kept state is off and the set enables it). The
+episodes that open afterwards are voted as before. The failover controller holds
+the secondary-distrusted level across a clk_ref reset for the same slow window
+for which it holds the failover request. A clk_sys reset alone clears the kept
+copy until the next bundle.
+
+Status and counts
+-----------------
+
+The ref window shows the network state, the blame of every open episode, the
+last NR and PN values of each check and four counts, each 16 bits, saturating
+and cleared only by the clk_ref reset: primary blames and reference blames
+(decided episodes), network blames (entries to excluded) and network losses
+(rises of fault 28).
+
+===========  =======  ================================================================
+Register     Bits     Field
+===========  =======  ================================================================
+NET_STATUS   1:0      Admission state (0 off, 1 qualify, 2 admitted, 3 excluded)
+\            2        net_valid as synchronized in clk_ref
+\            3        clk_net lost
+\            4        clk_net in reset
+\            5        Secondary distrusted
+\            6        A band decision is pending
+\            7        Fault 28 level
+\            11:8     Episode open (fast, slow, phase, band)
+\            15:12    Episode blamed on the reference (same order), 0 while it is
+                      pending or blamed on the primary
+\            18:16    NR checks confirmed (fast, slow, phase)
+\            21:19    PN checks confirmed (fast, slow, phase)
+VOTE_BLAMES  15:0     Primary blames
+\            31:16    Reference blames
+VOTE_NET     15:0     Network blames
+\            31:16    Network losses
+===========  =======  ================================================================
+
+Without EN_NET the network ports are ignored, faults 26 to 28 are tied low, the
+NET words of the three sets and the network window registers read as zero, and
+every episode blames the primary at once.
 
 
 Register interface
@@ -1339,7 +1647,7 @@ Control and status (clk_sys)
 Offset  Name            Access  Prot  Reset
 ======  ==============  ======  ====  ==========================================
 0x000   ID              RO      \-    0x5754_4231
-0x004   BUILD           RO      \-    0x0007_0100 default, 0x0000_0100 minimal
+0x004   BUILD           RO      \-    0x000F_0100 default, 0x0000_0100 minimal
 0x008   LOCK            RW      \-    0 (locked)
 0x00C   CTRL            WO      yes   \-
 0x010   STATUS          RO      \-    0
@@ -1468,6 +1776,26 @@ registers are read-only. All three reset to the values in the table.
      - SELFTEST_CTRL
      - 15:0 period in slots, 16 enable
      - 0x0001_0004
+   * - 0x15C
+     - NET_CTRL
+     - 0 enable, 1 rearm, 31:16 latency compensation in ns
+     - 0x0014_0000
+   * - 0x160
+     - NET_FAST_THR
+     - 15:0 on, 31:16 off, in ns
+     - 0x0067_00CE
+   * - 0x164
+     - NET_SLOW_THR
+     - 15:0 on, 31:16 off, in ns
+     - 0x00A7_0105
+   * - 0x168
+     - NET_PHASE_THR
+     - 15:0 on, 31:16 off, in ns
+     - 0x0164_02C7
+   * - 0x16C
+     - NET_PHASE_LEAK
+     - 15:0 leak per slot, Q8.8 ns
+     - 0x0000_042B
    * - 0x180
      - FRESH[c]
      - Channel c at 0x180 + 12c, see below
@@ -1488,7 +1816,7 @@ Offset    Name              Fields                                     Reset
                             15:8 crc_limit
 ========  ================  =========================================  ===========
 
-Offsets from 0x15C to 0x17C and from 0x1E0 to 0x1FC are unmapped, and so are the
+Offsets from 0x170 to 0x17C and from 0x1E0 to 0x1FC are unmapped, and so are the
 same gaps in the active and LKG sets.
 
 Ref window (clk_ref)
@@ -1622,6 +1950,42 @@ PSTRB. A write to a read-only register of the window is answered with an error.
      - SEC_TIME_HI
      - RO
      - Secondary time, ns 63:32
+   * - 0xAA0
+     - NET_STATUS
+     - RO
+     - See `Status and counts`_
+   * - 0xAA4
+     - NET_NR_FAST
+     - RO
+     - Last fast value of NR, signed ns
+   * - 0xAA8
+     - NET_NR_SLOW
+     - RO
+     - Last slow value of NR, signed ns
+   * - 0xAAC
+     - NET_NR_PHASE
+     - RO
+     - Last phase value of NR, signed ns
+   * - 0xAB0
+     - NET_PN_FAST
+     - RO
+     - Last fast value of PN, signed ns
+   * - 0xAB4
+     - NET_PN_SLOW
+     - RO
+     - Last slow value of PN, signed ns
+   * - 0xAB8
+     - NET_PN_PHASE
+     - RO
+     - Last phase value of PN, signed ns
+   * - 0xABC
+     - VOTE_BLAMES
+     - RO
+     - See `Status and counts`_
+   * - 0xAC0
+     - VOTE_NET
+     - RO
+     - See `Status and counts`_
    * - 0xAF0
      - REF_SCRATCH
      - RW
@@ -1651,7 +2015,8 @@ Field layouts of clk_sys registers
    * - Register
      - Fields
    * - BUILD
-     - 15:0 version (0x0100), 16 EN_FRESH, 17 EN_SELFTEST, 18 EN_LOCKSTEP
+     - 15:0 version (0x0100), 16 EN_FRESH, 17 EN_SELFTEST, 18 EN_LOCKSTEP,
+       19 EN_NET
    * - LOCK (read)
      - 0 unlocked, 1 key 1 seen
    * - CTRL
@@ -1734,7 +2099,8 @@ CS_BAD_INC      2      PRI_INC outside 0x02_B0000000 to 0x02_E0000000, or
                        SEC_INC outside 0x13_00000000 to 0x15_00000000
 CS_BAD_WINDOW   3      A window W outside 10 to 16, or DET_EXPECT outside
                        0x1770_0000 to 0x2328_0000 (6,000 to 9,000 counts)
-CS_BAD_THRESH   4      An ON of zero, an OFF not below its ON, XC_BAND zero,
+CS_BAD_THRESH   4      An ON of zero, an OFF not below its ON (detector, and
+                       network checks with EN_NET), XC_BAND zero,
                        FO_CTRL lockout zero, GRACE zero, ERR_OUT period
                        below 2, or SELFTEST_CTRL enabled with a period of zero
 CS_BAD_NOFM     5      An N of zero, an N above its M, or an M above 8 (fast,
@@ -1975,6 +2341,12 @@ work that belongs to the time before the stall can come between the restart and
 the reload: a pair whose snapshot was taken before the stall but read after it,
 and the evaluation of a slot that ended fewer than 12 ticks before the stall. Both
 are judged with the set of before the stall.
+
+clk_net reset alone
+-------------------
+
+See `Resets`_ of the network input. No transfer crosses from clk_net other
+than the network samples, so no port waits on it.
 
 clk_sys stall
 -------------
@@ -2373,8 +2745,14 @@ The calm answer of the below injection is checked too, so a release path stuck
 at "not calm" is found. With OFF at zero no value is calm, and "not calm" is
 then the correct answer.
 
-A round of the detector fails when any of its six answers is wrong, and a round
-of the cross-check when either of its two is wrong. A target answers exactly one
+With EN_NET every injection into the detector goes in the same cycle into the
+network check of the same kind, with a magnitude formed the same way from that
+check's own ON and OFF in nanoseconds, and both its NR and its PN comparator
+answer. Their answers belong to the detector's round.
+
+A round of the detector fails when any of its answers is wrong (six, or
+eighteen with EN_NET), and a round of the cross-check when either of its two is
+wrong. A target answers exactly one
 clk_ref cycle after it takes an injection, and an answer in any other cycle
 counts as wrong.
 
