@@ -15,6 +15,7 @@ module tb_top;
   parameter bit EN_FRESH = 1'b1;
   parameter bit EN_SELFTEST = 1'b1;
   parameter bit EN_LOCKSTEP = 1'b1;
+  parameter bit EN_NET = 1'b1;
 
   // Clocks, resets and event inputs
   logic         clk_sys;
@@ -23,6 +24,11 @@ module tb_top;
   // falling edge before the first clock edge samples the random start state.
   logic         rst_sys_n = 1'b1;
   logic         rst_ref_n = 1'b1;
+  logic         clk_net;
+  logic         rst_net_n = 1'b1;
+  logic [47:0]  net_sec;
+  logic [29:0]  net_nsec;
+  logic         net_valid;
   logic [31:0]  fault_in = '0;
   logic [7:0]   fresh_evt_tgl = '0;
   logic [63:0]  fresh_evt_seq = '0;
@@ -51,17 +57,37 @@ module tb_top;
       .clk(clk_ref)
   );
 
+  wtb_osc #(
+      .PERIOD_NS(8.0),
+      .SALT(37)
+  ) u_osc_net (
+      .clk(clk_net)
+  );
+
+  wtb_ptp_clock u_ptp (
+      .clk_net(clk_net),
+      .net_sec(net_sec),
+      .net_nsec(net_nsec),
+      .net_valid(net_valid)
+  );
+
   wtb_apb_vif apb (.clk(clk_sys));
 
   wtb_top #(
       .EN_FRESH(EN_FRESH),
       .EN_SELFTEST(EN_SELFTEST),
-      .EN_LOCKSTEP(EN_LOCKSTEP)
+      .EN_LOCKSTEP(EN_LOCKSTEP),
+      .EN_NET(EN_NET)
   ) dut (
       .clk_sys(clk_sys),
       .rst_sys_n(rst_sys_n),
       .clk_ref(clk_ref),
       .rst_ref_n(rst_ref_n),
+      .clk_net(clk_net),
+      .rst_net_n(rst_net_n),
+      .net_sec(net_sec),
+      .net_nsec(net_nsec),
+      .net_valid(net_valid),
       .paddr(apb.paddr),
       .psel(apb.psel),
       .penable(apb.penable),
@@ -288,6 +314,7 @@ module tb_top;
   task automatic power_on();
     rst_sys_n = 1'b0;
     rst_ref_n = 1'b0;
+    rst_net_n = 1'b0;
     agent.driver.idle();
     #200;
     model.sys_reset_event();
@@ -295,6 +322,7 @@ module tb_top;
     @(negedge clk_ref);
     rst_ref_n = 1'b1;
     rst_sys_n = 1'b1;
+    rst_net_n = 1'b1;
     model.ref_release_event();
     slots_since_reset = 0;
     have_boundary = 1'b0;
@@ -311,6 +339,22 @@ module tb_top;
     // the secondary starts from zero, so the first output is small
     check(ns_of(tb_time) < 2000.0, $sformatf("first valid tb_time %.1f ns after power-on", ns_of(tb_time)));
     @(posedge clk_sys);
+  endtask
+
+  // Network clock and PTP time. Rates, net_valid and clk_net stops go through u_ptp and u_osc_net.
+
+  // rst_net_n alone, held for the given clk_ref cycles (the pin rule asks for at least 3)
+  task automatic net_reset(input int ref_cycles = 4);
+    @(negedge clk_ref);
+    rst_net_n = 1'b0;
+    repeat (ref_cycles) @(negedge clk_ref);
+    rst_net_n = 1'b1;
+  endtask
+
+  // A guarded step lowers net_valid for guard_ns before and after the step
+  task automatic net_step(input longint amount_ns, input bit guarded = 1'b1, input real guard_ns = 2000.0);
+    if (guarded) u_ptp.step_guarded(amount_ns, guard_ns);
+    else u_ptp.step(amount_ns);
   endtask
 
   // Reads and writes with the result returned

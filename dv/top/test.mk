@@ -4,13 +4,13 @@
 # top_holdover_model runs take about 300 s and top_nominal_change about 100 s, because each needs
 # 64 disciplined slots and a detector confirmation. The others run under 90 s each. The runs below
 # TESTS are outside CI.
-TOP_SRCS := dv/common/wtb_osc.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
+TOP_SRCS := dv/common/wtb_osc.sv dv/common/wtb_ptp_clock.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
 	dv/model/wtb_model_servo_pkg.sv dv/model/wtb_model_fo_pkg.sv dv/model/wtb_model_sec_pkg.sv \
 	dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/model/wtb_fresh_model_pkg.sv \
 	dv/top/wtb_top_fresh_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
 TOP_VFLAGS := -Idv/top --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED
-TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
+TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0 -GEN_NET=0
 
 # The shared builds of the default and the minimal tests carry most of the simulation time, so
 # their C++ is optimized (VOPT_RUN)
