@@ -20,6 +20,7 @@ rtl/wtb_regfile.sv
 rtl/wtb_event_bridge.sv
 rtl/wtb_tick_bridge.sv
 rtl/wtb_snap_bridge.sv
+rtl/wtb_net_bridge.sv
 
 // Timers
 rtl/wtb_primary_timer.sv
@@ -29,6 +30,8 @@ rtl/wtb_secondary_timer.sv
 rtl/wtb_xcheck.sv
 rtl/wtb_det_check.sv
 rtl/wtb_detector.sv
+rtl/wtb_net_series.sv
+rtl/wtb_net_check.sv
 rtl/wtb_lost_ref.sv
 rtl/wtb_selftest.sv
 

@@ -2,11 +2,13 @@
 rtl/chk/wtb_event_bridge_chk.sv
 rtl/chk/wtb_tick_bridge_chk.sv
 rtl/chk/wtb_snap_bridge_chk.sv
+rtl/chk/wtb_net_bridge_chk.sv
 rtl/chk/wtb_primary_timer_chk.sv
 rtl/chk/wtb_secondary_timer_chk.sv
 rtl/chk/wtb_xcheck_chk.sv
 rtl/chk/wtb_det_check_chk.sv
 rtl/chk/wtb_detector_chk.sv
+rtl/chk/wtb_net_check_chk.sv
 rtl/chk/wtb_lost_ref_chk.sv
 rtl/chk/wtb_servo_chk.sv
 rtl/chk/wtb_failover_chk.sv
