@@ -6,19 +6,21 @@
 // disagrees with the count is skipped, which drops stale counts left in the synchronizer.
 // A second Gray count of clk_ref cycles runs through clk_ref resets, so clk_sys can tell
 // that it missed clk_ref edges even when the tick count has meanwhile returned to zero.
+// The tick Gray count also goes out to clk_net, which takes its network samples from it.
 module wtb_tick_bridge
   import wtb_pkg::*;
 (
-    input logic              clk_ref,
-    input logic              rst_ref_n,
-    input logic              clk_sys,
-    input logic              rst_sys_n,
-    input logic              rst_sys_pin_n,
-    input logic              rst_ref_pin_n,
-    input tick_bundle_t      bundle_next,
-    input tick_num_t         tick_num_next,
-    input logic              sys_lost,
-          wtb_tick_if.bridge tick_out
+    input  logic              clk_ref,
+    input  logic              rst_ref_n,
+    input  logic              clk_sys,
+    input  logic              rst_sys_n,
+    input  logic              rst_sys_pin_n,
+    input  logic              rst_ref_pin_n,
+    input  tick_bundle_t      bundle_next,
+    input  tick_num_t         tick_num_next,
+    input  logic              sys_lost,
+    output tick_num_t         tick_gray,
+           wtb_tick_if.bridge tick_out
 );
 
   localparam int unsigned BANKS = 2;
@@ -78,6 +80,8 @@ module wtb_tick_bridge
     end
   end
 
+  assign tick_gray = gray_q;
+
   // Count into clk_sys
   tick_num_t gray_sync;
 
@@ -134,6 +138,28 @@ module wtb_tick_bridge
   assign tick_out.skipped  = skipped_q;
   assign tick_out.tick_num = tick_num_q;
   assign tick_out.bundle   = bundle_q;
+
+  // Vote levels kept in clk_sys. Only bundles with vote_valid carry them, so a clk_ref reset
+  // or stall, which sends bundles without it until the vote has reloaded, leaves them alone.
+  net_state_e net_state_kept_q;
+  logic       sec_distrusted_kept_q;
+  logic       pri_blamed_kept_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      net_state_kept_q      <= NET_OFF;
+      sec_distrusted_kept_q <= 1'b0;
+      pri_blamed_kept_q     <= 1'b0;
+    end else if (sample && bank_bundle.vote_valid) begin
+      net_state_kept_q      <= bank_bundle.net_state;
+      sec_distrusted_kept_q <= bank_bundle.sec_distrusted;
+      pri_blamed_kept_q     <= bank_bundle.pri_blamed;
+    end
+  end
+
+  assign tick_out.net_state_kept      = net_state_kept_q;
+  assign tick_out.sec_distrusted_kept = sec_distrusted_kept_q;
+  assign tick_out.pri_blamed_kept     = pri_blamed_kept_q;
 
   // Ref reset pin into clk_sys
   logic ref_in_reset;

@@ -18,7 +18,10 @@ module wtb_tick_bridge_chk
     input logic         sample,
     input logic         tick_q,
     input tick_num_t    tick_num_q,
-    input tick_bundle_t bundle_q
+    input tick_bundle_t bundle_q,
+    input net_state_e   net_state_kept_q,
+    input logic         sec_distrusted_kept_q,
+    input logic         pri_blamed_kept_q
 );
 
   localparam int unsigned MISMATCH_LIMIT = 2;
@@ -140,24 +143,52 @@ module wtb_tick_bridge_chk
   assert property (held_between_ticks)
   else $error("ASSERTION FAILED: tick number or bundle changed without a tick");
 
+  // Vote levels kept from the last observed bundle with vote_valid
+  property kept_taken;
+    @(posedge clk_sys) disable iff (!rst_sys_n) tick_q && bundle_q.vote_valid |->
+        net_state_kept_q == bundle_q.net_state &&
+        sec_distrusted_kept_q == bundle_q.sec_distrusted &&
+        pri_blamed_kept_q == bundle_q.pri_blamed;
+  endproperty
+
+  property kept_held;
+    @(posedge clk_sys) disable iff (!rst_sys_n) $past(
+        rst_sys_n
+    ) && !(tick_q && bundle_q.vote_valid) |-> $stable(
+        net_state_kept_q
+    ) && $stable(
+        sec_distrusted_kept_q
+    ) && $stable(
+        pri_blamed_kept_q
+    );
+  endproperty
+
+  assert property (kept_taken)
+  else $error("ASSERTION FAILED: kept vote levels differ from the bundle with vote_valid");
+  assert property (kept_held)
+  else $error("ASSERTION FAILED: kept vote levels changed without a bundle with vote_valid");
+
 endmodule
 
 bind wtb_tick_bridge wtb_tick_bridge_chk u_tick_bridge_chk (
-    .clk_ref         (clk_ref),
-    .rst_ref_n       (rst_ref_n),
-    .clk_sys         (clk_sys),
-    .rst_sys_n       (rst_sys_n),
-    .gray_q          (gray_q),
-    .bank_select_next(bank_select_next),
-    .bank_bundle_0   (bank_bundle_q[0]),
-    .bank_bundle_1   (bank_bundle_q[1]),
-    .bank_num_0      ({bank_num_q[0], 1'b0}),
-    .bank_num_1      ({bank_num_q[1], odd_filled_q}),
-    .bank_select     (bank_select),
-    .count_changed   (count_changed),
-    .bank_match      (bank_match),
-    .sample          (sample),
-    .tick_q          (tick_q),
-    .tick_num_q      (tick_num_q),
-    .bundle_q        (bundle_q)
+    .clk_ref              (clk_ref),
+    .rst_ref_n            (rst_ref_n),
+    .clk_sys              (clk_sys),
+    .rst_sys_n            (rst_sys_n),
+    .gray_q               (gray_q),
+    .bank_select_next     (bank_select_next),
+    .bank_bundle_0        (bank_bundle_q[0]),
+    .bank_bundle_1        (bank_bundle_q[1]),
+    .bank_num_0           ({bank_num_q[0], 1'b0}),
+    .bank_num_1           ({bank_num_q[1], odd_filled_q}),
+    .bank_select          (bank_select),
+    .count_changed        (count_changed),
+    .bank_match           (bank_match),
+    .sample               (sample),
+    .tick_q               (tick_q),
+    .tick_num_q           (tick_num_q),
+    .bundle_q             (bundle_q),
+    .net_state_kept_q     (net_state_kept_q),
+    .sec_distrusted_kept_q(sec_distrusted_kept_q),
+    .pri_blamed_kept_q    (pri_blamed_kept_q)
 );

@@ -49,6 +49,7 @@ module tb_bridges;
   // Bridges, connected as in the top
   tick_bundle_t bundle_next;
   tick_num_t    tick_num_next;
+  tick_num_t    tick_gray;
   time_t        pri_time;
   time_t        src_time;
   logic         on_secondary;
@@ -76,6 +77,7 @@ module tb_bridges;
       .bundle_next  (bundle_next),
       .tick_num_next(tick_num_next),
       .sys_lost     (sys_lost),
+      .tick_gray    (tick_gray),
       .tick_out     (tick_if)
   );
 
@@ -136,6 +138,18 @@ module tb_bridges;
     return state;
   endfunction
 
+  // Vote levels of the bundles: random, all valid with the levels below, or none valid
+  typedef enum {
+    VOTE_RANDOM,
+    VOTE_FIXED,
+    VOTE_NONE
+  } vote_mode_e;
+
+  vote_mode_e vote_mode = VOTE_RANDOM;
+  net_state_e vote_state = NET_OFF;
+  logic       vote_distrusted = 1'b0;
+  logic       vote_blamed = 1'b0;
+
   // Slot ticks are multiples of 1024 in the design, so an odd tick never carries the slot flag
   function automatic tick_bundle_t random_bundle(tick_num_t k);
     logic [255:0] bits;
@@ -143,6 +157,14 @@ module tb_bridges;
     bits = {rand64(ref_rng), rand64(ref_rng), rand64(ref_rng), rand64(ref_rng)};
     bundle = tick_bundle_t'(bits[BUNDLE_W-1:0]);
     if (k[0]) bundle.slot = 1'b0;
+    if (vote_mode == VOTE_FIXED) begin
+      bundle.vote_valid     = 1'b1;
+      bundle.net_state      = vote_state;
+      bundle.sec_distrusted = vote_distrusted;
+      bundle.pri_blamed     = vote_blamed;
+    end else if (vote_mode == VOTE_NONE) begin
+      bundle.vote_valid = 1'b0;
+    end
     return bundle;
   endfunction
 
@@ -172,6 +194,10 @@ module tb_bridges;
 
   always @(posedge clk_ref) begin
     sent_t entry;
+    if (ref_k > 0) begin
+      check(tick_gray == (tick_num_t'(ref_k) ^ (tick_num_t'(ref_k) >> 1)),
+            "Gray tick count out of step");
+    end
     if (rst_ref_n) begin
       entry.k        = ref_k + 1;
       entry.bundle   = bundle_next;
@@ -216,6 +242,15 @@ module tb_bridges;
   longint unsigned count_model = 0;
 
   // Sys side observation
+  typedef struct {
+    net_state_e state;
+    logic       distrusted;
+    logic       blamed;
+  } kept_t;
+
+  kept_t       kept_model = '{NET_OFF, 1'b0, 1'b0};
+  logic        sys_reset_seen_n = 1'b0;
+  int unsigned kept_checks = 0;
   realtime         edge_time                [      5];
   longint          last_g = -1;
   longint unsigned sys_cycles = 0;
@@ -249,6 +284,7 @@ module tb_bridges;
     longint       g;
     expect_snap_t entry;
     int           newest;
+    longint       kept_g;
 
     sys_cycles++;
     if (sys_cycles > WATCHDOG_SYS_CYCLES) begin
@@ -259,6 +295,27 @@ module tb_bridges;
     edge_time[0] = $realtime;
     capture_time = edge_time[1];
     sys_quiet = sys_disturbed() ? 0 : sys_quiet + 1;
+
+    // Kept vote levels: reset with clk_sys, taken from observed bundles with vote_valid
+    if (!sys_reset_seen_n) begin
+      kept_model = '{NET_OFF, 1'b0, 1'b0};
+    end else if (tick_if.tick) begin
+      kept_g = find_sent(tick_if.tick_num, capture_time);
+      if (kept_g >= 0 && sent[kept_g].bundle.vote_valid) begin
+        kept_model = '{sent[kept_g].bundle.net_state, sent[kept_g].bundle.sec_distrusted,
+                       sent[kept_g].bundle.pri_blamed};
+      end
+    end
+    sys_reset_seen_n = rst_sys_n;
+    if (sys_cycles > 1) begin
+      kept_checks++;
+      check(tick_if.net_state_kept == kept_model.state &&
+          tick_if.sec_distrusted_kept == kept_model.distrusted &&
+          tick_if.pri_blamed_kept == kept_model.blamed, $sformatf(
+          "kept vote levels %0d %0b %0b, expected %0d %0b %0b", tick_if.net_state_kept,
+          tick_if.sec_distrusted_kept, tick_if.pri_blamed_kept, kept_model.state,
+          kept_model.distrusted, kept_model.blamed));
+    end
 
     // Observed tick against the record
     if (!rst_sys_n || !rst_ref_pin_n) last_tick_known = 1'b0;
@@ -752,6 +809,22 @@ module tb_bridges;
     return low + (high - low) * real'(rand64(scenario_rng) >> 11) / 9007199254740992.0;
   endfunction
 
+  task automatic set_vote(input vote_mode_e mode, input net_state_e state, input logic distrusted,
+                          input logic blamed);
+    vote_mode       = mode;
+    vote_state      = state;
+    vote_distrusted = distrusted;
+    vote_blamed     = blamed;
+  endtask
+
+  task automatic kept_expect(input net_state_e state, input logic distrusted, input logic blamed,
+                             input string after);
+    check(tick_if.net_state_kept == state && tick_if.sec_distrusted_kept == distrusted &&
+          tick_if.pri_blamed_kept == blamed, $sformatf(
+          "kept vote levels %0d %0b %0b after %s, expected %0d %0b %0b", tick_if.net_state_kept,
+          tick_if.sec_distrusted_kept, tick_if.pri_blamed_kept, after, state, distrusted, blamed));
+  endtask
+
   task automatic set_ppm(input real sys_ppm, input real ref_ppm);
     u_osc_sys.set_ppm(sys_ppm);
     u_osc_ref.set_ppm(ref_ppm);
@@ -917,6 +990,40 @@ module tb_bridges;
         check(stall_pulses == 4 * $size(stall_lengths), $sformatf(
               "%0d stall pulses for %0d stalls", stall_pulses, 4 * $size(stall_lengths)));
       end
+      "kept": begin
+        check_latency_mean = 1'b0;
+        run_ns(2_000.0);
+        set_vote(VOTE_FIXED, NET_ADMITTED, 1'b1, 1'b0);
+        run_ns(2_000.0);
+        kept_expect(NET_ADMITTED, 1'b1, 1'b0, "bundles with vote_valid");
+        set_vote(VOTE_NONE, NET_QUALIFY, 1'b0, 1'b1);
+        run_ns(2_000.0);
+        kept_expect(NET_ADMITTED, 1'b1, 1'b0, "bundles without vote_valid");
+        ref_reset_pulse(300.0);
+        run_ns(2_000.0);
+        kept_expect(NET_ADMITTED, 1'b1, 1'b0, "a clk_ref reset");
+        ref_stall(1_500.0);
+        run_ns(2_000.0);
+        kept_expect(NET_ADMITTED, 1'b1, 1'b0, "a clk_ref stall");
+        fork
+          ref_reset_pulse(400.0);
+          begin
+            run_ns(100.0);
+            ref_stall(600.0);
+          end
+        join
+        run_ns(2_000.0);
+        kept_expect(NET_ADMITTED, 1'b1, 1'b0, "a clk_ref stall inside a clk_ref reset");
+        set_vote(VOTE_FIXED, NET_EXCLUDED, 1'b0, 1'b1);
+        run_ns(2_000.0);
+        kept_expect(NET_EXCLUDED, 1'b0, 1'b1, "new levels with vote_valid");
+        set_vote(VOTE_NONE, NET_ADMITTED, 1'b1, 1'b1);
+        sys_reset_pulse(100.0);
+        run_ns(2_000.0);
+        kept_expect(NET_OFF, 1'b0, 1'b0, "a clk_sys reset");
+        set_vote(VOTE_RANDOM, NET_OFF, 1'b0, 1'b0);
+        run_ns(20_000.0);
+      end
       "events": begin
         check_latency_mean = 1'b0;
         run_ns(20_000.0);
@@ -967,6 +1074,7 @@ module tb_bridges;
              snaps_checked, levels_checked, act_checked, checks);
     $display("stall pulses %0d, expected %0d, stall checks %0d", stall_pulses, stalls_expected,
              stall_checks);
+    $display("kept vote level checks %0d", kept_checks);
     check(stall_checks > 1000, "too few stall pulse checks");
     check(ticks_checked > 1000, "too few ticks observed");
     check(snaps_checked > 50, "too few snapshots delivered");
