@@ -2,10 +2,12 @@
 
 set sys_period 2778
 set ref_period 20000
+set net_period 8000
 
 # Clocks
 create_clock -name clk_sys -period $sys_period [get_ports clk_sys]
 create_clock -name clk_ref -period $ref_period [get_ports clk_ref]
+create_clock -name clk_net -period $net_period [get_ports clk_net]
 
 # Layout margin
 # Synthesis spends every picosecond of slack it is given on area, so a netlist that meets the
@@ -13,8 +15,10 @@ create_clock -name clk_ref -period $ref_period [get_ports clk_ref]
 # as setup uncertainty until a layout shows what it really needs.
 set sys_margin 278
 set ref_margin 2000
+set net_margin 800
 set_clock_uncertainty -setup $sys_margin [get_clocks clk_sys]
 set_clock_uncertainty -setup $ref_margin [get_clocks clk_ref]
+set_clock_uncertainty -setup $net_margin [get_clocks clk_net]
 
 # Crossings
 # The two clocks are asynchronous. We do not declare them as asynchronous clock
@@ -27,6 +31,21 @@ set_max_delay $sys_period -ignore_clock_latency -from [get_clocks clk_ref] -to [
 set_false_path -hold -from [get_clocks clk_sys] -to [get_clocks clk_ref]
 set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_sys]
 
+# clk_net is asynchronous to both other clocks and meets only clk_ref. The network holding
+# register is written 16 ticks before it can change again and is read by clk_ref one cycle
+# after its flag has passed two stages, so like the other held buses it has one clk_ref
+# period. The Gray tick count going the other way is kept within one clk_net period, well
+# inside the tick period, so no clk_net sample mixes the bits of two steps.
+set_max_delay $ref_period -ignore_clock_latency -from [get_clocks clk_net] -to [get_clocks clk_ref]
+set_max_delay $net_period -ignore_clock_latency -from [get_clocks clk_ref] -to [get_clocks clk_net]
+set_false_path -hold -from [get_clocks clk_net] -to [get_clocks clk_ref]
+set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_net]
+
+# The kept vote levels of the tick bridge are read by clk_ref without a synchronizer when the
+# vote reloads after a clk_ref reset or stall. They change only with a bundle that the vote
+# itself sends after that reload, so they are held during the read, and the clk_sys to clk_ref
+# bound above times them like the other held buses.
+
 # Port budgets
 set sys_in_max  [expr {0.4 * $sys_period}]
 set sys_in_min  [expr {0.05 * $sys_period}]
@@ -36,6 +55,8 @@ set ref_in_max  [expr {0.4 * $ref_period}]
 set ref_in_min  [expr {0.05 * $ref_period}]
 set ref_out_max [expr {0.4 * $ref_period}]
 set ref_out_min 0
+set net_in_max  [expr {0.4 * $net_period}]
+set net_in_min  [expr {0.05 * $net_period}]
 
 # The freshness inputs are asynchronous, but they are timed against clk_sys,
 # which samples them, and fault_in against clk_ref, which synchronizes it.
@@ -56,12 +77,18 @@ set ref_inputs [get_ports {
 set ref_outputs [get_ports {
   irq nmi reset_req safe_state error_out
 }]
+set net_inputs [get_ports {
+  rst_net_n
+  net_sec net_nsec net_valid
+}]
 
 # Inputs
 set_input_delay -max $sys_in_max -clock clk_sys $sys_inputs
 set_input_delay -min $sys_in_min -clock clk_sys $sys_inputs
 set_input_delay -max $ref_in_max -clock clk_ref $ref_inputs
 set_input_delay -min $ref_in_min -clock clk_ref $ref_inputs
+set_input_delay -max $net_in_max -clock clk_net $net_inputs
+set_input_delay -min $net_in_min -clock clk_net $net_inputs
 
 # Outputs
 set_output_delay -max $sys_out_max -clock clk_sys $sys_outputs
@@ -70,6 +97,6 @@ set_output_delay -max $ref_out_max -clock clk_ref $ref_outputs
 set_output_delay -min $ref_out_min -clock clk_ref $ref_outputs
 
 # Resets
-# Both reset pins assert their domain at once and are released through a
+# Every reset pin asserts its domain at once and is released through a
 # reset synchronizer, so no path from them is timed.
-set_false_path -from [get_ports {rst_sys_n rst_ref_n}]
+set_false_path -from [get_ports {rst_sys_n rst_ref_n rst_net_n}]
