@@ -1224,7 +1224,18 @@ them while they are held for the next 16 ticks. The time captured is that of a
 clk_net edge 2 to 4 clk_net cycles after the clk_ref edge of the tick, so one
 sample carries up to one clk_net period of noise. The sample of a slot-boundary
 tick is in clk_ref by tick position 8 of the slot at 100 MHz. A sample is never
-invented or repeated, also across resets of clk_net or clk_ref.
+invented or repeated, also across resets of clk_net or clk_ref:
+
+* A capture made before or during a clk_ref reset is dropped. A flag change seen
+  in the first 3 clk_ref cycles after the reset is taken as the starting value
+  and presents no sample.
+* After a clk_net reset, clk_net captures again only after it has seen the tick
+  count step twice. A snapshot tick within 2 ticks of the release of rst_net_n
+  is never sampled, and one from 3 clk_net cycles plus 3 ticks after it always
+  is.
+* A sample is presented only if its tick is 1 to 7 ticks old and differs from
+  the last one presented, so a leftover capture is dropped even when a clk_net
+  reset was not seen.
 
 clk_net is declared lost when its activity code is unchanged between two
 consecutive clk_ref samples, which happens within 4 clk_ref cycles of clk_net
