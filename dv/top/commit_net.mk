@@ -1,0 +1,1 @@
+# Commit runs with the network fields and the vote
