@@ -25,6 +25,8 @@ module wtb_detector
     output logic                                sys_reset,
     output logic                                sys_reload,
     output logic                                eval,
+    // the slot of the last evaluation was counted, from one cycle after its start
+    output logic                                counted,
     output logic               [SLOT_IDX_W-1:0] first_fast_slot,
     output logic               [SLOT_IDX_W-1:0] first_slow_slot,
     output logic               [SLOT_IDX_W-1:0] first_phase_slot,
@@ -569,6 +571,7 @@ module wtb_detector
   assign sys_reset = sys_reset_q;
   assign sys_reload = reload_q != '0;
   assign eval = eval_q;
+  assign counted = slot_counted_q;
   assign first_fast_slot = first_slot[0];
   assign first_slow_slot = first_slot[1];
   assign first_phase_slot = first_slot[2];

@@ -3,10 +3,13 @@
 // injections into the detector checks (above and below, fast, slow, phase) and two into the
 // cross-check band compare. The targets form the values from their own thresholds and answer one
 // cycle after taking an injection. A wrong or untimely answer, or a round still open at position
-// 527, sets the unit's fault level until a round passes.
+// 527, sets the unit's fault level until a round passes. With EN_NET every detector injection
+// goes to the network checks in the same cycle, and both answers count for the detector's fault.
 module wtb_selftest
   import wtb_pkg::*;
-(
+#(
+    parameter bit EN_NET = 1'b0
+) (
     input  logic                                          clk,
     input  logic                                          rst_n,
            wtb_cfg_if.dst                                 cfg,
@@ -20,6 +23,15 @@ module wtb_selftest
     input  logic                                          det_over,
     input  logic                                          det_under,
     input  logic                                          det_off_zero,
+    output logic                                          net_valid,
+    input  logic                                          net_ready,
+    output logic                    [                1:0] net_check,
+    output logic                                          net_above,
+    output logic                                          net_negative,
+    input  logic                                          net_done,
+    input  logic                                          net_over,
+    input  logic                                          net_under,
+    input  logic                                          net_off_zero,
     output logic                                          xc_valid,
     input  logic                                          xc_ready,
     output logic                                          xc_above,
@@ -71,12 +83,14 @@ module wtb_selftest
     end
   end
 
-  // Detector injections, one per cycle the detector is ready
+  // Detector injections, one per cycle the detector and the network checks are both ready
   logic                  det_busy_q;
   logic [DET_STEP_W-1:0] det_step_q;
   logic                  det_take;
+  logic                  net_free;
 
-  assign det_take = det_busy_q && det_ready;
+  assign net_free = !EN_NET || net_ready;
+  assign det_take = det_busy_q && det_ready && net_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -93,10 +107,14 @@ module wtb_selftest
     end
   end
 
-  assign det_valid    = det_busy_q;
+  assign det_valid    = det_busy_q && net_free;
   assign det_check    = det_step_q[DET_STEP_W-1:1];
   assign det_above    = !det_step_q[0];
   assign det_negative = negative_q;
+  assign net_valid    = EN_NET && det_busy_q && det_ready;
+  assign net_check    = det_check;
+  assign net_above    = det_above;
+  assign net_negative = det_negative;
 
   // Cross-check injections, above then below
   logic xc_busy_q;
@@ -158,12 +176,23 @@ module wtb_selftest
     end
   end
 
-  assign det_answer = det_pending_q && det_done;
+  // Without EN_NET the network answers are not awaited
+  logic net_answered;
+  logic net_early;
+  logic net_wrong;
+
+  assign net_answered = !EN_NET || net_done;
+  assign net_early = EN_NET && net_done;
+  assign det_answer = det_pending_q && det_done && net_answered;
   assign xc_answer = xc_pending_q && xc_done;
 
   // A below injection is calm unless its OFF is zero, where no value is
-  assign det_wrong = det_sent_above_q ? !(det_over && !det_under) :
-      det_over || (det_under == det_off_zero);
+  function automatic logic answer_wrong(logic above, logic over, logic under, logic off_zero);
+    return above ? !(over && !under) : over || (under == off_zero);
+  endfunction
+
+  assign net_wrong = EN_NET && answer_wrong(det_sent_above_q, net_over, net_under, net_off_zero);
+  assign det_wrong = answer_wrong(det_sent_above_q, det_over, det_under, det_off_zero) || net_wrong;
   assign xc_wrong = xc_sent_above_q ? !xc_over : xc_over;
 
   // Round results: the last answer closes a round, the deadline closes one still open as failed
@@ -202,7 +231,7 @@ module wtb_selftest
         fault_det_q  <= det_failed_q || det_wrong;
         det_rounds_q <= det_rounds_q + COUNT_W'(1);
       end
-    end else if (det_open_q && (det_pending_q || det_done)) begin
+    end else if (det_open_q && (det_pending_q || det_done || net_early)) begin
       det_failed_q <= 1'b1;
     end
   end

@@ -14,6 +14,10 @@ module wtb_selftest_chk (
     input logic       det_done,
     input logic       det_last,
     input logic       det_open,
+    input logic       en_net,
+    input logic       net_valid,
+    input logic       net_ready,
+    input logic       net_done,
     input logic       xc_valid,
     input logic       xc_ready,
     input logic       xc_above,
@@ -55,6 +59,22 @@ module wtb_selftest_chk (
   a_det_answer :
   assert property (@(posedge clk) disable iff (!rst_n) det_done == $past(det_valid && det_ready))
   else $error("ASSERTION FAILED: detector answer without its injection");
+
+  a_net_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) en_net |-> net_done == $past(
+      net_valid && net_ready
+  ))
+  else $error("ASSERTION FAILED: network check answer without its injection");
+
+  // The detector and the network checks take every injection in the same cycle
+  a_net_with_det :
+  assert property (@(posedge clk) disable iff (!rst_n) en_net |->
+      (net_valid && net_ready) == (det_valid && det_ready))
+  else $error("ASSERTION FAILED: detector and network check injections apart");
+
+  a_no_net_without_en :
+  assert property (@(posedge clk) disable iff (!rst_n) !en_net |-> !net_valid)
+  else $error("ASSERTION FAILED: network check injection without EN_NET");
 
   a_xc_answer :
   assert property (@(posedge clk) disable iff (!rst_n) xc_done == $past(xc_valid && xc_ready))
@@ -128,6 +148,10 @@ bind wtb_selftest wtb_selftest_chk u_selftest_chk (
     .det_done    (det_done),
     .det_last    (det_sent_last_q),
     .det_open    (det_open_q),
+    .en_net      (EN_NET),
+    .net_valid   (net_valid),
+    .net_ready   (net_ready),
+    .net_done    (net_done),
     .xc_valid    (xc_valid),
     .xc_ready    (xc_ready),
     .xc_above    (xc_above),

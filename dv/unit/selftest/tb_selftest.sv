@@ -1,7 +1,9 @@
 // Unit test of the self-test with the real detector and cross-check as its targets
 `timescale 1ns / 1ps
 
-module tb_selftest;
+module tb_selftest #(
+    parameter bit EN_NET = 1'b0
+);
   import wtb_pkg::*;
   import wtb_seed_pkg::*;
 
@@ -61,6 +63,7 @@ module tb_selftest;
   logic det_over;
   logic det_under;
   logic det_off_zero;
+  logic det_counted;
 
   wtb_detector u_detector (
       .clk             (clk),
@@ -77,6 +80,7 @@ module tb_selftest;
       .sys_reset       (),
       .sys_reload      (),
       .eval            (),
+      .counted         (det_counted),
       .first_fast_slot (),
       .first_slow_slot (),
       .first_phase_slot(),
@@ -128,10 +132,57 @@ module tb_selftest;
       .stat               (stat_if.xc)
   );
 
+  // Network checks, with no samples and the vote held in qualify
+  wtb_net_if net_if ();
+  wtb_vote_if vote_if ();
+  logic net_valid;
+  logic net_ready;
+  logic [1:0] net_check;
+  logic net_above;
+  logic net_negative;
+  logic net_done;
+  logic net_over;
+  logic net_under;
+  logic net_off_zero;
+
+  assign net_if.sample_valid = 1'b0;
+  assign net_if.sample_tick = '0;
+  assign net_if.sample_time = '0;
+  assign net_if.sample_net_valid = 1'b0;
+  assign net_if.net_valid = 1'b1;
+  assign net_if.lost = 1'b0;
+  assign net_if.in_reset = 1'b0;
+  assign vote_if.state = NET_QUALIFY;
+  assign vote_if.restart = 1'b0;
+
+  wtb_net_check u_net (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_if.dst),
+      .snap        (snap_if.sink),
+      .net         (net_if.sink),
+      .tick_count  (TICK_LOW_W'(k)),
+      .det_counted (det_counted),
+      .set_reload  (1'b0),
+      .vote        (vote_if.check),
+      .stat        (stat_if.net),
+      .inj_valid   (net_valid),
+      .inj_ready   (net_ready),
+      .inj_check   (net_check),
+      .inj_above   (net_above),
+      .inj_negative(net_negative),
+      .inj_done    (net_done),
+      .inj_over    (net_over),
+      .inj_under   (net_under),
+      .inj_off_zero(net_off_zero)
+  );
+
   logic fault_det;
   logic fault_xc;
 
-  wtb_selftest dut (
+  wtb_selftest #(
+      .EN_NET(EN_NET)
+  ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg_if.dst),
@@ -145,6 +196,15 @@ module tb_selftest;
       .det_over     (det_over),
       .det_under    (det_under),
       .det_off_zero (det_off_zero),
+      .net_valid    (net_valid),
+      .net_ready    (net_ready),
+      .net_check    (net_check),
+      .net_above    (net_above),
+      .net_negative (net_negative),
+      .net_done     (net_done),
+      .net_over     (net_over),
+      .net_under    (net_under),
+      .net_off_zero (net_off_zero),
       .xc_valid     (xc_valid),
       .xc_ready     (xc_ready),
       .xc_above     (xc_above),
@@ -201,13 +261,19 @@ module tb_selftest;
     STUCK_XC_READY_0,
     STUCK_XC_DONE_0,
     STUCK_DET_DONE_1,
-    STUCK_XC_DONE_1
+    STUCK_XC_DONE_1,
+    STUCK_NET_PN_OVER_0,
+    STUCK_NET_NR_UNDER_1,
+    STUCK_NET_READY_0,
+    STUCK_NET_DONE_0,
+    STUCK_NET_DONE_1
   } stuck_e;
 
   stuck_e stuck = STUCK_NONE;
 
   function automatic bit det_answer_missing(stuck_e s);
-    return s == STUCK_DET_READY_0 || s == STUCK_DET_DONE_0;
+    return s == STUCK_DET_READY_0 || s == STUCK_DET_DONE_0 ||
+        (EN_NET && (s == STUCK_NET_READY_0 || s == STUCK_NET_DONE_0));
   endfunction
 
   function automatic bit xc_answer_missing(stuck_e s);
@@ -220,7 +286,8 @@ module tb_selftest;
   // every assertion off.
   task automatic apply_stuck(stuck_e which);
     $assertoff(0, u_detector.u_fast.u_det_check_chk, u_detector.u_slow.u_det_check_chk,
-               u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk, dut.u_selftest_chk);
+               u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk, dut.u_selftest_chk,
+               u_net.u_net_check_chk);
     case (which)
       STUCK_FAST_OVER_0: force u_detector.u_fast.over = 1'b0;
       STUCK_SLOW_OVER_1: force u_detector.u_slow.over = 1'b1;
@@ -235,6 +302,11 @@ module tb_selftest;
       STUCK_XC_DONE_0: force xc_done = 1'b0;
       STUCK_DET_DONE_1: force det_done = 1'b1;
       STUCK_XC_DONE_1: force xc_done = 1'b1;
+      STUCK_NET_PN_OVER_0: force u_net.g_series[1].u_series.g_kind[0].u_check.over = 1'b0;
+      STUCK_NET_NR_UNDER_1: force u_net.g_series[0].u_series.g_kind[2].u_check.under = 1'b1;
+      STUCK_NET_READY_0: force net_ready = 1'b0;
+      STUCK_NET_DONE_0: force net_done = 1'b0;
+      STUCK_NET_DONE_1: force net_done = 1'b1;
       default: ;
     endcase
     stuck = which;
@@ -250,10 +322,15 @@ module tb_selftest;
     release det_done;
     release xc_ready;
     release xc_done;
+    release u_net.g_series[1].u_series.g_kind[0].u_check.over;
+    release u_net.g_series[0].u_series.g_kind[2].u_check.under;
+    release net_ready;
+    release net_done;
     // A released flop output keeps the forced value until its next edge
     repeat (2) @(negedge clk);
     $asserton(0, u_detector.u_fast.u_det_check_chk, u_detector.u_slow.u_det_check_chk,
-              u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk, dut.u_selftest_chk);
+              u_detector.u_phase.u_det_check_chk, u_xcheck.u_xcheck_chk, dut.u_selftest_chk,
+              u_net.u_net_check_chk);
     stuck = STUCK_NONE;
   endtask
 
@@ -265,7 +342,7 @@ module tb_selftest;
     bit under;
     bit calm_due;
     logic [THR_W-1:0] off[3];
-    off = '{c.det_fast_off, c.det_slow_off, c.det_phase_off};
+    off   = '{c.det_fast_off, c.det_slow_off, c.det_phase_off};
     fails = 1'b0;
     for (int check = 0; check < 3; check++) begin
       calm_due = off[check] != '0;
@@ -281,8 +358,10 @@ module tb_selftest;
         else fails |= over || under != calm_due;
       end
     end
+    // A network series that disagrees with the other answers over and under at once
+    if (EN_NET && s inside {STUCK_NET_PN_OVER_0, STUCK_NET_NR_UNDER_1}) fails = 1'b1;
     // An answer without an injection, in the first cycle of the round
-    return fails || s == STUCK_DET_DONE_1;
+    return fails || s == STUCK_DET_DONE_1 || (EN_NET && s == STUCK_NET_DONE_1);
   endfunction
 
   function automatic bit xc_round_fails(stuck_e s);
@@ -356,14 +435,16 @@ module tb_selftest;
 
       // Levels change only where the specification puts them
       if (fault_det != prev_fault_det) begin
-        check(position == DET_RESULT_POSITION || position == ROUND_POSITION + 1 ||
-                  position == DEADLINE_POSITION + 1, $sformatf(
-              "fault 14 level changed at position %0d", position));
+        check(
+            position == DET_RESULT_POSITION || position == ROUND_POSITION + 1 ||
+                  position == DEADLINE_POSITION + 1,
+            $sformatf("fault 14 level changed at position %0d", position));
       end
       if (fault_xc != prev_fault_xc) begin
-        check(position == 516 || position == 517 || position == ROUND_POSITION + 1 ||
-                  position == DEADLINE_POSITION + 1, $sformatf(
-              "fault 15 level changed at position %0d", position));
+        check(
+            position == 516 || position == 517 || position == ROUND_POSITION + 1 ||
+                  position == DEADLINE_POSITION + 1,
+            $sformatf("fault 15 level changed at position %0d", position));
         if (position == 517) xc_late++;
       end
 
@@ -408,7 +489,7 @@ module tb_selftest;
         if (m_det_round) m_fault_det = 1'b1;
         if (m_xc_round) m_fault_xc = 1'b1;
         m_det_round = 0;
-        m_xc_round = 0;
+        m_xc_round  = 0;
       end
 
       // Decision at position 512 with the set in force
@@ -467,6 +548,12 @@ module tb_selftest;
     if ($urandom_range(0, 3) == 0) c.det_fast_off = '0;
     if ($urandom_range(0, 3) == 0) c.det_slow_off = '0;
     if ($urandom_range(0, 3) == 0) c.det_phase_off = '0;
+    c.net_fast_on   = NET_THR_W'($urandom_range(1, 65535));
+    c.net_fast_off  = NET_THR_W'($urandom_range(0, int'(c.net_fast_on) - 1));
+    c.net_slow_on   = NET_THR_W'($urandom_range(1, 65535));
+    c.net_slow_off  = NET_THR_W'($urandom_range(0, int'(c.net_slow_on) - 1));
+    c.net_phase_on  = NET_THR_W'($urandom_range(1, 65535));
+    c.net_phase_off = NET_THR_W'($urandom_range(0, int'(c.net_phase_on) - 1));
     return c;
   endfunction
 
@@ -510,7 +597,7 @@ module tb_selftest;
     period = int'(cfg.selftest_period);
     on_xc  = which inside {STUCK_BAND_0, STUCK_BAND_1, STUCK_XC_READY_0, STUCK_XC_DONE_0,
                            STUCK_XC_DONE_1};
-    bound  = longint'(period) * SLOT + 8;
+    bound = longint'(period) * SLOT + 8;
     if (det_answer_missing(which) || xc_answer_missing(which)) bound = longint'(period) * SLOT + 16;
     repeat ($urandom_range(1, period * SLOT)) @(negedge clk);
     wait_outside_round();
@@ -593,6 +680,12 @@ module tb_selftest;
       stuck_case(stuck_e'(which), 1'b1);
     end
 
+    // A wrong, missing or untimely network answer fails the detector's round, and without EN_NET
+    // the network checks are not asked
+    for (int which = int'(STUCK_NET_PN_OVER_0); which <= int'(STUCK_NET_DONE_1); which++) begin
+      stuck_case(stuck_e'(which), EN_NET);
+    end
+
     // With OFF at zero no value is calm, so a calm compare stuck at false gives the right answer
     cfg.det_phase_off = '0;
     load(cfg);
@@ -639,7 +732,7 @@ module tb_selftest;
     check(rounds_seen > 60 && negative_rounds > 25, "rounds of both signs");
     check(xc_late > 0, "a pair delayed a cross-check injection at least once");
     $display("%0d checks, %0d errors", checks, errors);
-    if (checks > 0 && errors == 0) $display("TEST PASSED: selftest");
+    if (checks > 0 && errors == 0) $display("TEST PASSED: selftest, EN_NET %0d", EN_NET);
     else $display("TEST FAILED: selftest");
     $finish;
   end
