@@ -1,5 +1,5 @@
-// Proof harness of the failover controller: one source selected, the switch bound, and no
-// switch gap against a source that was never loaded
+// Proof harness of the failover controller: one source selected, the switch bound, no
+// switch gap against a source that was never loaded, and never onto a distrusted secondary
 module wtb_fo_ctrl_prop
   import wtb_pkg::*;
 #(
@@ -22,6 +22,8 @@ module wtb_fo_ctrl_prop
     input logic                    excursion_tgl,
     input logic                    sys_failover,
     input logic                    ref_down,
+    input logic                    sec_distrusted,
+    input logic                    pri_blamed,
     input logic                    manual_to_secondary,
     input logic                    manual_to_primary,
     input logic                    cfg_sel_secondary,
@@ -58,6 +60,8 @@ module wtb_fo_ctrl_prop
       .excursion_tgl      (excursion_tgl),
       .sys_failover       (sys_failover),
       .ref_down           (ref_down),
+      .sec_distrusted     (sec_distrusted),
+      .pri_blamed         (pri_blamed),
       .manual_to_secondary(manual_to_secondary),
       .manual_to_primary  (manual_to_primary),
       .cfg_sel_secondary  (cfg_sel_secondary),
@@ -90,11 +94,25 @@ module wtb_fo_ctrl_prop
       .started(started_q)
   );
 
-  // Cycles a held clk_sys fault with failover has waited on the primary
+  // Distrust as the controller holds it across a clk_ref outage, and the select of the
+  // cycle before
+  logic       distrusted;
+  logic       distrusted_q;
+  logic [1:0] select_q;
+
+  assign distrusted = u_ctrl.distrusted;
+
+  always_ff @(posedge clk) begin
+    distrusted_q <= rst_n && distrusted;
+    select_q     <= select;
+  end
+
+  // Cycles a held clk_sys fault with failover has waited on the primary, counted while
+  // the secondary is trusted
   logic [3:0] waited_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !sys_failover || select != SELECT_PRIMARY) begin
+    if (!rst_n || !sys_failover || distrusted || select != SELECT_PRIMARY) begin
       waited_q <= '0;
     end else if (waited_q != '1) begin
       waited_q <= waited_q + 1'b1;
@@ -106,7 +124,7 @@ module wtb_fo_ctrl_prop
   logic [3:0] since_tick_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || select != SELECT_PRIMARY) begin
+    if (!rst_n || distrusted || select != SELECT_PRIMARY) begin
       since_tick_q <= '0;
     end else if (since_tick_q != '0 && since_tick_q != '1) begin
       since_tick_q <= since_tick_q + 1'b1;
@@ -145,6 +163,9 @@ module wtb_fo_ctrl_prop
       if (rst_n) assert (select != SELECT_SECONDARY || secondary_seen_q || stale);
       // a switch from a primary never valid clears the offset
       if (rst_n) assert (!switch_to_secondary || primary_seen_q || clear_offset);
+      // the select never moves to a distrusted secondary, held or live
+      if (rst_n) assert (!(distrusted_q && select_q == SELECT_PRIMARY) || select == SELECT_PRIMARY);
+      if (rst_n) assert (!sec_distrusted || distrusted);
     end
   end
 

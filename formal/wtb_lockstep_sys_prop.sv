@@ -11,6 +11,8 @@ module wtb_lockstep_sys_prop
     input logic         ref_in_reset,
     input logic         tick_sys_lost,
     input logic         stall,
+    input logic         sec_distrusted,
+    input logic         pri_blamed,
     input cfg_t         cfg_active,
     input logic         cfg_load,
     input time_t        pri_time,
@@ -28,15 +30,18 @@ module wtb_lockstep_sys_prop
   wtb_tick_if tick_if ();
   wtb_cfg_if cfg_if ();
 
-  assign tick_if.tick         = tick;
-  assign tick_if.skipped      = skipped;
-  assign tick_if.tick_num     = tick_num;
-  assign tick_if.bundle       = bundle;
-  assign tick_if.ref_in_reset = ref_in_reset;
-  assign tick_if.sys_lost     = tick_sys_lost;
-  assign tick_if.stall        = stall;
-  assign cfg_if.active        = cfg_active;
-  assign cfg_if.load          = cfg_load;
+  assign tick_if.tick                = tick;
+  assign tick_if.skipped             = skipped;
+  assign tick_if.tick_num            = tick_num;
+  assign tick_if.bundle              = bundle;
+  assign tick_if.ref_in_reset        = ref_in_reset;
+  assign tick_if.sys_lost            = tick_sys_lost;
+  assign tick_if.stall               = stall;
+  assign tick_if.sec_distrusted_kept = sec_distrusted;
+  assign tick_if.pri_blamed_kept     = pri_blamed;
+  assign tick_if.net_state_kept      = NET_OFF;
+  assign cfg_if.active               = cfg_active;
+  assign cfg_if.load                 = cfg_load;
 
   logic on_secondary;
   logic both_bad;
@@ -107,6 +112,7 @@ module wtb_lockstep_sys_prop
     if (started_q && rst_n) begin
       cover (comparing && on_secondary && u_failover.holdover);
       cover (comparing && rerun_q && on_secondary);
+      cover (comparing && both_bad && !on_secondary);
     end
   end
 

@@ -147,6 +147,8 @@ module wtb_failover
       .excursion_tgl      (excursion_tgl),
       .sys_failover       (sys_failover_q),
       .ref_down           (ref_down),
+      .sec_distrusted     (tick_in.sec_distrusted_kept),
+      .pri_blamed         (tick_in.pri_blamed_kept),
       .manual_to_secondary(manual_to_secondary),
       .manual_to_primary  (manual_to_primary),
       .cfg_sel_secondary  (cfg.active.fo_sel_secondary),
@@ -188,6 +190,8 @@ module wtb_failover
         .excursion_tgl           (excursion_tgl),
         .sys_failover            (sys_failover_q),
         .ref_down                (ref_down),
+        .sec_distrusted          (tick_in.sec_distrusted_kept),
+        .pri_blamed              (tick_in.pri_blamed_kept),
         .manual_to_secondary     (manual_to_secondary),
         .manual_to_primary       (manual_to_primary),
         .cfg_sel_secondary       (cfg.active.fo_sel_secondary),
@@ -262,7 +266,9 @@ module wtb_failover
     end
   end
 
-  // clk_ref saw clk_sys stopped, or clk_sys saw that it missed clk_ref edges
-  assign tb_valid = out_valid && !sys_lost && !tick_in.stall && (restart_hold_q == '0);
+  // clk_ref saw clk_sys stopped, or clk_sys saw that it missed clk_ref edges. With both
+  // sources distrusted the output keeps running on its source but is marked invalid.
+  assign tb_valid = out_valid && !tb_status.both_bad && !sys_lost && !tick_in.stall &&
+      (restart_hold_q == '0);
 
 endmodule

@@ -10,7 +10,10 @@
 // the primary ourselves at the first tick with a valid secondary. A failover before the
 // interpolator's first load since reset selects the secondary at once but takes up the
 // switch gap only after that load, and one before the primary was first valid clears the
-// offset instead. All state sits in one register that a lockstep copy stores inverted.
+// offset instead. A secondary distrusted by the vote is never selected: on the primary
+// a request that meets it waits and raises both_bad, and on the secondary it fails back
+// at once unless the primary is blamed as well. All state sits in one register that a
+// lockstep copy stores inverted.
 module wtb_fo_ctrl
   import wtb_pkg::*;
 #(
@@ -45,6 +48,8 @@ module wtb_fo_ctrl
     input  logic                  excursion_tgl,
     input  logic                  sys_failover,
     input  logic                  ref_down,
+    input  logic                  sec_distrusted,
+    input  logic                  pri_blamed,
     input  logic                  manual_to_secondary,
     input  logic                  manual_to_primary,
     input  logic                  cfg_sel_secondary,
@@ -91,6 +96,8 @@ module wtb_fo_ctrl
     logic ref_down;
     logic held_any;
     logic held_other;
+    logic held_distrusted;
+    logic held_blamed;
     logic [HOLD_W-1:0] hold_count;
     logic [QUIET_W-1:0] quiet;
     logic excursion_seen;
@@ -138,22 +145,32 @@ module wtb_fo_ctrl
 
   // Requests as last seen from clk_ref. While clk_ref is away, and for a slow window of
   // fresh slots after it returns, we keep the request it last sent, so a ref reset can
-  // neither drop a failover nor let a bad primary back in.
+  // neither drop a failover nor let a bad primary back in. The vote levels are kept the
+  // same way, because the vote forgets its episodes in a ref reset.
   logic hold_active;
   logic hold_start;
   logic held_any;
   logic held_other;
+  logic held_distrusted;
+  logic held_blamed;
   logic request_any;
   logic request_other;
+  logic distrusted;
+  logic blamed;
 
   // The held pair still belongs to the previous outage in the first cycle of a new one, so
   // that cycle takes the live request instead.
-  assign hold_active   = ref_down || (state.hold_count != '0);
-  assign hold_start    = ref_down && !state.ref_down;
-  assign held_any      = hold_start ? failover_req : state.held_any;
-  assign held_other    = hold_start ? failover_req_other : state.held_other;
-  assign request_any   = (failover_req && !ref_down) || (hold_active && held_any);
-  assign request_other = (failover_req_other && !ref_down) || (hold_active && held_other);
+  assign hold_active     = ref_down || (state.hold_count != '0);
+  assign hold_start      = ref_down && !state.ref_down;
+  assign held_any        = hold_start ? failover_req : state.held_any;
+  assign held_other      = hold_start ? failover_req_other : state.held_other;
+  assign request_any     = (failover_req && !ref_down) || (hold_active && held_any);
+  assign request_other   = (failover_req_other && !ref_down) || (hold_active && held_other);
+
+  assign held_distrusted = hold_start ? sec_distrusted : state.held_distrusted;
+  assign held_blamed     = hold_start ? pri_blamed : state.held_blamed;
+  assign distrusted      = sec_distrusted || (hold_active && held_distrusted);
+  assign blamed          = pri_blamed || (hold_active && held_blamed);
 
   // Requests that block the re-phase: anything but the band fault
   logic blocking;
@@ -183,17 +200,25 @@ module wtb_fo_ctrl
 
   // Controller decisions
   logic rephase_now;
+  logic fail_request;
   logic fail_now;
+  logic switch_ready;
   logic gate_open;
   logic back_to_holdover;
+  logic fall_back;
 
-  assign fail_now = request_any || sys_failover || state.manual_hold;
-  assign rephase_now = (state.mode == ST_REPHASE) && !blocking && tick && tick_valid &&
-      !ref_down && !tick_sys_reload;
+  assign fail_request = request_any || sys_failover;
+  assign fail_now = fail_request || state.manual_hold;
+  assign rephase_now = (state.mode == ST_REPHASE) && !blocking && !distrusted && tick &&
+      tick_valid && !ref_down && !tick_sys_reload;
   // The band fault alone does not send us back: after a re-phase it stays set until the
   // restart has reached clk_ref and come back in the bundle. New excursions do.
   assign back_to_holdover = blocking || excursion;
-  assign gate_open = !fail_now && !hold_active && !reloading && !stale && !corr_next;
+  assign switch_ready = !reloading && !stale && !corr_next;
+  assign gate_open = !fail_now && !hold_active && switch_ready;
+
+  // A distrusted secondary with a sound primary: back to the primary without the gate
+  assign fall_back = distrusted && !blamed && switch_ready;
 
   // Interpolator loaded since reset
   logic secondary_loaded;
@@ -224,6 +249,8 @@ module wtb_fo_ctrl
     next.ref_down = ref_down;
     next.held_any = held_any;
     next.held_other = held_other;
+    next.held_distrusted = held_distrusted;
+    next.held_blamed = held_blamed;
     if (ref_down) begin
       next.hold_count = hold_slots;
     end else if (tick && tick_valid && tick_slot && (state.hold_count != '0)) begin
@@ -300,7 +327,7 @@ module wtb_fo_ctrl
     end
     unique case (state.mode)
       ST_PRIMARY: begin
-        if (fail_now) begin
+        if (fail_now && !distrusted) begin
           next.mode                = ST_HOLDOVER;
           next.select              = 2'(1 << SEL_SECONDARY);
           next.switch_to_secondary = secondary_loaded;
@@ -353,6 +380,13 @@ module wtb_fo_ctrl
       end
     endcase
 
+    // Fall back from a distrusted secondary, dropping any re-phase and lockout
+    if ((state.mode != ST_PRIMARY) && fall_back) begin
+      next.mode              = ST_PRIMARY;
+      next.select            = 2'(1 << SEL_PRIMARY);
+      next.switch_to_primary = 1'b1;
+    end
+
     // Span
     if (span_event) begin
       next.span = 1'b1;
@@ -391,7 +425,8 @@ module wtb_fo_ctrl
   assign holdover = (state.mode == ST_HOLDOVER) || (state.mode == ST_REPHASE) ||
       (state.mode == ST_SETTLE);
   assign lockout = state.mode == ST_LOCKOUT;
-  assign both_bad = state.select[SEL_SECONDARY] && (ref_down || !secondary_valid);
+  assign both_bad = state.select[SEL_SECONDARY] ?
+      (ref_down || !secondary_valid || (distrusted && blamed)) : (distrusted && fail_request);
   assign span = span_q || span_event;
   assign state_out = state;
 

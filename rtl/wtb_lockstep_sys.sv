@@ -23,6 +23,8 @@ module wtb_lockstep_sys
     input  logic                    excursion_tgl,
     input  logic                    sys_failover,
     input  logic                    ref_down,
+    input  logic                    sec_distrusted,
+    input  logic                    pri_blamed,
     input  logic                    manual_to_secondary,
     input  logic                    manual_to_primary,
     input  logic                    cfg_sel_secondary,
@@ -61,6 +63,8 @@ module wtb_lockstep_sys
     logic excursion_tgl;
     logic sys_failover;
     logic ref_down;
+    logic sec_distrusted;
+    logic pri_blamed;
     logic manual_to_secondary;
     logic manual_to_primary;
     logic cfg_sel_secondary;
@@ -123,6 +127,8 @@ module wtb_lockstep_sys
     inputs.excursion_tgl       = excursion_tgl;
     inputs.sys_failover        = sys_failover;
     inputs.ref_down            = ref_down;
+    inputs.sec_distrusted      = sec_distrusted;
+    inputs.pri_blamed          = pri_blamed;
     inputs.manual_to_secondary = manual_to_secondary;
     inputs.manual_to_primary   = manual_to_primary;
     inputs.cfg_sel_secondary   = cfg_sel_secondary;
@@ -152,6 +158,8 @@ module wtb_lockstep_sys
       .excursion_tgl      (late.excursion_tgl),
       .sys_failover       (late.sys_failover),
       .ref_down           (late.ref_down),
+      .sec_distrusted     (late.sec_distrusted),
+      .pri_blamed         (late.pri_blamed),
       .manual_to_secondary(late.manual_to_secondary),
       .manual_to_primary  (late.manual_to_primary),
       .cfg_sel_secondary  (late.cfg_sel_secondary),

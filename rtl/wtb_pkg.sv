@@ -136,7 +136,7 @@ package wtb_pkg;
 
   // Stored state of the lockstepped units, checked against each unit's own state type
   localparam int unsigned FO_LOCKOUT_W = 16;
-  localparam int unsigned FO_STATE_W = 55;
+  localparam int unsigned FO_STATE_W = 57;
   localparam int unsigned FAULT_STATE_W = 305;
 
   // Self-test round period in slots

@@ -8,10 +8,12 @@ module wtb_failover_chk
     input logic                      rst_n,
     input time_t                     tb_time,
     input logic                      out_valid,
+    input logic                      tb_valid,
     input tb_status_t                tb_status,
     input logic         [       1:0] select,
     input logic                      fail_now,
     input logic                      in_primary,
+    input logic                      distrusted,
     input time_t                     int_time,
     input logic                      int_loaded,
     input logic                      tick,
@@ -51,13 +53,23 @@ module wtb_failover_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(select))
   else $error("ASSERTION FAILED: select is not one-hot");
 
-  // Failover reaches the output within 32 cycles of the request
+  // Never onto a distrusted secondary
+  a_distrusted_kept_off :
+  assert property (@(posedge clk) disable iff (!rst_n) distrusted && select[0] |=> select[0])
+  else $error("ASSERTION FAILED: select moved to a distrusted secondary");
+
+  a_both_bad_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_status.both_bad |-> !tb_valid)
+  else $error("ASSERTION FAILED: tb_valid high with both sources distrusted");
+
+  // Failover reaches the output within 32 cycles of the request, counted from the cycle
+  // in which the secondary is trusted
   logic [7:0] pending_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_q <= '0;
-    end else if (tb_status.on_secondary) begin
+    end else if (tb_status.on_secondary || (distrusted && in_primary)) begin
       pending_q <= '0;
     end else if ((fail_now && in_primary) || (pending_q != '0)) begin
       pending_q <= pending_q + 1'b1;
@@ -135,10 +147,12 @@ bind wtb_failover wtb_failover_chk u_failover_chk (
     .rst_n      (rst_n),
     .tb_time    (tb_time),
     .out_valid  (u_out.out_valid),
+    .tb_valid   (tb_valid),
     .tb_status  (tb_status),
     .select     (u_ctrl.state.select),
     .fail_now   (u_ctrl.fail_now),
     .in_primary (u_ctrl.state.mode == 3'd0),
+    .distrusted (u_ctrl.distrusted),
     .int_time   (int_time),
     .int_loaded (int_loaded),
     .tick       (tick_in.tick),

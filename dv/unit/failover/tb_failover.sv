@@ -78,8 +78,11 @@ module tb_failover;
   logic       xc_restart_tgl;
   logic       monotonic_fault;
   logic       both_bad;
+  logic       lockstep_mismatch;
 
-  wtb_failover dut (
+  wtb_failover #(
+      .EN_LOCKSTEP(1'b1)
+  ) dut (
       .clk_sys            (clk_sys),
       .rst_n              (rst_n),
       .tick_in            (tick_if.sink),
@@ -102,7 +105,8 @@ module tb_failover;
       .reload_req         (reload_req),
       .xc_restart_tgl     (xc_restart_tgl),
       .monotonic_fault    (monotonic_fault),
-      .both_bad           (both_bad)
+      .both_bad           (both_bad),
+      .lockstep_mismatch  (lockstep_mismatch)
   );
 
   cfg_t cfg;
@@ -274,6 +278,9 @@ module tb_failover;
     tick_if.tick_num = '0;
     tick_if.bundle = '0;
     tick_if.ref_in_reset = 1'b0;
+    tick_if.net_state_kept = NET_OFF;
+    tick_if.sec_distrusted_kept = 1'b0;
+    tick_if.pri_blamed_kept = 1'b0;
   end
 
   // Primary timer model: increment plus a drift, reload from the bundle at reload_req and
@@ -494,6 +501,107 @@ module tb_failover;
     end
   end
 
+  // Model of the vote levels as the controller must see them. While clk_ref is lost or in
+  // reset, and for 2^(W-10) + 2 observed slot ticks with a valid bundle after it returns,
+  // the levels and the request of the first outage cycle are kept. From these the model
+  // expects both_bad, and checks that the select never moves onto a distrusted
+  // secondary, that no re-phase happens while it is distrusted, and that a distrusted
+  // secondary with a sound primary is left within FALL_BACK_LIMIT cycles.
+  localparam int unsigned FALL_BACK_LIMIT = 8;
+
+  bit     bad_hist         [HIST];
+  bit     m_down_prev = 1'b0;
+  bit     m_held_distrust = 1'b0;
+  bit     m_held_blame = 1'b0;
+  bit     m_held_request = 1'b0;
+  int     m_hold_left = 0;
+  bit     m_distrusted = 1'b0;
+  bit     m_blamed = 1'b0;
+  bit     m_request = 1'b0;
+  bit     m_sys_failover = 1'b0;
+  bit     m_prev_distrusted = 1'b0;
+  bit     m_prev_on_secondary = 1'b0;
+  logic   m_prev_restart = 1'b0;
+  int     m_fall_wait = 0;
+  int     bad_cycles = 0;
+  int     fall_backs = 0;
+  int     mismatch_cycles = 0;
+
+  function automatic int hold_slots_of(logic [4:0] slow_win);
+    int w;
+    w = int'(slow_win);
+    if (w < 10 || w > 16) w = 16;
+    return (1 << (w - 10)) + 2;
+  endfunction
+
+  always @(posedge clk_sys) begin
+    bit ref_down;
+    bit active;
+    bit expected_bad;
+    fault_vec_t mask;
+    ref_down = lost_ref || tick_if.ref_in_reset;
+    for (int i = 0; i < FAULT_N; i++) begin
+      mask[i] = SYS_FAULT_MASK[i] && cfg_if.active.fault[i].enable &&
+          cfg_if.active.fault[i].react.failover;
+    end
+    if (!rst_n) begin
+      m_down_prev = 1'b0;
+      m_held_distrust = 1'b0;
+      m_held_blame = 1'b0;
+      m_held_request = 1'b0;
+      m_hold_left = 0;
+      m_prev_distrusted = 1'b0;
+      m_fall_wait = 0;
+      m_sys_failover <= 1'b0;
+      bad_hist[cycle%HIST] = 1'b0;
+    end else begin
+      if (ref_down && !m_down_prev) begin
+        m_held_distrust = tick_if.sec_distrusted_kept;
+        m_held_blame    = tick_if.pri_blamed_kept;
+        m_held_request  = tick_if.bundle.failover_req;
+      end
+      active = ref_down || m_hold_left > 0;
+      m_distrusted = tick_if.sec_distrusted_kept || (active && m_held_distrust);
+      m_blamed = tick_if.pri_blamed_kept || (active && m_held_blame);
+      m_request = (tick_if.bundle.failover_req && !ref_down) || (active && m_held_request) ||
+          m_sys_failover;
+      expected_bad = on_secondary ? (m_distrusted && m_blamed) : (m_distrusted && m_request);
+      bad_hist[cycle%HIST] = expected_bad && !on_secondary;
+      if (!on_secondary) begin
+        check(both_bad == expected_bad, $sformatf(
+              "both_bad %b on the primary, model says %b", both_bad, expected_bad));
+      end else if (expected_bad) begin
+        check(both_bad, "both_bad low on the secondary with both sources distrusted");
+      end
+      if (expected_bad) bad_cycles++;
+
+      // rules against the cycle before
+      if (m_prev_distrusted && !m_prev_on_secondary) begin
+        check(!on_secondary, "select moved to a distrusted secondary");
+      end
+      if (xc_restart_tgl != m_prev_restart) begin
+        check(!m_prev_distrusted, "re-phase from a distrusted secondary");
+      end
+      if (on_secondary && m_distrusted && !m_blamed) begin
+        m_fall_wait++;
+        check(m_fall_wait <= FALL_BACK_LIMIT, "no fall back from a distrusted secondary");
+      end else begin
+        if (m_fall_wait > 0 && !on_secondary) fall_backs++;
+        m_fall_wait = 0;
+      end
+      if (lockstep_mismatch) mismatch_cycles++;
+
+      if (ref_down) m_hold_left = hold_slots_of(cfg_if.active.det_slow_win);
+      else if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot && m_hold_left > 0)
+        m_hold_left--;
+      m_down_prev = ref_down;
+      m_prev_distrusted = m_distrusted;
+      m_sys_failover <= |(sys_faults & mask);
+    end
+    m_prev_on_secondary = on_secondary;
+    m_prev_restart = xc_restart_tgl;
+  end
+
   // tb_valid against the model: exact on the primary, and low whenever the time is stale.
   // A stall also holds tb_valid low in its own cycle and the RESTART_HOLD cycles after it.
   int stale_outputs = 0;
@@ -511,10 +619,11 @@ module tb_failover;
     if (rst_n && sys_lost) check(!tb_valid, "tb_valid high while clk_sys is declared lost");
     if (rst_n && rule_since_reset > OUT_LATENCY + 2 && rule_known_hist[back]) begin
       if (!tb_status.on_secondary) begin
-        check(tb_valid == (rule_valid_hist[back] && !held && !sys_lost), $sformatf(
-              "tb_valid %b on the primary, model says %b", tb_valid,
-              rule_valid_hist[back] && !held && !sys_lost));
+        check(tb_valid == (rule_valid_hist[back] && !bad_hist[back] && !held && !sys_lost),
+              $sformatf("tb_valid %b on the primary, model says %b", tb_valid,
+                        rule_valid_hist[back] && !bad_hist[back] && !held && !sys_lost));
       end
+      if (bad_hist[back]) check(!tb_valid, "tb_valid high with both sources distrusted");
       if (rule_stale_hist[back]) begin
         check(!tb_valid, "tb_valid high while the time is stale");
         stale_outputs++;
@@ -750,6 +859,8 @@ module tb_failover;
     fo_req_drv <= 1'b0;
     failover_req_other = 1'b0;
     sys_faults = '0;
+    tick_if.sec_distrusted_kept = 1'b0;
+    tick_if.pri_blamed_kept = 1'b0;
     pri_drift = 0;
     // past two clk_ref edges, so no bundle from before the reset carries an old request
     wait_sys(4);
@@ -1838,6 +1949,271 @@ module tb_failover;
     check(latency_holds > 0, "interpolator held above the lowered clamp");
   endtask
 
+  // Vote levels as the tick bridge keeps them, changed between clk_sys edges
+  task automatic set_distrust(input bit distrusted, input bit blamed);
+    @(negedge clk_sys);
+    tick_if.sec_distrusted_kept = distrusted;
+    tick_if.pri_blamed_kept = blamed;
+  endtask
+
+  // Holds on the primary for the given cycles, and returns the cycles with tb_valid low
+  task automatic stay_on_primary(input int cycles, input string why, output int low);
+    low = 0;
+    repeat (cycles) begin
+      @(posedge clk_sys);
+      #1ps;
+      check(!on_secondary && !tb_status.on_secondary, why);
+      if (!tb_valid) low++;
+    end
+  endtask
+
+  // Trust returns at the next falling edge, and the switch must follow within the bound
+  task automatic trust_and_switch(input string what);
+    int latency;
+    real disc;
+    set_distrust(1'b0, 1'b0);
+    measure_switch(cycle, 1'b1, latency, disc);
+    $display("%s: switch %0d cycles after trust returned, discontinuity %0.3f ns", what,
+             latency, disc);
+    check(latency <= 32, {what, ": switch within 32 cycles of trust"});
+    check(disc <= 40.0, {what, ": discontinuity within 40 ns"});
+  endtask
+
+  // A request on the primary that meets a distrusted secondary
+  task automatic run_distrust_request();
+    int low;
+    drift_primary(300);
+    set_distrust(1'b1, 1'b0);
+    @(negedge clk_sys);
+    fo_req_drv <= 1'b1;
+    stay_on_primary(3000, "bundle request kept on the primary while distrusted", low);
+    $display("bundle request against a distrusted secondary: tb_valid low %0d of 3000 cycles",
+             low);
+    check(low >= 3000 - 2 * int'(OUT_LATENCY) - 20, "tb_valid low while both are distrusted");
+    check(tb_status.both_bad && both_bad, "both_bad with the request and the distrust");
+    trust_and_switch("bundle request");
+    wait_sys(40);
+    check(tb_valid && tb_status.on_secondary && !tb_status.both_bad,
+          "valid on the secondary once trusted");
+
+    // the clk_sys fault path, and a request that ends before the trust returns
+    reset_dut();
+    set_distrust(1'b1, 1'b0);
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b1;
+    stay_on_primary(2000, "clk_sys fault kept on the primary while distrusted", low);
+    check(tb_status.both_bad && !tb_valid, "both_bad and tb_valid low on a clk_sys fault");
+    @(negedge clk_sys);
+    sys_faults[F_MONOTONIC] = 1'b0;
+    stay_on_primary(200, "on the primary after the fault ended", low);
+    check(!tb_status.both_bad && tb_valid, "valid again once the request ended");
+    set_distrust(1'b0, 1'b0);
+    stay_on_primary(2000, "no switch when trust returns without a request", low);
+    check(low == 0, "tb_valid stays high");
+    check(bad_cycles > 4000, "both-bad cycles modelled");
+  endtask
+
+  // Manual switch and a commit that selects the secondary wait for trust
+  task automatic run_distrust_manual();
+    int low;
+    wait_ticks(40);
+    set_distrust(1'b1, 1'b0);
+    manual_switch(1'b1);
+    stay_on_primary(3000, "manual switch held while distrusted", low);
+    check(low == 0 && !tb_status.both_bad, "a held manual switch leaves the output valid");
+    trust_and_switch("manual switch");
+
+    reset_dut();
+    wait_ticks(40);
+    set_distrust(1'b1, 1'b0);
+    @(negedge clk_sys);
+    cfg.fo_sel_secondary = 1'b1;
+    cfg_if.active = cfg;
+    stay_on_primary(3000, "commit selecting the secondary held while distrusted", low);
+    check(low == 0 && !tb_status.both_bad, "a held commit leaves the output valid");
+    trust_and_switch("commit");
+    @(negedge clk_sys);
+    cfg.fo_sel_secondary = 1'b0;
+    cfg_if.active = cfg;
+  endtask
+
+  // Manual switch to the secondary, kept in holdover by another cause
+  task automatic hold_on_secondary(input int ticks);
+    manual_switch(1'b1);
+    @(negedge clk_sys);
+    failover_req_other = 1'b1;
+    wait_ticks(ticks);
+  endtask
+
+  // Both distrusted, and the other cause ends: nothing left but the distrust blocks the
+  // re-phase
+  task automatic distrust_both_in_holdover();
+    hold_on_secondary(200);
+    set_distrust(1'b1, 1'b1);
+    @(negedge clk_sys);
+    failover_req_other = 1'b0;
+  endtask
+
+  // Distrust on the secondary with a sound primary, the output about gap_ns from the
+  // primary: out at once, no re-phase, and the offset takes up the gap with no step
+  task automatic fall_back_now(input string phase, input longint gap_ns);
+    int latency;
+    real disc;
+    longint unsigned start;
+    logic restart_before;
+    restart_before = xc_restart_tgl;
+    set_distrust(1'b1, 1'b0);
+    start = cycle;
+    while (on_secondary && cycle - start < 100) @(posedge clk_sys);
+    check(cycle - start <= FALL_BACK_LIMIT, $sformatf(
+          "%s: select left the distrusted secondary after %0d cycles", phase, cycle - start));
+    measure_switch(start, 1'b0, latency, disc);
+    $display("%s: failback %0d cycles after the distrust, step %0.3f ns, offset %0.3f ns", phase,
+             latency, disc, ns_of(offset_now));
+    check(xc_restart_tgl == restart_before, {phase, ": no re-phase before the failback"});
+    check(disc <= 0.01, {phase, ": no step at the failback"});
+    if (gap_ns != 0) begin
+      check(tb_status.decaying && abs_t(offset_now) > time_t'(gap_ns / 2) * NS,
+            {phase, ": offset takes up the gap to the primary"});
+    end
+  endtask
+
+  task automatic run_distrust_failback();
+    bit seen;
+    longint unsigned at;
+    int low;
+
+    // holdover, re-phase blocked by another cause
+    hold_on_secondary(100);
+    drift_primary(300);
+    check(on_secondary && tb_status.holdover, "in holdover");
+    fall_back_now("holdover", 300);
+    wait_decay_done(200_000);
+    // the manual request still stands and waits for trust
+    stay_on_primary(500, "manual request held after the failback", low);
+    check(low == 0, "valid on the primary after the failback");
+
+    // re-phase due: the other cause ends in the cycle the distrust rises
+    reset_dut();
+    hold_on_secondary(100);
+    drift_primary(-200);
+    @(negedge clk_sys);
+    failover_req_other = 1'b0;
+    wait_slot();
+    wait_slot();
+    @(posedge clk_sys);
+    #1ps;
+    check(dut.u_ctrl.state.mode.name() == "ST_REPHASE", "re-phase pending");
+    fall_back_now("re-phase due", 200);
+    expect_reload(3 * 1024, seen, at);
+    check(!seen, "no re-phase after the failback");
+
+    // lockout, with the primary off the output after its re-phase
+    reset_dut();
+    manual_switch(1'b1);
+    manual_switch(1'b0);
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase after the manual switch");
+    wait_slot();
+    drift_primary(150);
+    check(tb_status.lockout, "in lockout");
+    fall_back_now("lockout", 150);
+
+    // ready, with the gate shut by the manual request
+    reset_dut();
+    manual_switch(1'b1);
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase after the manual switch");
+    repeat (int'(cfg_if.active.fo_lockout) + 1) wait_slot();
+    drift_primary(-250);
+    check(on_secondary && !tb_status.lockout && !tb_status.holdover, "in ready");
+    fall_back_now("ready", 250);
+    trust_and_switch("manual request after the failback");
+    check(fall_backs == 4, $sformatf("four failbacks modelled, saw %0d", fall_backs));
+  endtask
+
+  // Both distrusted on the secondary: kept there, invalid, no re-phase until the primary
+  // blame ends, then out at once
+  task automatic run_distrust_both();
+    bit seen;
+    longint unsigned at;
+    int low;
+    distrust_both_in_holdover();
+    low = 0;
+    repeat (4 * 1024 * 8) begin
+      @(posedge clk_sys);
+      #1ps;
+      check(on_secondary, "kept on the secondary with both distrusted");
+      check(!reload_req, "no re-phase from a distrusted secondary");
+      if (!tb_valid) low++;
+    end
+    $display("both distrusted: tb_valid low %0d of %0d cycles", low, 4 * 1024 * 8);
+    check(low >= 4 * 1024 * 8 - 2 * int'(OUT_LATENCY), "tb_valid low with both distrusted");
+    check(tb_status.both_bad, "both_bad on the secondary");
+    fall_back_now("primary blame ended", 0);
+    check(tb_valid, "valid on the primary");
+
+    // trust returns with both blames over: the re-phase goes ahead
+    reset_dut();
+    distrust_both_in_holdover();
+    expect_reload(3 * 1024, seen, at);
+    check(!seen, "no re-phase while distrusted");
+    set_distrust(1'b0, 1'b0);
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase once trusted");
+  endtask
+
+  // The distrusted level kept across a ref-only reset and a lost clk_ref, for 2^(W-10) + 2
+  // valid slot ticks, while the vote comes back without it and a request is raised
+  task automatic hold_then_switch(input string what, input int slot_ticks_expected);
+    int slots;
+    int low;
+    slots = 0;
+    low = 0;
+    while (!on_secondary && slots < slot_ticks_expected + 4) begin
+      @(posedge clk_sys);
+      #1ps;
+      if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+      if (!tb_valid) low++;
+    end
+    $display("%s: switch after %0d valid slot ticks, tb_valid low %0d cycles", what, slots, low);
+    check(slots == slot_ticks_expected, $sformatf(
+          "%s: switch after %0d valid slot ticks, expected %0d", what, slots,
+          slot_ticks_expected));
+  endtask
+
+  task automatic run_distrust_refreset();
+    int expected;
+    @(negedge clk_sys);
+    cfg.det_slow_win = 5'd10;
+    cfg_if.active = cfg;
+    expected = hold_slots_of(5'd10);
+    wait_ticks(40);
+    set_distrust(1'b1, 1'b0);
+    wait_ticks(40);
+    ref_reset_reseed(400.0);
+    set_distrust(1'b0, 1'b0);
+    @(negedge clk_sys);
+    fo_req_drv <= 1'b1;
+    hold_then_switch("ref-only reset", expected);
+
+    reset_dut();
+    set_distrust(1'b1, 1'b0);
+    wait_ticks(40);
+    @(negedge clk_sys);
+    lost_ref = 1'b1;
+    wait_sys(300);
+    @(negedge clk_sys);
+    lost_ref = 1'b0;
+    set_distrust(1'b0, 1'b0);
+    @(negedge clk_sys);
+    fo_req_drv <= 1'b1;
+    hold_then_switch("lost clk_ref", expected);
+    @(negedge clk_sys);
+    cfg.det_slow_win = cfg_reset().det_slow_win;
+    cfg_if.active = cfg;
+  endtask
+
   initial begin
     corr_amount_list[0] = 100 * NS;
     corr_amount_list[1] = -(time_t'(60) * NS);
@@ -1870,11 +2246,18 @@ module tb_failover;
         run_reset_request();
       end
       "latency_lower": run_latency_lower();
+      "distrust_request": run_distrust_request();
+      "distrust_manual": run_distrust_manual();
+      "distrust_failback": run_distrust_failback();
+      "distrust_both": run_distrust_both();
+      "distrust_refreset": run_distrust_refreset();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
       end
     endcase
+    check(mismatch_cycles == 0, $sformatf(
+          "lockstep copy of the controller mismatched in %0d cycles", mismatch_cycles));
     $display("%0d checks, %0d errors", checks, errors);
     if (checks == 0 || errors != 0) begin
       $display("TEST FAILED: %s", test_name);

@@ -1,11 +1,13 @@
 FAILOVER_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_slew_step.sv \
-	rtl/wtb_interp.sv rtl/wtb_fo_ctrl.sv rtl/wtb_out_stage.sv rtl/wtb_failover.sv rtl/chk/wtb_failover_chk.sv
+	rtl/wtb_interp.sv rtl/wtb_fo_ctrl.sv rtl/wtb_out_stage.sv rtl/wtb_lockstep_cmp.sv rtl/wtb_lockstep_sys.sv \
+	rtl/wtb_failover.sv rtl/chk/wtb_failover_chk.sv rtl/chk/wtb_lockstep_chk.sv
 FAILOVER_SRCS := dv/common/wtb_osc.sv dv/unit/failover/tb_failover.sv
 FAILOVER_TESTS := failover_interp_fast failover_interp_slow failover_switch failover_decay_clamp \
 	failover_rephase failover_refreset failover_skipped failover_switch_phase \
 	failover_stall_reset failover_wrap failover_gap_clip \
 	failover_reset_request failover_short_stall failover_late_primary \
-	failover_latency_lower
+	failover_latency_lower failover_distrust_request failover_distrust_manual \
+	failover_distrust_failback failover_distrust_both failover_distrust_refreset
 
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_TOP := tb_failover))
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_SRCS := $(FAILOVER_SRCS)))
@@ -30,3 +32,8 @@ failover_reset_request_ARGS := +seed=1 +test=reset_request
 failover_short_stall_ARGS := +seed=1 +test=short_stall +watchdog=100000
 failover_late_primary_ARGS := +seed=1 +test=late_primary
 failover_latency_lower_ARGS := +seed=1 +test=latency_lower
+failover_distrust_request_ARGS := +seed=1 +test=distrust_request
+failover_distrust_manual_ARGS := +seed=1 +test=distrust_manual
+failover_distrust_failback_ARGS := +seed=1 +test=distrust_failback +watchdog=1500000
+failover_distrust_both_ARGS := +seed=1 +test=distrust_both
+failover_distrust_refreset_ARGS := +seed=1 +test=distrust_refreset

@@ -52,6 +52,8 @@ module tb_lockstep;
   logic                    excursion_tgl = 1'b0;
   logic                    sys_failover = 1'b0;
   logic                    ref_down = 1'b0;
+  logic                    sec_distrusted = 1'b0;
+  logic                    pri_blamed = 1'b0;
   logic                    manual_to_secondary = 1'b0;
   logic                    manual_to_primary = 1'b0;
   logic                    cfg_sel_secondary = 1'b0;
@@ -92,6 +94,8 @@ module tb_lockstep;
       .excursion_tgl      (excursion_tgl),
       .sys_failover       (sys_failover),
       .ref_down           (ref_down),
+      .sec_distrusted     (sec_distrusted),
+      .pri_blamed         (pri_blamed),
       .manual_to_secondary(manual_to_secondary),
       .manual_to_primary  (manual_to_primary),
       .cfg_sel_secondary  (cfg_sel_secondary),
@@ -131,6 +135,8 @@ module tb_lockstep;
       .excursion_tgl           (excursion_tgl),
       .sys_failover            (sys_failover),
       .ref_down                (ref_down),
+      .sec_distrusted          (sec_distrusted),
+      .pri_blamed              (pri_blamed),
       .manual_to_secondary     (manual_to_secondary),
       .manual_to_primary       (manual_to_primary),
       .cfg_sel_secondary       (cfg_sel_secondary),
@@ -155,6 +161,9 @@ module tb_lockstep;
       .mismatch                (sys_mismatch)
   );
 
+  // One toggle of the vote levels in this many cycles, on average
+  int unsigned distrust_one_in = 5000;
+
   // Random controller inputs. Levels change rarely, strobes are short, so the controller
   // walks through holdover, re-phase, lockout and failback many times.
   function automatic bit chance(int unsigned one_in);
@@ -177,6 +186,8 @@ module tb_lockstep;
     if (chance(700)) excursion_tgl = !excursion_tgl;
     if (chance(800)) sys_failover = !sys_failover && chance(2);
     if (chance(1500)) ref_down = !ref_down && chance(2);
+    if (chance(distrust_one_in)) sec_distrusted = !sec_distrusted;
+    if (chance(distrust_one_in)) pri_blamed = !pri_blamed && chance(2);
     if (chance(1500)) ref_restarting = !ref_restarting && chance(2);
     if (chance(4000)) cfg_sel_secondary = !cfg_sel_secondary;
     if (chance(3000)) lockout_slots = FO_LOCKOUT_W'($urandom_range(0, 3));
@@ -319,6 +330,8 @@ module tb_lockstep;
   int ref_resets = 0;
   int failovers = 0;
   int failbacks = 0;
+  int both_bad_primary = 0;
+  int distrusted_failbacks = 0;
   int confirmations = 0;
   int error_toggles = 0;
   logic error_before = 1'b0;
@@ -329,6 +342,8 @@ module tb_lockstep;
       failovers += int'(switch_to_secondary);
       failbacks += int'(switch_to_primary);
       modes_seen[u_fo_main.state.mode] = 1'b1;
+      both_bad_primary += int'(both_bad && select[0]);
+      distrusted_failbacks += int'((u_fo_main.state.mode != 3'd0) && u_fo_main.fall_back);
     end
   end
 
@@ -561,6 +576,16 @@ module tb_lockstep;
         check(failovers > 20 && failbacks > 5, "controller rarely left the primary");
         check(modes_seen[5:0] == '1, "controller missed a state");
         check(confirmations > 1000 && error_toggles > 1000, "fault core traffic too thin");
+      end
+      "distrust": begin
+        distrust_one_in = 800;
+        run_random(100_000);
+        $display("%0d and %0d resets, %0d failovers, %0d failbacks, %0d from distrust", sys_resets,
+                 ref_resets, failovers, failbacks, distrusted_failbacks);
+        $display("%0d cycles of both_bad on the primary", both_bad_primary);
+        check(sys_resets > 20 && ref_resets > 20, "too few resets of one domain alone");
+        check(distrusted_failbacks > 20, "too few failbacks from a distrusted secondary");
+        check(both_bad_primary > 1000, "too few cycles of both_bad on the primary");
       end
       "flip_main": run_flips(1'b0);
       "flip_copy": run_flips(1'b1);

@@ -5,7 +5,7 @@ LOCKSTEP_RTL := rtl/wtb_pkg.sv rtl/wtb_snap_if.sv rtl/wtb_cfg_if.sv rtl/wtb_ref_
 	rtl/chk/wtb_lockstep_chk.sv rtl/chk/wtb_lockstep_pin_chk.sv
 # The fault core's own checker is left out, because a flipped register breaks its invariants
 # on purpose.
-LOCKSTEP_TESTS := random flip_main flip_copy inject_main inject_copy
+LOCKSTEP_TESTS := random distrust flip_main flip_copy inject_main inject_copy
 
 define lockstep_test
 TESTS += lockstep_$(1)
@@ -17,6 +17,7 @@ lockstep_$(1)_VFLAGS := --timescale 1ns/1ps
 endef
 
 $(eval $(call lockstep_test,random,61,300000))
+$(eval $(call lockstep_test,distrust,66,300000))
 $(eval $(call lockstep_test,flip_main,62,100000))
 $(eval $(call lockstep_test,flip_copy,63,100000))
 $(eval $(call lockstep_test,inject_main,64,200000))
