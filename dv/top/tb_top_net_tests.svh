@@ -53,13 +53,20 @@ task automatic watch_select(input bit on);
   net_watch_select = on;
 endtask
 
-// A tb_status bit reaching the level, or the time-out
+// A tb_status bit reaching the level, or the time-out. It polls, because a wait on an
+// expression of task arguments inside a fork crashes the simulator.
 task automatic wait_status(input int bit_index, input bit level, input int slots);
-  fork
-    wait (tb_status[bit_index] === level);
-    wait_slots(slots);
-  join_any
-  disable fork;
+  int boundaries;
+  longint last_tick;
+  boundaries = 0;
+  last_tick = model.tick;
+  while (tb_status[bit_index] !== level && boundaries < slots) begin
+    @(posedge clk_sys);
+    if (model.tick != last_tick) begin
+      last_tick = model.tick;
+      if (model.tick % SLOT_TICKS == 0) boundaries++;
+    end
+  end
 endtask
 
 // Commit, wait for the load and the end of its one-slot grace period
