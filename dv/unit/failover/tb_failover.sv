@@ -2209,6 +2209,31 @@ module tb_failover;
     @(negedge clk_sys);
     fo_req_drv <= 1'b1;
     hold_then_switch("lost clk_ref", expected);
+
+    // on the secondary with both distrusted, the primary blame is kept as well
+    reset_dut();
+    distrust_both_in_holdover();
+    ref_reset_reseed(400.0);
+    set_distrust(1'b0, 1'b0);
+    begin
+      int slots;
+      int bad;
+      bit seen;
+      longint unsigned at;
+      slots = 0;
+      bad = 0;
+      while (slots < expected) begin
+        @(posedge clk_sys);
+        #1ps;
+        check(on_secondary, "kept on the secondary while both blames are held");
+        if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+        if (tb_status.both_bad) bad++;
+      end
+      $display("both held over a ref-only reset: both_bad %0d cycles", bad);
+      check(bad > 1000, "both_bad while both blames are held");
+      expect_reload(3 * 1024, seen, at);
+      check(seen, "re-phase once the hold has ended");
+    end
     @(negedge clk_sys);
     cfg.det_slow_win = cfg_reset().det_slow_win;
     cfg_if.active = cfg;
