@@ -1431,6 +1431,10 @@ the tick bundle, and the failover controller acts on them:
   in `Both sources distrusted`_.
 * A re-phase never reloads the primary while the secondary is distrusted.
 
+In the first case and the last, tb_time keeps running on its source and only
+tb_valid is low (tb_status.both_bad set). The output freezes only where a
+source stops, as in `Both sources distrusted`_.
+
 While the secondary is distrusted the servo holds its trim and integrator. While
 it is distrusted and the output is on the primary, the secondary reseeds from
 the output time of every snapshot pair, as after a clk_ref reset, so it never
@@ -1463,8 +1467,10 @@ therefore kept in clk_sys from every bundle that carries it, and clk_ref reloads
 it with the active set after its reset or stall (off if the reloaded set
 disables the vote, qualify if the kept state is off and the set enables it). The
 episodes that open afterwards are voted as before. The failover controller holds
-the secondary-distrusted level across a clk_ref reset for the same slow window
-for which it holds the failover request. A clk_sys reset alone clears the kept
+the secondary-distrusted and the primary-blamed levels across a clk_ref reset or
+stall for the same slow window for which it holds the failover request, so that
+it neither selects a blamed secondary nor falls back onto a blamed primary while
+clk_ref has not voted again. A clk_sys reset alone clears the kept
 copy until the next bundle.
 
 Status and counts
