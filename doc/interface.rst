@@ -1431,7 +1431,7 @@ the tick bundle, and the failover controller acts on them:
   in `Both sources distrusted`_.
 * A re-phase never reloads the primary while the secondary is distrusted.
 
-In the first case and the last, tb_time keeps running on its source and only
+In the first case and the fourth, tb_time keeps running on its source and only
 tb_valid is low (tb_status.both_bad set). The output freezes only where a
 source stops, as in `Both sources distrusted`_.
 
