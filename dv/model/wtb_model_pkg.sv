@@ -50,6 +50,11 @@ package wtb_model_pkg;
   localparam logic [11:0] A_GRACE = 12'h150;
   localparam logic [11:0] A_ERR_OUT = 12'h154;
   localparam logic [11:0] A_SELFTEST_CTRL = 12'h158;
+  localparam logic [11:0] A_NET_CTRL = 12'h15C;
+  localparam logic [11:0] A_NET_FAST_THR = 12'h160;
+  localparam logic [11:0] A_NET_SLOW_THR = 12'h164;
+  localparam logic [11:0] A_NET_PHASE_THR = 12'h168;
+  localparam logic [11:0] A_NET_PHASE_LEAK = 12'h16C;
   localparam logic [11:0] A_FRESH = 12'h180;
   localparam logic [11:0] A_FAULT_CFG = 12'h200;
   localparam logic [11:0] ACTIVE_OFFSET = 12'h300;
@@ -84,6 +89,15 @@ package wtb_model_pkg;
   localparam logic [11:0] A_SEC_TIME_LO = 12'hA90;
   localparam logic [11:0] A_SEC_TIME_MID = 12'hA94;
   localparam logic [11:0] A_SEC_TIME_HI = 12'hA98;
+  localparam logic [11:0] A_NET_STATUS = 12'hAA0;
+  localparam logic [11:0] A_NET_NR_FAST = 12'hAA4;
+  localparam logic [11:0] A_NET_NR_SLOW = 12'hAA8;
+  localparam logic [11:0] A_NET_NR_PHASE = 12'hAAC;
+  localparam logic [11:0] A_NET_PN_FAST = 12'hAB0;
+  localparam logic [11:0] A_NET_PN_SLOW = 12'hAB4;
+  localparam logic [11:0] A_NET_PN_PHASE = 12'hAB8;
+  localparam logic [11:0] A_VOTE_BLAMES = 12'hABC;
+  localparam logic [11:0] A_VOTE_NET = 12'hAC0;
   localparam logic [11:0] A_REF_SCRATCH = 12'hAF0;
   localparam logic [11:0] A_FRESH_STATUS = 12'hB00;
   localparam logic [11:0] A_FRESH_LAST = 12'hB10;
@@ -252,13 +266,16 @@ package wtb_model_pkg;
     if (fault >= 16 && fault <= 23) return 32'h00B;
     if (fault == 24) return 32'h01F;
     if (fault == 25) return 32'h09F;
+    if (fault == 26 || fault == 27) return 32'h10D;
+    if (fault == 28) return 32'h00D;
     return 32'h004;
   endfunction
 
   // Field masks and reset values of the shadow words, 0 mask for an unmapped word
-  // Without the freshness unit its words are mapped but store nothing
+  // Without the freshness unit or the network input their words are mapped but store nothing
   function automatic void cfg_word_info(int index, output bit mapped, output logic [31:0] mask,
-                                        output logic [31:0] reset_value, input bit en_fresh = 1'b1);
+                                        output logic [31:0] reset_value, input bit en_fresh = 1'b1,
+                                        input bit en_net = 1'b1);
     logic [11:0] offset;
     offset      = A_PRI_INC_LO + 12'(index * 4);
     mapped      = 1'b1;
@@ -330,6 +347,17 @@ package wtb_model_pkg;
         mask = 32'h1_FFFF;
         reset_value = 32'h0001_0004;
       end
+      A_NET_CTRL: begin
+        mask = 32'hFFFF_0003;
+        reset_value = 32'h0014_0000;
+      end
+      A_NET_FAST_THR: reset_value = 32'h0067_00CE;
+      A_NET_SLOW_THR: reset_value = 32'h00A7_0105;
+      A_NET_PHASE_THR: reset_value = 32'h0164_02C7;
+      A_NET_PHASE_LEAK: begin
+        mask = 32'hFFFF;
+        reset_value = 32'h042B;
+      end
       default: begin
         if (offset >= A_FRESH && offset < A_FRESH + 12'd96) begin
           case ((offset - A_FRESH) % 12)
@@ -353,6 +381,10 @@ package wtb_model_pkg;
         end
       end
     endcase
+    if (!en_net && offset >= A_NET_CTRL && offset <= A_NET_PHASE_LEAK) begin
+      mask = 32'h0;
+      reset_value = 32'h0;
+    end
   endfunction
 
   // Detector arithmetic, exact per slot
@@ -471,7 +503,19 @@ package wtb_model_pkg;
     function void evaluate(int measured, bit excluded, int slot_number);
       logic [31:0] accumulated;
       int          expected;
-      int          dev;
+      accumulated = {16'h0, fraction} + det_expect;
+      expected = int'(accumulated >> 16);
+      fraction = accumulated[15:0];
+      last_expected = expected;
+      judge_deviation(excluded ? 0 : measured - expected, slot_number, 2);
+    endfunction
+
+    // Over-threshold flags of the last evaluation (fast, slow, phase)
+    bit last_over[3];
+
+    // Windows, phase sum and checks of one slot deviation; tolerance is the error of a window
+    // value that marks an evaluation as marginal
+    function void judge_deviation(int dev, int slot_number, int tolerance);
       int          sum;
       longint      t;
       bit          over;
@@ -480,12 +524,6 @@ package wtb_model_pkg;
       previous[0] = fast_fault;
       previous[1] = slow_fault;
       previous[2] = phase_fault;
-
-      accumulated = {16'h0, fraction} + det_expect;
-      expected = int'(accumulated >> 16);
-      fraction = accumulated[15:0];
-      last_expected = expected;
-      dev = excluded ? 0 : measured - expected;
       last_dev = dev;
 
       sum = (running_sum_history.size() == 0) ? 0 : running_sum_history[$];
@@ -500,23 +538,25 @@ package wtb_model_pkg;
       fast_value = window_value(fast_window);
       slow_value = window_value(slow_window);
 
-      // one count of measurement error on every slot in the window
-      check_margin(fast_value, fast_on, fast_off, 2);
-      check_margin(slow_value, slow_on, slow_off, 2);
+      check_margin(fast_value, fast_on, fast_off, tolerance);
+      check_margin(slow_value, slow_on, slow_off, tolerance);
 
       over = abs_of(fast_value) > fast_on;
+      last_over[0] = over;
       calm = abs_of(fast_value) < fast_off;
       fast_calm.push_back(calm);
       fast_fault = judge(fast_history, over, calm, fast_n, fast_m, fast_fault);
       if (all_calm(fast_calm, fast_m)) fast_fault = 1'b0;
 
       over = abs_of(slow_value) > slow_on;
+      last_over[1] = over;
       calm = abs_of(slow_value) < slow_off;
       slow_calm.push_back(calm);
       slow_fault = judge(slow_history, over, calm, slow_n, slow_m, slow_fault);
       if (all_calm(slow_calm, slow_m)) slow_fault = 1'b0;
 
       over = labs_of(phase_sum) > (longint'(phase_on) <<< 8);
+      last_over[2] = over;
       calm = labs_of(phase_sum) < (longint'(phase_off) <<< 8);
       phase_calm.push_back(calm);
       phase_fault = judge(phase_history, over, calm, phase_n, phase_m, phase_fault);
@@ -580,6 +620,7 @@ package wtb_model_pkg;
     bit          en_fresh;
     bit          en_selftest;
     bit          en_lockstep;
+    bit          en_net;
 
     // configuration sets
     logic [31:0] shadow[CFG_WORDS];
@@ -696,10 +737,23 @@ package wtb_model_pkg;
 
     wtb_det_model det;
 
-    function new(bit fresh = 1'b1, bit selftest = 1'b1, bit lockstep = 1'b1);
+    // Expected ref-window NET registers from NET_STATUS to VOTE_NET. Until the vote has been
+    // enabled only the fields that stay zero in the off state are checked here; a network
+    // model attached to the testbench takes over these words.
+    logic [31:0] net_expect_data[9];
+    logic [31:0] net_expect_care[9];
+    bit          net_touched;
+    bit          net_model_attached;
+    // loads of the active set and W1C writes of FAULT_STATUS_LO, for the network model
+    int          load_serial;
+    int          fault_lo_clears;
+    logic [31:0] fault_lo_last_clear;
+
+    function new(bit fresh = 1'b1, bit selftest = 1'b1, bit lockstep = 1'b1, bit net = 1'b1);
       en_fresh = fresh;
       en_selftest = selftest;
       en_lockstep = lockstep;
+      en_net = net;
       trace = $test$plusargs("rollback_trace");
       det = new();
       step_total_ns = 0;
@@ -725,6 +779,10 @@ package wtb_model_pkg;
       sys_stopped = 1'b0;
       deferred_loads = 0;
       rollback_at_reset = 1'b0;
+      net_touched = 1'b0;
+      net_model_attached = 1'b0;
+      load_serial = 0;
+      fault_lo_clears = 0;
       reset_sys();
       reset_ref();
       sys_in_reset = 1'b0;
@@ -735,7 +793,7 @@ package wtb_model_pkg;
       logic [31:0] mask;
       logic [31:0] value;
       for (int i = 0; i < CFG_WORDS; i++) begin
-        cfg_word_info(i, mapped, mask, value, en_fresh);
+        cfg_word_info(i, mapped, mask, value, en_fresh, en_net);
         // without the self-test its control word reads as zero and is not stored
         if (!en_selftest && i == cfg_index(A_SELFTEST_CTRL)) value = 32'h0;
         shadow[i] = value;
@@ -801,6 +859,24 @@ package wtb_model_pkg;
       load_untaken = 1'b0;
       det.reset();
       det.load_config(active);
+      net_touched = net_enabled();
+      net_expect_default();
+    endfunction
+
+    function bit net_enabled();
+      return en_net && active[cfg_index(A_NET_CTRL)][0];
+    endfunction
+
+    function void net_expect_default();
+      if (net_model_attached) return;
+      foreach (net_expect_data[i]) begin
+        net_expect_data[i] = 32'h0;
+        net_expect_care[i] = net_touched ? 32'h0 : 32'hFFFF_FFFF;
+      end
+      // the synchronized pins and the episodes of the detector and the band show in any state,
+      // and primary blames are counted in any state
+      net_expect_care[0] = net_touched ? 32'hFFC0_0000 : 32'hFFFF_00E3;
+      net_expect_care[(A_VOTE_BLAMES - A_NET_STATUS) >> 2] = net_touched ? 32'h0 : 32'hFFFF_0000;
     endfunction
 
     // Register lookup
@@ -824,7 +900,7 @@ package wtb_model_pkg;
       case (offset)
         A_ID: info.reset_value = ID_VALUE;
         A_BUILD:
-        info.reset_value = VERSION_VALUE | {13'h0, en_lockstep, en_selftest, en_fresh, 16'h0};
+        info.reset_value = VERSION_VALUE | {12'h0, en_net, en_lockstep, en_selftest, en_fresh, 16'h0};
         A_LOCK: begin
           info.access  = ACC_RW;
           info.command = 1'b1;
@@ -883,7 +959,7 @@ package wtb_model_pkg;
             if (base < 12'h100 || base > 12'h2FC) info.mapped = 1'b0;
             else begin
               info.set_index = cfg_index(base);
-              cfg_word_info(info.set_index, mapped, mask, value, en_fresh);
+              cfg_word_info(info.set_index, mapped, mask, value, en_fresh, en_net);
               if (!en_selftest && info.set_index == cfg_index(A_SELFTEST_CTRL)) begin
                 mask  = 32'h0;
                 value = 32'h0;
@@ -908,7 +984,9 @@ package wtb_model_pkg;
               A_LOG_VEC_HI, A_LOG_TIME_LO, A_LOG_TIME_HI, A_LOG_SEQ, A_DET_STATUS,
               A_DET_FAST_VAL, A_DET_SLOW_VAL, A_DET_PHASE_VAL, A_DET_SLOT_DEV, A_XC_OFFSET_LO,
               A_XC_OFFSET_HI, A_XC_STATUS, A_SERVO_STATUS, A_SERVO_TRIM_ACT,
-              A_SELFTEST_STATUS, A_SEC_TIME_LO, A_SEC_TIME_MID, A_SEC_TIME_HI:
+              A_SELFTEST_STATUS, A_SEC_TIME_LO, A_SEC_TIME_MID, A_SEC_TIME_HI, A_NET_STATUS,
+              A_NET_NR_FAST, A_NET_NR_SLOW, A_NET_NR_PHASE, A_NET_PN_FAST, A_NET_PN_SLOW,
+              A_NET_PN_PHASE, A_VOTE_BLAMES, A_VOTE_NET:
               info.access = ACC_RO;
               default: info.mapped = 1'b0;
             endcase
@@ -944,6 +1022,8 @@ package wtb_model_pkg;
         logic [31:0] word;
         word = cfg[cfg_index(A_DET_FAST_THR)+i];
         if (word[15:0] == 16'h0 || word[31:16] >= word[15:0]) return CS_BAD_THRESH;
+        word = cfg[cfg_index(A_NET_FAST_THR)+i];
+        if (en_net && word[31:16] >= word[15:0]) return CS_BAD_THRESH;
       end
       if (cfg[cfg_index(A_XC_BAND)] == 32'h0) return CS_BAD_THRESH;
       if (cfg[cfg_index(A_FO_CTRL)][15:0] == 16'h0) return CS_BAD_THRESH;
@@ -1361,7 +1441,12 @@ package wtb_model_pkg;
       bit select_before;
       select_before = active[cfg_index(A_FO_CTRL)][16];
       active = words;
+      load_serial++;
       det.load_config(active);
+      if (net_enabled() && !net_touched) begin
+        net_touched = 1'b1;
+        net_expect_default();
+      end
       for (int c = 0; c < 8; c++)
         if (active[cfg_index(A_FRESH) + 3 * c + 2][0]) fresh_touched = 1'b1;
       if (active[cfg_index(A_FO_CTRL)][16] != select_before)
@@ -1496,7 +1581,11 @@ package wtb_model_pkg;
                   // ignored while the input is still high
                   fault_status[63:32] &= ~(wdata & ~fault_in_sync[1]);
                 end
-                A_FAULT_STATUS_LO: fault_status[31:0] &= ~wdata;
+                A_FAULT_STATUS_LO: begin
+                  fault_status[31:0] &= ~wdata;
+                  fault_lo_clears++;
+                  fault_lo_last_clear = wdata;
+                end
                 default: ;
               endcase
             end
@@ -1827,6 +1916,11 @@ package wtb_model_pkg;
         A_SELFTEST_STATUS: begin
           expect_out.data = 32'h0;
           expect_out.care = en_selftest ? 32'hFFFC_0000 : 32'hFFFF_FFFF;
+        end
+        A_NET_STATUS, A_NET_NR_FAST, A_NET_NR_SLOW, A_NET_NR_PHASE, A_NET_PN_FAST, A_NET_PN_SLOW,
+        A_NET_PN_PHASE, A_VOTE_BLAMES, A_VOTE_NET: begin
+          expect_out.data = en_net ? net_expect_data[(offset - A_NET_STATUS) >> 2] : 32'h0;
+          expect_out.care = en_net ? net_expect_care[(offset - A_NET_STATUS) >> 2] : 32'hFFFF_FFFF;
         end
         default: begin
           // reserved bits of the status words read as zero

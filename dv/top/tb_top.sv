@@ -8,6 +8,7 @@ module tb_top;
   import wtb_model_servo_pkg::*;
   import wtb_model_fo_pkg::*;
   import wtb_model_sec_pkg::*;
+  import wtb_model_net_pkg::*;
   import wtb_top_tb_pkg::*;
   import wtb_top_cov_pkg::*;
   import wtb_top_rand_pkg::*;
@@ -16,6 +17,7 @@ module tb_top;
   parameter bit EN_SELFTEST = 1'b1;
   parameter bit EN_LOCKSTEP = 1'b1;
   parameter bit EN_NET = 1'b1;
+  localparam real NET_PERIOD_NS = 8.0;
 
   // Clocks, resets and event inputs
   logic         clk_sys;
@@ -58,7 +60,7 @@ module tb_top;
   );
 
   wtb_osc #(
-      .PERIOD_NS(8.0),
+      .PERIOD_NS(NET_PERIOD_NS),
       .SALT(37)
   ) u_osc_net (
       .clk(clk_net)
@@ -144,6 +146,7 @@ module tb_top;
   wtb_time_scoreboard tsb;
   wtb_fo_model fo;
   wtb_sec_model sec;
+  wtb_net_model net;
   apb_agent    agent;
   top_coverage cov;
   int unsigned seed;
@@ -199,6 +202,7 @@ module tb_top;
         // the pins still hold what the previous edge set
         model.sample_pins({safe_state, reset_req, nmi, irq});
         model.ref_edge(fault_in);
+        if (net != null) net.ref_edge(net_valid, u_osc_net.running, !rst_net_n);
         if (tsb != null) tsb.ref_tick(model.tick);
         if (fo != null) fo.ref_edge(model.tick);
         if (cov != null) cov.model_edge_after();
@@ -216,6 +220,7 @@ module tb_top;
               confirmed_before = model.det.confirmations[0] + model.det.confirmations[1] +
                   model.det.confirmations[2];
               model.evaluate_slot(measured, excluded, int'(model.tick / SLOT_TICKS));
+              if (net != null) net.slot_boundary(u_ptp.now_ns(), measured, excluded, int'(model.tick / SLOT_TICKS));
               if (cov != null) cov.detector_slot(excluded, slots_since_reset <= 2);
               // the fault unit confirms a check fault at the edge of S + 17
               if (model.det.confirmations[0] + model.det.confirmations[1] + model.det.confirmations[2] !=
@@ -282,6 +287,8 @@ module tb_top;
 
   always @(posedge rst_ref_n) if (fo != null) fo.outage_end(1'b1, 0);
 
+  always @(posedge clk_sys) if (net != null && rst_sys_n) net.sys_edge(tb_status[0], tb_valid);
+
   // Coverage sampling
   always @(posedge clk_sys)
     if (cov != null) cov.sys_edge(rst_sys_n, apb.psel, apb.penable, tb_time, tb_valid, tb_status, irq);
@@ -341,7 +348,7 @@ module tb_top;
     @(posedge clk_sys);
   endtask
 
-  // Network clock and PTP time. Rates, net_valid and clk_net stops go through u_ptp and u_osc_net.
+  // Network clock and PTP time
 
   // rst_net_n alone, held for the given clk_ref cycles (the pin rule asks for at least 3)
   task automatic net_reset(input int ref_cycles = 4);
@@ -357,6 +364,32 @@ module tb_top;
     else u_ptp.step(amount_ns);
   endtask
 
+  task automatic net_set_ppm(input real value_ppm);
+    u_ptp.set_ppm(value_ppm);
+  endtask
+
+  task automatic net_set_ramp(input real value_ppm_per_us);
+    u_ptp.set_ramp(value_ppm_per_us);
+  endtask
+
+  task automatic net_set_valid(input bit value);
+    u_ptp.set_valid(value);
+  endtask
+
+  task automatic net_clock_stop();
+    u_osc_net.stop();
+  endtask
+
+  task automatic net_clock_start();
+    u_osc_net.start();
+  endtask
+
+  // A new clk_net period also widens the tolerance of the network model
+  task automatic net_clock_period(input real value_ns);
+    u_osc_net.set_period(value_ns);
+    net.set_clk_net_period(value_ns);
+  endtask
+
   // Reads and writes with the result returned
   task automatic rd(input logic [11:0] address, output logic [31:0] data);
     agent.read(address, data);
@@ -364,6 +397,12 @@ module tb_top;
 
   task automatic wr(input logic [11:0] address, input logic [31:0] data);
     agent.write(address, data);
+  endtask
+
+  // A read that the network model also judges with its tolerances and bounds
+  task automatic net_read(input logic [11:0] address, output logic [31:0] data);
+    agent.read(address, data);
+    net.check_read(address, data);
   endtask
 
   task automatic wr_expect(input logic [11:0] address, input logic [31:0] data, input bit expect_error,
@@ -530,6 +569,86 @@ module tb_top;
     agent.board.check(t);
   endtask
 
+  // Every NET register of the ref window and FAULT_STATUS_LO, judged by the network model
+  task automatic net_check_registers();
+    logic [31:0] data;
+    for (logic [11:0] address = A_NET_STATUS; address <= A_VOTE_NET; address += 12'd4) net_read(address, data);
+    net_read(A_FAULT_STATUS_LO, data);
+  endtask
+
+  // Random run of the network source: commits of the NET fields that enable and disable the
+  // vote, clk_net resets, stops and period changes, net_valid flaps, PTP steps with and without
+  // net_valid low, and network rate faults. The network model judges every read.
+  task automatic test_net_random();
+    wtb_net_action action;
+    cfg_write_t writes[$];
+    bit error;
+    longint done_tick;
+    int rounds;
+    int states_seen[4];
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 16;
+    action = new();
+    states_seen = '{0, 0, 0, 0};
+
+    // 2^11-tick fast and 2^12-tick slow windows, so that qualify takes four slots
+    writes.push_back(cw(A_DET_WIN, 32'h0000_0C0B));
+    writes.push_back(cw(A_NET_CTRL, 32'h0014_0001));
+    commit(writes, error);
+    check(!error, "first commit refused");
+    wait_commit_done(4, done_tick);
+    wait_slots(7);
+    net_check_registers();
+    check(net.state == ADM_ADMITTED, $sformatf("model state %s seven slots after enabling", net.state.name()));
+
+    for (int round = 0; round < rounds; round++) begin
+      check(action.randomize(), "randomize of the network action");
+      $display("net random %0d: %s at tick %0d, model state %s", round, action.kind.name(), model.tick,
+               net.state.name());
+      case (action.kind)
+        NET_COMMIT, NET_REARM: begin
+          writes.delete();
+          writes.push_back(cw(A_NET_CTRL, action.net_ctrl(action.kind == NET_REARM)));
+          writes.push_back(cw(A_NET_FAST_THR, {action.fast_off, action.fast_on}));
+          writes.push_back(cw(A_NET_SLOW_THR, {action.slow_off, action.slow_on}));
+          writes.push_back(cw(A_NET_PHASE_THR, {action.phase_off, action.phase_on}));
+          writes.push_back(cw(A_NET_PHASE_LEAK, 32'(action.leak)));
+          commit(writes, error);
+          if (!error) wait_commit_done(4, done_tick);
+        end
+        NET_RESET: net_reset(action.reset_ticks);
+        NET_VALID_FLAP: begin
+          net_set_valid(1'b0);
+          #(real'(action.length_ns));
+          net_set_valid(1'b1);
+        end
+        NET_STEP: net_step(action.step_ns, 1'b1, real'(action.length_ns));
+        NET_STEP_UNGUARDED: net_step(action.step_ns, 1'b0);
+        NET_STOP: begin
+          net_clock_stop();
+          #(real'(action.length_ns));
+          net_clock_start();
+        end
+        NET_PERIOD: net_clock_period(real'(action.period_ps) / 1000.0);
+        NET_RATE: net_set_ppm(real'(action.ppm));
+        NET_OUTLIER: begin
+          net_set_ppm(action.ppm < 0 ? -10000.0 : 10000.0);
+          wait_slots(4);
+          net_check_registers();
+          net_set_ppm(real'(action.ppm));
+        end
+        default: ;
+      endcase
+      wait_slots(action.wait_slots);
+      net_check_registers();
+      states_seen[int'(net.state)]++;
+      if (round % 4 == 3) clear_fault_status();
+    end
+
+    $display("net random: model states after the rounds: off %0d, qualify %0d, admitted %0d, excluded %0d",
+             states_seen[0], states_seen[1], states_seen[2], states_seen[3]);
+    check(states_seen[int'(ADM_ADMITTED)] > 0, "the network source was never admitted after a round");
+  endtask
+
   `include "tb_top_tests.svh"
   `include "tb_top_rand_tests.svh"
   `include "tb_top_optv_tests.svh"
@@ -550,7 +669,9 @@ module tb_top;
     // In Verilator $urandom(seed) leaves the stream alone once other processes draw too, so the
     // process is reseeded from +seed
     process::self().srandom(seed);
-    model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP);
+    model = new(EN_FRESH, EN_SELFTEST, EN_LOCKSTEP, EN_NET);
+    net = new(model, EN_NET);
+    net.set_clk_net_period(NET_PERIOD_NS);
     tsb = new(model);
     fo = new(model);
     agent = new(apb, model, seed);
@@ -615,6 +736,7 @@ module tb_top;
       "ref_reset_decay": test_ref_reset_decay();
       "manual_switch_disciplined": test_manual_switch_disciplined();
       "ref_window_stall": test_ref_window_stall();
+      "net_random": test_net_random();
       default: begin
         bit known;
         run_optv_test(test_name, known);
@@ -630,14 +752,15 @@ module tb_top;
     int total_errors;
     optv_final_check();
     total_checks = checks + agent.board.checks + dut.u_chk.checks + tsb.checks + (fo.enabled ? fo.checks : 0) +
-        (sec != null ? sec.checks : 0);
+        (sec != null ? sec.checks : 0) + net.checks;
     total_errors = errors + agent.board.errors + dut.u_chk.failures + tsb.errors + fo.errors +
-        (sec != null ? sec.errors : 0);
+        (sec != null ? sec.errors : 0) + net.errors;
     $display("checks: testbench %0d, scoreboard %0d, checker %0d; transfers %0d",
              checks, agent.board.checks, dut.u_chk.checks, agent.transfers);
     tsb.report();
     if (fo.enabled) fo.report();
     if (sec != null) sec.report();
+    net.report();
     $display("output: switches %0d, max discontinuity %.3f ns, rate bound against the crystal exceeded by at most %.3f ns",
              dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns, tsb.max_rate_error_ns);
     if (total_errors == 0 && total_checks > 0) $display("TEST PASSED: %s, %0d checks", test_name, total_checks);

@@ -4,8 +4,9 @@
 # top_holdover_model runs take about 300 s and top_nominal_change about 100 s, because each needs
 # 64 disciplined slots and a detector confirmation. The others run under 90 s each. The runs below
 # TESTS are outside CI.
-TOP_SRCS := dv/common/wtb_osc.sv dv/common/wtb_ptp_clock.sv dv/model/wtb_model_pkg.sv dv/model/wtb_model_time_pkg.sv \
-	dv/model/wtb_model_servo_pkg.sv dv/model/wtb_model_fo_pkg.sv dv/model/wtb_model_sec_pkg.sv \
+TOP_SRCS := dv/common/wtb_osc.sv dv/common/wtb_ptp_clock.sv dv/model/wtb_model_pkg.sv \
+	dv/model/wtb_model_net_pkg.sv dv/model/wtb_model_time_pkg.sv dv/model/wtb_model_servo_pkg.sv \
+	dv/model/wtb_model_fo_pkg.sv dv/model/wtb_model_sec_pkg.sv \
 	dv/top/wtb_apb_vif.sv dv/top/wtb_top_cov_pkg.sv \
 	dv/top/wtb_top_tb_pkg.sv dv/top/wtb_top_rand_pkg.sv dv/model/wtb_fresh_model_pkg.sv \
 	dv/top/wtb_top_fresh_pkg.sv dv/top/wtb_top_chk.sv dv/top/tb_top.sv
@@ -95,6 +96,7 @@ $(eval $(call top_test,manual_switch_disciplined,167,1000000))
 $(eval $(call top_test,ref_window_stall,168,200000))
 $(eval $(call top_test,ref_window_setup_stall,170,200000,,ref_window_stall))
 top_ref_window_setup_stall_ARGS += +setup_stop
+$(eval $(call top_test,net_random,171,3000000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
@@ -318,3 +320,4 @@ $(BUILD_DIR)/results/random_start.%.alt: FORCE
 	  > $(BUILD_DIR)/logs/random_start.$*.alt.log 2>&1 || rc=$$?; \
 	$(call verdict,$(BUILD_DIR)/logs/random_start.$*.alt.log,rc) > $@
 include dv/top/net_tests.mk
+include dv/top/commit_net.mk

@@ -443,4 +443,75 @@ package wtb_top_rand_pkg;
     }
   endclass
 
+  // One step of the random run of the network source
+  typedef enum {
+    NET_COMMIT,
+    NET_REARM,
+    NET_RESET,
+    NET_VALID_FLAP,
+    NET_STEP,
+    NET_STEP_UNGUARDED,
+    NET_STOP,
+    NET_PERIOD,
+    NET_RATE,
+    NET_OUTLIER
+  } net_action_e;
+
+  class wtb_net_action;
+    rand net_action_e kind;
+    rand bit          enable;
+    rand bit          valid_set;
+    rand bit [15:0]   latency;
+    rand bit [15:0]   fast_on, fast_off, slow_on, slow_off, phase_on, phase_off;
+    rand bit [15:0]   leak;
+    rand int unsigned reset_ticks;
+    rand int unsigned length_ns;
+    rand int          step_ns;
+    rand int unsigned period_ps;
+    rand int          ppm;
+    rand int unsigned wait_slots;
+
+    constraint kind_c {
+      kind dist {NET_COMMIT :/ 3, NET_REARM :/ 1, NET_RESET :/ 2, NET_VALID_FLAP :/ 2, NET_STEP :/ 2,
+                 NET_STEP_UNGUARDED :/ 1, NET_STOP :/ 1, NET_PERIOD :/ 1, NET_RATE :/ 2, NET_OUTLIER :/ 1};
+      enable dist {1 :/ 5, 0 :/ 1};
+      valid_set dist {1 :/ 9, 0 :/ 1};
+      wait_slots inside {[1 : 4]};
+    }
+
+    // Thresholds well above the sample noise and the in-tolerance window values, so that only
+    // the faults of the run cross them. An invalid set has one OFF at or above its ON.
+    constraint fields_c {
+      latency inside {[0 : 64]};
+      fast_on inside {[150 : 1500]};
+      slow_on inside {[150 : 1500]};
+      phase_on inside {[400 : 3000]};
+      leak inside {[16'h0800 : 16'h2000]};
+      if (valid_set) {
+        fast_off inside {[60 : fast_on - 1]};
+        slow_off inside {[60 : slow_on - 1]};
+        phase_off inside {[200 : phase_on - 1]};
+      } else {
+        fast_off inside {[fast_on : fast_on + 100]};
+        slow_off inside {[60 : slow_on - 1]};
+        phase_off inside {[200 : phase_on - 1]};
+      }
+    }
+
+    // Steps stay clear of the thresholds in both directions: small ones pass unseen, large ones
+    // exceed every ON
+    constraint shape_c {
+      reset_ticks inside {[3 : 40]};
+      length_ns inside {[200 : 30000]};
+      if (kind == NET_STEP_UNGUARDED) step_ns inside {[-3000 : -1600], [-20 : 20], [1600 : 3000]};
+      else step_ns inside {[-2_000_000 : -5000], [-20 : 20], [5000 : 2_000_000]};
+      period_ps inside {[4000 : 10000]};
+      ppm inside {[-40 : 40]};
+    }
+
+    function logic [31:0] net_ctrl(bit rearm);
+      return {latency, 14'h0, rearm, enable};
+    endfunction
+  endclass
+
 endpackage

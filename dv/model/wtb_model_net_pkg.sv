@@ -1,0 +1,737 @@
+// Reference model of the network checks, the vote and the admission of the network source
+package wtb_model_net_pkg;
+  import wtb_model_pkg::*;
+
+  typedef enum int {
+    ADM_OFF      = 0,
+    ADM_QUALIFY  = 1,
+    ADM_ADMITTED = 2,
+    ADM_EXCLUDED = 3
+  } admission_e;
+
+  typedef enum int {
+    BLAME_NONE,
+    BLAME_PENDING,
+    BLAME_PRIMARY,
+    BLAME_REFERENCE
+  } blame_e;
+
+  localparam int NET_DEV_LIMIT = (1 << 24) - 1;
+  // faults 26 (reference outlier), 27 (network outlier) and 28 (network lost)
+  localparam int VOTE_FAULT_FIRST = 26;
+  localparam logic [63:0] VOTE_FAULTS = 64'h1C00_0000;
+  localparam int KIND_BAND = 3;
+
+  // Ticks after a slot boundary in which the design may still be evaluating it
+  localparam int EVAL_SETTLE_TICKS = 26;
+  // Ticks for the synchronizers of the network pins and the lost check
+  localparam int PIN_SETTLE_TICKS = 8;
+
+  // One side of the network checks (NR or PN), in ns, on the detector's windows and N-of-M
+  class wtb_net_check_model extends wtb_det_model;
+    // evaluations left in which a confirmation may differ from the design
+    int unsure_evaluations;
+
+    function void load_net_config(logic [31:0] cfg[CFG_WORDS]);
+      load_config(cfg);
+      fast_on   = int'(cfg[cfg_index(A_NET_FAST_THR)][15:0]);
+      fast_off  = int'(cfg[cfg_index(A_NET_FAST_THR)][31:16]);
+      slow_on   = int'(cfg[cfg_index(A_NET_SLOW_THR)][15:0]);
+      slow_off  = int'(cfg[cfg_index(A_NET_SLOW_THR)][31:16]);
+      phase_on  = int'(cfg[cfg_index(A_NET_PHASE_THR)][15:0]);
+      phase_off = int'(cfg[cfg_index(A_NET_PHASE_THR)][31:16]);
+      leak      = longint'(cfg[cfg_index(A_NET_PHASE_LEAK)][15:0]);
+    endfunction
+
+    function void restart();
+      reset();
+      fast_calm.delete();
+      slow_calm.delete();
+      phase_calm.delete();
+      unsure_evaluations = 0;
+    endfunction
+
+    // A marginal evaluation leaves the confirmation unsure for the depth of the histories
+    function void evaluate_ns(int dev, int slot_number, int tolerance);
+      int marginal_before;
+      marginal_before = marginal;
+      judge_deviation(dev, slot_number, tolerance);
+      check_margin(phase_value(), phase_on, phase_off, 2 * tolerance);
+      if (marginal != marginal_before) unsure_evaluations = 17;
+      else if (unsure_evaluations > 0) unsure_evaluations--;
+    endfunction
+
+    function int phase_value();
+      return int'(phase_sum >>> 8);
+    endfunction
+
+    function int value(int kind);
+      case (kind)
+        0: return fast_value;
+        1: return slow_value;
+        default: return phase_value();
+      endcase
+    endfunction
+
+    function int off_threshold(int kind);
+      case (kind)
+        0: return fast_off;
+        1: return slow_off;
+        default: return phase_off;
+      endcase
+    endfunction
+
+    function bit confirmed(int kind);
+      case (kind)
+        0: return fast_fault;
+        1: return slow_fault;
+        default: return phase_fault;
+      endcase
+    endfunction
+
+    function bit any_over();
+      return last_over[0] || last_over[1] || last_over[2];
+    endfunction
+  endclass
+
+  class wtb_net_model;
+    wtb_model model;
+    bit       en_net;
+    wtb_net_check_model nr;
+    wtb_net_check_model pn;
+
+    admission_e state;
+    int         qualify_count;
+    // the first counted evaluation of qualify is known only to one evaluation
+    bit         qualify_ambiguous;
+    bit         restart_held;
+    bit         first_slot;
+    bit         load_changed_slot;
+    logic [31:0] sec_fraction;
+    logic [31:0] pri_fraction;
+    logic [31:0] cfg_used[CFG_WORDS];
+    int         load_serial_seen;
+    int         values_unsure_evaluations;
+    int         evaluations;
+
+    // episodes of fast, slow, phase and band
+    bit         episode_open[4];
+    blame_e     blame[4];
+    bit         blame_sure[4];
+    longint     decided_tick[4];
+    bit         det_level[3];
+
+    // network pins as clk_ref sees them
+    bit         pin_valid;
+    bit         pin_running;
+    bit         pin_reset;
+    bit         net_side_reset;
+    longint     pin_change_tick;
+    bit         slot_event;
+    bit         event_at_boundary;
+    bit         missing_last;
+    bit         valid_fell_excluded;
+
+    // faults and counts
+    bit         lost_level;
+    int         primary_blames;
+    int         reference_blames;
+    int         network_blames;
+    int         losses_sure;
+    int         losses_possible;
+    bit         status_possible[3];
+    int         fault_clears_seen;
+
+    // windows in which the model does not judge the design
+    longint     state_unsure_until;
+    longint     eval_unsure_until;
+    longint     episode_unsure_until;
+
+    // output select, clk_sys
+    bit         select_before;
+    int         select_moves_while_distrusted;
+
+    longint     last_tick;
+    real        tolerance_ns;
+    real        boundary_net_ns;
+    bit         have_boundary;
+    bit         trace;
+    int         checks;
+    int         errors;
+
+    // Admission states entered, and the blame of each detector episode in each state
+    covergroup cg_vote with function sample (admission_e entered, int kind, blame_e decided);
+      coverpoint entered;
+      coverpoint kind {bins detector[] = {[0 : 2]}; bins none = {-1};}
+      coverpoint decided {bins primary = {BLAME_PRIMARY}; bins reference = {BLAME_REFERENCE}; bins none = {BLAME_NONE};}
+      cross entered, decided;
+    endgroup
+
+    function new(wtb_model handle, bit net = 1'b1);
+      cg_vote = new();
+      model = handle;
+      en_net = net;
+      nr = new();
+      pn = new();
+      trace = $test$plusargs("net_trace");
+      tolerance_ns = 0.0;
+      checks = 0;
+      errors = 0;
+      select_before = 1'b0;
+      select_moves_while_distrusted = 0;
+      pin_valid = 1'b1;
+      pin_running = 1'b1;
+      pin_reset = 1'b0;
+      net_side_reset = 1'b0;
+      pin_change_tick = 0;
+      last_tick = 0;
+      model.net_model_attached = en_net;
+      if (en_net) model.told_causes |= VOTE_FAULTS;
+      ref_reset();
+      state = model.net_enabled() ? ADM_QUALIFY : ADM_OFF;
+      publish();
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $display("NET MODEL ERROR: tick %0d: %s", model.tick, message);
+    endfunction
+
+    function void note(string message);
+      if (trace) $display("net model: tick %0d: %s", model.tick, message);
+    endfunction
+
+    function void expect_true(bit condition, string message);
+      checks++;
+      if (!condition) fail(message);
+    endfunction
+
+    // One sample period of noise at each end of a window, and the phase sum takes a few of them
+    // The windows still hold samples of a longer period, so the tolerance never shrinks
+    function void set_clk_net_period(real period_ns);
+      if (2.0 * period_ns + 3.0 > tolerance_ns) tolerance_ns = 2.0 * period_ns + 3.0;
+    endfunction
+
+    function int tolerance();
+      return int'(tolerance_ns);
+    endfunction
+
+    // clk_ref reset: the vote, the checks and the counts start again, and the admission state
+    // returns from the kept copy with the first reload
+    function void ref_reset();
+      nr.restart();
+      pn.restart();
+      cfg_used = model.active;
+      nr.load_net_config(cfg_used);
+      pn.load_net_config(cfg_used);
+      load_serial_seen = model.load_serial;
+      qualify_count = 0;
+      qualify_ambiguous = 1'b1;
+      restart_held = 1'b0;
+      first_slot = 1'b1;
+      load_changed_slot = 1'b0;
+      sec_fraction = '0;
+      pri_fraction = '0;
+      values_unsure_evaluations = 0;
+      evaluations = 0;
+      for (int k = 0; k < 4; k++) begin
+        episode_open[k] = 1'b0;
+        blame[k] = BLAME_NONE;
+        blame_sure[k] = 1'b1;
+        decided_tick[k] = -1;
+      end
+      for (int k = 0; k < 3; k++) det_level[k] = 1'b0;
+      missing_last = 1'b0;
+      slot_event = 1'b0;
+      event_at_boundary = 1'b0;
+      valid_fell_excluded = 1'b0;
+      lost_level = 1'b0;
+      primary_blames = 0;
+      reference_blames = 0;
+      network_blames = 0;
+      losses_sure = 0;
+      losses_possible = 0;
+      for (int f = 0; f < 3; f++) status_possible[f] = 1'b0;
+      fault_clears_seen = model.fault_lo_clears;
+      have_boundary = 1'b0;
+      if (state != ADM_OFF && !model.net_enabled()) state = ADM_OFF;
+      else if (state == ADM_OFF && model.net_enabled()) state = ADM_QUALIFY;
+      state_unsure_until = model.tick + 4 * SLOT_TICKS;
+      eval_unsure_until = model.tick + 4 * SLOT_TICKS;
+      episode_unsure_until = model.tick + 2 * SLOT_TICKS;
+    endfunction
+
+    function bit event_now();
+      return !pin_valid || !pin_running || pin_reset || net_side_reset;
+    endfunction
+
+    function void enter_qualify(string why);
+      if (state != ADM_QUALIFY) note($sformatf("qualify (%s)", why));
+      state = ADM_QUALIFY;
+      qualify_count = 0;
+      nr.restart();
+      pn.restart();
+      first_slot = 1'b1;
+    endfunction
+
+    // Pins at every clk_ref edge outside the clk_ref reset, after the register model's edge
+    function void ref_edge(bit valid, bit running, bit reset_pin);
+      bit event_before;
+      bit lost_before;
+      if (!en_net) return;
+      if (model.tick < last_tick) ref_reset();
+      last_tick = model.tick;
+      event_before = event_now();
+      if (state == ADM_EXCLUDED && pin_valid && !valid) valid_fell_excluded = 1'b1;
+      if (valid != pin_valid || running != pin_running || reset_pin != pin_reset) begin
+        pin_change_tick = model.tick;
+        state_unsure_until = max_tick(state_unsure_until, model.tick + PIN_SETTLE_TICKS);
+        if (model.tick % SLOT_TICKS > SLOT_TICKS - PIN_SETTLE_TICKS ||
+            model.tick % SLOT_TICKS < EVAL_SETTLE_TICKS)
+          event_at_boundary = 1'b1;
+      end
+      if (state == ADM_EXCLUDED && valid_fell_excluded && !pin_valid && valid) begin
+        valid_fell_excluded = 1'b0;
+        enter_qualify("net_valid fell and rose while excluded");
+      end
+      pin_valid = valid;
+      pin_running = running;
+      pin_reset = reset_pin;
+      // the clk_net side leaves its reset only on clk_net edges
+      if (reset_pin) net_side_reset = 1'b1;
+      else if (running) net_side_reset = 1'b0;
+
+      if (event_now()) begin
+        slot_event = 1'b1;
+        if (state == ADM_QUALIFY || state == ADM_ADMITTED) begin
+          if (!restart_held || state == ADM_ADMITTED) enter_qualify("network event");
+          restart_held = 1'b1;
+        end
+      end else if (event_before) begin
+        restart_held = 1'b0;
+        qualify_ambiguous = 1'b1;
+      end
+
+      lost_before = lost_level;
+      lost_level = state != ADM_OFF && (event_now() || missing_last);
+      if (lost_level && !lost_before) begin
+        losses_possible++;
+        if (model.tick > pin_change_tick + PIN_SETTLE_TICKS || event_before == event_now()) losses_sure++;
+        status_possible[2] = 1'b1;
+      end
+
+      take_loads();
+      take_fault_clears();
+      publish();
+    endfunction
+
+    static function longint max_tick(longint a, longint b);
+      return (a > b) ? a : b;
+    endfunction
+
+    // A load of the active set, taken one tick after its slot boundary as the register model does
+    function void take_loads();
+      bit enable;
+      bit changed;
+      if (model.load_serial == load_serial_seen) return;
+      load_serial_seen = model.load_serial;
+      enable = model.net_enabled();
+      changed = model.active[cfg_index(A_NET_CTRL)][31:16] != cfg_used[cfg_index(A_NET_CTRL)][31:16];
+      for (int i = 0; i < 4; i++)
+        if (model.active[cfg_index(A_PRI_INC_LO)+i] != cfg_used[cfg_index(A_PRI_INC_LO)+i]) changed = 1'b1;
+      if (changed) begin
+        load_changed_slot = 1'b1;
+        values_unsure_evaluations = (1 << (nr.slow_window - 10)) + 2;
+      end
+      cfg_used = model.active;
+      nr.load_net_config(cfg_used);
+      pn.load_net_config(cfg_used);
+      if (!enable) begin
+        if (state != ADM_OFF) note("off by a load");
+        state = ADM_OFF;
+        nr.restart();
+        pn.restart();
+        restart_held = 1'b0;
+      end else if (state == ADM_OFF) begin
+        enter_qualify("enabled by a load");
+        restart_held = event_now();
+        qualify_ambiguous = 1'b0;
+      end else if (state == ADM_EXCLUDED && cfg_used[cfg_index(A_NET_CTRL)][1]) begin
+        enter_qualify("re-armed");
+        restart_held = event_now();
+        qualify_ambiguous = 1'b0;
+      end
+    endfunction
+
+    // Status bits set by a fault level since the last W1C that the level allowed
+    function void take_fault_clears();
+      if (model.fault_lo_clears == fault_clears_seen) return;
+      fault_clears_seen = model.fault_lo_clears;
+      for (int f = 0; f < 3; f++)
+        if (model.fault_lo_last_clear[VOTE_FAULT_FIRST+f] && !level_of(f) && !level_unsure(f))
+          status_possible[f] = 1'b0;
+    endfunction
+
+    function bit ref_outlier();
+      for (int k = 0; k < 4; k++) if (episode_open[k] && blame[k] == BLAME_REFERENCE) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit primary_blamed();
+      for (int k = 0; k < 4; k++) if (episode_open[k] && blame[k] == BLAME_PRIMARY) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit level_of(int index);
+      case (index)
+        0: return ref_outlier();
+        1: return state == ADM_EXCLUDED;
+        default: return lost_level;
+      endcase
+    endfunction
+
+    function bit level_unsure(int index);
+      if (model.tick < state_unsure_until) return 1'b1;
+      if (index == 0) return model.tick < episode_unsure_until || !blames_sure();
+      return model.tick < eval_unsure_until && index == 2;
+    endfunction
+
+    function bit blames_sure();
+      for (int k = 0; k < 3; k++) if (episode_open[k] && !blame_sure[k]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Slot boundary: the detector model has judged the slot. net_now_ns is the PTP time at the
+    // clk_ref edge of the boundary tick, measured the clk_sys count of the slot.
+    function void slot_boundary(real net_now_ns, int measured, bit det_excluded, int slot_number);
+      longint    elapsed;
+      logic [63:0] product;
+      longint    nr_dev;
+      longint    pn_dev;
+      bit        excluded;
+      bit        rise[3];
+      bit        fall[3];
+      bit        now_level[3];
+      admission_e state_before;
+      if (!en_net) return;
+      elapsed = longint'(net_now_ns - boundary_net_ns);
+
+      // products of the set used during the slot, fractions carried
+      product = {32'h0, sec_fraction} + (64'(model.sec_inc()) << 10);
+      sec_fraction = product[31:0];
+      nr_dev = elapsed - longint'(product >> 32);
+      product = {32'h0, pri_fraction} + 64'(model.pri_inc()) * 64'(measured);
+      pri_fraction = product[31:0];
+      pn_dev = longint'(product >> 32) - elapsed;
+      if (nr_dev > NET_DEV_LIMIT) nr_dev = NET_DEV_LIMIT;
+      if (nr_dev < -NET_DEV_LIMIT) nr_dev = -NET_DEV_LIMIT;
+      if (pn_dev > NET_DEV_LIMIT) pn_dev = NET_DEV_LIMIT;
+      if (pn_dev < -NET_DEV_LIMIT) pn_dev = -NET_DEV_LIMIT;
+
+      excluded = det_excluded || slot_event || first_slot || !have_boundary || load_changed_slot;
+      boundary_net_ns = net_now_ns;
+      have_boundary = 1'b1;
+      missing_last = !pin_running || pin_reset || net_side_reset;
+      if (event_at_boundary) begin
+        eval_unsure_until = model.tick + SLOT_TICKS + EVAL_SETTLE_TICKS;
+        state_unsure_until = max_tick(state_unsure_until, model.tick + 2 * SLOT_TICKS);
+      end
+      state_before = state;
+      now_level[0] = model.det.fast_fault;
+      now_level[1] = model.det.slow_fault;
+      now_level[2] = model.det.phase_fault;
+      for (int k = 0; k < 3; k++) begin
+        rise[k] = now_level[k] && !det_level[k];
+        fall[k] = !now_level[k] && det_level[k];
+        det_level[k] = now_level[k];
+      end
+
+      // checks
+      if (state != ADM_OFF && !restart_held) begin
+        evaluations++;
+        nr.evaluate_ns(excluded ? 0 : int'(nr_dev), slot_number, tolerance());
+        pn.evaluate_ns(excluded ? 0 : int'(pn_dev), slot_number, tolerance());
+        if (values_unsure_evaluations > 0) values_unsure_evaluations--;
+        first_slot = 1'b0;
+        note($sformatf("slot %0d%s nr %0d pn %0d, fast %0d/%0d slow %0d/%0d phase %0d/%0d, conf nr %b%b%b pn %b%b%b",
+                       slot_number, excluded ? " excluded" : "", nr_dev, pn_dev, nr.fast_value, pn.fast_value,
+                       nr.slow_value, pn.slow_value, nr.phase_value(), pn.phase_value(), nr.phase_fault,
+                       nr.slow_fault, nr.fast_fault, pn.phase_fault, pn.slow_fault, pn.fast_fault));
+      end
+      slot_event = event_now();
+      event_at_boundary = 1'b0;
+      load_changed_slot = 1'b0;
+
+      // detector episodes, decided with the state of before any load
+      for (int k = 0; k < 3; k++) begin
+        if (rise[k]) decide_detector_episode(k, state_before);
+        if (fall[k]) begin
+          episode_open[k] = 1'b0;
+          blame[k] = BLAME_NONE;
+          blame_sure[k] = 1'b1;
+          episode_unsure_until = max_tick(episode_unsure_until, model.tick + EVAL_SETTLE_TICKS);
+        end
+      end
+
+      // blame of the network source
+      if (state == ADM_ADMITTED) begin
+        for (int k = 0; k < 3; k++) begin
+          if (nr.confirmed(k) && pn.confirmed(k) && !det_level[k]) begin
+            note($sformatf("network blamed by kind %0d", k));
+            state = ADM_EXCLUDED;
+            valid_fell_excluded = 1'b0;
+            network_blames++;
+            status_possible[1] = 1'b1;
+            break;
+          end
+        end
+        if (checks_unsure()) begin
+          state_unsure_until = max_tick(state_unsure_until, model.tick + 2 * SLOT_TICKS);
+          status_possible[1] = 1'b1;
+        end
+      end
+
+      // qualify
+      if (state == ADM_QUALIFY && !restart_held) begin
+        if (nr.any_over() || pn.any_over()) qualify_count = 0;
+        else if (!excluded) qualify_count++;
+        if (qualify_count >= (1 << (nr.slow_window - 10))) begin
+          note("admitted");
+          state = ADM_ADMITTED;
+        end
+        // a qualify count that may be one off leaves the state unsure around the admission
+        if ((qualify_ambiguous || checks_unsure()) && qualify_count >= (1 << (nr.slow_window - 10)) - 1)
+          state_unsure_until = max_tick(state_unsure_until, model.tick + 2 * SLOT_TICKS + EVAL_SETTLE_TICKS);
+        if (state == ADM_ADMITTED) qualify_ambiguous = 1'b0;
+      end
+      eval_unsure_until = max_tick(eval_unsure_until, model.tick + EVAL_SETTLE_TICKS);
+      if (state != state_before) begin
+        state_unsure_until = max_tick(state_unsure_until, model.tick + EVAL_SETTLE_TICKS);
+        cg_vote.sample(state, -1, BLAME_NONE);
+      end
+      publish();
+    endfunction
+
+    function bit checks_unsure();
+      return nr.unsure_evaluations > 0 || pn.unsure_evaluations > 0 || values_unsure_evaluations > 0;
+    endfunction
+
+    // Reference when admitted and |NR| is above the off threshold and above |PN|
+    function void decide_detector_episode(int kind, admission_e state_at_rise);
+      int nr_mag;
+      int pn_mag;
+      int off;
+      bit reference;
+      bit sure;
+      nr_mag = abs_of(nr.value(kind));
+      pn_mag = abs_of(pn.value(kind));
+      off = nr.off_threshold(kind);
+      reference = state_at_rise == ADM_ADMITTED && nr_mag > off && nr_mag > pn_mag;
+      sure = model.tick >= state_unsure_until && !checks_unsure();
+      if (state_at_rise == ADM_ADMITTED &&
+          (abs_of(nr_mag - off) <= tolerance() || abs_of(nr_mag - pn_mag) <= 2 * tolerance()))
+        sure = 1'b0;
+      episode_open[kind] = 1'b1;
+      blame[kind] = reference ? BLAME_REFERENCE : BLAME_PRIMARY;
+      blame_sure[kind] = sure;
+      decided_tick[kind] = model.tick;
+      if (reference) reference_blames++;
+      else primary_blames++;
+      cg_vote.sample(state_at_rise, kind, blame[kind]);
+      episode_unsure_until = max_tick(episode_unsure_until, model.tick + EVAL_SETTLE_TICKS);
+      note($sformatf("episode %0d blames the %s%s (nr %0d pn %0d off %0d)", kind,
+                     reference ? "reference" : "primary", sure ? "" : ", unsure", nr.value(kind), pn.value(kind),
+                     off));
+      gate_confirmation(kind, reference, sure);
+    endfunction
+
+    // The register model scheduled the detector's confirmation at tick + 17. A reference blame
+    // raises fault 26 instead; an unsure blame leaves both to the pins.
+    function void gate_confirmation(int kind, bit reference, bit sure);
+      longint due;
+      due = model.tick + 17;
+      if (!sure) begin
+        if (model.confirm_due.exists(due)) model.confirm_due[due][3+kind] = 1'b0;
+        model.told_causes[3+kind] = 1'b1;
+        status_possible[0] = 1'b1;
+        return;
+      end
+      if (!reference) return;
+      if (model.confirm_due.exists(due)) model.confirm_due[due][3+kind] = 1'b0;
+      status_possible[0] = 1'b1;
+    endfunction
+
+    static function int abs_of(int value);
+      return (value < 0) ? -value : value;
+    endfunction
+
+    // Expected NET_STATUS and the care of each field, for the register scoreboard
+    function void publish();
+      logic [31:0] data;
+      logic [31:0] care;
+      bit pins_settled;
+      bit eval_settled;
+      if (!en_net) return;
+      pins_settled = model.tick > pin_change_tick + PIN_SETTLE_TICKS;
+      eval_settled = model.tick >= eval_unsure_until && model.tick % SLOT_TICKS < SLOT_TICKS - 4;
+      data = '0;
+      care = 32'hFFC0_0000;
+      data[1:0] = 2'(state);
+      if (model.tick >= state_unsure_until && eval_settled) care[1:0] = 2'b11;
+      data[2] = pin_valid;
+      data[3] = !pin_running;
+      data[4] = pin_reset || net_side_reset;
+      if (pins_settled) care[4:2] = 3'b111;
+      data[5] = ref_outlier();
+      // a band episode the model cannot see may raise it, so only a predicted distrust is checked
+      if (!level_unsure(0) && eval_settled) care[5] = data[5];
+      data[7] = lost_level;
+      if (pins_settled && eval_settled && model.tick >= state_unsure_until) care[7] = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        data[8+k] = episode_open[k];
+        data[12+k] = episode_open[k] && blame[k] == BLAME_REFERENCE;
+        if (eval_settled && model.tick >= episode_unsure_until) begin
+          care[8+k] = 1'b1;
+          care[12+k] = blame_sure[k];
+        end
+        data[16+k] = nr.confirmed(k);
+        data[19+k] = pn.confirmed(k);
+        // the checks hold what they had when a load turned them off
+        if (eval_settled && model.tick >= state_unsure_until && (state != ADM_OFF || !model.net_touched)) begin
+          care[16+k] = nr.unsure_evaluations == 0 && values_unsure_evaluations == 0;
+          care[19+k] = pn.unsure_evaluations == 0 && values_unsure_evaluations == 0;
+        end
+      end
+      model.net_expect_data[0] = data;
+      model.net_expect_care[0] = care;
+      for (int i = 1; i < 9; i++) begin
+        model.net_expect_data[i] = '0;
+        model.net_expect_care[i] = '0;
+      end
+    endfunction
+
+    // Checks of a ref-window read that need a tolerance or a bound, for the tests' reads
+    function void check_read(logic [11:0] offset, logic [31:0] data);
+      int index;
+      int expected;
+      bit settled;
+      if (!en_net) return;
+      settled = model.tick >= eval_unsure_until && model.tick >= state_unsure_until && values_unsure_evaluations == 0;
+      case (offset)
+        A_NET_STATUS: check_status(data);
+        A_NET_NR_FAST, A_NET_NR_SLOW, A_NET_NR_PHASE, A_NET_PN_FAST, A_NET_PN_SLOW, A_NET_PN_PHASE: begin
+          index = int'((offset - A_NET_NR_FAST) >> 2);
+          expected = (index < 3) ? nr.value(index) : pn.value(index - 3);
+          if (settled && state != ADM_OFF && !restart_held)
+            expect_true(abs_of(int'(data) - expected) <= tolerance() * (index % 3 == 2 ? 3 : 1),
+                        $sformatf("%s reads %0d, model %0d, tolerance %0d", value_name(index), int'(data),
+                                  expected, tolerance()));
+        end
+        A_VOTE_BLAMES: begin
+          expect_true(int'(data[15:0]) >= saturated(primary_blames - unsure_blames()),
+                      $sformatf("primary blames %0d, model at least %0d", data[15:0], primary_blames));
+          expect_true(int'(data[31:16]) >= saturated(reference_blames - unsure_blames()),
+                      $sformatf("reference blames %0d, model at least %0d", data[31:16], reference_blames));
+        end
+        A_VOTE_NET: begin
+          if (settled)
+            expect_true(int'(data[15:0]) == saturated(network_blames),
+                        $sformatf("network blames %0d, model %0d", data[15:0], network_blames));
+          expect_true(int'(data[31:16]) >= saturated(losses_sure) / 2 &&
+                      int'(data[31:16]) <= saturated(losses_possible),
+                      $sformatf("network losses %0d, model %0d to %0d", data[31:16], losses_sure, losses_possible));
+        end
+        A_FAULT_STATUS_LO: begin
+          for (int f = 0; f < 3; f++) begin
+            if (level_of(f) && !level_unsure(f) && model.tick > pin_change_tick + 2 * PIN_SETTLE_TICKS)
+              expect_true(data[VOTE_FAULT_FIRST+f], $sformatf("fault %0d status low while its level is high",
+                                                              VOTE_FAULT_FIRST + f));
+            // fault 26 also comes from band episodes, which the model does not see
+            if (f > 0 && !status_possible[f] && !level_unsure(f))
+              expect_true(!data[VOTE_FAULT_FIRST+f], $sformatf("fault %0d status set without a rise",
+                                                               VOTE_FAULT_FIRST + f));
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function int unsure_blames();
+      int count;
+      count = 0;
+      for (int k = 0; k < 3; k++) if (!blame_sure[k]) count++;
+      return count;
+    endfunction
+
+    static function int saturated(int count);
+      if (count < 0) return 0;
+      return (count > 65535) ? 65535 : count;
+    endfunction
+
+    static function string value_name(int index);
+      string names[6] = '{"NET_NR_FAST", "NET_NR_SLOW", "NET_NR_PHASE", "NET_PN_FAST", "NET_PN_SLOW", "NET_PN_PHASE"};
+      return names[index];
+    endfunction
+
+    // Rules between the fields of one NET_STATUS read
+    function void check_status(logic [31:0] data);
+      logic [3:0] open;
+      logic [3:0] blamed_reference;
+      open = data[11:8];
+      blamed_reference = data[15:12];
+      expect_true((blamed_reference & ~open) == 4'h0,
+                  $sformatf("NET_STATUS %h: an episode blamed on the reference is not open", data));
+      expect_true(data[5] == (blamed_reference != 4'h0),
+                  $sformatf("NET_STATUS %h: secondary distrusted differs from the reference blames", data));
+      expect_true(!data[6] || (open[KIND_BAND] && !blamed_reference[KIND_BAND]),
+                  $sformatf("NET_STATUS %h: band decision pending without an undecided band episode", data));
+      if (data[1:0] != 2'(ADM_OFF) && (!data[2] || data[3] || data[4]))
+        expect_true(data[7], $sformatf("NET_STATUS %h: network event without fault 28", data));
+      if (data[1:0] == 2'(ADM_OFF)) expect_true(!data[7], $sformatf("NET_STATUS %h: fault 28 while off", data));
+    endfunction
+
+    // Output select: never onto a secondary that the model knows to be distrusted, and a
+    // failover request of a primary blame that meets one drops tb_valid on the primary
+    function void sys_edge(bit on_secondary, bit valid);
+      if (!en_net) return;
+      if (!select_before && distrusted_sure()) begin
+        checks++;
+        if (on_secondary) begin
+          select_moves_while_distrusted++;
+          fail("output select moved to a distrusted secondary");
+        end
+      end
+      if (!on_secondary && distrusted_sure() && failover_requested_sure()) begin
+        checks++;
+        if (valid) fail("tb_valid high on the primary while a failover request meets a distrusted secondary");
+      end
+      select_before = on_secondary;
+    endfunction
+
+    // A reference blame the model is sure of, decided at least a bundle crossing ago
+    function bit distrusted_sure();
+      for (int k = 0; k < 3; k++)
+        if (episode_open[k] && blame[k] == BLAME_REFERENCE && blame_sure[k] && model.tick > decided_tick[k] + 4)
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A primary blame of a detector episode whose fault has the failover reaction, confirmed and
+    // carried to clk_sys by now
+    function bit failover_requested_sure();
+      for (int k = 0; k < 3; k++)
+        if (episode_open[k] && blame[k] == BLAME_PRIMARY && blame_sure[k] && model.tick > decided_tick[k] + 40 &&
+            model.fault_cfg(3 + k)[0] && model.fault_cfg(3 + k)[5])
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void report();
+      if (!en_net) return;
+      $display("net model: state %s, evaluations %0d, blames primary %0d reference %0d network %0d, losses %0d to %0d, checks %0d, errors %0d",
+               state.name(), evaluations, primary_blames, reference_blames, network_blames, losses_sure,
+               losses_possible, checks, errors);
+    endfunction
+  endclass
+
+endpackage
