@@ -30,6 +30,8 @@ rtl/wtb_secondary_timer.sv
 rtl/wtb_xcheck.sv
 rtl/wtb_det_check.sv
 rtl/wtb_detector.sv
+rtl/wtb_vote_admit.sv
+rtl/wtb_vote.sv
 rtl/wtb_net_series.sv
 rtl/wtb_net_check.sv
 rtl/wtb_lost_ref.sv

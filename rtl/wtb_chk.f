@@ -8,6 +8,7 @@ rtl/chk/wtb_secondary_timer_chk.sv
 rtl/chk/wtb_xcheck_chk.sv
 rtl/chk/wtb_det_check_chk.sv
 rtl/chk/wtb_detector_chk.sv
+rtl/chk/wtb_vote_chk.sv
 rtl/chk/wtb_net_check_chk.sv
 rtl/chk/wtb_lost_ref_chk.sv
 rtl/chk/wtb_servo_chk.sv

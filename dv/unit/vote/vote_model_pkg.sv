@@ -1,0 +1,333 @@
+// Cycle model of the vote for the unit testbench
+package vote_model_pkg;
+  import wtb_pkg::*;
+
+  // Inputs of one clk_ref cycle
+  typedef struct {
+    bit det[NET_KINDS];
+    bit band;
+    bit excursion_tgl;
+    bit net_valid;
+    bit lost;
+    bit in_reset;
+    bit eval;
+    int nr[NET_KINDS];
+    int pn[NET_KINDS];
+    bit nr_over_on[NET_KINDS];
+    bit pn_over_on[NET_KINDS];
+    bit nr_conf[NET_KINDS];
+    bit pn_conf[NET_KINDS];
+    bit slot_counted;
+    bit sample_missing;
+    bit load;
+    bit set_reload;
+    net_state_e kept;
+    // active set as the vote sees it in this cycle
+    bit net_enable;
+    bit net_rearm;
+    int unsigned off[NET_KINDS];
+    int unsigned slow_win;
+  } vote_in_t;
+
+  // Outputs of the same cycle
+  typedef struct {
+    bit fault[EPISODE_KINDS];
+    bit ref_outlier;
+    bit net_outlier;
+    bit net_lost;
+    bit sec_distrusted;
+    bit pri_blamed;
+    bit excursion_tgl;
+    bit vote_valid;
+    net_state_e state;
+    bit restart;
+    logic [31:0] net_status;
+    logic [31:0] vote_blames;
+    logic [31:0] vote_net;
+  } vote_out_t;
+
+  // One episode of a primary-reference check
+  typedef struct {
+    bit open;
+    bit pending;
+    bit on_reference;
+    int unsigned evals;
+  } episode_t;
+
+  class vote_model;
+    net_state_e state;
+    bit restart;
+    bit vote_valid;
+    int unsigned calm_evals;
+    bit missing;
+    bit valid_fell;
+    episode_t episode[EPISODE_KINDS];
+    bit excursion_last;
+    bit excursion_out;
+    int unsigned pri_blames;
+    int unsigned ref_blames;
+    int unsigned net_blames;
+    int unsigned lost_rises;
+    bit lost_before;
+    // thresholds and window of the previous cycle, the set before a load of this cycle
+    int unsigned off_before[NET_KINDS];
+    int unsigned slow_win_before;
+
+    // next-cycle values worked out by evaluate and taken by commit
+    net_state_e state_next;
+    bit restart_next;
+    int unsigned calm_next;
+    bit valid_fell_next;
+    episode_t episode_next[EPISODE_KINDS];
+    bit lost_now;
+    int unsigned pri_now;
+    int unsigned ref_now;
+    bit blame_net_now;
+    bit distrusted_now;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      cfg_t init;
+      init = cfg_reset();
+      state = NET_OFF;
+      restart = 0;
+      vote_valid = 0;
+      calm_evals = 0;
+      missing = 0;
+      valid_fell = 0;
+      foreach (episode[k]) episode[k] = '{open: 0, pending: 0, on_reference: 0, evals: 0};
+      excursion_last = 0;
+      excursion_out = 0;
+      pri_blames = 0;
+      ref_blames = 0;
+      net_blames = 0;
+      lost_rises = 0;
+      lost_before = 0;
+      off_before[KIND_FAST] = init.net_fast_off;
+      off_before[KIND_SLOW] = init.net_slow_off;
+      off_before[KIND_PHASE] = init.net_phase_off;
+      slow_win_before = init.det_slow_win;
+    endfunction
+
+    static function longint unsigned magnitude(int value);
+      return (value < 0) ? longint'(-longint'(value)) : longint'(value);
+    endfunction
+
+    // Evaluations of calm network checks needed to admit, and band wait
+    function int unsigned window_evals();
+      int unsigned win;
+      win = slow_win_before;
+      if (win < 10) win = 10;
+      if (win > 16) win = 16;
+      return 1 << (win - 10);
+    endfunction
+
+    // The network values point at the reference for kind k
+    function bit reference_worse(vote_in_t i, int k);
+      return magnitude(i.nr[k]) > off_before[k] && magnitude(i.nr[k]) > magnitude(i.pn[k]);
+    endfunction
+
+    function bit primary_off(vote_in_t i, int k);
+      return magnitude(i.pn[k]) > off_before[k];
+    endfunction
+
+    function bit network_event(vote_in_t i);
+      return i.lost || i.in_reset || !i.net_valid || missing;
+    endfunction
+
+    // Outputs of this cycle, and the state for the next one
+    function void evaluate(vote_in_t i, output vote_out_t o);
+      bit admitted;
+      bit level[EPISODE_KINDS];
+      bit blamed_pri[EPISODE_KINDS];
+      bit blamed_ref[EPISODE_KINDS];
+      bit outlier;
+      bit over;
+
+      admitted = state == NET_ADMITTED;
+      for (int k = 0; k < NET_KINDS; k++) level[k] = i.det[k];
+      level[KIND_BAND] = i.band;
+      pri_now = 0;
+      ref_now = 0;
+
+      // Episodes
+      for (int k = 0; k < EPISODE_KINDS; k++) begin
+        episode_t e;
+        bit decided_now;
+        bit pulse;
+        e = episode[k];
+        decided_now = 0;
+        pulse = 0;
+        if (level[k] && !e.open) begin
+          e = '{open: 1, pending: 0, on_reference: 0, evals: 0};
+          if (k == KIND_BAND) begin
+            e.pending   = admitted;
+            decided_now = !admitted;
+          end else begin
+            e.on_reference = admitted && reference_worse(i, k);
+            decided_now = 1;
+          end
+        end else if (e.open && e.pending) begin
+          if (!level[k]) begin
+            pulse = 1;
+            e.pending = 0;
+            decided_now = 1;
+          end else if (!admitted) begin
+            e.pending   = 0;
+            decided_now = 1;
+          end else if (i.eval) begin
+            bit any_ref;
+            bit any_pri;
+            any_ref = 0;
+            any_pri = 0;
+            for (int n = 0; n < NET_KINDS; n++) begin
+              any_ref |= reference_worse(i, n);
+              any_pri |= primary_off(i, n);
+            end
+            e.evals++;
+            if (any_ref) begin
+              e.on_reference = 1;
+              e.pending = 0;
+              decided_now = 1;
+            end else if (any_pri || e.evals >= window_evals()) begin
+              e.pending   = 0;
+              decided_now = 1;
+            end
+          end
+        end
+        blamed_pri[k] = (level[k] || pulse) && e.open && !e.pending && !e.on_reference;
+        blamed_ref[k] = level[k] && e.open && !e.pending && e.on_reference;
+        if (decided_now) begin
+          if (e.on_reference) ref_now++;
+          else pri_now++;
+        end
+        if (!level[k]) e = '{open: 0, pending: 0, on_reference: 0, evals: 0};
+        episode_next[k] = e;
+      end
+
+      o.fault = blamed_pri;
+      o.ref_outlier = 0;
+      o.pri_blamed = 0;
+      foreach (blamed_ref[k]) o.ref_outlier |= blamed_ref[k];
+      foreach (blamed_pri[k]) o.pri_blamed |= blamed_pri[k];
+      o.sec_distrusted = o.ref_outlier;
+      distrusted_now = o.sec_distrusted;
+
+      // Admission
+      outlier = 0;
+      over = 0;
+      for (int k = 0; k < NET_KINDS; k++) begin
+        outlier |= i.nr_conf[k] && i.pn_conf[k] && !i.det[k];
+        over |= i.nr_over_on[k] || i.pn_over_on[k];
+      end
+      lost_now = (state != NET_OFF) && network_event(i);
+      blame_net_now = 0;
+      state_next = state;
+      restart_next = 0;
+      calm_next = calm_evals;
+      if (i.set_reload) begin
+        if (!i.net_enable) state_next = NET_OFF;
+        else if (i.kept == NET_OFF) state_next = NET_QUALIFY;
+        else state_next = i.kept;
+        restart_next = state_next == NET_QUALIFY;
+        calm_next = 0;
+      end else if (!i.net_enable) begin
+        state_next = NET_OFF;
+      end else begin
+        case (state)
+          NET_OFF:
+          if (i.load) begin
+            state_next = NET_QUALIFY;
+            restart_next = 1;
+            calm_next = 0;
+          end
+          NET_QUALIFY:
+          if (network_event(i)) begin
+            restart_next = 1;
+            calm_next = 0;
+          end else if (i.eval && over) begin
+            calm_next = 0;
+          end else if (i.eval && i.slot_counted) begin
+            calm_next = calm_evals + 1;
+            if (calm_next >= window_evals()) begin
+              state_next = NET_ADMITTED;
+              calm_next  = 0;
+            end
+          end
+          NET_ADMITTED:
+          if (outlier) begin
+            state_next = NET_EXCLUDED;
+            blame_net_now = 1;
+          end else if (network_event(i)) begin
+            state_next = NET_QUALIFY;
+            restart_next = 1;
+            calm_next = 0;
+          end
+          NET_EXCLUDED:
+          if ((i.load && i.net_rearm) || (valid_fell && i.net_valid)) begin
+            state_next = NET_QUALIFY;
+            restart_next = 1;
+            calm_next = 0;
+          end
+          default: ;
+        endcase
+      end
+      if (state_next != NET_QUALIFY) calm_next = 0;
+      valid_fell_next = (state == NET_EXCLUDED) && (valid_fell || !i.net_valid);
+
+      o.net_outlier = state == NET_EXCLUDED;
+      o.net_lost = lost_now;
+      o.excursion_tgl = excursion_out;
+      o.vote_valid = vote_valid;
+      o.state = state;
+      o.restart = restart;
+      o.net_status = '0;
+      o.net_status[1:0] = state;
+      o.net_status[2] = i.net_valid;
+      o.net_status[3] = i.lost;
+      o.net_status[4] = i.in_reset;
+      o.net_status[5] = o.sec_distrusted;
+      o.net_status[6] = episode[KIND_BAND].pending;
+      o.net_status[7] = lost_now;
+      for (int k = 0; k < EPISODE_KINDS; k++) begin
+        o.net_status[8+k]  = level[k];
+        o.net_status[12+k] = blamed_ref[k];
+      end
+      for (int k = 0; k < NET_KINDS; k++) begin
+        o.net_status[16+k] = i.nr_conf[k];
+        o.net_status[19+k] = i.pn_conf[k];
+      end
+      o.vote_blames = {16'(saturate(ref_blames)), 16'(saturate(pri_blames))};
+      o.vote_net = {16'(saturate(lost_rises)), 16'(saturate(net_blames))};
+    endfunction
+
+    static function int unsigned saturate(int unsigned count);
+      return (count > 65535) ? 65535 : count;
+    endfunction
+
+    // Clock edge at the end of the cycle
+    function void commit(vote_in_t i);
+      state = state_next;
+      restart = restart_next;
+      calm_evals = calm_next;
+      valid_fell = valid_fell_next;
+      episode = episode_next;
+      if (i.eval) missing = i.sample_missing;
+      if (i.set_reload) vote_valid = 1;
+      if (i.excursion_tgl != excursion_last && !distrusted_now) excursion_out = !excursion_out;
+      excursion_last = i.excursion_tgl;
+      pri_blames += pri_now;
+      ref_blames += ref_now;
+      net_blames += blame_net_now;
+      lost_rises += lost_now && !lost_before;
+      lost_before = lost_now;
+      off_before = i.off;
+      slow_win_before = i.slow_win;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,313 @@
+// 2-of-3 vote on the episodes of the primary-reference checks
+// Each episode of the fast, slow and phase checks and of the cross-check band is blamed on the
+// primary or on the reference, and the blame holds until the episode's level falls. A detector
+// episode is decided from the network values of the same slot in the cycle its level rises, so
+// the gated fault rises with the level. A band episode that starts while the network source is
+// admitted waits for the network evaluations, and neither of its faults is raised meanwhile.
+module wtb_vote
+  import wtb_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+           wtb_cfg_if.dst       cfg,
+    input  logic                set_reload,
+    // clk_sys copy of the state, stable while set_reload is high
+    input  net_state_e          net_state_kept,
+           wtb_net_if.sink      net,
+           wtb_vote_if.vote     check,
+    // primary-reference checks
+    input  logic                det_fast,
+    input  logic                det_slow,
+    input  logic                det_phase,
+    input  logic                xc_band,
+    input  logic                excursion_tgl_in,
+    // faults 3 to 6 as the fault unit sees them, and faults 26 to 28
+    output logic                fault_fast,
+    output logic                fault_slow,
+    output logic                fault_phase,
+    output logic                fault_band,
+    output logic                ref_outlier,
+    output logic                net_outlier,
+    output logic                net_lost,
+    // failover controller and bundle
+    output logic                sec_distrusted,
+    output logic                pri_blamed,
+    output logic                excursion_tgl_out,
+    output logic                vote_valid,
+    output net_state_e          net_state,
+           wtb_ref_stat_if.vote stat
+);
+
+  localparam cfg_t RESET_SET = cfg_reset();
+  localparam int unsigned COUNT_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2;
+  localparam int unsigned SUM_W = $clog2(EPISODE_KINDS + 1);
+
+  typedef logic [NET_KINDS-1:0][NET_THR_W-1:0] off_set_t;
+  typedef logic [VOTE_CNT_W-1:0] count_t;
+
+  function automatic logic [NET_DEV_W-1:0] magnitude(logic [NET_DEV_W-1:0] value);
+    return value[NET_DEV_W-1] ? -value : value;
+  endfunction
+
+  function automatic count_t count_up(count_t count, logic [SUM_W-1:0] step);
+    logic [VOTE_CNT_W:0] sum;
+    sum = {1'b0, count} + (VOTE_CNT_W + 1)'(step);
+    return sum[VOTE_CNT_W] ? '1 : sum[VOTE_CNT_W-1:0];
+  endfunction
+
+  // Off thresholds and slow window in force before a load of this cycle
+  off_set_t               off_q;
+  logic     [  WIN_W-1:0] slow_win_q;
+  logic     [  WIN_W-1:0] slow_win_bounded;
+  logic     [COUNT_W-1:0] slow_slots;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      off_q      <= {RESET_SET.net_phase_off, RESET_SET.net_slow_off, RESET_SET.net_fast_off};
+      slow_win_q <= RESET_SET.det_slow_win;
+    end else begin
+      off_q      <= {cfg.active.net_phase_off, cfg.active.net_slow_off, cfg.active.net_fast_off};
+      slow_win_q <= cfg.active.det_slow_win;
+    end
+  end
+
+  always_comb begin
+    slow_win_bounded = slow_win_q;
+    if (slow_win_q < WIN_W'(WIN_LOG2_MIN)) slow_win_bounded = WIN_W'(WIN_LOG2_MIN);
+    if (slow_win_q > WIN_W'(WIN_LOG2_MAX)) slow_win_bounded = WIN_W'(WIN_LOG2_MAX);
+  end
+
+  assign slow_slots = COUNT_W'(1) << (slow_win_bounded - WIN_W'(WIN_LOG2_MIN));
+
+  // Network rules per kind
+  logic [NET_KINDS-1:0] nr_wins;
+  logic [NET_KINDS-1:0] pn_above;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NET_KINDS; k++) begin
+      nr_wins[k] = (magnitude(check.nr_val[k]) > NET_DEV_W'(off_q[k])) &&
+          (magnitude(check.nr_val[k]) > magnitude(check.pn_val[k]));
+      pn_above[k] = magnitude(check.pn_val[k]) > NET_DEV_W'(off_q[k]);
+    end
+  end
+
+  // Admission
+  net_state_e                 state;
+  logic                       admitted;
+  logic       [NET_KINDS-1:0] det_level;
+  logic                       net_blame;
+
+  assign det_level = {det_phase, det_slow, det_fast};
+
+  wtb_vote_admit #(
+      .COUNT_W(COUNT_W)
+  ) u_admit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .set_reload      (set_reload),
+      .net_state_kept  (net_state_kept),
+      .net_valid       (net.net_valid),
+      .clk_net_lost    (net.lost),
+      .clk_net_in_reset(net.in_reset),
+      .eval            (check.eval),
+      .slot_counted    (check.slot_counted),
+      .sample_missing  (check.sample_missing),
+      .over_on         (|{check.nr_over_on, check.pn_over_on}),
+      .outlier         (|(check.nr_conf & check.pn_conf & ~det_level)),
+      .window_slots    (slow_slots),
+      .state           (state),
+      .restart         (check.restart),
+      .lost            (net_lost),
+      .net_blame       (net_blame),
+      .vote_valid      (vote_valid)
+  );
+
+  assign admitted = state == NET_ADMITTED;
+  assign check.state = state;
+
+  // Detector episodes, decided on the rise
+  logic [NET_KINDS-1:0] det_prev_q;
+  logic [NET_KINDS-1:0] det_ref_q;
+  logic [NET_KINDS-1:0] det_rise;
+  logic [NET_KINDS-1:0] det_ref;
+  logic [NET_KINDS-1:0] det_gated;
+  logic [NET_KINDS-1:0] det_ref_open;
+
+  assign det_rise = det_level & ~det_prev_q;
+  assign det_ref = (det_rise & (admitted ? nr_wins : '0)) | (~det_rise & det_ref_q);
+  assign det_gated = det_level & ~det_ref;
+  assign det_ref_open = det_level & det_ref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_prev_q <= '0;
+      det_ref_q  <= '0;
+    end else begin
+      det_prev_q <= det_level;
+      det_ref_q  <= det_ref_open;
+    end
+  end
+
+  // Band episode, pending while admitted until a network evaluation decides it
+  logic               band_prev_q;
+  logic               band_pending_q;
+  logic               band_ref_q;
+  logic [COUNT_W-1:0] band_evals_q;
+  logic               band_rise;
+  logic               band_pending;
+  logic               band_ref;
+  logic               band_decide;
+  logic               band_open;
+  logic               band_gated;
+  logic               band_ref_open;
+
+  assign band_rise = xc_band && !band_prev_q;
+
+  always_comb begin
+    band_pending = band_pending_q;
+    band_ref     = band_ref_q;
+    band_decide  = 1'b0;
+    if (band_rise) begin
+      band_pending = admitted;
+      band_ref     = 1'b0;
+      band_decide  = !admitted;
+    end else if (band_pending_q) begin
+      // A fall while pending still raises fault 6 for that one cycle
+      if (!xc_band || !admitted) begin
+        band_pending = 1'b0;
+        band_decide  = 1'b1;
+      end else if (check.eval) begin
+        if (|nr_wins) begin
+          band_pending = 1'b0;
+          band_ref     = 1'b1;
+          band_decide  = 1'b1;
+        end else if (|pn_above || ((band_evals_q + 1'b1) >= slow_slots)) begin
+          band_pending = 1'b0;
+          band_decide  = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign band_open = xc_band || band_pending_q;
+  assign band_gated = band_open && !band_pending && !band_ref;
+  assign band_ref_open = xc_band && !band_pending && band_ref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_prev_q    <= 1'b0;
+      band_pending_q <= 1'b0;
+      band_ref_q     <= 1'b0;
+      band_evals_q   <= '0;
+    end else begin
+      band_prev_q    <= xc_band;
+      band_pending_q <= band_pending;
+      band_ref_q     <= band_ref_open;
+      if (band_rise) begin
+        band_evals_q <= '0;
+      end else if (band_pending_q && check.eval) begin
+        band_evals_q <= band_evals_q + 1'b1;
+      end
+    end
+  end
+
+  // Outputs
+  logic [EPISODE_KINDS-1:0] gated;
+  logic [EPISODE_KINDS-1:0] ref_open;
+
+  assign gated = {band_gated, det_gated};
+  assign ref_open = {band_ref_open, det_ref_open};
+
+  assign fault_fast = gated[KIND_FAST];
+  assign fault_slow = gated[KIND_SLOW];
+  assign fault_phase = gated[KIND_PHASE];
+  assign fault_band = gated[KIND_BAND];
+  assign ref_outlier = |ref_open;
+  assign net_outlier = state == NET_EXCLUDED;
+  assign sec_distrusted = ref_outlier;
+  assign pri_blamed = |gated;
+  assign net_state = state;
+
+  // Band excursions during distrust are dropped, not delayed
+  logic excursion_seen_q;
+  logic excursion_out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      excursion_seen_q <= 1'b0;
+      excursion_out_q  <= 1'b0;
+    end else begin
+      excursion_seen_q <= excursion_tgl_in;
+      if ((excursion_tgl_in != excursion_seen_q) && !sec_distrusted) begin
+        excursion_out_q <= !excursion_out_q;
+      end
+    end
+  end
+
+  assign excursion_tgl_out = excursion_out_q;
+
+  // Counts
+  logic   [EPISODE_KINDS-1:0] decided;
+  logic   [EPISODE_KINDS-1:0] decided_ref;
+  logic   [        SUM_W-1:0] pri_decisions;
+  logic   [        SUM_W-1:0] ref_decisions;
+  logic                       lost_prev_q;
+  count_t                     pri_count_q;
+  count_t                     ref_count_q;
+  count_t                     blame_count_q;
+  count_t                     lost_count_q;
+
+  assign decided = {band_decide, det_rise};
+  assign decided_ref = decided & {band_ref, det_ref};
+
+  always_comb begin
+    pri_decisions = '0;
+    ref_decisions = '0;
+    for (int unsigned k = 0; k < EPISODE_KINDS; k++) begin
+      pri_decisions += SUM_W'(decided[k] && !decided_ref[k]);
+      ref_decisions += SUM_W'(decided_ref[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_prev_q   <= 1'b0;
+      pri_count_q   <= '0;
+      ref_count_q   <= '0;
+      blame_count_q <= '0;
+      lost_count_q  <= '0;
+    end else begin
+      lost_prev_q   <= net_lost;
+      pri_count_q   <= count_up(pri_count_q, pri_decisions);
+      ref_count_q   <= count_up(ref_count_q, ref_decisions);
+      blame_count_q <= count_up(blame_count_q, SUM_W'(net_blame));
+      lost_count_q  <= count_up(lost_count_q, SUM_W'(net_lost && !lost_prev_q));
+    end
+  end
+
+  // Status words
+  assign stat.net_status = {
+    10'd0,
+    check.pn_conf,
+    check.nr_conf,
+    ref_open,
+    xc_band,
+    det_level,
+    net_lost,
+    band_pending_q,
+    sec_distrusted,
+    net.in_reset,
+    net.lost,
+    net.net_valid,
+    state
+  };
+  assign stat.vote_blames = {ref_count_q, pri_count_q};
+  assign stat.vote_net = {lost_count_q, blame_count_q};
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{net.sample_valid, net.sample_tick, net.sample_time,
+                           net.sample_net_valid};
+
+endmodule
