@@ -29,6 +29,8 @@ module wtb_servo
     input  logic                 [ SLOT_IDX_W-1:0] first_fast_slot,
     input  logic                 [ SLOT_IDX_W-1:0] first_slow_slot,
     input  logic                 [ SLOT_IDX_W-1:0] first_phase_slot,
+    // vote: the secondary is blamed
+    input  logic                                   sec_distrusted,
     // secondary timer
     output trim_t                                  trim,
     output logic signed          [BASE_CORR_W-1:0] base_corr,
@@ -285,7 +287,9 @@ module wtb_servo
   // Decision at DECIDE_TICK
   //
   // The detector has evaluated the boundary and the fault unit has passed on its
-  // confirmation by then, so a slot that confirms a fault never updates the loop.
+  // confirmation by then, so a slot that confirms a fault never updates the loop. While the
+  // vote distrusts the secondary, at the decision or at the apply tick, the trim and the
+  // integrator hold, so that they do not chase a faulty crystal into the clamp.
   logic                 holdover_q;
   logic                 trusted;
   step_e                step_next;
@@ -312,7 +316,7 @@ module wtb_servo
     end else if (pair_seen_q && !trusted) begin
       step_next = STEP_ENTER;
     end
-    if ((!holdover_q || leave_next) && trusted && err_valid_q && servo_on) begin
+    if ((!holdover_q || leave_next) && trusted && err_valid_q && servo_on && !sec_distrusted) begin
       step_next = STEP_UPDATE;
     end
   end
@@ -463,7 +467,7 @@ module wtb_servo
   logic update;
 
   assign restore = apply && (step_q == STEP_ENTER) && servo_on && (reach_q != '0);
-  assign update  = apply && (step_q == STEP_UPDATE) && servo_on;
+  assign update  = apply && (step_q == STEP_UPDATE) && servo_on && !sec_distrusted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

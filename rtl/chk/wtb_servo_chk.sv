@@ -18,6 +18,7 @@ module wtb_servo_chk
     input logic                          absorb,
     input logic                          feed_apply,
     input logic                          apply,
+    input logic                          sec_distrusted,
     input logic                          leave,
     input logic                          restore,
     input logic        [      AGE_W-1:0] reach,
@@ -42,6 +43,14 @@ module wtb_servo_chk
       trim_q
   ))
   else $error("ASSERTION FAILED: trim changed outside its update cycles");
+
+  // Held while the vote distrusts the secondary, apart from load shifts and a restore
+  a_distrust_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sec_distrusted && servo_on && !absorb && !feed_apply && !restore |=> $stable(
+      trim_q
+  ))
+  else $error("ASSERTION FAILED: trim changed while the secondary is distrusted");
 
   // Frozen in holdover, apart from load shifts and the slot that leaves it
   a_holdover_frozen :
@@ -102,6 +111,7 @@ bind wtb_servo wtb_servo_chk u_servo_chk (
     .absorb          (absorb),
     .feed_apply      (feed_apply_q),
     .apply           (apply),
+    .sec_distrusted  (sec_distrusted),
     .leave           (leave_q),
     .restore         (restore),
     .reach           (reach_q),

@@ -84,6 +84,7 @@ module tb_servo;
   logic [15:0] first_fast_slot = '0;
   logic [15:0] first_slow_slot = '0;
   logic [15:0] first_phase_slot = '0;
+  logic sec_distrusted = 1'b0;
   trim_t trim;
   logic signed [BASE_CORR_W-1:0] base_corr;
   logic base_corr_valid;
@@ -108,6 +109,7 @@ module tb_servo;
       .first_fast_slot    (first_fast_slot),
       .first_slow_slot    (first_slow_slot),
       .first_phase_slot   (first_phase_slot),
+      .sec_distrusted     (sec_distrusted),
       .trim               (trim),
       .base_corr          (base_corr),
       .base_corr_valid    (base_corr_valid),
@@ -143,6 +145,8 @@ module tb_servo;
   real feed_ppm = 0.0;
   int script_first = 0;
   bit script_fast = 1'b0;
+  int distrust_slot = -1;
+  int trust_slot = -1;
 
   // Oscillator, primary and secondary models
   real pri_ns[];
@@ -255,6 +259,7 @@ module tb_servo;
   bit m_clipped = 1'b0;
   int m_cause = 0;
   real m_feed = 0.0;
+  bit m_distrust_apply = 1'b0;
   longint m_feed_at = -1;
   real expect_hold = 0.0;
   real expect_hold_tol = 0.0;
@@ -333,7 +338,8 @@ module tb_servo;
       m_leave = 1'b0;
       if (m_holdover) m_leave = trusted;
       else if (m_pair_seen && !trusted) m_step = 2;
-      if ((!m_holdover || m_leave) && trusted && m_err_valid && model_servo_on()) m_step = 1;
+      if ((!m_holdover || m_leave) && trusted && m_err_valid && model_servo_on() && !sec_distrusted)
+        m_step = 1;
       if (m_step == 2) begin
         reach_fast = reach_of(slot_number, int'(first_fast_slot), window_span(cfg.det_fast_win));
         reach_slow = reach_of(slot_number, int'(first_slow_slot), window_span(cfg.det_slow_win));
@@ -355,6 +361,8 @@ module tb_servo;
       end
     end
 
+    if (phase == APPLY_TICK) m_distrust_apply = sec_distrusted;
+
     if (phase == APPLY_TICK + 1) begin
       real old_trim;
       int  size_before;
@@ -362,7 +370,7 @@ module tb_servo;
       size_before = m_hist.size();
       m_hist.push_back(old_trim - m_shift);
       m_estimate.push_back(m_integ - m_shift);
-      if (m_step == 1 && model_servo_on()) begin
+      if (m_step == 1 && model_servo_on() && !m_distrust_apply) begin
         m_trim = model_clamp(
             real'(cfg.servo_kp) * (2.0 ** -real'(cfg.servo_kp_shift)) * m_err + m_integ);
         m_integ = model_clamp(
@@ -441,6 +449,11 @@ module tb_servo;
   longint pending_hold_at = -1;
   longint pending_hold = 0;
   real sec_error_before = 0.0;
+  trim_t distrust_trim;
+  int distrust_checks = 0;
+  int updates_in_distrust = 0;
+  int updates_after_trust = 0;
+  real phase_at_end = 0.0;
   longint rate_from = -1;
 
   function automatic real phase_error(longint k);
@@ -541,6 +554,17 @@ module tb_servo;
         total_slots  = 150;
         script_slot  = 130;
         script_first = 129;
+      end
+      // The crystal moves by 30 ppm while the secondary is distrusted. Distrust starts
+      // between the decision and the apply tick and ends there, so both checks are used.
+      "distrust": begin
+        rate_base     = 50.0;
+        ramp_start    = 72;
+        ramp_end      = 73;
+        ramp_to       = 80.0;
+        distrust_slot = 68;
+        trust_slot    = 90;
+        total_slots   = 130;
       end
       "hold_fast_only": begin
         rate_base    = 5.0;
@@ -691,6 +715,10 @@ module tb_servo;
         first_slow_slot = script_req ? 16'(script_first) : 16'(det_first_slow);
       end
       failover_req = req_level;
+      if (distrust_slot >= 0) begin
+        sec_distrusted = (k >= longint'(distrust_slot) * SLOT + 36) &&
+            (k < longint'(trust_slot) * SLOT + 36);
+      end
       if (onset_slot >= 0 && k == longint'(onset_slot) * SLOT) begin
         onset_tick = k;
         onset_pri  = pri_ns[k];
@@ -896,6 +924,19 @@ module tb_servo;
     end
 
     case (scenario)
+      "distrust": begin
+        if (slot_number == distrust_slot && phase == 36) distrust_trim = trim;
+        if (slot_number >= distrust_slot && slot_number <= trust_slot && phase == 100) begin
+          check(trim == distrust_trim, $sformatf(
+                "trim moved while distrusted, slot %0d", slot_number));
+          distrust_checks++;
+        end
+        if (phase == APPLY_TICK + 2 && stat_if.servo_status[6]) begin
+          if (slot_number >= distrust_slot && slot_number <= trust_slot) updates_in_distrust++;
+          if (slot_number > trust_slot) updates_after_trust++;
+        end
+        if (slot_number == total_slots - 1 && phase == 0) phase_at_end = phase_error(k);
+      end
       "clamp": begin
         if (k == load_cycle) begin
           check(trim == 32'sd4294967, $sformatf(
@@ -1007,6 +1048,16 @@ module tb_servo;
           $display("feed-forward %.2f LSB, max phase change %.3f ns in 20 slots", feed_expected,
                    max_phase_after_feed);
         end
+      end
+      "distrust": begin
+        $display(
+            "distrust: %0d frozen-trim checks, %0d updates after, phase error %.3f ns at the end",
+            distrust_checks, updates_after_trust, phase_at_end);
+        check(distrust_checks == trust_slot - distrust_slot + 1,
+              "trim not checked while distrusted");
+        check(updates_in_distrust == 0, "loop updated while distrusted");
+        check(updates_after_trust >= trust_slot - distrust_slot, "loop did not resume");
+        check(abs_real(phase_at_end) <= PHASE_LIMIT_NS, "phase error after the loop resumed");
       end
       "clip": begin
         check(saw_clipped, "restore did not report the clipped reach");

@@ -3,7 +3,8 @@ SERVO_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_reg
 	rtl/wtb_trim_hist.sv rtl/wtb_servo.sv rtl/chk/wtb_servo_chk.sv
 SERVO_TESTS := servo_lock servo_lock_neg servo_track servo_gains servo_clamp servo_hold_slow \
 	servo_hold_noise servo_hold_fast servo_hold_fast_settled servo_hold_ramp servo_hold_fast_only \
-	servo_case3 servo_case6 servo_feedforward servo_feedforward_neg servo_clip servo_manual
+	servo_case3 servo_case6 servo_feedforward servo_feedforward_neg servo_clip servo_manual \
+	servo_distrust_hold
 
 TESTS += $(SERVO_TESTS)
 
@@ -29,3 +30,4 @@ servo_feedforward_ARGS := +seed=49 +scenario=feedforward
 servo_feedforward_neg_ARGS := +seed=54 +scenario=feedforward_neg
 servo_clip_ARGS        := +seed=50 +scenario=clip
 servo_manual_ARGS      := +seed=51 +scenario=manual
+servo_distrust_hold_ARGS := +seed=58 +scenario=distrust
