@@ -673,6 +673,25 @@ module tb_vote;
     end
     check(stat_if.vote_net[31:16] == 16'hFFFF, "lost count not saturated");
     check(stat_if.vote_net[15:0] == 16'd1, "network blame count");
+
+    // network blames: re-arm, admit and exclude again
+    cfg.net_rearm = 1'b1;
+    for (int n = 1; n < 65540; n++) begin
+      stim.load = 1;
+      step();
+      evaluate();
+      stim.nr_conf[KIND_SLOW] = 1;
+      stim.pn_conf[KIND_SLOW] = 1;
+      step();
+      stim.nr_conf[KIND_SLOW] = 0;
+      stim.pn_conf[KIND_SLOW] = 0;
+      if (n == 999) begin
+        check(stat_if.vote_net[15:0] == 16'd1000, $sformatf(
+              "network blame count %0d after 1000 exclusions", stat_if.vote_net[15:0]));
+      end
+    end
+    check(net_state == NET_EXCLUDED, "last exclusion");
+    check(stat_if.vote_net[15:0] == 16'hFFFF, "network blame count not saturated");
   endtask
 
   task automatic test_excursion();
