@@ -5,6 +5,7 @@ module wtb_cfg_sets_prop
 #(
     parameter bit EN_FRESH = 1'b1,
     parameter bit EN_SELFTEST = 1'b1,
+    parameter bit EN_NET = 1'b1,
     parameter bit INTEGRITY = 1'b0,
     localparam int unsigned INDEX_W = 7,
     localparam int unsigned BIT_W = $clog2(CFG_W)
@@ -29,7 +30,8 @@ module wtb_cfg_sets_prop
 
   wtb_cfg_sets #(
       .EN_FRESH   (EN_FRESH),
-      .EN_SELFTEST(EN_SELFTEST)
+      .EN_SELFTEST(EN_SELFTEST),
+      .EN_NET     (EN_NET)
   ) u_sets (
       .clk            (clk),
       .rst_n          (rst_n),

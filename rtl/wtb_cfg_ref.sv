@@ -9,7 +9,9 @@
 // longer holds.
 module wtb_cfg_ref
   import wtb_pkg::*;
-(
+#(
+    parameter bit EN_NET = 1'b1
+) (
     input  logic                clk,
     input  logic                rst_n,
            wtb_xfer_if.ref_side xfer,
@@ -33,7 +35,18 @@ module wtb_cfg_ref
     output logic                set_reload
 );
 
-  localparam cfg_t RESET_SET = cfg_reset();
+  // Without the network input its fields of the copy are constant zero, as in the clk_sys sets
+  function automatic cfg_t net_fields();
+    cfg_t c;
+    c = '0;
+    {c.net_enable, c.net_rearm, c.net_latency, c.net_phase_leak} = '1;
+    {c.net_fast_on, c.net_fast_off, c.net_slow_on, c.net_slow_off} = '1;
+    {c.net_phase_on, c.net_phase_off} = '1;
+    return c;
+  endfunction
+
+  localparam cfg_t COPY_MASK = EN_NET ? '1 : ~net_fields();
+  localparam cfg_t RESET_SET = cfg_reset() & COPY_MASK;
   localparam int unsigned GRACE_W = $bits(RESET_SET.grace_slots);
 
   // Commit request, compared as a level against the last one loaded
@@ -135,7 +148,8 @@ module wtb_cfg_ref
 
   wtb_cpl_reg #(
       .WIDTH      (CFG_W),
-      .RESET_VALUE(RESET_SET)
+      .RESET_VALUE(RESET_SET),
+      .USED       (COPY_MASK)
   ) u_copy (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -231,7 +245,9 @@ module wtb_cfg_ref
   end
 
   // Ref register window
-  wtb_ref_regs u_window (
+  wtb_ref_regs #(
+      .EN_NET(EN_NET)
+  ) u_window (
       .clk            (clk),
       .rst_n          (rst_n),
       .req_tgl        (xfer.reg_req_tgl),

@@ -4,6 +4,7 @@ module wtb_cfg_sets
 #(
     parameter bit          EN_FRESH    = 1'b1,
     parameter bit          EN_SELFTEST = 1'b1,
+    parameter bit          EN_NET      = 1'b1,
     parameter int unsigned WORDS       = 128,
     parameter int unsigned INDEX_W     = 7
 ) (
@@ -40,6 +41,7 @@ module wtb_cfg_sets
   localparam int unsigned FRESH_WORD0 = 32'(R_FRESH_BASE - R_PRI_INC_LO) / 4;
   localparam int unsigned FRESH_WORDS = 32'(FRESH_STRIDE) / 4;
   localparam int unsigned FAULT_WORD0 = 32'(R_FAULT_CFG_BASE - R_PRI_INC_LO) / 4;
+  localparam int unsigned NET_WORD0 = 32'(R_NET_CTRL - R_PRI_INC_LO) / 4;
 
   // Word view of a set
   function automatic words_t cfg_to_words(cfg_t c);
@@ -73,6 +75,12 @@ module wtb_cfg_sets
     w[20][15:0] = c.grace_slots;
     w[21][17:0] = {c.err_sev, c.err_period};
     w[22][16:0] = {c.selftest_en, c.selftest_period};
+    w[NET_WORD0][1:0] = {c.net_rearm, c.net_enable};
+    w[NET_WORD0][16+:NET_LAT_W] = c.net_latency;
+    w[NET_WORD0+1] = {c.net_fast_off, c.net_fast_on};
+    w[NET_WORD0+2] = {c.net_slow_off, c.net_slow_on};
+    w[NET_WORD0+3] = {c.net_phase_off, c.net_phase_on};
+    w[NET_WORD0+4][15:0] = c.net_phase_leak;
     for (int unsigned ch = 0; ch < FRESH_N; ch++) begin
       w[FRESH_WORD0+FRESH_WORDS*ch] = c.fresh[ch].min_interval;
       w[FRESH_WORD0+FRESH_WORDS*ch+1] = c.fresh[ch].max_interval;
@@ -118,6 +126,12 @@ module wtb_cfg_sets
     c.grace_slots = w[20][15:0];
     {c.err_sev, c.err_period} = w[21][17:0];
     {c.selftest_en, c.selftest_period} = w[22][16:0];
+    {c.net_rearm, c.net_enable} = w[NET_WORD0][1:0];
+    c.net_latency = w[NET_WORD0][16+:NET_LAT_W];
+    {c.net_fast_off, c.net_fast_on} = w[NET_WORD0+1];
+    {c.net_slow_off, c.net_slow_on} = w[NET_WORD0+2];
+    {c.net_phase_off, c.net_phase_on} = w[NET_WORD0+3];
+    c.net_phase_leak = w[NET_WORD0+4][15:0];
     for (int unsigned ch = 0; ch < FRESH_N; ch++) begin
       c.fresh[ch].min_interval = w[FRESH_WORD0+FRESH_WORDS*ch];
       c.fresh[ch].max_interval = w[FRESH_WORD0+FRESH_WORDS*ch+1];
@@ -161,6 +175,7 @@ module wtb_cfg_sets
     logic bad_inc;
     logic bad_win;
     logic bad_thresh;
+    logic bad_net;
     logic bad_nofm;
     logic bad_slew;
     logic bad_lost;
@@ -177,6 +192,10 @@ module wtb_cfg_sets
     bad_thresh |= c.xc_band == '0 || c.fo_lockout == '0 || c.grace_slots == '0;
     bad_thresh |= 32'(c.err_period) < ERR_PERIOD_MIN;
     bad_thresh |= EN_SELFTEST && c.selftest_en && c.selftest_period == '0;
+    bad_net = bad_thresh_pair(c.net_fast_on, c.net_fast_off);
+    bad_net |= bad_thresh_pair(c.net_slow_on, c.net_slow_off);
+    bad_net |= bad_thresh_pair(c.net_phase_on, c.net_phase_off);
+    bad_thresh |= EN_NET && bad_net;
     bad_nofm = bad_nofm_pair(c.det_fast_n, c.det_fast_m);
     bad_nofm |= bad_nofm_pair(c.det_slow_n, c.det_slow_m);
     bad_nofm |= bad_nofm_pair(c.det_phase_n, c.det_phase_m);
@@ -243,8 +262,8 @@ module wtb_cfg_sets
     return s.no_rate || (!s.big && sum < STEP_SUM_W'(1 << STEP_P_W));
   endfunction
 
-  // Without the freshness unit or the self-test their words are not stored in any set and
-  // read as zero
+  // Without the freshness unit, the self-test or the network input their words are not stored
+  // in any set and read as zero
   function automatic cfg_t stored(cfg_t c);
     cfg_t s;
     s = c;
@@ -253,12 +272,18 @@ module wtb_cfg_sets
       s.selftest_en     = 1'b0;
       s.selftest_period = '0;
     end
+    if (!EN_NET) begin
+      {s.net_enable, s.net_rearm, s.net_latency, s.net_phase_leak} = '0;
+      {s.net_fast_on, s.net_fast_off, s.net_slow_on, s.net_slow_off} = '0;
+      {s.net_phase_on, s.net_phase_off} = '0;
+    end
     return s;
   endfunction
 
   localparam cfg_t RESET_SET = stored(cfg_reset());
+  localparam cfg_t SET_MASK = stored('1);
   localparam words_t RESET_WORDS = cfg_to_words(RESET_SET);
-  localparam words_t WORD_MASK = cfg_to_words(stored('1));
+  localparam words_t WORD_MASK = cfg_to_words(SET_MASK);
   localparam words_t MAPPED_MASK = cfg_to_words('1);
   localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
   localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
@@ -314,7 +339,8 @@ module wtb_cfg_sets
 
   wtb_cpl_reg #(
       .WIDTH      (CFG_W),
-      .RESET_VALUE(RESET_SET)
+      .RESET_VALUE(RESET_SET),
+      .USED       (SET_MASK)
   ) u_active (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -326,7 +352,8 @@ module wtb_cfg_sets
 
   wtb_cpl_reg #(
       .WIDTH      (CFG_W),
-      .RESET_VALUE(RESET_SET)
+      .RESET_VALUE(RESET_SET),
+      .USED       (SET_MASK)
   ) u_lkg (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -336,8 +363,8 @@ module wtb_cfg_sets
       .mismatch(lkg_mismatch)
   );
 
-  assign active = stored(active_q);
-  assign lkg = stored(lkg_q);
+  assign active = active_q;
+  assign lkg = lkg_q;
 
   // Read port
   words_t active_words;

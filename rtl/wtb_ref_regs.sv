@@ -1,7 +1,9 @@
 // clk_ref side of the ref register window
 module wtb_ref_regs
   import wtb_pkg::*;
-(
+#(
+    parameter bit EN_NET = 1'b1
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     // request from clk_sys, fields held while the toggle is unanswered
@@ -67,6 +69,19 @@ module wtb_ref_regs
 
   assign req_code = '{toggle: req_tgl, live: req_live};
 
+  // Network check and vote status, zero without the network input
+  logic [NET_KINDS-1:0][NET_DEV_W-1:0] net_nr_val;
+  logic [NET_KINDS-1:0][NET_DEV_W-1:0] net_pn_val;
+  logic [         31:0]                net_status;
+  logic [         31:0]                vote_blames;
+  logic [         31:0]                vote_net;
+
+  assign net_nr_val  = EN_NET ? stat.net_nr_val : '0;
+  assign net_pn_val  = EN_NET ? stat.net_pn_val : '0;
+  assign net_status  = EN_NET ? stat.net_status : '0;
+  assign vote_blames = EN_NET ? stat.vote_blames : '0;
+  assign vote_net    = EN_NET ? stat.vote_net : '0;
+
   // The synchronizer runs through our reset, so we can take the request in reset
   wtb_code_sync #(
       .WIDTH($bits(code_t))
@@ -120,6 +135,15 @@ module wtb_ref_regs
       R_SEC_TIME_MID: read_data = stat.sec_time[63:32];
       R_SEC_TIME_HI: read_data = stat.sec_time[95:64];
       R_REF_SCRATCH: read_data = scratch;
+      R_NET_STATUS: read_data = net_status;
+      R_NET_NR_FAST: read_data = net_nr_val[KIND_FAST];
+      R_NET_NR_SLOW: read_data = net_nr_val[KIND_SLOW];
+      R_NET_NR_PHASE: read_data = net_nr_val[KIND_PHASE];
+      R_NET_PN_FAST: read_data = net_pn_val[KIND_FAST];
+      R_NET_PN_SLOW: read_data = net_pn_val[KIND_SLOW];
+      R_NET_PN_PHASE: read_data = net_pn_val[KIND_PHASE];
+      R_VOTE_BLAMES: read_data = vote_blames;
+      R_VOTE_NET: read_data = vote_net;
       default: read_err = 1'b1;
     endcase
   end

@@ -10,7 +10,8 @@ module wtb_regs
 #(
     parameter bit EN_FRESH = 1'b1,
     parameter bit EN_SELFTEST = 1'b1,
-    parameter bit EN_LOCKSTEP = 1'b1
+    parameter bit EN_LOCKSTEP = 1'b1,
+    parameter bit EN_NET = 1'b1
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -240,7 +241,7 @@ module wtb_regs
       R_ID: setup_rdata = ID_VALUE;
       R_BUILD: begin
         setup_rdata[15:0] = VERSION_VALUE;
-        setup_rdata[BUILD_EN+:3] = {EN_LOCKSTEP, EN_SELFTEST, EN_FRESH};
+        setup_rdata[BUILD_EN+:4] = {EN_NET, EN_LOCKSTEP, EN_SELFTEST, EN_FRESH};
       end
       R_LOCK: begin
         setup_rdata[LOCK_UNLOCKED] = lock_q == LS_UNLOCKED;
@@ -569,6 +570,7 @@ module wtb_regs
   wtb_cfg_sets #(
       .EN_FRESH   (EN_FRESH),
       .EN_SELFTEST(EN_SELFTEST),
+      .EN_NET     (EN_NET),
       .INDEX_W    (INDEX_W)
   ) u_sets (
       .clk            (clk),

@@ -31,6 +31,7 @@
 #define WTB_BUILD_EN_FRESH      (1u << 16)
 #define WTB_BUILD_EN_SELFTEST   (1u << 17)
 #define WTB_BUILD_EN_LOCKSTEP   (1u << 18)
+#define WTB_BUILD_EN_NET        (1u << 19)
 
 /* LOCK: write KEY1 then KEY2 */
 #define WTB_UNLOCK_KEY1         0xA5C30F96u
@@ -144,6 +145,11 @@
 #define WTB_GRACE               0x150u
 #define WTB_ERR_OUT             0x154u
 #define WTB_SELFTEST_CTRL       0x158u
+#define WTB_NET_CTRL            0x15Cu
+#define WTB_NET_FAST_THR        0x160u
+#define WTB_NET_SLOW_THR        0x164u
+#define WTB_NET_PHASE_THR       0x168u
+#define WTB_NET_PHASE_LEAK      0x16Cu
 #define WTB_FRESH_MIN(ch)       (0x180u + 0xCu * (ch))
 #define WTB_FRESH_MAX(ch)       (0x184u + 0xCu * (ch))
 #define WTB_FRESH_CTRL(ch)      (0x188u + 0xCu * (ch))
@@ -200,6 +206,22 @@
 #define WTB_SELFTEST_PERIOD_MASK  0x0000FFFFu
 #define WTB_SELFTEST_ENABLE       (1u << 16)
 
+/* NET_CTRL: latency in ns */
+#define WTB_NET_CTRL_ENABLE     (1u << 0)
+#define WTB_NET_CTRL_REARM      (1u << 1)
+#define WTB_NET_LATENCY_MASK    0xFFFF0000u
+#define WTB_NET_LATENCY_SHIFT   16
+
+/* NET_*_THR use the WTB_THR_* fields, in ns. NET_PHASE_LEAK is ns per slot in Q8.8. */
+#define WTB_NET_PHASE_LEAK_MASK 0x0000FFFFu
+
+/* Reset values of the network words, zero in a build without EN_NET */
+#define WTB_NET_CTRL_RESET       0x00140000u
+#define WTB_NET_FAST_THR_RESET   0x006700CEu
+#define WTB_NET_SLOW_THR_RESET   0x00A70105u
+#define WTB_NET_PHASE_THR_RESET  0x016402C7u
+#define WTB_NET_PHASE_LEAK_RESET 0x0000042Bu
+
 /* FRESH_CTRL */
 #define WTB_FRESH_ENABLE        (1u << 0)
 #define WTB_FRESH_HEARTBEAT     (1u << 1)
@@ -217,6 +239,11 @@
 #define WTB_FCFG_RESET          (1u << 6)
 #define WTB_FCFG_SAFE           (1u << 7)
 #define WTB_FCFG_CFG_SENSITIVE  (1u << 8)
+
+/* Fault numbers of the network input and the vote */
+#define WTB_FAULT_REF_OUTLIER   26u
+#define WTB_FAULT_NET_OUTLIER   27u
+#define WTB_FAULT_NET_LOST      28u
 
 /* Ref register window (clk_ref, PREADY low until the answer) */
 #define WTB_FAULT_STATUS_LO     0xA00u
@@ -248,6 +275,15 @@
 #define WTB_SEC_TIME_LO         0xA90u
 #define WTB_SEC_TIME_MID        0xA94u
 #define WTB_SEC_TIME_HI         0xA98u
+#define WTB_NET_STATUS          0xAA0u
+#define WTB_NET_NR_FAST         0xAA4u
+#define WTB_NET_NR_SLOW         0xAA8u
+#define WTB_NET_NR_PHASE        0xAACu
+#define WTB_NET_PN_FAST         0xAB0u
+#define WTB_NET_PN_SLOW         0xAB4u
+#define WTB_NET_PN_PHASE        0xAB8u
+#define WTB_VOTE_BLAMES         0xABCu
+#define WTB_VOTE_NET            0xAC0u
 #define WTB_REF_SCRATCH         0xAF0u
 
 /* FAULT_REACT */
@@ -266,6 +302,43 @@
 #define WTB_LOG_NEXT_SEQ_SHIFT  16
 #define WTB_LOG_INDEX_MASK      0x0000000Fu
 #define WTB_LOG_RETIRE_ONE      (1u << 0)
+
+/* NET_STATUS (NET_NR_* and NET_PN_* read signed ns) */
+#define WTB_NET_STATE_MASK      0x00000003u
+#define WTB_NET_STATE_SHIFT     0
+#define WTB_NET_STATE_OFF       0u
+#define WTB_NET_STATE_QUALIFY   1u
+#define WTB_NET_STATE_ADMITTED  2u
+#define WTB_NET_STATE_EXCLUDED  3u
+#define WTB_NET_STATUS_VALID    (1u << 2)
+#define WTB_NET_STATUS_LOST     (1u << 3)
+#define WTB_NET_STATUS_IN_RESET (1u << 4)
+#define WTB_NET_STATUS_DISTRUSTED (1u << 5)
+#define WTB_NET_STATUS_BAND_PENDING (1u << 6)
+#define WTB_NET_STATUS_FAULT_LOST (1u << 7)
+/* Kinds of episode (all four) and of network check (the first three) */
+#define WTB_NET_KIND_FAST       0u
+#define WTB_NET_KIND_SLOW       1u
+#define WTB_NET_KIND_PHASE      2u
+#define WTB_NET_KIND_BAND       3u
+#define WTB_NET_EPISODE_OPEN(k)    (1u << (8 + (k)))
+#define WTB_NET_EPISODE_REF(k)     (1u << (12 + (k)))
+#define WTB_NET_NR_CONFIRMED(k)    (1u << (16 + (k)))
+#define WTB_NET_PN_CONFIRMED(k)    (1u << (19 + (k)))
+#define WTB_NET_EPISODE_OPEN_MASK  0x00000F00u
+#define WTB_NET_EPISODE_REF_MASK   0x0000F000u
+#define WTB_NET_NR_CONFIRMED_MASK  0x00070000u
+#define WTB_NET_PN_CONFIRMED_MASK  0x00380000u
+
+/* VOTE_BLAMES and VOTE_NET: 16-bit saturating counts */
+#define WTB_VOTE_PRIMARY_MASK   0x0000FFFFu
+#define WTB_VOTE_PRIMARY_SHIFT  0
+#define WTB_VOTE_REFERENCE_MASK 0xFFFF0000u
+#define WTB_VOTE_REFERENCE_SHIFT 16
+#define WTB_VOTE_NET_BLAMES_MASK  0x0000FFFFu
+#define WTB_VOTE_NET_BLAMES_SHIFT 0
+#define WTB_VOTE_NET_LOST_MASK    0xFFFF0000u
+#define WTB_VOTE_NET_LOST_SHIFT   16
 
 /* Freshness status (clk_sys) */
 #define WTB_FRESH_STATUS        0xB00u

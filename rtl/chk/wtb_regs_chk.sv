@@ -3,7 +3,8 @@ module wtb_regs_chk
   import wtb_pkg::*;
 #(
     parameter bit EN_FRESH    = 1'b1,
-    parameter bit EN_SELFTEST = 1'b1
+    parameter bit EN_SELFTEST = 1'b1,
+    parameter bit EN_NET      = 1'b1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -119,13 +120,18 @@ module wtb_regs_chk
   else $error("ASSERTION FAILED: PREADY high outside an access phase");
 
   // From the first edge of a reset on, every output holds its reset value. The minimal build
-  // stores no freshness or self-test words. The antecedent spans two real edges, because
-  // $past before the first edge gives the start value, which need not be a reset.
+  // stores no freshness, self-test or network words. The antecedent spans two real edges,
+  // because $past before the first edge gives the start value, which need not be a reset.
   function automatic cfg_t reset_set();
     cfg_t c;
     c = cfg_reset();
     if (!EN_FRESH) c.fresh = '0;
     if (!EN_SELFTEST) {c.selftest_en, c.selftest_period} = '0;
+    if (!EN_NET) begin
+      {c.net_enable, c.net_rearm, c.net_latency, c.net_phase_leak} = '0;
+      {c.net_fast_on, c.net_fast_off, c.net_slow_on, c.net_slow_off, c.net_phase_on} = '0;
+      c.net_phase_off = '0;
+    end
     return c;
   endfunction
 
@@ -162,6 +168,9 @@ module wtb_regs_chk
     product = (INC_W + SLEW_RATE_W)'(c.pri_inc) * (INC_W + SLEW_RATE_W)'(c.slew_rate);
     bad_thresh = c.xc_band == 0 || c.fo_lockout == 0 || c.grace_slots == 0 || c.err_period < 2;
     if (EN_SELFTEST && c.selftest_en && c.selftest_period == 0) bad_thresh = 1'b1;
+    if (EN_NET && !(c.net_fast_off < c.net_fast_on && c.net_slow_off < c.net_slow_on &&
+                    c.net_phase_off < c.net_phase_on))
+      bad_thresh = 1'b1;
     bad_nofm = 1'b0;
     for (int unsigned k = 0; k < 4; k++) begin
       logic [NOFM_W-1:0] n;
@@ -337,7 +346,8 @@ endmodule
 
 bind wtb_regs wtb_regs_chk #(
     .EN_FRESH   (EN_FRESH),
-    .EN_SELFTEST(EN_SELFTEST)
+    .EN_SELFTEST(EN_SELFTEST),
+    .EN_NET     (EN_NET)
 ) u_regs_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

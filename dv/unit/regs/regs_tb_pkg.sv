@@ -124,6 +124,15 @@ package regs_tb_pkg;
   bit selftest_built = 1'b1;
   localparam int unsigned SELFTEST_WORD = 22;
 
+  // Likewise for the build without the network input and its five words
+  bit net_built = 1'b1;
+  localparam int unsigned NET_WORD0 = 23;
+  localparam int unsigned NET_WORDS = 5;
+
+  function automatic bit is_net_word(int unsigned i);
+    return i >= NET_WORD0 && i < NET_WORD0 + NET_WORDS;
+  endfunction
+
   function automatic words_t cfg_words(cfg_t c);
     words_t w;
     foreach (w[i]) w[i] = '0;
@@ -152,6 +161,11 @@ package regs_tb_pkg;
     w[20] = {16'd0, c.grace_slots};
     w[21] = {14'd0, c.err_sev, c.err_period};
     w[22] = {15'd0, c.selftest_en, c.selftest_period};
+    w[23] = {c.net_latency, 14'd0, c.net_rearm, c.net_enable};
+    w[24] = {c.net_fast_off, c.net_fast_on};
+    w[25] = {c.net_slow_off, c.net_slow_on};
+    w[26] = {c.net_phase_off, c.net_phase_on};
+    w[27] = {16'd0, c.net_phase_leak};
     for (int ch = 0; ch < FRESH_N; ch++) begin
       w[FRESH_WORD0+3*ch] = c.fresh[ch].min_interval;
       w[FRESH_WORD0+3*ch+1] = c.fresh[ch].max_interval;
@@ -178,11 +192,12 @@ package regs_tb_pkg;
       };
     end
     if (!selftest_built) w[SELFTEST_WORD] = '0;
+    if (!net_built) for (int unsigned i = NET_WORD0; i < NET_WORD0 + NET_WORDS; i++) w[i] = '0;
     return w;
   endfunction
 
   function automatic logic [31:0] cfg_word_mask(int unsigned i);
-    logic [31:0] general[23] = '{
+    logic [31:0] general[28] = '{
         32'hFFFF_FFFF,
         32'h0000_00FF,
         32'hFFFF_FFFF,
@@ -205,9 +220,14 @@ package regs_tb_pkg;
         32'h0001_FFFF,
         32'h0000_FFFF,
         32'h0003_FFFF,
-        32'h0001_FFFF
+        32'h0001_FFFF,
+        32'hFFFF_0003,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF
     };
-    if (i < 23) return general[i];
+    if (i < 28) return general[i];
     if (i >= FRESH_WORD0 && i < FRESH_WORD0 + 3 * FRESH_N) begin
       return ((i - FRESH_WORD0) % 3 == 2) ? 32'h0000_FF07 : 32'hFFFF_FFFF;
     end
@@ -218,6 +238,7 @@ package regs_tb_pkg;
   // Bits a shadow write keeps
   function automatic logic [31:0] cfg_word_stored_mask(int unsigned i);
     if (!selftest_built && i == SELFTEST_WORD) return '0;
+    if (!net_built && is_net_word(i)) return '0;
     return cfg_word_mask(i);
   endfunction
 

@@ -2,7 +2,8 @@
 module tb_regs #(
     parameter bit EN_FRESH = 1'b1,
     parameter bit EN_SELFTEST = 1'b1,
-    parameter bit EN_LOCKSTEP = 1'b1
+    parameter bit EN_LOCKSTEP = 1'b1,
+    parameter bit EN_NET = 1'b1
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -90,7 +91,8 @@ module tb_regs #(
   wtb_regs #(
       .EN_FRESH   (EN_FRESH),
       .EN_SELFTEST(EN_SELFTEST),
-      .EN_LOCKSTEP(EN_LOCKSTEP)
+      .EN_LOCKSTEP(EN_LOCKSTEP),
+      .EN_NET     (EN_NET)
   ) dut (
       .clk                (clk_sys),
       .rst_n              (rst_sys_n),
@@ -149,7 +151,9 @@ module tb_regs #(
 
   assign slot_next = ((k_q + 1'b1) & (SLOT_TICKS - 1)) == 0;
 
-  wtb_cfg_ref dut_ref (
+  wtb_cfg_ref #(
+      .EN_NET(EN_NET)
+  ) dut_ref (
       .clk                (clk_ref),
       .rst_n              (rst_ref_n),
       .xfer               (xfer),
@@ -336,6 +340,13 @@ module tb_regs #(
     stat.servo_status = 8'($urandom());
     stat.sec_time = {$urandom(), $urandom(), $urandom()};
     stat.selftest_status = $urandom();
+    for (int k = 0; k < NET_KINDS; k++) begin
+      stat.net_nr_val[k] = $urandom();
+      stat.net_pn_val[k] = $urandom();
+    end
+    stat.net_status = {10'd0, 22'($urandom())};
+    stat.vote_blames = $urandom();
+    stat.vote_net = $urandom();
   end
 
   // Monitors
@@ -569,6 +580,43 @@ module tb_regs #(
     wr_expect(R_SYS_FAULT, 32'hFF, 1'b0, "SYS_FAULT clear");
   endtask
 
+  // Shadow pairs of the network words exist only with the network input. Each word gets one
+  // complement bit flipped inside its field mask and is then rewritten.
+  task automatic expect_flip_seen(input int unsigned word);
+    wait_sys(4);
+    check(fault_reg_integrity_sys, $sformatf("flipped bit of shadow word %0d", word));
+  endtask
+
+  task automatic rewrite_flipped(input int unsigned word);
+    unlock();
+    wr_expect(word_addr(word), model_shadow[word], 1'b0, "rewrite the word");
+    wait_sys(4);
+    check(!fault_reg_integrity_sys, $sformatf("rewrite of shadow word %0d clears the mismatch", word
+          ));
+  endtask
+
+  `define FLIP_SHADOW_WORD(WORD, BITS) \
+    force dut.u_sets.g_word[WORD].g_used.u_word.cpl_q = \
+        ~(dut.u_sets.g_word[WORD].g_used.u_word.value_q ^ (BITS)); \
+    expect_flip_seen(WORD); \
+    release dut.u_sets.g_word[WORD].g_used.u_word.cpl_q; \
+    rewrite_flipped(WORD);
+
+  if (EN_NET) begin : g_net_words
+    task automatic flip_shadow_words();
+      `FLIP_SHADOW_WORD(23, 32'h0002_0000)
+      `FLIP_SHADOW_WORD(24, 32'h0000_0100)
+      `FLIP_SHADOW_WORD(25, 32'h0100_0000)
+      `FLIP_SHADOW_WORD(26, 32'h8000_0000)
+      `FLIP_SHADOW_WORD(27, 32'h0000_0008)
+    endtask
+  end else begin : g_net_words
+    task automatic flip_shadow_words();
+      $display("TEST FAILED: no network shadow words in this build");
+      $fatal(1);
+    endtask
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Tests
 
@@ -578,6 +626,7 @@ module tb_regs #(
     string test;
     if (!$value$plusargs("test=%s", test)) test = "map";
     selftest_built = EN_SELFTEST;
+    net_built = EN_NET;
     void'(reseed_process("test"));
 
     agent = new(port);
@@ -641,6 +690,7 @@ module tb_regs #(
       "refwin_stall": test_refwin_stall();
       "ref_reload": test_ref_reload();
       "lost_clear": test_lost_clear();
+      "net": test_net();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

@@ -3,7 +3,7 @@
 // Expected sys registers after reset
 function automatic void sys_table(ref reg_entry_t entries[$]);
   logic [31:0] build;
-  build   = {13'd0, EN_LOCKSTEP, EN_SELFTEST, EN_FRESH, VERSION_VALUE};
+  build   = {12'd0, EN_NET, EN_LOCKSTEP, EN_SELFTEST, EN_FRESH, VERSION_VALUE};
   entries = {};
   entries.push_back('{R_ID, ID_VALUE, K_RO, '0, 1'b0});
   entries.push_back('{R_BUILD, build, K_RO, '0, 1'b0});
@@ -234,7 +234,7 @@ task automatic test_lock();
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
   wr_expect(R_ID, 32'h0, 1'b1, "locked write to a read-only register");
   wr_expect(word_addr(5) + ACTIVE_OFS, 32'h0, 1'b1, "locked write to the active copy");
-  wr_expect(12'h15C, 32'h0, 1'b1, "locked write to an unmapped address");
+  wr_expect(12'h170, 32'h0, 1'b1, "locked write to an unmapped address");
   rd_expect(R_SYS_FAULT, 32'h0, "no access fault for read-only or unmapped targets", 32'h2);
 
   // Strobes
@@ -875,6 +875,7 @@ task automatic ref_table(ref reg_addr_t addrs[$], ref logic [31:0] values[$]);
   values.push_back(stat.sec_time[63:32]);
   addrs.push_back(R_SEC_TIME_HI);
   values.push_back(stat.sec_time[95:64]);
+  net_table(addrs, values);
 endtask
 
 task automatic test_refwin();
@@ -2040,4 +2041,234 @@ task automatic test_refwin_stall();
   end
   unlock();
   wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+endtask
+
+// Network window registers, zero without the network input
+task automatic net_table(ref reg_addr_t addrs[$], ref logic [31:0] values[$]);
+  reg_addr_t net_addrs[9];
+  logic [31:0] net_values[9];
+  net_addrs = '{12'hAA0, 12'hAA4, 12'hAA8, 12'hAAC, 12'hAB0, 12'hAB4, 12'hAB8, 12'hABC, 12'hAC0};
+  net_values = '{
+      stat.net_status,
+      stat.net_nr_val[0],
+      stat.net_nr_val[1],
+      stat.net_nr_val[2],
+      stat.net_pn_val[0],
+      stat.net_pn_val[1],
+      stat.net_pn_val[2],
+      stat.vote_blames,
+      stat.vote_net
+  };
+  foreach (net_addrs[i]) begin
+    addrs.push_back(net_addrs[i]);
+    values.push_back(EN_NET ? net_values[i] : 32'h0);
+  end
+endtask
+
+// Reset words of NET_CTRL, NET_FAST_THR, NET_SLOW_THR, NET_PHASE_THR and NET_PHASE_LEAK
+localparam logic [31:0] NET_RESET_WORDS[NET_WORDS] = '{
+    32'h0014_0000,
+    32'h0067_00CE,
+    32'h00A7_0105,
+    32'h0164_02C7,
+    32'h0000_042B
+};
+
+// One bit of a network field in a whole set, for the complement checks
+function automatic cfg_t net_flip(int unsigned pick);
+  cfg_t c;
+  c = '0;
+  case (pick)
+    0: c.net_phase_on[5] = 1'b1;
+    1: c.net_enable = 1'b1;
+    default: c.net_latency[9] = 1'b1;
+  endcase
+  return c;
+endfunction
+
+localparam cfg_t ACTIVE_FLIP = net_flip(0);
+localparam cfg_t LKG_FLIP = net_flip(1);
+localparam cfg_t COPY_FLIP = net_flip(2);
+
+task automatic expect_net_fields(input cfg_t c, input cfg_t exp, input string what);
+  check(
+      c.net_enable == exp.net_enable && c.net_rearm == exp.net_rearm &&
+        c.net_latency == exp.net_latency && c.net_phase_leak == exp.net_phase_leak &&
+        c.net_fast_on == exp.net_fast_on && c.net_fast_off == exp.net_fast_off &&
+        c.net_slow_on == exp.net_slow_on && c.net_slow_off == exp.net_slow_off &&
+        c.net_phase_on == exp.net_phase_on && c.net_phase_off == exp.net_phase_off,
+      {what, ": network fields"});
+endtask
+
+task automatic test_net();
+  reg_addr_t addrs[$];
+  logic [31:0] values[$];
+  reg_addr_t set_offsets[3] = '{12'h000, ACTIVE_OFS, LKG_OFS};
+  logic [31:0] set_words[NET_WORDS];
+  logic [31:0] data;
+  apb_result_t r;
+  bit err;
+  cfg_t c;
+  cfg_t exp;
+
+  // BUILD bit 19
+  rd_expect(R_BUILD, {12'd0, EN_NET, EN_LOCKSTEP, EN_SELFTEST, EN_FRESH, 16'h0100}, "BUILD");
+  if (EN_FRESH && EN_SELFTEST && EN_LOCKSTEP && EN_NET) rd_expect(R_BUILD, 32'h000F_0100, "BUILD");
+  if (!EN_FRESH && !EN_SELFTEST && !EN_LOCKSTEP && !EN_NET) begin
+    rd_expect(R_BUILD, 32'h0000_0100, "BUILD");
+  end
+
+  // Reset words in all three sets, and the unmapped gap behind them
+  foreach (set_offsets[s]) begin
+    for (int j = 0; j < NET_WORDS; j++) begin
+      rd_expect(R_NET_CTRL + reg_addr_t'(4 * j) + set_offsets[s], EN_NET ? NET_RESET_WORDS[j] : 0,
+                "network word reset value");
+    end
+    for (int a = 12'h170; a < 12'h180; a += 4) begin
+      rd(reg_addr_t'(a) + set_offsets[s], data, err);
+      check(err && data == 0, $sformatf("0x%03h is unmapped", a + set_offsets[s]));
+    end
+  end
+
+  // Shadow writes are protected, merge their bytes and leave active and LKG alone
+  clear_sys_faults();
+  wr_expect(R_NET_FAST_THR, 32'h0000_0001, 1'b1, "locked network word write");
+  rd_expect(R_SYS_FAULT, 32'h2, "access fault from a locked shadow write", 32'h2);
+  rd_expect(R_NET_FAST_THR, EN_NET ? NET_RESET_WORDS[1] : 0, "locked write changed nothing");
+  clear_sys_faults();
+  unlock();
+  for (int j = 0; j < NET_WORDS; j++) begin
+    logic [31:0] value;
+    value = $urandom();
+    wr_expect(R_NET_CTRL + reg_addr_t'(4 * j), value, 1'b0, "network word write");
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j), value & stored_mask(NET_WORD0 + j),
+              "network word read back");
+    wr_expect(R_NET_CTRL + reg_addr_t'(4 * j), 32'hFFFF_FFFF, 1'b0, "network word bytes", 4'b0100);
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j), (value | 32'h00FF_0000) & stored_mask(NET_WORD0 + j),
+              "network word byte merge");
+  end
+  for (int j = 0; j < NET_WORDS; j++) begin
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j) + ACTIVE_OFS, EN_NET ? NET_RESET_WORDS[j] : 0,
+              "active network word unchanged by shadow writes");
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j) + LKG_OFS, EN_NET ? NET_RESET_WORDS[j] : 0,
+              "LKG network word unchanged by shadow writes");
+    wr_expect(R_NET_CTRL + reg_addr_t'(4 * j), model_shadow[NET_WORD0+j], 1'b0, "restore");
+  end
+  rd_expect(R_SYS_FAULT, 32'h0, "no fault from the shadow writes", 32'hFE);
+
+  // Off-thresholds not below their on-thresholds are refused, ahead of the N-of-M rule
+  if (EN_NET) begin
+    for (int j = 1; j <= 3; j++) begin
+      logic [15:0] on;
+      on = 16'($urandom_range(1, 16'hFFFE));
+      expect_bad_commit(NET_WORD0 + j, {on, on}, CS_BAD_THRESH, "network off equal to on");
+      expect_bad_commit(NET_WORD0 + j, {on + 16'd1, on}, CS_BAD_THRESH, "network off above on");
+      expect_bad_commit(NET_WORD0 + j, 32'h0, CS_BAD_THRESH, "network on and off zero");
+      expect_bad_commit(NET_WORD0 + j, 32'hFFFF_FFFF, CS_BAD_THRESH, "network on and off all ones");
+    end
+    unlock();
+    wr_expect(word_addr(11), model_shadow[11] & ~32'hF, 1'b0, "fast N zero");
+    expect_bad_commit(NET_WORD0 + 2, 32'h0010_0010, CS_BAD_THRESH,
+                      "network threshold ahead of N-of-M");
+    unlock();
+    wr_expect(word_addr(11), model_shadow[11], 1'b0, "restore fast N");
+  end else begin
+    // Without the network input the words are not stored and never refuse a commit
+    c = cfg_reset();
+    c.net_fast_on = 16'd10;
+    c.net_fast_off = 16'd10;
+    c.net_slow_on = 16'd0;
+    c.net_slow_off = 16'd0;
+    c.net_phase_on = 16'd1;
+    c.net_phase_off = 16'd2;
+    c.net_enable = 1'b1;
+    commit_and_wait(c, "commit with unstored network thresholds");
+  end
+
+  // Complement checks of the network words
+  if (EN_NET) begin
+    check(!fault_reg_integrity_sys && !fault_reg_integrity_ref,
+          "no integrity fault before the flips");
+    g_net_words.flip_shadow_words();
+    clear_sys_faults();
+
+    force dut.u_sets.u_active.cpl_q = ~(dut.u_sets.u_active.value_q ^ ACTIVE_FLIP);
+    wait_sys(4);
+    check(fault_reg_integrity_sys, "flipped net_phase_on bit of the active pair");
+    @(negedge clk_sys);
+    release dut.u_sets.u_active.cpl_q;
+    force dut.u_sets.u_lkg.cpl_q = ~(dut.u_sets.u_lkg.value_q ^ LKG_FLIP);
+    wait_sys(4);
+    check(fault_reg_integrity_sys, "flipped net_enable bit of the LKG pair");
+    @(negedge clk_sys);
+    release dut.u_sets.u_lkg.cpl_q;
+    force dut_ref.u_copy.cpl_q = ~(dut_ref.u_copy.value_q ^ COPY_FLIP);
+    repeat (4) @(posedge clk_ref);
+    check(fault_reg_integrity_ref, "flipped net_latency bit of the ref copy pair");
+    @(negedge clk_ref);
+    release dut_ref.u_copy.cpl_q;
+  end
+
+  // A valid set with every network field changed is loaded whole, at the limits of the rule
+  c = test_set(5);
+  c.grace_slots = 16'd1;
+  c.net_enable = 1'b1;
+  c.net_rearm = 1'b1;
+  c.net_latency = 16'd1234;
+  c.net_fast_on = 16'd500;
+  c.net_fast_off = 16'd499;
+  c.net_slow_on = 16'd1;
+  c.net_slow_off = 16'd0;
+  c.net_phase_on = 16'hFFFF;
+  c.net_phase_off = 16'hFFFE;
+  c.net_phase_leak = 16'h1234;
+  set_words = '{32'h04D2_0003, 32'h01F3_01F4, 32'h0000_0001, 32'hFFFE_FFFF, 32'h0000_1234};
+  commit_and_wait(c, "commit of new network fields");
+  exp = EN_NET ? c : '0;
+  for (int j = 0; j < NET_WORDS; j++) begin
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j) + ACTIVE_OFS, EN_NET ? set_words[j] : 0,
+              "active network word after the commit");
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j) + LKG_OFS, EN_NET ? NET_RESET_WORDS[j] : 0,
+              "LKG network word inside the grace period");
+  end
+  check_set_reads(model_active, ACTIVE_OFS, "active set after the commit");
+  expect_net_fields(cfg_sys.active, exp, "sys active set");
+  expect_net_fields(cfg_ref_if.active, exp, "ref copy");
+  check(same_words(cfg_ref_if.active, model_active), "ref copy holds the whole set");
+  wait_slots(2);
+  check(sys_lkg_updates >= 1, "LKG update after the grace period");
+  model_lkg = model_active;
+  for (int j = 0; j < NET_WORDS; j++) begin
+    rd_expect(R_NET_CTRL + reg_addr_t'(4 * j) + LKG_OFS, EN_NET ? set_words[j] : 0,
+              "LKG network word after the grace period");
+  end
+  check_set_reads(model_lkg, LKG_OFS, "LKG set after the grace period");
+  wait_sys(4);
+  check(!fault_reg_integrity_sys && !fault_reg_integrity_ref,
+        "integrity levels clear once the commit and LKG update rewrote the pairs");
+
+  // Window registers: values of the status interface, writes answered with an error by clk_ref
+  addrs  = {};
+  values = {};
+  net_table(addrs, values);
+  clear_sys_faults();
+  unlock();
+  foreach (addrs[i]) begin
+    agent.transfer(1'b0, addrs[i], '0, 4'h0, PRIV, r);
+    check(!r.err && r.rdata == values[i] && r.waits > 4, $sformatf(
+          "window 0x%03h = 0x%08h err=%0d waits=%0d, expected 0x%08h",
+          addrs[i],
+          r.rdata,
+          r.err,
+          r.waits,
+          values[i]
+          ));
+    agent.transfer(1'b1, addrs[i], $urandom(), 4'hF, PRIV, r);
+    check(r.err && r.waits > 4, $sformatf(
+          "write to window 0x%03h answered with an error by clk_ref", addrs[i]));
+  end
+  rd_expect(R_SYS_FAULT, 32'h0, "window writes raise no access fault", 32'h42);
+  wr_expect(R_LOCK, 32'h0, 1'b0, "relock");
+  wr_expect(R_NET_STATUS, 32'h1, 1'b1, "locked window write");
+  rd_expect(R_SYS_FAULT, 32'h0, "locked read-only window write is no access violation", 32'h2);
 endtask

@@ -12,7 +12,8 @@ REGS_SRCS := dv/common/wtb_osc.sv dv/common/wtb_seed_pkg.sv dv/unit/regs/tb_apb_
 REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs_timeout \
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
 	regs_missed_load regs_refwin_reset regs_refwin_stall regs_commit_wait \
-	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload regs_lost_clear
+	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload regs_lost_clear \
+	regs_net regs_net_minimal
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -20,7 +21,8 @@ $(foreach t,$(REGS_TESTS),$(eval $(t)_SRCS := $(REGS_SRCS)))
 $(foreach t,$(REGS_TESTS),$(eval $(t)_RTL := $(REGS_RTL)))
 $(foreach t,$(REGS_TESTS),$(eval $(t)_VFLAGS := -Idv/unit/regs))
 
-regs_map_minimal_VFLAGS := -Idv/unit/regs -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
+regs_map_minimal_VFLAGS := -Idv/unit/regs -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0 -GEN_NET=0
+regs_net_minimal_VFLAGS := $(regs_map_minimal_VFLAGS)
 
 regs_map_ARGS         := +seed=11 +test=map
 regs_map_minimal_ARGS := +seed=12 +test=map
@@ -44,6 +46,8 @@ regs_deferred_rollback_ARGS := +seed=28 +test=deferred_rollback
 regs_offset_read_ARGS  := +seed=30 +test=offset_read
 regs_ref_reload_ARGS   := +seed=31 +test=ref_reload
 regs_lost_clear_ARGS   := +seed=32 +test=lost_clear
+regs_net_ARGS          := +seed=33 +test=net
+regs_net_minimal_ARGS  := +seed=34 +test=net
 
 # Commit sequencing alone, driven cycle by cycle
 TESTS += regs_commit_ctrl
