@@ -701,7 +701,7 @@ task automatic test_random_mix();
   burst.sys_addresses = '{A_ID, A_BUILD, A_LOCK, A_STATUS, A_SYS_FAULT, A_SYS_IRQ_EN, A_COMMIT_TIMEOUT,
                           A_OP_AMOUNT_LO, A_OP_STATUS, A_TIME_LO, A_TIME_MID, A_OUT_STATUS, A_REF_TIMEOUT,
                           A_XC_BAND, A_SERVO_KP, A_GRACE, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET,
-                          12'h15C, 12'hC00};
+                          12'h170, 12'hC00};
   burst.ref_addresses = '{A_REF_SCRATCH, A_SERVO_TRIM, A_LOG_INDEX, A_FAULT_STATUS_HI, A_FAULT_LIVE_HI,
                           A_SERVO_STATUS, A_XC_STATUS, A_DET_STATUS, A_LOG_STATUS, 12'hAFC};
   operation = new();
