@@ -1,0 +1,608 @@
+// Blame and false-blame statistics of the vote: detector, network check and vote in clk_ref
+`timescale 1ns / 1ps
+
+module tb_vote_stats;
+  import wtb_pkg::*;
+  import det_tb_pkg::det_rng;
+  import vote_stats_pkg::*;
+
+  localparam int unsigned TICK_LOW_W = SLOT_TICKS_LOG2 + SLOT_IDX_W;
+  localparam longint SLOT = 1024;
+  localparam longint SNAP_TICKS = 16;
+
+  localparam real HEALTHY_HALF_SPAN_PPM = 50.0;
+  localparam real BLAMED_RATIO_MIN = 0.99;
+  localparam real FALSE_BLAMES_PER_WINDOW = 1.0e-4;
+
+  // The admission needs one slow window of calm evaluations after the restart
+  localparam int ADMIT_LIMIT_SLOTS = 200;
+  localparam int ENABLE_SLOT = 2;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #10 clk = ~clk;
+
+  // DUT
+  wtb_cfg_if cfg ();
+  wtb_snap_if snap ();
+  wtb_net_if net ();
+  wtb_vote_if check ();
+  wtb_ref_stat_if stat ();
+
+  logic [TICK_LOW_W-1:0] tick_count;
+  logic set_reload;
+  logic det_fast;
+  logic det_slow;
+  logic det_phase;
+  logic det_eval;
+  logic det_counted;
+  logic fault_fast;
+  logic fault_slow;
+  logic fault_phase;
+  logic fault_band;
+  logic ref_outlier;
+  logic net_outlier;
+  logic net_lost;
+  logic sec_distrusted;
+  logic pri_blamed;
+  logic excursion_tgl_out;
+  logic vote_valid;
+  net_state_e net_state;
+
+  wtb_detector detector (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .snap            (snap),
+      .tick_count      (tick_count),
+      .set_reload      (set_reload),
+      .stat            (stat),
+      .fault_fast      (det_fast),
+      .fault_slow      (det_slow),
+      .fault_phase     (det_phase),
+      .lost_sys        (),
+      .sys_reset       (),
+      .sys_reload      (),
+      .eval            (det_eval),
+      .counted         (det_counted),
+      .first_fast_slot (),
+      .first_slow_slot (),
+      .first_phase_slot(),
+      .inj_valid       (1'b0),
+      .inj_ready       (),
+      .inj_check       (2'd0),
+      .inj_above       (1'b0),
+      .inj_negative    (1'b0),
+      .inj_done        (),
+      .inj_over        (),
+      .inj_under       (),
+      .inj_off_zero    ()
+  );
+
+  wtb_net_check net_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .snap        (snap),
+      .net         (net),
+      .tick_count  (tick_count),
+      .det_counted (det_counted),
+      .set_reload  (set_reload),
+      .vote        (check),
+      .stat        (stat),
+      .inj_valid   (1'b0),
+      .inj_ready   (),
+      .inj_check   (2'd0),
+      .inj_above   (1'b0),
+      .inj_negative(1'b0),
+      .inj_done    (),
+      .inj_over    (),
+      .inj_under   (),
+      .inj_off_zero()
+  );
+
+  // No cross-check here: the band is held clear, so every episode is a detector episode
+  wtb_vote vote (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .set_reload       (set_reload),
+      .net_state_kept   (NET_OFF),
+      .net              (net),
+      .check            (check),
+      .det_fast         (det_fast),
+      .det_slow         (det_slow),
+      .det_phase        (det_phase),
+      .xc_band          (1'b0),
+      .excursion_tgl_in (1'b0),
+      .fault_fast       (fault_fast),
+      .fault_slow       (fault_slow),
+      .fault_phase      (fault_phase),
+      .fault_band       (fault_band),
+      .ref_outlier      (ref_outlier),
+      .net_outlier      (net_outlier),
+      .net_lost         (net_lost),
+      .sec_distrusted   (sec_distrusted),
+      .pri_blamed       (pri_blamed),
+      .excursion_tgl_out(excursion_tgl_out),
+      .vote_valid       (vote_valid),
+      .net_state        (net_state),
+      .stat             (stat)
+  );
+
+  // Testbench state
+  det_rng rng;
+  vote_clocks clocks;
+  longint k;
+  longint cycles;
+  longint max_cycles;
+  longint sys_count_base;
+  int errors;
+  int checks;
+
+  cfg_t cfg_run;
+  cfg_t cfg_pending;
+  bit load_pending;
+  bit reload_pending;
+
+  logic [ACT_CODE_W-1:0] act_meta;
+  bit snap_pending;
+  longint snap_at;
+  snap_t snap_next;
+  bit sample_pending;
+  longint sample_at;
+  tick_num_t sample_tick_next;
+  net_time_t sample_time_next;
+
+  // Blame monitor: tick of the first rise of each outcome since the last clear, -1 if none
+  longint first_primary;
+  longint first_reference;
+  longint first_network;
+  longint first_lost;
+  longint evaluations;
+  longint admitted_evaluations;
+  longint primary_rises;
+  longint reference_rises;
+  longint network_rises;
+  longint lost_rises;
+  longint admission_exits;
+  bit primary_prev;
+  int nr_at_primary[NET_KINDS];
+  int pn_at_primary[NET_KINDS];
+  bit reference_prev;
+  bit network_prev;
+  bit lost_prev;
+  bit admitted_prev;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t k=%0d: %s", $time, k, what);
+  endfunction
+
+  function automatic void check_that(bit condition, string what);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic longint since(longint at, longint onset);
+    return (at < 0) ? -1 : at - onset;
+  endfunction
+
+  function automatic bit primary_blamed_now();
+    return fault_fast || fault_slow || fault_phase || fault_band;
+  endfunction
+
+  function automatic void clear_watch();
+    first_primary = -1;
+    first_reference = -1;
+    first_network = -1;
+    first_lost = -1;
+  endfunction
+
+  // Outcomes of the cycle that ends at this edge
+  task automatic monitor();
+    bit primary_now;
+    primary_now = primary_blamed_now();
+    if (primary_now && !primary_prev) begin
+      primary_rises++;
+      if (first_primary < 0) begin
+        first_primary = k;
+        for (int i = 0; i < NET_KINDS; i++) begin
+          nr_at_primary[i] = $signed(check.nr_val[i]);
+          pn_at_primary[i] = $signed(check.pn_val[i]);
+        end
+      end
+    end
+    if (ref_outlier && !reference_prev) begin
+      reference_rises++;
+      if (first_reference < 0) first_reference = k;
+    end
+    if (net_outlier && !network_prev) begin
+      network_rises++;
+      if (first_network < 0) first_network = k;
+    end
+    if (net_lost && !lost_prev) begin
+      lost_rises++;
+      if (first_lost < 0) first_lost = k;
+    end
+    if (admitted_prev && net_state != NET_ADMITTED) admission_exits++;
+    if (det_eval) begin
+      evaluations++;
+      if (net_state == NET_ADMITTED) admitted_evaluations++;
+    end
+    primary_prev = primary_now;
+    reference_prev = ref_outlier;
+    network_prev = net_outlier;
+    lost_prev = net_lost;
+    admitted_prev = net_state == NET_ADMITTED;
+  endtask
+
+  always @(posedge clk) begin
+    int in_slot;
+
+    cycles++;
+    if (cycles > max_cycles) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog after %0d cycles", cycles);
+    end
+    if (rst_n) monitor();
+
+    // Next tick
+    clocks.tick();
+    k = rst_n ? k + 1 : 0;
+    in_slot = int'(k % SLOT);
+    tick_count <= TICK_LOW_W'(k);
+
+    // Activity code through the two flops of its synchronizer
+    act_meta <= clocks.pair.act_raw();
+    snap.act_code <= act_meta;
+
+    // Snapshot and network sample of every 16th tick, each delivered a few cycles later
+    if (!rst_n) begin
+      snap_pending = 0;
+      sample_pending = 0;
+    end else if (k % SNAP_TICKS == 0) begin
+      snap_next = '0;
+      snap_next.tick = tick_num_t'(k);
+      snap_next.sys_count = SYS_CNT_W'(clocks.pair.observe(rng) + sys_count_base);
+      snap_at = k + longint'(rng.range(3, 5));
+      snap_pending = 1;
+      sample_tick_next = tick_num_t'(k);
+      sample_time_next = clocks.net_capture(rng);
+      sample_at = k + longint'(rng.range(4, 8));
+      sample_pending = 1;
+    end
+    snap.snap_valid <= 1'b0;
+    if (snap_pending && k == snap_at) begin
+      snap.snap_valid <= 1'b1;
+      snap.snap <= snap_next;
+      snap_pending = 0;
+    end
+    net.sample_valid <= 1'b0;
+    if (sample_pending && k == sample_at) begin
+      net.sample_valid <= 1'b1;
+      net.sample_tick <= sample_tick_next;
+      net.sample_time <= sample_time_next;
+      net.sample_net_valid <= 1'b1;
+      sample_pending = 0;
+    end
+
+    // The copy takes its set on the first edge out of reset, as the clk_ref set copy does
+    set_reload <= 1'b0;
+    if (rst_n && reload_pending) begin
+      cfg.active <= cfg_run;
+      set_reload <= 1'b1;
+      reload_pending = 0;
+    end
+
+    // Loads at slot boundaries
+    cfg.load <= 1'b0;
+    if (rst_n && in_slot == 0 && load_pending) begin
+      cfg_run = cfg_pending;
+      cfg.active <= cfg_pending;
+      cfg.load <= 1'b1;
+      load_pending = 0;
+    end
+  end
+
+  task automatic wait_until_tick(longint target);
+    if (target - k > 2) #(real'(target - k - 2) * 20.0);
+    while (k < target) @(negedge clk);
+  endtask
+
+  task automatic schedule_load(cfg_t c);
+    cfg_pending  = c;
+    load_pending = 1;
+  endtask
+
+  // Reset of clk_ref with the network input disabled, then a load that enables it. Returns
+  // once the vote has admitted the network source, or with admitted = 0 after the limit.
+  task automatic start_run(output bit admitted);
+    cfg_t c;
+    @(negedge clk);
+    rst_n = 1'b0;
+    c = cfg_reset();
+    c.net_enable = 1'b0;
+    cfg_run = c;
+    cfg.active = c;
+    load_pending = 0;
+    reload_pending = 1;
+    clocks.restart(rng);
+    sys_count_base = longint'(rng.next() & 64'hFFFF_FFFF);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    primary_prev = 0;
+    reference_prev = 0;
+    network_prev = 0;
+    lost_prev = 0;
+    admitted_prev = 0;
+    clear_watch();
+
+    wait_until_tick(ENABLE_SLOT * SLOT - 100);
+    c.net_enable = 1'b1;
+    schedule_load(c);
+    wait_until_tick(ENABLE_SLOT * SLOT + 2);
+    check_that(net_state == NET_QUALIFY, $sformatf("state %s after the enabling load",
+                                                   net_state.name()));
+    while (net_state != NET_ADMITTED && k < longint'(ADMIT_LIMIT_SLOTS) * SLOT) begin
+      wait_until_tick(k + SLOT);
+    end
+    admitted = net_state == NET_ADMITTED;
+    check_that(admitted, $sformatf("network source not admitted after %0d slots, state %s",
+                                   k / SLOT, net_state.name()));
+  endtask
+
+  // Network values against the clock model. Over the fast window NR is the network time against
+  // 1,024 nominal ticks and PN the sys count at the nominal period against the network time,
+  // and the window ends carry one clk_net period of sample noise each.
+  task automatic check_values();
+    real window_ns;
+    real nr_expected;
+    real pn_expected;
+    real nr_seen;
+    real pn_seen;
+    window_ns = real'(1 << (int'(cfg_run.det_fast_win) - 10)) * real'(SLOT) * TICK_NS;
+    nr_expected = window_ns * clocks.relative_ppm(SRC_NET, SRC_REF) * 1.0e-6;
+    pn_expected = window_ns * clocks.relative_ppm(SRC_SYS, SRC_NET) * 1.0e-6;
+    nr_seen = real'($signed(check.nr_val[KIND_FAST]));
+    pn_seen = real'($signed(check.pn_val[KIND_FAST]));
+    check_that(magnitude(nr_seen - nr_expected) <= 3.0 * NET_PERIOD_NS, $sformatf(
+               "fast NR %0.1f ns, clocks give %0.1f ns", nr_seen, nr_expected));
+    check_that(magnitude(pn_seen - pn_expected) <= 3.0 * NET_PERIOD_NS, $sformatf(
+               "fast PN %0.1f ns, clocks give %0.1f ns", pn_seen, pn_expected));
+  endtask
+
+  // One injection: healthy offsets, admission, then a rate step of one source at a random
+  // slot position. The step takes the source to the fault offset from nominal, so it lies
+  // within 50 ppm of the fault offset from each healthy source.
+  task automatic injection_run(source_e source, real fault_ppm, longint bound,
+                               output bit blamed, output longint latency);
+    bit admitted;
+    longint onset;
+    longint expected_first;
+    bit wrong;
+    real before_ppm;
+    for (int i = 0; i < SOURCES; i++) begin
+      clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
+    end
+    start_run(admitted);
+    blamed = 0;
+    latency = -1;
+    if (!admitted) return;
+    wait_until_tick((k / SLOT + 1) * SLOT + 100);
+    check_values();
+
+    onset = (k / SLOT + 1) * SLOT + longint'(rng.range(0, SLOT - 1));
+    wait_until_tick(onset);
+    check_that(first_primary < 0 && first_reference < 0 && first_network < 0 && first_lost < 0,
+               "no blame or network loss before the onset");
+    clear_watch();
+    before_ppm = clocks.ppm[source];
+    clocks.set_ppm(source, fault_ppm);
+
+    // Watch to the bound and four slots more, so a late or wrong blame is seen as well
+    wait_until_tick(onset + bound + 4 * SLOT);
+    case (source)
+      SRC_SYS: begin
+        expected_first = first_primary;
+        wrong = first_reference >= 0 || first_network >= 0;
+      end
+      SRC_REF: begin
+        expected_first = first_reference;
+        wrong = first_primary >= 0 || first_network >= 0;
+      end
+      default: begin
+        expected_first = first_network;
+        wrong = first_primary >= 0 || first_reference >= 0;
+      end
+    endcase
+    check_that(first_lost < 0, "no network loss from a rate step");
+    if (expected_first >= 0) latency = expected_first - onset;
+    blamed = !wrong && latency >= 0 && latency <= bound;
+    if (!blamed) begin
+      $display(
+          "INFO %s from %0.1f to %0.0f ppm (sys %0.1f, ref %0.1f, net %0.1f ppm after the step): latency %0d, first primary %0d, reference %0d, network %0d ticks after the onset",
+          source_name(source), before_ppm, fault_ppm, clocks.ppm[SRC_SYS],
+          clocks.ppm[SRC_REF], clocks.ppm[SRC_NET], latency, since(first_primary, onset),
+          since(first_reference, onset), since(first_network, onset));
+      if (first_primary >= 0) begin
+        $display("INFO   NR and PN at the primary blame: fast %0d %0d, slow %0d %0d, phase %0d %0d ns",
+                 nr_at_primary[KIND_FAST], pn_at_primary[KIND_FAST], nr_at_primary[KIND_SLOW],
+                 pn_at_primary[KIND_SLOW], nr_at_primary[KIND_PHASE], pn_at_primary[KIND_PHASE]);
+      end
+    end
+  endtask
+
+  // Blame targets, round robin over source, size and sign of the step
+  int runs[SOURCES][FAULT_KINDS];
+  int hits[SOURCES][FAULT_KINDS];
+  longint worst[SOURCES][FAULT_KINDS];
+
+  task automatic blame_runs(int injections);
+    bit blamed;
+    longint latency;
+    int kind;
+    source_e source;
+    real magnitude;
+    real ratio;
+    bit met;
+    string blame_name[SOURCES];
+    blame_name[SRC_SYS] = "primary, fault 3 to 5";
+    blame_name[SRC_REF] = "reference, fault 26";
+    blame_name[SRC_NET] = "network, fault 27";
+    runs = '{default: 0};
+    hits = '{default: 0};
+    worst = '{default: 0};
+    $display(
+        "RESULT blame: healthy sources within +-%0.0f ppm of nominal, half of them at a corner; the faulty one steps to +-0.5%% or +-300 ppm from nominal at a random slot position",
+        HEALTHY_HALF_SPAN_PPM);
+
+    for (int i = 0; i < injections; i++) begin
+      source = source_e'(i % SOURCES);
+      kind = (i / SOURCES) % FAULT_KINDS;
+      magnitude = fault_ppm_of(kind);
+      if (((i / (FAULT_KINDS * SOURCES)) % 2) != 0) magnitude = -magnitude;
+      injection_run(source, magnitude, bound_ticks_of(kind), blamed, latency);
+      runs[source][kind]++;
+      hits[source][kind] += blamed;
+      if (blamed && latency > worst[source][kind]) worst[source][kind] = latency;
+    end
+
+    for (int s = 0; s < SOURCES; s++) begin
+      for (int j = 0; j < FAULT_KINDS; j++) begin
+        ratio = (runs[s][j] > 0) ? real'(hits[s][j]) / real'(runs[s][j]) : 0.0;
+        met = runs[s][j] > 0 && ratio >= BLAMED_RATIO_MIN;
+        check_that(met, $sformatf("%s %s blame target", source_name(source_e'(s)),
+                                  fault_name_of(j)));
+        $display(
+            "TARGET blame %s %s: %0d of %0d steps blamed on the %s within %0d ticks (%.2f%%, requirement >= 99%%), worst %0d ticks (%.2f us) %s",
+            source_name(source_e'(s)), fault_name_of(j), hits[s][j], runs[s][j],
+            blame_name[s], bound_ticks_of(j), ratio * 100.0, worst[s][j],
+            real'(worst[s][j]) * TICK_NS / 1000.0, met ? "MET" : "MISSED");
+      end
+    end
+  endtask
+
+  // False blame: all three sources healthy, each wandering within +-50 ppm of nominal. A run
+  // that loses the admission starts again, and only windows while admitted count.
+  task automatic false_blame_run(longint windows);
+    bit admitted;
+    longint windows_start;
+    longint primary_start;
+    longint reference_start;
+    longint network_start;
+    longint lost_start;
+    longint exits_start;
+    longint counted;
+    longint false_blames;
+    longint restarts;
+    bit met;
+    windows_start = admitted_evaluations;
+    primary_start = primary_rises;
+    reference_start = reference_rises;
+    network_start = network_rises;
+    lost_start = lost_rises;
+    exits_start = admission_exits;
+    restarts = 0;
+    admitted = 0;
+    while (admitted_evaluations - windows_start < windows && restarts < 10) begin
+      if (net_state != NET_ADMITTED) begin
+        for (int i = 0; i < SOURCES; i++) begin
+          clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
+        end
+        start_run(admitted);
+        restarts++;
+      end else begin
+        for (int i = 0; i < SOURCES; i++) begin
+          clocks.ramp_to(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM), 32 * SLOT);
+        end
+        wait_until_tick(k + 32 * SLOT + longint'(rng.range(20, 200)) * SLOT);
+      end
+    end
+    counted = admitted_evaluations - windows_start;
+    false_blames = (reference_rises - reference_start) + (network_rises - network_start);
+    check_that(lost_rises == lost_start, "no network loss among healthy sources");
+    met = counted >= windows && real'(false_blames) <= FALSE_BLAMES_PER_WINDOW * real'(counted);
+    check_that(met, "false blame target");
+    $display(
+        "TARGET false_blame: %0d reference blames and %0d network blames in %0d windows, sources within +-50 ppm of nominal with jitter (requirement <= 1 per 10000) %s",
+        reference_rises - reference_start, network_rises - network_start, counted,
+        met ? "MET" : "MISSED");
+    $display(
+        "RESULT false_blame: %0d primary faults, %0d network losses, %0d exits from admitted, %0d runs",
+        primary_rises - primary_start, lost_rises - lost_start, admission_exits - exits_start,
+        restarts);
+  endtask
+
+  initial begin
+    longint seed;
+    int injections;
+    longint windows;
+    string test_name;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "targets";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200_000_000;
+    if (!$value$plusargs("injections=%d", injections)) injections = 24;
+    if (!$value$plusargs("windows=%d", windows)) windows = 10000;
+
+    rng = new(seed);
+    clocks = new();
+    k = 0;
+    cycles = 0;
+    errors = 0;
+    checks = 0;
+    evaluations = 0;
+    admitted_evaluations = 0;
+    primary_rises = 0;
+    reference_rises = 0;
+    network_rises = 0;
+    lost_rises = 0;
+    admission_exits = 0;
+    load_pending = 0;
+    reload_pending = 0;
+    cfg_run = cfg_reset();
+    cfg.active = cfg_run;
+    cfg.load = 1'b0;
+    set_reload = 1'b0;
+    snap.snap_valid = 1'b0;
+    snap.snap = '0;
+    snap.act_code = '0;
+    snap.ref_gap = 1'b0;
+    snap.sys_in_reset = 1'b0;
+    snap.sys_faults = '0;
+    net.sample_valid = 1'b0;
+    net.sample_tick = '0;
+    net.sample_time = '0;
+    net.sample_net_valid = 1'b0;
+    net.net_valid = 1'b1;
+    net.lost = 1'b0;
+    net.in_reset = 1'b0;
+    rst_n = 1'b0;
+    clear_watch();
+    $display("vote statistics %s seed %0d", test_name, seed);
+
+    case (test_name)
+      "targets": begin
+        blame_runs(injections);
+        false_blame_run(windows);
+      end
+      "blame": blame_runs(injections);
+      "false_blame": false_blame_run(windows);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("checks %0d, errors %0d, evaluations %0d, cycles %0d", checks, errors, evaluations,
+             cycles);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
