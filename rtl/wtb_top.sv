@@ -46,6 +46,7 @@ module wtb_top
   // Resets
   logic rst_sys_sync_n;
   logic rst_ref_sync_n;
+  logic rst_net_sync_n;
 
   wtb_reset_sync u_sys_reset_sync (
       .clk      (clk_sys),
@@ -57,6 +58,12 @@ module wtb_top
       .clk      (clk_ref),
       .rst_pin_n(rst_ref_n),
       .rst_n    (rst_ref_sync_n)
+  );
+
+  wtb_reset_sync u_net_reset_sync (
+      .clk      (clk_net),
+      .rst_pin_n(rst_net_n),
+      .rst_n    (rst_net_sync_n)
   );
 
   // Interfaces between units
@@ -104,10 +111,14 @@ module wtb_top
   logic                           hold_corr_valid;
   logic                           servo_sat;
 
-  // A pair that says clk_ref was lost reseeds the secondary from itself
+  // A pair that says clk_ref was lost reseeds the secondary from itself. While the
+  // secondary is distrusted and the output is on the primary, every pair does, so that a
+  // clk_sys reset reloads the primary from a secondary that stayed on the output time.
   logic                           reseed_req;
+  logic                           sec_distrusted;
 
-  assign reseed_req = snap_if.snap_valid && snap_if.snap.ref_lost;
+  assign reseed_req = snap_if.snap_valid &&
+      (snap_if.snap.ref_lost || (sec_distrusted && !snap_if.snap.on_secondary));
 
   wtb_secondary_timer u_secondary (
       .clk            (clk_ref),
@@ -204,6 +215,7 @@ module wtb_top
   logic st_det_over;
   logic st_det_under;
   logic st_det_off_zero;
+  logic det_counted;
 
   wtb_detector u_detector (
       .clk             (clk_ref),
@@ -220,6 +232,7 @@ module wtb_top
       .sys_reset       (det_sys_reset),
       .sys_reload      (det_sys_reload),
       .eval            (),
+      .counted         (det_counted),
       .first_fast_slot (first_fast_slot),
       .first_slow_slot (first_slow_slot),
       .first_phase_slot(first_phase_slot),
@@ -237,9 +250,20 @@ module wtb_top
   // Self-test of the detector and cross-check comparators
   logic st_fault_det;
   logic st_fault_xc;
+  logic st_net_valid;
+  logic st_net_ready;
+  logic [1:0] st_net_check;
+  logic st_net_above;
+  logic st_net_negative;
+  logic st_net_done;
+  logic st_net_over;
+  logic st_net_under;
+  logic st_net_off_zero;
 
   if (EN_SELFTEST) begin : g_selftest
-    wtb_selftest u_selftest (
+    wtb_selftest #(
+        .EN_NET(EN_NET)
+    ) u_selftest (
         .clk          (clk_ref),
         .rst_n        (rst_ref_sync_n),
         .cfg          (ref_cfg_if),
@@ -253,6 +277,15 @@ module wtb_top
         .det_over     (st_det_over),
         .det_under    (st_det_under),
         .det_off_zero (st_det_off_zero),
+        .net_valid    (st_net_valid),
+        .net_ready    (st_net_ready),
+        .net_check    (st_net_check),
+        .net_above    (st_net_above),
+        .net_negative (st_net_negative),
+        .net_done     (st_net_done),
+        .net_over     (st_net_over),
+        .net_under    (st_net_under),
+        .net_off_zero (st_net_off_zero),
         .xc_valid     (st_xc_valid),
         .xc_ready     (st_xc_ready),
         .xc_above     (st_xc_above),
@@ -273,11 +306,128 @@ module wtb_top
     assign st_xc_valid = 1'b0;
     assign st_xc_above = 1'b0;
     assign st_xc_negative = 1'b0;
+    assign st_net_valid = 1'b0;
+    assign st_net_check = '0;
+    assign st_net_above = 1'b0;
+    assign st_net_negative = 1'b0;
     assign st_fault_det = 1'b0;
     assign st_fault_xc = 1'b0;
     assign stat_if.selftest_status = '0;
     assign unused_selftest = ^{st_det_ready, st_det_done, st_det_over, st_det_under,
-                               st_det_off_zero, st_xc_ready, st_xc_done, st_xc_over};
+                               st_det_off_zero, st_xc_ready, st_xc_done, st_xc_over,
+                               st_net_ready, st_net_done, st_net_over, st_net_under,
+                               st_net_off_zero};
+  end
+
+  // Network input, network checks and vote
+  logic       vote_fast;
+  logic       vote_slow;
+  logic       vote_phase;
+  logic       vote_band;
+  logic       ref_outlier;
+  logic       net_outlier;
+  logic       net_lost;
+  logic       pri_blamed;
+  logic       vote_valid;
+  net_state_e net_state;
+  logic       xc_excursion_voted;
+  tick_num_t  tick_gray;
+
+  if (EN_NET) begin : g_net
+    wtb_net_if net_if ();
+    wtb_vote_if vote_if ();
+
+    wtb_net_bridge u_net_bridge (
+        .clk_net      (clk_net),
+        .rst_net_n    (rst_net_sync_n),
+        .rst_net_pin_n(rst_net_n),
+        .net_sec      (net_sec),
+        .net_nsec     (net_nsec),
+        .net_valid    (net_valid),
+        .clk_ref      (clk_ref),
+        .rst_ref_n    (rst_ref_sync_n),
+        .tick_gray    (tick_gray),
+        .net_out      (net_if)
+    );
+
+    wtb_net_check u_net_check (
+        .clk         (clk_ref),
+        .rst_n       (rst_ref_sync_n),
+        .cfg         (ref_cfg_if),
+        .snap        (snap_if),
+        .net         (net_if),
+        .tick_count  (tick_count[SLOT_TICKS_LOG2+SLOT_IDX_W-1:0]),
+        .det_counted (det_counted),
+        .set_reload  (set_reload),
+        .vote        (vote_if),
+        .stat        (stat_if),
+        .inj_valid   (st_net_valid),
+        .inj_ready   (st_net_ready),
+        .inj_check   (st_net_check),
+        .inj_above   (st_net_above),
+        .inj_negative(st_net_negative),
+        .inj_done    (st_net_done),
+        .inj_over    (st_net_over),
+        .inj_under   (st_net_under),
+        .inj_off_zero(st_net_off_zero)
+    );
+
+    wtb_vote u_vote (
+        .clk              (clk_ref),
+        .rst_n            (rst_ref_sync_n),
+        .cfg              (ref_cfg_if),
+        .set_reload       (set_reload),
+        .net_state_kept   (tick_if.net_state_kept),
+        .net              (net_if),
+        .check            (vote_if),
+        .det_fast         (det_fast),
+        .det_slow         (det_slow),
+        .det_phase        (det_phase),
+        .xc_band          (xc_band),
+        .excursion_tgl_in (xc_excursion_tgl),
+        .fault_fast       (vote_fast),
+        .fault_slow       (vote_slow),
+        .fault_phase      (vote_phase),
+        .fault_band       (vote_band),
+        .ref_outlier      (ref_outlier),
+        .net_outlier      (net_outlier),
+        .net_lost         (net_lost),
+        .sec_distrusted   (sec_distrusted),
+        .pri_blamed       (pri_blamed),
+        .excursion_tgl_out(xc_excursion_voted),
+        .vote_valid       (vote_valid),
+        .net_state        (net_state),
+        .stat             (stat_if)
+    );
+  end else begin : g_no_net
+    logic unused_net;
+
+    // Without the vote every episode blames the primary
+    assign vote_fast = det_fast;
+    assign vote_slow = det_slow;
+    assign vote_phase = det_phase;
+    assign vote_band = xc_band;
+    assign ref_outlier = 1'b0;
+    assign net_outlier = 1'b0;
+    assign net_lost = 1'b0;
+    assign sec_distrusted = 1'b0;
+    assign pri_blamed = 1'b0;
+    assign xc_excursion_voted = xc_excursion_tgl;
+    assign vote_valid = 1'b0;
+    assign net_state = NET_OFF;
+    assign st_net_ready = 1'b1;
+    assign st_net_done = 1'b0;
+    assign st_net_over = 1'b0;
+    assign st_net_under = 1'b0;
+    assign st_net_off_zero = 1'b0;
+    assign stat_if.net_nr_val = '0;
+    assign stat_if.net_pn_val = '0;
+    assign stat_if.net_status = '0;
+    assign stat_if.vote_blames = '0;
+    assign stat_if.vote_net = '0;
+    assign unused_net = ^{clk_net, rst_net_n, rst_net_sync_n, net_sec, net_nsec, net_valid,
+                          tick_gray, det_counted, st_net_valid, st_net_check, st_net_above,
+                          st_net_negative, tick_if.net_state_kept};
   end
 
   // Discipline servo
@@ -291,9 +441,10 @@ module wtb_top
       .offset_tick        (xc_offset_tick),
       .offset_on_secondary(xc_offset_on_secondary),
       .failover_req       (failover_req),
-      .fault_fast         (det_fast),
-      .fault_slow         (det_slow),
-      .fault_phase        (det_phase),
+      .sec_distrusted     (sec_distrusted),
+      .fault_fast         (vote_fast),
+      .fault_slow         (vote_slow),
+      .fault_phase        (vote_phase),
       .first_fast_slot    (first_fast_slot),
       .first_slow_slot    (first_slow_slot),
       .first_phase_slot   (first_phase_slot),
@@ -344,10 +495,10 @@ module wtb_top
     ref_faults                  = '0;
     ref_faults[F_LOST_SYS]      = det_lost_sys;
     ref_faults[F_SYS_RESET]     = det_sys_reset;
-    ref_faults[F_FAST]          = det_fast;
-    ref_faults[F_SLOW]          = det_slow;
-    ref_faults[F_PHASE]         = det_phase;
-    ref_faults[F_XC_BAND]       = xc_band;
+    ref_faults[F_FAST]          = vote_fast;
+    ref_faults[F_SLOW]          = vote_slow;
+    ref_faults[F_PHASE]         = vote_phase;
+    ref_faults[F_XC_BAND]       = vote_band;
     ref_faults[F_XC_MISSING]    = xc_missing;
     ref_faults[F_SERVO_SAT]     = servo_sat;
     ref_faults[F_ROLLBACK]      = ref_rollback;
@@ -355,6 +506,9 @@ module wtb_top
     ref_faults[F_ST_DETECTOR]   = st_fault_det;
     ref_faults[F_ST_XCHECK]     = st_fault_xc;
     ref_faults[F_LS_FAULT]      = ls_fault_mismatch;
+    ref_faults[F_REF_OUTLIER]   = ref_outlier;
+    ref_faults[F_NET_OUTLIER]   = net_outlier;
+    ref_faults[F_NET_LOST]      = net_lost;
   end
 
   wtb_fault #(
@@ -396,10 +550,10 @@ module wtb_top
     bundle_next.failover_req_other = failover_req_other;
     bundle_next.hold_corr_valid    = hold_corr_valid;
     bundle_next.hold_corr          = hold_corr;
-    bundle_next.vote_valid         = 1'b0;
-    bundle_next.net_state          = NET_OFF;
-    bundle_next.sec_distrusted     = 1'b0;
-    bundle_next.pri_blamed         = 1'b0;
+    bundle_next.vote_valid         = vote_valid;
+    bundle_next.net_state          = net_state;
+    bundle_next.sec_distrusted     = sec_distrusted;
+    bundle_next.pri_blamed         = pri_blamed;
   end
 
   // ---------------------------------------------------------------------------
@@ -416,6 +570,7 @@ module wtb_top
       .bundle_next  (bundle_next),
       .tick_num_next(tick_num_next),
       .sys_lost     (det_lost_sys),
+      .tick_gray    (tick_gray),
       .tick_out     (tick_if)
   );
 
@@ -450,7 +605,7 @@ module wtb_top
   ) u_xc_excursion_sync (
       .clk  (clk_sys),
       .rst_n(rst_sys_sync_n),
-      .d    (xc_excursion_tgl),
+      .d    (xc_excursion_voted),
       .q    (xc_excursion_tgl_sys)
   );
 
@@ -532,7 +687,8 @@ module wtb_top
   wtb_regs #(
       .EN_FRESH   (EN_FRESH),
       .EN_SELFTEST(EN_SELFTEST),
-      .EN_LOCKSTEP(EN_LOCKSTEP)
+      .EN_LOCKSTEP(EN_LOCKSTEP),
+      .EN_NET     (EN_NET)
   ) u_regs (
       .clk                (clk_sys),
       .rst_n              (rst_sys_sync_n),
@@ -611,7 +767,6 @@ module wtb_top
   // Event inputs of the minimal build and the tick count above the slot index
   logic unused_inputs;
   assign unused_inputs = ^{
-    {clk_net, rst_net_n, net_sec, net_nsec, net_valid},
     EN_FRESH ? '0 : {fresh_evt_tgl, fresh_evt_seq, fresh_evt_crc, heartbeat},
     tick_count[RAW_TICK_W-1:SLOT_TICKS_LOG2+SLOT_IDX_W]
   };
