@@ -591,3 +591,117 @@ Every datapath width holds its largest value, and every array stores fewer than
        clk_ref reset or after it). A transfer that no edge of its access
        phase has sampled before the reset is an access after the reset, as the
        specification states (top_ref_window_setup_stall).
+
+Third timebase input and vote
+=============================
+
+The plan of the network input and the vote was reviewed in the same way by a
+reviewer who had only the requirements and the plan. Each finding was fixed in
+the plan before the design (V-1 to V-9). The reviewer recomputed and found to
+close: the network sample reaches clk_ref by tick position 8 at the slowest
+supported clk_net, the failover path stays near 23 clk_sys cycles, a 0.5% and a
+300 ppm deviation of each source are detected in about 4 and 44 slots, the
+sample noise stays far below the thresholds in nanoseconds, and the two new
+histories fit in flops.
+
+One more case was found while the specification was written. The plan decided a
+band episode at the next network evaluation from the fast-window values. A
+clk_ref 0.5% fast from tick 10 of a slot adds only about 100 ns to NR by then,
+below the fast OFF threshold of 103 ns, and a 300 ppm deviation never reaches
+it on the fast window, so both would have blamed the primary and failed over
+onto the bad secondary (row V-1b).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V-1
+     - clk_ref goes 0.5% fast at tick 10 of a slot. The band fault confirms
+       near tick 560 of the same slot, and the vote reads network values from
+       the slot boundary before the onset, so it blames the primary and fails
+       over onto the fast secondary.
+     - High
+     - A band episode is pending while the network source is admitted and is
+       decided by a later network evaluation.
+     - top_net_v1_band_ref
+   * - V-1b
+     - The fix of V-1 as planned (one evaluation, fast window) still blames
+       the primary for a 0.5% onset early in a slot and for every 300 ppm
+       onset.
+     - High
+     - The band decision waits for the first evaluation at which a network
+       check of any kind is above its OFF threshold, and at most one slow
+       window, after which it blames the primary. A band fault without a rate
+       deviation (a corrupted timer value) therefore fails over up to one
+       slow window late while the network source is admitted, which is
+       listed among the known issues.
+     - top_net_v1_band_ref (0.5% and 300 ppm, fast and slow, random onsets),
+       vote_band (unit)
+   * - V-2
+     - Software slews +10 us at 1,000 ppm. PN taken from primary time gains
+       1.3 us over the slow window, so a 300 ppm clk_ref fault during the slew
+       is blamed on the primary. Steps do the same.
+     - High
+     - NR and PN come from clock counts and the increments of the active set,
+       never from timer values or the slewed increment.
+     - top_net_v2_slew_step, net_check_directed (unit: increments in force, never the slewed one)
+   * - V-3
+     - A ref-only reset or clk_ref stall during a reference blame clears the
+       blame and the admission. The fast check confirms again with no admitted
+       source, blames the primary, and after the held request expires the
+       select moves to the bad secondary.
+     - High
+     - The admission state is kept in clk_sys from the tick bundle and
+       reloaded by clk_ref with the active set. The failover controller holds
+       the secondary-distrusted level for the same slow window as the request.
+     - top_net_v3_ref_reset_stall, bridges_kept (unit)
+   * - V-4
+     - After an external-fault failover the lockout runs, then clk_ref goes
+       0.5% fast. The reference is blamed, but the output stays on the
+       distrusted secondary to the end of the lockout. A blame before the
+       re-phase reloads the primary from the bad secondary.
+     - High
+     - On the secondary with no primary-blamed episode open, a distrusted
+       secondary cancels the re-phase and the lockout and fails back at once
+       with the offset slew. A re-phase never loads from a distrusted
+       secondary.
+     - top_net_v4_holdover_ref, failover_distrust_failback (unit)
+   * - V-5
+     - clk_ref runs 0.5% slow and is blamed. The servo stops at its clamp, the
+       secondary falls 48 us behind in 10 ms, and a sys-only reset reloads the
+       primary from it.
+     - High
+     - The servo holds its trim while the secondary is distrusted, and the
+       secondary reseeds from the output time of every pair while the output
+       is on the primary.
+     - top_net_v5_sys_reset, servo_distrust_hold (unit)
+   * - V-6
+     - clk_net at 50 MHz moves the activity code about once per clk_ref
+       cycle, so a slightly faster clk_ref raises a false network loss.
+     - Medium
+     - clk_net is supported from 100 to 250 MHz.
+     - top_net_v6_net_clock, net_bridge_nominal_100, net_bridge_jitter_100 and net_bridge_jitter_250 (unit)
+   * - V-7
+     - Fault 28 was configuration-sensitive, so a PTP step inside a grace
+       period rolled back an unrelated valid commit.
+     - Medium
+     - Fault 28 is not configuration-sensitive by default.
+     - top_net_v7_grace
+   * - V-8
+     - With +-100 ppm per source two healthy sources differ by 200 ppm and
+       fire the slow check, and no threshold meets both targets.
+     - Medium
+     - In tolerance means at most +-100 ppm between any two healthy sources.
+     - top_net_v8_tolerance, vote_stats_targets (unit statistics, offsets
+       stated)
+   * - V-9
+     - The network phase checks were to take the detector's leak of 1.5
+       counts, which read as 1.5 ns is 73 ppm, below healthy offsets.
+     - Medium
+     - The network checks have their own leak and thresholds in nanoseconds.
+     - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
