@@ -112,13 +112,15 @@ module wtb_top
   logic                           servo_sat;
 
   // A pair that says clk_ref was lost reseeds the secondary from itself. While the
-  // secondary is distrusted and the output is on the primary, every pair does, so that a
-  // clk_sys reset reloads the primary from a secondary that stayed on the output time.
+  // secondary is distrusted and the output is on the primary, every pair rebases it onto
+  // the output time, so that a clk_sys reset reloads the primary from a secondary that
+  // stayed on the output time.
   logic                           reseed_req;
+  logic                           follow_req;
   logic                           sec_distrusted;
 
-  assign reseed_req = snap_if.snap_valid &&
-      (snap_if.snap.ref_lost || (sec_distrusted && !snap_if.snap.on_secondary));
+  assign reseed_req = snap_if.snap_valid && snap_if.snap.ref_lost;
+  assign follow_req = snap_if.snap_valid && sec_distrusted && !snap_if.snap.on_secondary;
 
   wtb_secondary_timer u_secondary (
       .clk            (clk_ref),
@@ -131,6 +133,7 @@ module wtb_top
       .op_tgl         (xfer_if.op_tgl),
       .snap_in        (snap_if),
       .reseed_req     (reseed_req),
+      .follow_req     (follow_req),
       .tick_count     (tick_count),
       .slot_next      (slot_next),
       .snap_tick_next (),
@@ -468,7 +471,9 @@ module wtb_top
   logic       ref_rollback;
   logic       ref_integrity;
 
-  wtb_cfg_ref u_cfg_ref (
+  wtb_cfg_ref #(
+      .EN_NET(EN_NET)
+  ) u_cfg_ref (
       .clk                (clk_ref),
       .rst_n              (rst_ref_sync_n),
       .xfer               (xfer_if),
