@@ -1436,11 +1436,14 @@ tb_valid is low (tb_status.both_bad set). The output freezes only where a
 source stops, as in `Both sources distrusted`_.
 
 While the secondary is distrusted the servo holds its trim and integrator. While
-it is distrusted and the output is on the primary, the secondary reseeds from
-the output time of every snapshot pair, as after a clk_ref reset, so it never
-strays from the output by more than one pair interval of the crystal's
-deviation (1.6 ns at 0.5%). A clk_sys reset, which loads the primary from the
-tick bundle, then resumes at the right time.
+it is distrusted and the output is on the primary, the secondary is rebased onto
+the output time of every snapshot pair with a valid source, with the arithmetic
+of a seed, but its valid stays high and a running slew goes on. A pair is
+skipped if its tick is not at least three ticks later than the tick at which a
+step lands on the secondary, because its output time may not contain the step
+yet. The secondary therefore never strays from the output by more than one pair
+interval of the crystal's deviation (1.6 ns at 0.5%). A clk_sys reset, which
+loads the primary from the tick bundle, then resumes at the right time.
 
 Configuration
 -------------

@@ -18,6 +18,8 @@ module wtb_secondary_timer
     input  logic                                 op_tgl,
            wtb_snap_if.sink                      snap_in,
     input  logic                                 reseed_req,
+    // Distrusted secondary tracks the output at every pair without a valid gap
+    input  logic                                 follow_req,
     output logic               [ RAW_TICK_W-1:0] tick_count,
     output logic                                 slot_next,
     output logic                                 snap_tick_next,
@@ -169,21 +171,41 @@ module wtb_secondary_timer
   // n = count - j + LEAD. A reseed request comes with the pair that says clk_ref was
   // lost, and we seed from that same pair. The values already in the pipeline belong
   // to the old seed and are dropped.
+  //
+  // A follow request loads the base and n the same way but keeps valid and any slew, so
+  // the old-base values still in the pipeline go out for up to three ticks. A running
+  // slew goes on from its remainder. The output time of the pair already holds the
+  // primary's slew up to the pair's tick, and we lose only the secondary's slew steps of
+  // the few ticks between that tick and the load, which the next pair restores once the
+  // slew is over. A step cannot be lost like that, so we skip a follow whose pair is not
+  // clearly younger than the last step, and a pair without a usable source as well.
   logic                   seeded_q;
   logic                   seed_now;
+  logic                   follow_now;
+  logic                   base_load;
+  logic                   src_usable;
+  logic                   step_fresh;
+  logic  [TICK_CNT_W-1:0] step_age_q;
   logic  [       N_W-1:0] seed_n;
   time_t                  seed_base;
   time_t                  latency;
   logic  [TICK_CNT_W-1:0] seed_age;
 
-  assign latency  = time_t'(cfg.active.xc_latency) << LAT_SHIFT;
+  assign latency = time_t'(cfg.active.xc_latency) << LAT_SHIFT;
   assign seed_now = snap_in.snap_valid && (!seeded_q || reseed_req);
   assign seed_age = count_q[TICK_CNT_W-1:0] - snap_in.snap.tick;
-  assign seed_n   = N_W'(seed_age) + N_W'(LEAD);
+  assign seed_n = N_W'(seed_age) + N_W'(LEAD);
+
+  assign src_usable = snap_in.snap.src_valid && (snap_in.snap.src_time >= latency);
+  assign step_fresh = {1'b0, step_age_q} <= ({1'b0, seed_age} + (TICK_CNT_W + 1)'(LEAD));
+  assign follow_now = snap_in.snap_valid && follow_req && seeded_q && !reseed_req &&
+      src_usable && !step_fresh;
+  assign base_load = seed_now || follow_now;
+
   // A pair without a valid source (both domains just reset) starts the timebase at zero,
   // and a source younger than the latency is clamped at zero rather than wrapping.
   always_comb begin
-    if (!snap_in.snap.src_valid || (snap_in.snap.src_time < latency)) begin
+    if (!src_usable) begin
       seed_base = '0;
     end else begin
       seed_base = snap_in.snap.src_time - latency;
@@ -202,6 +224,17 @@ module wtb_secondary_timer
     end
   end
 
+  // Cycles since the last step was taken, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_age_q <= '1;
+    end else if (step_take) begin
+      step_age_q <= '0;
+    end else if (step_age_q != '1) begin
+      step_age_q <= step_age_q + 1'b1;
+    end
+  end
+
   // Stage 0: n and increment of tick count + LEAD
   logic [N_W-1:0] n_q;
   inc_t           inc_q;
@@ -214,7 +247,7 @@ module wtb_secondary_timer
   assign rebase = slot_in_stage1 || (increment != inc_q);
 
   always_comb begin
-    if (seed_now) begin
+    if (base_load) begin
       n_next = seed_n;
     end else if (rebase) begin
       n_next = N_W'(1);
@@ -284,7 +317,7 @@ module wtb_secondary_timer
       valid1_out_q <= 1'b0;
       valid0_q     <= 1'b0;
     end else begin
-      if (seed_now) begin
+      if (base_load) begin
         base_q <= seed_base + adjust;
       end else if (rebase) begin
         base_q <= result;

@@ -84,9 +84,14 @@ module wtb_failover_chk
   // the value still belongs to the previous tick, so the check skips it. After XC_LATENCY
   // is lowered the clamp can drop below the value reached. The value of the cycle that
   // lowers it is still from the old latency, and from the next cycle the value must hold
-  // until the clamp passes it again.
+  // until the clamp passes it again. A distrusted secondary is rebased onto the output at
+  // every pair and can drop below the value reached, so the check also lets that pass while
+  // the output is on the primary and the bundle, or the one before it, is distrusted.
   time_t clamp;
   logic  lowered_q;
+  logic  bundle_distrusted_q;
+  logic  tick_distrusted_q;
+  logic  following;
 
   assign clamp = bundle.sec_next + (time_t'(latency) << (FRAC_W - OFFSET_FRAC_W)) -
       (bundle.hold_corr_valid ? (time_t'(signed'(bundle.hold_corr)) << (FRAC_W - OFFSET_FRAC_W)) : '0);
@@ -101,13 +106,27 @@ module wtb_failover_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bundle_distrusted_q <= 1'b0;
+      tick_distrusted_q   <= 1'b0;
+    end else begin
+      bundle_distrusted_q <= bundle.sec_distrusted;
+      if (tick) begin
+        tick_distrusted_q <= bundle_distrusted_q;
+      end
+    end
+  end
+
+  assign following = select[0] && (bundle.sec_distrusted || tick_distrusted_q);
+
   a_interp_clamp :
   assert property (@(posedge clk) disable iff (!rst_n) int_loaded && bundle.valid && !tick |->
       (int_time <= clamp) || (latency < $past(
       latency
   )) || (lowered_q && (int_time == $past(
       int_time
-  ))))
+  ))) || following)
   else
     $error(
         "ASSERTION FAILED: interpolator passed its clamp (value %h, clamp %h)",

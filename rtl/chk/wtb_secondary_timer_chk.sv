@@ -15,7 +15,11 @@ module wtb_secondary_timer_chk
     input logic         op_request,
     input op_t          op,
     input logic         step_take,
-    input time_t        corr_adjust
+    input time_t        corr_adjust,
+    input logic         follow_now,
+    input logic         valid1_q,
+    input logic         valid1_out_q,
+    input logic         sec_valid
 );
 
   localparam int unsigned N_LIMIT = 2 ** 11;
@@ -33,11 +37,15 @@ module wtb_secondary_timer_chk
   // Consecutive valid values never go backward (modulo 2^96). A step of 2^63 ns or more
   // looks like a decrease in modulo arithmetic, so the tick a step lands on is left out.
   // A base correction may move time back, so its amount is taken out before the compare.
+  // The first value after a follow is left out too, because the follow takes back all the
+  // drift that the distrusted secondary gathered before it.
   property time_never_decreases;
     @(posedge clk_ref) disable iff (!rst_n) valid2_q && $past(
         valid2_q
     ) && !$past(
         step_take
+    ) && !$past(
+        follow_now, 2
     ) && $past(
         rst_n
     ) |-> (time2_q - $past(
@@ -63,6 +71,20 @@ module wtb_secondary_timer_chk
 
   assert property (bundle_chain)
   else $error("ASSERTION FAILED: secondary bundle does not continue the previous sec_next");
+
+  // A follow shifts the valid pipeline on and feeds it a valid value
+  property follow_keeps_valid;
+    @(posedge clk_ref) disable iff (!rst_n) follow_now |=> valid1_q && (valid2_q == $past(
+        valid1_q
+    )) && (valid1_out_q == $past(
+        valid2_q
+    )) && (sec_valid == $past(
+        valid1_out_q
+    ));
+  endproperty
+
+  assert property (follow_keeps_valid)
+  else $error("ASSERTION FAILED: secondary follow dropped valid");
 
   // One apply tick per request, and none while a slew runs
   property apply_one_tick;
@@ -101,5 +123,9 @@ bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
     .op_request   (op_request),
     .op           (op),
     .step_take    (step_take),
-    .corr_adjust  (corr_adjust)
+    .corr_adjust  (corr_adjust),
+    .follow_now   (follow_now),
+    .valid1_q     (valid1_q),
+    .valid1_out_q (valid1_out_q),
+    .sec_valid    (sec_valid)
 );

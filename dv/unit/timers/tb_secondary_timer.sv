@@ -21,6 +21,7 @@ module tb_secondary_timer;
   op_t                           op;
   logic                          op_tgl;
   logic                          reseed_req;
+  logic                          follow_req;
   logic         [RAW_TICK_W-1:0] tick_count;
   logic                          slot_next;
   logic                          snap_tick_next;
@@ -61,6 +62,7 @@ module tb_secondary_timer;
       .op_tgl         (op_tgl),
       .snap_in        (snaps.sink),
       .reseed_req     (reseed_req),
+      .follow_req     (follow_req),
       .tick_count     (tick_count),
       .slot_next      (slot_next),
       .snap_tick_next (snap_tick_next),
@@ -95,13 +97,18 @@ module tb_secondary_timer;
   // on. A base correction in cycle c is added to tick c+3 as well, but only if
   // secondary(c+2) is valid then. A pair that arrives in cycle c for tick j seeds
   // secondary(c+3) = src - lat + (c+3-j) * inc(c).
-  wide_t           inc_vis        [HIST];
-  wide_t           step_vis       [HIST];
-  wide_t           value          [HIST];
-  bit              valid          [HIST];
-  wide_t           plain_delta    [HIST];
-  wide_t           corr_at        [HIST];
-  bit              corr_flag      [HIST];
+  //
+  // A follow pair in cycle c rebases the same way from tick c+4 on and keeps valid and a
+  // running slew, while secondary(c+3) still comes from the old base. It is skipped for a
+  // source that is invalid or below the latency, and while the cycles since the last step
+  // (saturating at 255) are no more than the pair's age plus 4.
+  wide_t           inc_vis             [HIST];
+  wide_t           step_vis            [HIST];
+  wide_t           value               [HIST];
+  bit              valid               [HIST];
+  wide_t           plain_delta         [HIST];
+  wide_t           corr_at             [HIST];
+  bit              corr_flag           [HIST];
   bit              model_seeded;
   bit              tgl_meta;
   bit              tgl_sync;
@@ -119,6 +126,14 @@ module tb_secondary_timer;
   longint unsigned corr_with_step;
   longint unsigned corr_with_slew;
   longint unsigned corr_checks;
+  bit              rebased_pending;
+  wide_t           rebased;
+  bit              step_seen;
+  longint unsigned step_cycle;
+  longint unsigned follows;
+  longint unsigned follows_in_slew;
+  longint unsigned follow_skips_step;
+  longint unsigned follow_skips_source;
 
   function automatic int unsigned slot(longint unsigned at);
     return int'(at % HIST);
@@ -126,13 +141,15 @@ module tb_secondary_timer;
 
   always @(posedge clk_ref) begin
     if (!rst_n) begin
-      model_k      = 0;
-      model_seeded = 1'b0;
-      tgl_meta     = 1'b0;
-      tgl_sync     = 1'b0;
-      tgl_seen     = 1'b0;
-      slew_on      = 1'b0;
-      apply_next   = 1'b0;
+      model_k         = 0;
+      model_seeded    = 1'b0;
+      tgl_meta        = 1'b0;
+      tgl_sync        = 1'b0;
+      tgl_seen        = 1'b0;
+      slew_on         = 1'b0;
+      apply_next      = 1'b0;
+      rebased_pending = 1'b0;
+      step_seen       = 1'b0;
       for (int i = 0; i < HIST; i++) begin
         valid[i]     = 1'b0;
         inc_vis[i]   = '0;
@@ -148,6 +165,7 @@ module tb_secondary_timer;
       automatic bit request;
       automatic bit take;
       automatic bit seed;
+      automatic bit follow_take = 1'b0;
       automatic bit slew_cancel;
       automatic wide_t term = '0;
       automatic bit term_neg = 1'b0;
@@ -199,8 +217,21 @@ module tb_secondary_timer;
       request = tgl_sync != tgl_seen;
       take = request && op.kind != OP_NONE && !snaps.sys_in_reset;
       seed = snaps.snap_valid && (!model_seeded || reseed_req);
+      if (snaps.snap_valid && follow_req && model_seeded && !reseed_req) begin
+        automatic longint unsigned step_age = step_seen ? (k - step_cycle - 1) : 255;
+        automatic tick_num_t pair_age = tick_num_t'(k) - snaps.snap.tick;
+        if (step_age > 255) step_age = 255;
+        if (!snaps.snap.src_valid || wide_t'(snaps.snap.src_time) < lat) begin
+          follow_skips_source++;
+        end else if (step_age <= longint'(pair_age) + LEAD) begin
+          follow_skips_step++;
+        end else begin
+          follow_take = 1'b1;
+          follows++;
+        end
+      end
       slew_cancel = reseed_req || seed || snaps.sys_in_reset;
-      apply_next = take;
+      apply_next  = take;
       if (take) applies++;
       if (base_corr_valid && !corr) corr_dropped++;
       if (corr) begin
@@ -212,6 +243,8 @@ module tb_secondary_timer;
       if (take && op.kind == OP_STEP && op.amount >= 0) begin
         term = wide_t'(op.amount) << 32;
         steps++;
+        step_seen  = 1'b1;
+        step_cycle = k;
       end
       if (take && op.kind == OP_SLEW) begin
         slew_on  = 1'b1;
@@ -230,6 +263,7 @@ module tb_secondary_timer;
         slew_rem = slew_rem - share;
         if (slew_rem == 0) slew_on = 1'b0;
         if (corr) corr_with_slew++;
+        if (follow_take) follows_in_slew++;
       end
 
       // value of tick m
@@ -241,11 +275,19 @@ module tb_secondary_timer;
         model_seeded   = 1'b1;
         seeds++;
       end else begin
-        value[slot(m)] = value[slot(m-1)] + inc_vis[slot(k+HIST-1)];
+        value[slot(m)] = (rebased_pending ? rebased : value[slot(m-1)]) + inc_vis[slot(k+HIST-1)];
       end
+      rebased_pending = 1'b0;
       value[slot(m)] = term_neg ? value[slot(m)] - term : value[slot(m)] + term;
       plain_delta[slot(m)] = value[slot(m)] - value[slot(m-1)];
       value[slot(m)] = value[slot(m)] + corr_amount;
+      if (follow_take) begin
+        automatic tick_num_t age = tick_num_t'(k) - snaps.snap.tick;
+        rebased = wide_t'(snaps.snap.src_time) - lat + wide_t'(age + 3) * inc_now;
+        rebased = term_neg ? rebased - term : rebased + term;
+        rebased = rebased + corr_amount;
+        rebased_pending = 1'b1;
+      end
       corr_at[slot(m)] = corr_amount;
       corr_flag[slot(m)] = corr;
       valid[slot(m)] = seeded_before && !reseed_req;
@@ -266,6 +308,14 @@ module tb_secondary_timer;
 
   // Watchdog
   longint unsigned cycle;
+
+  // Valid must stay up through every follow
+  bit              watch_valid;
+  longint unsigned valid_drops;
+
+  always @(posedge clk_ref) begin
+    if (watch_valid && !sec_valid) valid_drops++;
+  end
 
   always @(posedge clk_ref) begin
     cycle++;
@@ -309,6 +359,33 @@ module tb_secondary_timer;
     @(negedge clk_ref);
     snaps.snap_valid = 1'b0;
   endtask
+
+  // A pair with a follow request, from a negedge
+  task automatic pulse_follow(input int unsigned age, input wide_t src, input bit src_valid);
+    snaps.snap_valid     = 1'b1;
+    snaps.snap.tick      = tick_num_t'(tick_count) - tick_num_t'(age);
+    snaps.snap.src_time  = src;
+    snaps.snap.src_valid = src_valid;
+    follow_req           = 1'b1;
+    @(negedge clk_ref);
+    snaps.snap_valid = 1'b0;
+    follow_req       = 1'b0;
+  endtask
+
+  // Output time of the tick age ticks back: the model's secondary of that tick plus the
+  // latency and a deviation in units of 2^-32 ns
+  task automatic follow_pair(input int unsigned age, input longint deviation);
+    wide_t src;
+    @(negedge clk_ref);
+    src = value[slot(tick_count-age)] + (wide_t'(cfg.active.xc_latency) << 16) +
+        {{32{deviation[63]}}, deviation};
+    pulse_follow(age, src, 1'b1);
+  endtask
+
+  // Crystal deviation over one pair interval, up to 1.6 ns either way
+  function automatic longint pair_deviation();
+    return (longint'($urandom_range(0, 3200)) - 1600) * (64'sd1 <<< 32) / 1000;
+  endfunction
 
   task automatic reseed();
     @(negedge clk_ref);
@@ -583,6 +660,94 @@ module tb_secondary_timer;
     wait_cycles(20);
   endtask
 
+  // Follow pairs every 16 ticks at random ages
+  task automatic follow_pairs(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      automatic int unsigned age = $urandom_range(0, 24);
+      wait_cycles(15);
+      follow_pair(age, pair_deviation());
+    end
+  endtask
+
+  task automatic scenario_follow();
+    cfg_t c;
+    // unseeded, a follow pair seeds
+    @(negedge clk_ref);
+    pulse_follow(2, rand96(), 1'b1);
+    wait_cycles(30);
+    c = cfg_now;
+    c.xc_latency = 32'h0004_0000 + $urandom_range(0, 2 ** 16);
+    load(c);
+    wait_cycles(10);
+    watch_valid = 1'b1;
+
+    // plain follows, with a trim change inside the servo's reset clamp and a large jump
+    // either way
+    follow_pairs(20);
+    trim = trim_t'(longint'($urandom_range(0, 2 * SERVO_CLAMP_RESET)) - SERVO_CLAMP_RESET);
+    follow_pairs(5);
+    follow_pair(3, longint'(1000) <<< 32);
+    wait_cycles(30);
+    follow_pairs(5);
+
+    // the first follow after the distrust takes back the drift gathered before it
+    follow_pair(3, -(longint'(100) <<< 32));
+    wait_cycles(30);
+    follow_pairs(5);
+
+    // around slot boundaries, where the pipeline rebases as well
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk_ref);
+      while (tick_count[SLOT_TICKS_LOG2-1:0] != SLOT_TICKS_LOG2'(1019 + i)) @(negedge clk_ref);
+      follow_pair($urandom_range(0, 24), pair_deviation());
+    end
+
+    // pairs without a usable source are ignored
+    @(negedge clk_ref);
+    pulse_follow(5, rand96(), 1'b0);
+    wait_cycles(15);
+    @(negedge clk_ref);
+    pulse_follow(5, wide_t'(3) << 16, 1'b1);
+    wait_cycles(15);
+
+    // slews at the maximum rate in both directions, followed all the way
+    c = cfg_now;
+    c.slew_rate = SLEW_RATE_MAX;
+    load(c);
+    wait_cycles(5);
+    for (int sign = 0; sign < 2; sign++) begin
+      operation(OP_SLEW, (sign == 0) ? 64'sd12 : -64'sd12);
+      while (op_busy) follow_pairs(1);
+      follow_pairs(2);
+    end
+
+    // a pair older than a step is skipped, a younger one is taken
+    for (int lag = 0; lag < 6; lag++) begin
+      @(negedge clk_ref);
+      op.kind   = OP_STEP;
+      op.amount = 500 + lag;
+      wait_cycles(2);
+      op_tgl = !op_tgl;
+      wait_cycles(lag * 3);
+      follow_pair(10, pair_deviation());
+      wait_cycles(15);
+      follow_pair(0, pair_deviation());
+      follow_pairs(2);
+    end
+
+    // a reseed in the same cycle wins and drops valid
+    watch_valid = 1'b0;
+    @(negedge clk_ref);
+    reseed_req = 1'b1;
+    pulse_follow(4, rand96(), 1'b1);
+    reseed_req = 1'b0;
+    wait_cycles(10);
+    pair(3, rand96());
+    wait_cycles(10);
+    follow_pairs(5);
+    wait_cycles(20);
+  endtask
+
   task automatic scenario_random();
     bit done = 1'b0;
     pair(1, rand96());
@@ -636,6 +801,12 @@ module tb_secondary_timer;
     corr_with_slew = 0;
     corr_checks = 0;
     cycle = 0;
+    follows = 0;
+    follows_in_slew = 0;
+    follow_skips_step = 0;
+    follow_skips_source = 0;
+    watch_valid = 1'b0;
+    valid_drops = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     process::self().srandom(seed);
@@ -649,6 +820,7 @@ module tb_secondary_timer;
     op = '{kind: OP_NONE, amount: '0};
     op_tgl = 1'b0;
     reseed_req = 1'b0;
+    follow_req = 1'b0;
     snaps.snap_valid = 1'b0;
     snaps.snap = '0;
     snaps.act_code = '0;
@@ -664,6 +836,7 @@ module tb_secondary_timer;
       "reseed": scenario_reseed();
       "random": scenario_random();
       "corr": scenario_corr();
+      "follow": scenario_follow();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");
@@ -681,6 +854,19 @@ module tb_secondary_timer;
                                 corr_with_slew > 4)) begin
       errors++;
       $display("TEST FAILED: correction cases not reached");
+    end
+    if (scenario == "follow") begin
+      $display("follows: %0d taken, %0d in a slew, %0d skipped after a step, %0d without a source",
+               follows, follows_in_slew, follow_skips_step, follow_skips_source);
+      if (valid_drops != 0) begin
+        errors++;
+        $display("TEST FAILED: sec_valid low in %0d cycles of follows", valid_drops);
+      end
+      if (!(follows > 60 && follows_in_slew > 10 && follow_skips_step > 2 &&
+            follow_skips_source == 2)) begin
+        errors++;
+        $display("TEST FAILED: follow cases not reached");
+      end
     end
     if (scenario == "random" && corr_checks < 50) begin
       errors++;

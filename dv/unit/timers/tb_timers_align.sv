@@ -51,6 +51,7 @@ module tb_timers_align;
       .op_tgl         (op_tgl),
       .snap_in        (snaps.sink),
       .reseed_req     (1'b0),
+      .follow_req     (1'b0),
       .base_corr      ('0),
       .base_corr_valid(1'b0),
       .tick_count     (),
