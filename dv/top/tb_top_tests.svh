@@ -22,7 +22,7 @@ task automatic test_reg_access();
   agent.unlock();
   wr_expect(A_PRI_INC_LO + LKG_OFFSET, 32'h1, 1'b1, "write to the LKG set");
   agent.unlock();
-  wr_expect(12'h15C, 32'h1, 1'b1, "write to an unmapped shadow offset");
+  wr_expect(12'h170, 32'h1, 1'b1, "write to an unmapped shadow offset");
   agent.unlock();
   wr_expect(12'hC00, 32'h1, 1'b1, "write to an unmapped offset");
 
@@ -1236,7 +1236,7 @@ task automatic test_random();
   int pulses;
   addresses = '{A_ID, A_BUILD, A_LOCK, A_STATUS, A_SYS_FAULT, A_SYS_IRQ_EN, A_COMMIT_TIMEOUT,
                 A_OP_AMOUNT_LO, A_OP_STATUS, A_TIME_LO, A_OUT_STATUS, A_REF_TIMEOUT, A_GRACE,
-                A_XC_BAND, A_SERVO_KP, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET, 12'h15C,
+                A_XC_BAND, A_SERVO_KP, A_FO_CTRL + ACTIVE_OFFSET, A_GRACE + LKG_OFFSET, 12'h170,
                 12'hC00, A_REF_SCRATCH, A_SERVO_TRIM, A_LOG_INDEX, A_FAULT_STATUS_HI, A_FAULT_LIVE_LO,
                 A_SERVO_STATUS};
   u_osc_sys.set_ppm(real'($urandom_range(0, 160)) - 80.0);
@@ -2026,8 +2026,10 @@ task automatic test_nominal_change();
   u_osc_sys.set_ppm(0.0);
 endtask
 
-// Random valid configuration, within the in-tolerance limits of the clocks used by commit_random
-function automatic void random_valid_config(ref cfg_write_t writes[$]);
+// Random valid configuration, within the in-tolerance limits of the clocks used by commit_random.
+// With with_net set the NET words follow, so that the draws of the other words stay as they were.
+function automatic void random_valid_config(ref cfg_write_t writes[$], input bit with_net = 1'b0,
+                                            input bit net_enable = 1'b0);
   int fast_window;
   int slow_window;
   int fast_on;
@@ -2069,12 +2071,55 @@ function automatic void random_valid_config(ref cfg_write_t writes[$]);
   writes.push_back(cw(A_XC_NOFM, 32'((band_m << 4) | $urandom_range(1, band_m))));
   writes.push_back(cw(A_FO_CTRL, 32'($urandom_range(1, 64))));
   writes.push_back(cw(A_GRACE, 32'($urandom_range(1, 64))));
+  if (with_net) random_valid_net_words(writes, fast_window, slow_window, net_enable);
 endfunction
 
-// Fault confirmations in the log: every bit of every entry, detector ones against the model
+// NET words in ns. At 100 ppm a window of 2^W ticks gains 2^(W-9) ns, and the samples at its two
+// ends add up to one clk_net period each, so every ON is at least twice the drift plus 40.
+function automatic void random_valid_net_words(ref cfg_write_t writes[$], input int fast_window,
+                                               input int slow_window, input bit enable);
+  int fast_on;
+  int slow_on;
+  int phase_on;
+  logic [15:0] latency;
+  bit rearm;
+  fast_on = $urandom_range((2 << (fast_window - 9)) + 40, 600);
+  slow_on = $urandom_range((2 << (slow_window - 9)) + 40, 900);
+  phase_on = $urandom_range(64, 1000);
+  rearm = $urandom_range(0, 3) == 0;
+  // A load that changes the latency leaves its slot uncounted, so most sets keep the reset value
+  // to let qualify finish.
+  latency = ($urandom_range(0, 3) == 0) ? 16'($urandom_range(0, 200)) : 16'd20;
+  writes.push_back(cw(A_NET_CTRL, {latency, 14'h0, rearm, enable}));
+  writes.push_back(cw(A_NET_FAST_THR, {16'($urandom_range(1, fast_on - 1)), 16'(fast_on)}));
+  writes.push_back(cw(A_NET_SLOW_THR, {16'($urandom_range(1, slow_on - 1)), 16'(slow_on)}));
+  writes.push_back(cw(A_NET_PHASE_THR, {16'($urandom_range(1, phase_on - 1)), 16'(phase_on)}));
+  // 3 to 12 ns a slot, above the 2.05 ns of a 100 ppm offset
+  writes.push_back(cw(A_NET_PHASE_LEAK, 32'($urandom_range(32'h0300, 32'h0C00))));
+endfunction
+
+// PTP clock within 100 ppm of clk_sys and of the crystal, clk_net anywhere from 100 to 250 MHz,
+// with jitter, and net_valid high
+task automatic net_in_tolerance(input int sys_ppm, input int ref_ppm);
+  int lowest;
+  int highest;
+  lowest = ((sys_ppm > ref_ppm) ? sys_ppm : ref_ppm) - 100;
+  highest = ((sys_ppm < ref_ppm) ? sys_ppm : ref_ppm) + 100;
+  net_clock_period(real'($urandom_range(4000, 10000)) / 1000.0);
+  u_osc_net.set_jitter_rms(real'($urandom_range(0, 30)));
+  net_set_ppm(real'(lowest + int'($urandom_range(0, highest - lowest))));
+  net_set_valid(1'b1);
+  $display("commit_random: network clock %.3f ns, PTP time at %.0f ppm (clk_sys %0d ppm, crystal %0d ppm)",
+           u_osc_net.current_period_ns(), u_ptp.current_ppm(), sys_ppm, ref_ppm);
+endtask
+
+// Fault confirmations in the log: every bit of every entry, detector ones against the model.
+// A reference blame raises fault 26 in place of the detector fault that the model predicts, so
+// fault 26 is false only beyond the predicted detector confirmations that were not logged.
 task automatic count_confirmations(inout int predicted_before[3], output int total, output int unpredicted,
-                                   output int detector_logged);
+                                   output int detector_logged, inout int vote_logged[3]);
   int logged[64];
+  int detector_unlogged;
   drain_log();
   foreach (logged[f]) logged[f] = 0;
   foreach (log_read[i]) for (int f = 0; f < 64; f++) if (log_read[i].vector[f]) logged[f]++;
@@ -2082,13 +2127,17 @@ task automatic count_confirmations(inout int predicted_before[3], output int tot
   total = 0;
   unpredicted = 0;
   detector_logged = 0;
+  detector_unlogged = 0;
   for (int f = 0; f < 64; f++) begin
     int predicted;
     predicted = 0;
     if (f >= 3 && f <= 5) begin
       predicted = model.det.confirmations[f - 3] - predicted_before[f - 3];
       detector_logged += logged[f];
+      if (predicted > logged[f]) detector_unlogged += predicted - logged[f];
     end
+    if (f == VOTE_FAULT_FIRST) predicted = detector_unlogged;
+    if (f >= VOTE_FAULT_FIRST && f < VOTE_FAULT_FIRST + 3) vote_logged[f - VOTE_FAULT_FIRST] += logged[f];
     total += logged[f];
     if (logged[f] > predicted) begin
       unpredicted += logged[f] - predicted;
@@ -2098,7 +2147,8 @@ task automatic count_confirmations(inout int predicted_before[3], output int tot
   for (int i = 0; i < 3; i++) predicted_before[i] = model.det.confirmations[i];
 endtask
 
-// Requirement: at most one false fault per 1,000 random commits under traffic, clocks in tolerance
+// Requirement: at most one false fault per 1,000 random commits under traffic, clocks in tolerance.
+// With +net the sets also carry the NET words and enable and disable the vote.
 task automatic test_commit_random();
   logic [31:0] data;
   logic [11:0] reads[$];
@@ -2109,15 +2159,31 @@ task automatic test_commit_random();
   int detector_confirmations;
   int predicted_before[3];
   int marginal_before;
+  int vote_logged[3];
+  int states_after_load[4];
+  int sys_ppm;
+  int ref_ppm;
+  bit with_net;
+  bit net_enable;
   bit error;
   if (!$value$plusargs("commits=%d", commits)) commits = 40;
+  with_net = $test$plusargs("net");
   reads = '{A_ID, A_STATUS, A_SYS_FAULT, A_TIME_LO, A_OUT_STATUS, A_OP_STATUS, A_FAULT_STATUS_LO,
             A_SERVO_STATUS, A_XC_OFFSET_LO, A_DET_SLOW_VAL, A_GRACE + ACTIVE_OFFSET, A_XC_BAND + LKG_OFFSET};
   // clk_sys within 80 ppm and the crystal within 30 ppm, with jitter
-  u_osc_sys.set_ppm(real'($urandom_range(0, 160)) - 80.0);
-  u_osc_ref.set_ppm(real'($urandom_range(0, 60)) - 30.0);
+  sys_ppm = $urandom_range(0, 160) - 80;
+  u_osc_sys.set_ppm(real'(sys_ppm));
+  ref_ppm = $urandom_range(0, 60) - 30;
+  u_osc_ref.set_ppm(real'(ref_ppm));
   u_osc_sys.set_jitter_rms(real'($urandom_range(0, 30)));
   u_osc_ref.set_jitter_bound(real'($urandom_range(0, 100)));
+  if (with_net) begin
+    net_in_tolerance(sys_ppm, ref_ppm);
+    reads.push_back(A_NET_STATUS);
+    reads.push_back(A_VOTE_BLAMES);
+    reads.push_back(A_VOTE_NET);
+    reads.push_back(A_NET_CTRL + ACTIVE_OFFSET);
+  end
   agent.driver.max_gap = 6;
   agent.unlock();
   wait_slots(4);
@@ -2130,13 +2196,18 @@ task automatic test_commit_random();
   confirmations = 0;
   detector_confirmations = 0;
   accepted = 0;
+  vote_logged = '{0, 0, 0};
+  states_after_load = '{0, 0, 0, 0};
+  net_enable = 1'b0;
   for (int n = 0; n < commits; n++) begin
     cfg_write_t writes[$];
     longint done_tick;
     int total;
     int unpredicted;
     int detector_logged;
-    random_valid_config(writes);
+    // the vote stays on for about 32 commits at a time, long enough to reach admitted
+    if (with_net) net_enable = net_enable ? ($urandom_range(0, 31) != 0) : ($urandom_range(0, 1) != 0);
+    random_valid_config(writes, with_net, net_enable);
     // traffic between the shadow writes
     agent.unlock();
     foreach (writes[i]) begin
@@ -2154,11 +2225,13 @@ task automatic test_commit_random();
     read_set_words(ACTIVE_OFFSET);
     read_set_words(LKG_OFFSET);
     agent.unlock();
+    if (with_net) states_after_load[int'(net.state)]++;
     if (n % 8 == 7 || n == commits - 1) begin
-      count_confirmations(predicted_before, total, unpredicted, detector_logged);
+      count_confirmations(predicted_before, total, unpredicted, detector_logged, vote_logged);
       confirmations += total;
       detector_confirmations += detector_logged;
       false_faults += unpredicted;
+      if (with_net) net_check_registers();
       wr(A_FAULT_STATUS_LO, 32'hFFFF_FFFF);
       wr(A_FAULT_STATUS_HI, 32'hFFFF_FFFF);
     end
@@ -2169,7 +2242,7 @@ task automatic test_commit_random();
     int total;
     int unpredicted;
     int detector_logged;
-    count_confirmations(predicted_before, total, unpredicted, detector_logged);
+    count_confirmations(predicted_before, total, unpredicted, detector_logged, vote_logged);
     confirmations += total;
     detector_confirmations += detector_logged;
     false_faults += unpredicted;
@@ -2177,10 +2250,17 @@ task automatic test_commit_random();
   $display("commit_random: %0d random valid commits (%0d accepted), %0d confirmations, %0d of the detector, model predicts %0d",
            commits, accepted, confirmations, detector_confirmations,
            model.det.confirmations[0] + model.det.confirmations[1] + model.det.confirmations[2]);
+  if (with_net) begin
+    $display("commit_random: faults logged: reference outlier %0d, network outlier %0d, network lost %0d",
+             vote_logged[0], vote_logged[1], vote_logged[2]);
+    $display("commit_random: network state after the loads: off %0d, qualify %0d, admitted %0d, excluded %0d",
+             states_after_load[0], states_after_load[1], states_after_load[2], states_after_load[3]);
+  end
   $display("commit_random: %0d false faults in %0d commits (requirement at most 1 per 1,000 commits), %0d marginal detector evaluations",
            false_faults, commits, model.det.marginal - marginal_before);
   check(false_faults * 1000 <= commits, $sformatf("%0d false faults in %0d commits", false_faults, commits));
   check(accepted == commits, "every random valid commit accepted");
+  if (with_net) check(states_after_load[int'(ADM_ADMITTED)] > 0, "the network source admitted after some load");
 endtask
 
 // clk_sys stalls of random length and phase. tb_valid must be low from the third clk_sys edge
