@@ -489,8 +489,9 @@ module tb_vote_stats;
     end
   endtask
 
-  // False blame: all three sources healthy, each wandering within +-50 ppm of nominal. A run
-  // that loses the admission starts again, and only windows while admitted count.
+  // False blame: all three sources healthy, each wandering within +-50 ppm of nominal. Every run
+  // starts from a reset, a run that loses the admission starts again, and only windows while
+  // admitted count.
   task automatic false_blame_run(longint windows);
     bit admitted;
     longint windows_start;
@@ -512,7 +513,7 @@ module tb_vote_stats;
     restarts = 0;
     admitted = 0;
     while (admitted_evaluations - windows_start < windows && restarts < 10) begin
-      if (net_state != NET_ADMITTED) begin
+      if (restarts == 0 || net_state != NET_ADMITTED) begin
         for (int i = 0; i < SOURCES; i++) begin
           clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
         end
