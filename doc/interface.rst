@@ -1279,7 +1279,8 @@ A slot contributes zero to both deviations when:
   the slot
 * the detector does not count the slot (a clk_sys or clk_ref event or a
   re-phase, see `Slot arithmetic`_)
-* it is the first slot after a restart of the network checks
+* the network checks were restarted at any time from its start boundary to its
+  evaluation
 * a load at its end changed NET_CTRL.latency, PRI_INC or SEC_INC.
 
 Network checks

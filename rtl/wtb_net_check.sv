@@ -134,6 +134,19 @@ module wtb_net_check
     end
   end
 
+  // A restart between a boundary and its evaluation also spoils the slot that starts there
+  logic restart_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_seen_q <= 1'b1;
+    end else if (restart) begin
+      restart_seen_q <= 1'b1;
+    end else if (slot_start) begin
+      restart_seen_q <= 1'b0;
+    end
+  end
+
   // Network events from the start of a slot to its evaluation
   logic event_now;
   logic event_this_q;
@@ -236,7 +249,7 @@ module wtb_net_check
         part_high_q <= PART_W'(measured[SYS_CNT_W-1:HALF_W]) * PART_W'(set_q.pri_inc);
         start_time_q <= end_time_q;
         end_time_q <= compensated;
-        start_good_q <= sample_good_q && !restart;
+        start_good_q <= sample_good_q && !restart && !restart_seen_q;
         usable_q     <= sample_good_q && start_good_q && !restart && !set_changed &&
             !event_ended_q && !event_now;
         missing_q <= !sample_seen_q;
