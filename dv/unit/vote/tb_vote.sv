@@ -727,9 +727,10 @@ module tb_vote;
   int unsigned seen_admitted = 0;
   int unsigned seen_pending_decided = 0;
 
-  function automatic int rand_value(int unsigned off);
+  // A calm evaluation keeps every value within its off-threshold, so a band stays pending
+  function automatic int rand_value(int unsigned off, bit calm);
     int span;
-    span = int'(off) * 3 + 1;
+    span = calm ? int'(off) : int'(off) * 3 + 1;
     return int'($urandom_range(0, 2 * span)) - span;
   endfunction
 
@@ -749,6 +750,7 @@ module tb_vote;
     random_start();
     for (int unsigned n = 0; n < cycles; n++) begin
       int unsigned pick;
+      bit calm;
       pick = $urandom_range(0, 999);
       for (int k = 0; k < NET_KINDS; k++) begin
         if ($urandom_range(0, 39) == 0) stim.det[k] = !stim.det[k];
@@ -759,9 +761,10 @@ module tb_vote;
         stim.eval = 1;
         stim.slot_counted = $urandom_range(0, 9) != 0;
         stim.sample_missing = $urandom_range(0, 29) == 0;
+        calm = $urandom_range(0, 2) == 0;
         for (int k = 0; k < NET_KINDS; k++) begin
-          stim.nr[k] = rand_value(stim.off[k]);
-          stim.pn[k] = rand_value(stim.off[k]);
+          stim.nr[k] = rand_value(stim.off[k], calm);
+          stim.pn[k] = rand_value(stim.off[k], calm);
           stim.nr_over_on[k] = $urandom_range(0, 15) == 0;
           stim.pn_over_on[k] = $urandom_range(0, 15) == 0;
           stim.nr_conf[k] = $urandom_range(0, 39) == 0;
