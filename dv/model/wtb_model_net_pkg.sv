@@ -101,6 +101,10 @@ package wtb_model_net_pkg;
     wtb_net_check_model pn;
 
     admission_e state;
+    // A rollback that the register model could not place may have loaded another set. The
+    // state is then taken from the next settled NET_STATUS read and judged again from there.
+    bit         state_lost;
+    int         resyncs;
     int         qualify_count;
     // the first counted evaluation of qualify is known only to one evaluation
     bit         qualify_ambiguous;
@@ -185,6 +189,8 @@ package wtb_model_net_pkg;
       net_side_reset = 1'b0;
       pin_change_tick = 0;
       last_tick = 0;
+      state_lost = 1'b0;
+      resyncs = 0;
       model.net_model_attached = en_net;
       if (en_net) model.told_causes |= VOTE_FAULTS;
       ref_reset();
@@ -322,7 +328,24 @@ package wtb_model_net_pkg;
 
       take_loads();
       take_fault_clears();
+      if (model.rollback_unknown && !state_lost) begin
+        note("state lost to a rollback the register model could not place");
+        state_lost = 1'b1;
+      end
       publish();
+    endfunction
+
+    function void resync(logic [1:0] seen);
+      resyncs++;
+      note($sformatf("state taken from NET_STATUS: %s", admission_e'(seen)));
+      state_lost = 1'b0;
+      state = admission_e'(seen);
+      qualify_count = 0;
+      qualify_ambiguous = 1'b1;
+      nr.unsure_evaluations = 17;
+      pn.unsure_evaluations = 17;
+      values_unsure_evaluations = (1 << (nr.slow_window - 10)) + 2;
+      state_unsure_until = max_tick(state_unsure_until, model.tick + longint'(SLOT_TICKS) * values_unsure_evaluations);
     endfunction
 
     static function longint max_tick(longint a, longint b);
@@ -391,7 +414,7 @@ package wtb_model_net_pkg;
     endfunction
 
     function bit level_unsure(int index);
-      if (model.tick < state_unsure_until) return 1'b1;
+      if (model.tick < state_unsure_until || state_lost) return 1'b1;
       if (index == 0) return model.tick < episode_unsure_until || !blames_sure();
       return model.tick < eval_unsure_until && index == 2;
     endfunction
@@ -482,6 +505,9 @@ package wtb_model_net_pkg;
             valid_fell_excluded = 1'b0;
             network_blames++;
             status_possible[1] = 1'b1;
+            // fault 27 is confirmed in the detector's cycle and can roll a commit back
+            if (!checks_unsure() && !state_lost && model.tick >= state_unsure_until)
+              model.schedule_confirmation(64'h1 << (VOTE_FAULT_FIRST + 1), model.tick + 17);
             break;
           end
         end
@@ -516,7 +542,7 @@ package wtb_model_net_pkg;
       return nr.unsure_evaluations > 0 || pn.unsure_evaluations > 0 || values_unsure_evaluations > 0;
     endfunction
 
-    // Reference when admitted and |NR| is above the off threshold and above |PN|
+    // Reference when admitted and |NR| is above |PN|
     function void decide_detector_episode(int kind, admission_e state_at_rise);
       int nr_mag;
       int pn_mag;
@@ -526,10 +552,9 @@ package wtb_model_net_pkg;
       nr_mag = abs_of(nr.value(kind));
       pn_mag = abs_of(pn.value(kind));
       off = nr.off_threshold(kind);
-      reference = state_at_rise == ADM_ADMITTED && nr_mag > off && nr_mag > pn_mag;
-      sure = model.tick >= state_unsure_until && !checks_unsure();
-      if (state_at_rise == ADM_ADMITTED &&
-          (abs_of(nr_mag - off) <= tolerance() || abs_of(nr_mag - pn_mag) <= 2 * tolerance()))
+      reference = state_at_rise == ADM_ADMITTED && nr_mag > pn_mag;
+      sure = model.tick >= state_unsure_until && !checks_unsure() && !state_lost;
+      if (state_at_rise == ADM_ADMITTED && abs_of(nr_mag - pn_mag) <= 2 * tolerance())
         sure = 1'b0;
       episode_open[kind] = 1'b1;
       blame[kind] = reference ? BLAME_REFERENCE : BLAME_PRIMARY;
@@ -577,7 +602,7 @@ package wtb_model_net_pkg;
       data = '0;
       care = 32'hFFC0_0000;
       data[1:0] = 2'(state);
-      if (model.tick >= state_unsure_until && eval_settled) care[1:0] = 2'b11;
+      if (model.tick >= state_unsure_until && eval_settled && !state_lost) care[1:0] = 2'b11;
       data[2] = pin_valid;
       data[3] = !pin_running;
       data[4] = pin_reset || net_side_reset;
@@ -586,7 +611,7 @@ package wtb_model_net_pkg;
       // a band episode the model cannot see may raise it, so only a predicted distrust is checked
       if (!level_unsure(0) && eval_settled) care[5] = data[5];
       data[7] = lost_level;
-      if (pins_settled && eval_settled && model.tick >= state_unsure_until) care[7] = 1'b1;
+      if (pins_settled && eval_settled && model.tick >= state_unsure_until && !state_lost) care[7] = 1'b1;
       for (int k = 0; k < 3; k++) begin
         data[8+k] = episode_open[k];
         data[12+k] = episode_open[k] && blame[k] == BLAME_REFERENCE;
@@ -616,9 +641,16 @@ package wtb_model_net_pkg;
       int expected;
       bit settled;
       if (!en_net) return;
-      settled = model.tick >= eval_unsure_until && model.tick >= state_unsure_until && values_unsure_evaluations == 0;
+      note($sformatf("read %h = %h", offset, data));
+      settled = model.tick >= eval_unsure_until && model.tick >= state_unsure_until && values_unsure_evaluations == 0 &&
+          !state_lost;
       case (offset)
-        A_NET_STATUS: check_status(data);
+        A_NET_STATUS: begin
+          check_status(data);
+          if (state_lost && model.tick > pin_change_tick + PIN_SETTLE_TICKS && model.tick >= eval_unsure_until &&
+              model.tick % SLOT_TICKS < SLOT_TICKS - 4)
+            resync(data[1:0]);
+        end
         A_NET_NR_FAST, A_NET_NR_SLOW, A_NET_NR_PHASE, A_NET_PN_FAST, A_NET_PN_SLOW, A_NET_PN_PHASE: begin
           index = int'((offset - A_NET_NR_FAST) >> 2);
           expected = (index < 3) ? nr.value(index) : pn.value(index - 3);
@@ -728,9 +760,9 @@ package wtb_model_net_pkg;
 
     function void report();
       if (!en_net) return;
-      $display("net model: state %s, evaluations %0d, blames primary %0d reference %0d network %0d, losses %0d to %0d, checks %0d, errors %0d",
+      $display("net model: state %s, evaluations %0d, blames primary %0d reference %0d network %0d, losses %0d to %0d, states taken from reads %0d, checks %0d, errors %0d",
                state.name(), evaluations, primary_blames, reference_blames, network_blames, losses_sure,
-               losses_possible, checks, errors);
+               losses_possible, resyncs, checks, errors);
     endfunction
   endclass
 

@@ -569,9 +569,11 @@ module tb_top;
     agent.board.check(t);
   endtask
 
-  // Every NET register of the ref window and FAULT_STATUS_LO, judged by the network model
+  // Every NET register of the ref window and FAULT_STATUS_LO, judged by the network model. The
+  // reads start 40 ticks into a slot, after the design has evaluated the boundary.
   task automatic net_check_registers();
     logic [31:0] data;
+    wait_tick_phase(40);
     for (logic [11:0] address = A_NET_STATUS; address <= A_VOTE_NET; address += 12'd4) net_read(address, data);
     net_read(A_FAULT_STATUS_LO, data);
   endtask
@@ -586,12 +588,15 @@ module tb_top;
     longint done_tick;
     int rounds;
     int states_seen[4];
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 16;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     action = new();
     states_seen = '{0, 0, 0, 0};
 
-    // 2^11-tick fast and 2^12-tick slow windows, so that qualify takes four slots
+    // 2^11-tick fast and 2^12-tick slow windows, so that qualify takes four slots. A grace period
+    // of one slot keeps most rises of fault 28 out of it, where the register model could not tell
+    // them from a sensitive fault.
     writes.push_back(cw(A_DET_WIN, 32'h0000_0C0B));
+    writes.push_back(cw(A_GRACE, 32'h1));
     writes.push_back(cw(A_NET_CTRL, 32'h0014_0001));
     commit(writes, error);
     check(!error, "first commit refused");

@@ -96,7 +96,7 @@ $(eval $(call top_test,manual_switch_disciplined,167,1000000))
 $(eval $(call top_test,ref_window_stall,168,200000))
 $(eval $(call top_test,ref_window_setup_stall,170,200000,,ref_window_stall))
 top_ref_window_setup_stall_ARGS += +setup_stop
-$(eval $(call top_test,net_random,171,3000000))
+$(eval $(call top_test,net_random,171,6000000))
 
 # The core tests again on the minimal build, so that both shipped builds are tested
 $(eval $(call top_test,minimal_sys_reset,140,8000000,$$(TOP_MINIMAL_VFLAGS),sys_reset))
