@@ -1319,9 +1319,11 @@ episode of fast, slow or phase (faults 3 to 5) or of the cross-check band
 
 A detector episode is decided in the clk_ref cycle in which its level rises. It
 blames the reference when the network source is admitted and the NR value of
-the same kind for the same slot is above that network check's OFF threshold and
-larger than the PN value, both taken as magnitudes. It blames the primary
-otherwise. The gated fault rises in the same cycle as the detector's level, so
+the same kind for the same slot is larger than the PN value, both taken as
+magnitudes. It blames the primary otherwise. No threshold applies here, because
+the detector has already seen a deviation, and at a slow confirmation the
+in-tolerance offset of the two healthy clocks can fill part of the window, so
+NR can still be below its OFF threshold. The gated fault rises in the same cycle as the detector's level, so
 the vote adds nothing to the failover path.
 
 A band episode usually starts inside a slot, before any network window has seen

@@ -79,14 +79,17 @@ module wtb_vote
 
   assign slow_slots = COUNT_W'(1) << (slow_win_bounded - WIN_W'(WIN_LOG2_MIN));
 
-  // Network rules per kind
+  // Network rules per kind. A detector episode only needs NR to be the larger deviation,
+  // because at a slow confirmation NR can still sit below its OFF threshold while the
+  // in-tolerance offset of the two healthy clocks fills part of the window.
+  logic [NET_KINDS-1:0] nr_larger;
   logic [NET_KINDS-1:0] nr_wins;
   logic [NET_KINDS-1:0] pn_above;
 
   always_comb begin
     for (int unsigned k = 0; k < NET_KINDS; k++) begin
-      nr_wins[k] = (magnitude(check.nr_val[k]) > NET_DEV_W'(off_q[k])) &&
-          (magnitude(check.nr_val[k]) > magnitude(check.pn_val[k]));
+      nr_larger[k] = magnitude(check.nr_val[k]) > magnitude(check.pn_val[k]);
+      nr_wins[k] = (magnitude(check.nr_val[k]) > NET_DEV_W'(off_q[k])) && nr_larger[k];
       pn_above[k] = magnitude(check.pn_val[k]) > NET_DEV_W'(off_q[k]);
     end
   end
@@ -135,7 +138,7 @@ module wtb_vote
   logic [NET_KINDS-1:0] det_ref_open;
 
   assign det_rise = det_level & ~det_prev_q;
-  assign det_ref = (det_rise & (admitted ? nr_wins : '0)) | (~det_rise & det_ref_q);
+  assign det_ref = (det_rise & (admitted ? nr_larger : '0)) | (~det_rise & det_ref_q);
   assign det_gated = det_level & ~det_ref;
   assign det_ref_open = det_level & det_ref;
 

@@ -787,20 +787,53 @@ module tb_net_check;
     $display("RESULT sources within 100 ppm of each other: no confirmation in 800 slots");
   endtask
 
+  // One self-test injection, answer checked against the thresholds of the slot
+  task automatic inject_once();
+    bit above;
+    bit negative;
+    logic [1:0] kind;
+    int on;
+    int off;
+    longint mag;
+    bit over;
+    bit under;
+    kind = 2'($urandom_range(0, 3));
+    above = $urandom_range(0, 1);
+    negative = $urandom_range(0, 1);
+    @(negedge clk);
+    inj_valid = 1'b1;
+    inj_check = kind;
+    inj_above = above;
+    inj_negative = negative;
+    while (!inj_ready) @(negedge clk);
+    @(negedge clk);
+    inj_valid = 1'b0;
+    on = kind == 1 ? int'(set_slot.net_slow_on) : kind == 2 ? int'(set_slot.net_phase_on) :
+        int'(set_slot.net_fast_on);
+    off = kind == 1 ? int'(set_slot.net_slow_off) : kind == 2 ? int'(set_slot.net_phase_off) :
+        int'(set_slot.net_fast_off);
+    mag = above ? on + 1 : (off > 0 ? off - 1 : 0);
+    over = kind != 3 && mag > on;
+    under = kind != 3 && mag < off;
+    check(inj_done && inj_over == over && inj_under == under && inj_off_zero == (off == 0),
+          $sformatf(
+          "injection kind %0d above %b: answer %b %b %b, model %b %b",
+          kind,
+          above,
+          inj_done,
+          inj_over,
+          inj_under,
+          over,
+          under
+          ));
+  endtask
+
   // Self-test injections above and below for every kind, at every cycle of a slot stretch
   task automatic test_selftest();
     int   answers;
     cfg_t c;
     answers = 0;
     for (int i = 0; i < 400; i++) begin
-      bit above;
-      bit negative;
-      logic [1:0] kind;
-      int on;
-      int off;
-      longint mag;
-      bit over;
-      bit under;
       if (i % 40 == 0) begin
         c = cfg;
         c.net_fast_on = NET_THR_W'($urandom_range(1, 65535));
@@ -814,35 +847,7 @@ module tb_net_check;
         wait_position(2);
       end
       if (i % 40 == 20) wait_position(10);
-      kind = 2'($urandom_range(0, 3));
-      above = $urandom_range(0, 1);
-      negative = $urandom_range(0, 1);
-      @(negedge clk);
-      inj_valid = 1'b1;
-      inj_check = kind;
-      inj_above = above;
-      inj_negative = negative;
-      while (!inj_ready) @(negedge clk);
-      @(negedge clk);
-      inj_valid = 1'b0;
-      on = kind == 1 ? int'(set_slot.net_slow_on) : kind == 2 ? int'(set_slot.net_phase_on) :
-          int'(set_slot.net_fast_on);
-      off = kind == 1 ? int'(set_slot.net_slow_off) : kind == 2 ? int'(set_slot.net_phase_off) :
-          int'(set_slot.net_fast_off);
-      mag = above ? on + 1 : (off > 0 ? off - 1 : 0);
-      over = kind != 3 && mag > on;
-      under = kind != 3 && mag < off;
-      check(inj_done && inj_over == over && inj_under == under && inj_off_zero == (off == 0),
-            $sformatf(
-            "injection kind %0d above %b: answer %b %b %b, model %b %b",
-            kind,
-            above,
-            inj_done,
-            inj_over,
-            inj_under,
-            over,
-            under
-            ));
+      inject_once();
       answers++;
       repeat ($urandom_range(0, 3)) @(negedge clk);
     end
@@ -853,7 +858,7 @@ module tb_net_check;
   task automatic test_random();
     for (int i = 0; i < 40; i++) begin
       case ($urandom_range(
-          0, 9
+          0, 10
       ))
         0: at_next_boundary(drop_sample);
         1: at_next_boundary(invalid_sample);
@@ -869,6 +874,10 @@ module tb_net_check;
           ref_reset();
         end
         7: at_next_boundary(span_snapshot);
+        8: begin
+          wait_position($urandom_range(0, SLOT - 1));
+          inject_once();
+        end
         default: wait_slots(2);
       endcase
       wait_slots($urandom_range(1, 4));

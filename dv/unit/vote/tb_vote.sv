@@ -292,7 +292,11 @@ module tb_vote;
 
     values(0, 0, 150, 0);
     level(KIND_SLOW, 1);
-    expect_blame(KIND_SLOW, 0, "slow with NR below off");
+    expect_blame(KIND_SLOW, 1, "slow with NR below off but above PN");
+    level(KIND_SLOW, 0);
+    values(0, 0, 150, -151);
+    level(KIND_SLOW, 1);
+    expect_blame(KIND_SLOW, 0, "slow with |NR| one below |PN|");
     level(KIND_SLOW, 0);
     values(0, 0, 0, 0, 400, -500);
     level(KIND_PHASE, 1);
@@ -312,7 +316,7 @@ module tb_vote;
     level(KIND_FAST, 0);
     values(103, 0);
     level(KIND_FAST, 1);
-    expect_blame(KIND_FAST, 0, "fast at its off-threshold");
+    expect_blame(KIND_FAST, 1, "fast at its off-threshold, no threshold for a detector episode");
     level(KIND_FAST, 0);
   endtask
 
@@ -605,7 +609,7 @@ module tb_vote;
     expect_blame(KIND_FAST, 1, "rise with a threshold load");
     level(KIND_FAST, 0);
     level(KIND_FAST, 1);
-    expect_blame(KIND_FAST, 0, "rise after the threshold load");
+    expect_blame(KIND_FAST, 1, "rise after the threshold load, no threshold for a detector episode");
     level(KIND_FAST, 0);
 
     // a band decision at an evaluation in a load cycle

@@ -125,6 +125,11 @@ package vote_model_pkg;
       return 1 << (win - 10);
     endfunction
 
+    // A detector episode blames the reference when NR is the larger deviation
+    function bit reference_larger(vote_in_t i, int k);
+      return magnitude(i.nr[k]) > magnitude(i.pn[k]);
+    endfunction
+
     // The network values point at the reference for kind k
     function bit reference_worse(vote_in_t i, int k);
       return magnitude(i.nr[k]) > off_before[k] && magnitude(i.nr[k]) > magnitude(i.pn[k]);
@@ -167,7 +172,7 @@ package vote_model_pkg;
             e.pending   = admitted;
             decided_now = !admitted;
           end else begin
-            e.on_reference = admitted && reference_worse(i, k);
+            e.on_reference = admitted && reference_larger(i, k);
             decided_now = 1;
           end
         end else if (e.open && e.pending) begin
