@@ -1405,8 +1405,8 @@ Fault   Level
 26      An episode blamed on the reference is open
 27      The network source is excluded
 28      The state is not off and clk_net is lost, clk_net is in reset,
-        net_valid is low, or the last evaluation found its boundary sample
-        missing
+        net_valid is low, or the last evaluation since the state left off
+        found its boundary sample missing
 ======  ================================================================
 
 Fault 28 is not configuration-sensitive, because no setting causes it. A PTP

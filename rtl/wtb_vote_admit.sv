@@ -49,8 +49,12 @@ module wtb_vote_admit
   assign net_event = clk_net_lost || clk_net_in_reset || !net_valid || missing_q;
   assign lost = (state_q != NET_OFF) && net_event;
 
+  // The checks do not evaluate while off, so a missing sample seen before a disable is
+  // dropped there rather than raising fault 28 at the next enable
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      missing_q <= 1'b0;
+    end else if (state_q == NET_OFF) begin
       missing_q <= 1'b0;
     end else if (eval) begin
       missing_q <= sample_missing;

@@ -315,12 +315,13 @@ package vote_model_pkg;
 
     // Clock edge at the end of the cycle
     function void commit(vote_in_t i);
+      if (state == NET_OFF) missing = 0;
+      else if (i.eval) missing = i.sample_missing;
       state = state_next;
       restart = restart_next;
       calm_evals = calm_next;
       valid_fell = valid_fell_next;
       episode = episode_next;
-      if (i.eval) missing = i.sample_missing;
       if (i.set_reload) vote_valid = 1;
       if (i.excursion_tgl != excursion_last && !distrusted_now) excursion_out = !excursion_out;
       excursion_last = i.excursion_tgl;
