@@ -1455,8 +1455,10 @@ NET_CTRL holds the enable, the re-arm command and the latency compensation.
 The network thresholds and leak are in NET_FAST_THR, NET_SLOW_THR,
 NET_PHASE_THR and NET_PHASE_LEAK. They belong to the configuration set, are
 validated at a commit like the detector's thresholds and load at a slot
-boundary like them. New thresholds apply from the evaluation after the load, and
-the confirmation histories are kept. NET_CTRL.rearm acts at every load of a set
+boundary like them. The evaluation at the load slot (position 12 after the
+boundary of the load) still uses the set before the load, for the network
+checks, the band decision and the count of qualify alike, and later evaluations
+use the new set. The confirmation histories are kept. NET_CTRL.rearm acts at every load of a set
 in which it is set, so software sets it for one commit and clears it in the
 next. A load that enables the vote starts qualify and changes no open episode.
 

@@ -55,7 +55,14 @@ module wtb_vote
     return sum[VOTE_CNT_W] ? '1 : sum[VOTE_CNT_W-1:0];
   endfunction
 
-  // Off thresholds and slow window in force before a load of this cycle
+  // Off thresholds and slow window of the slot being judged. A load at a slot boundary
+  // applies from the evaluation after the one of that boundary, as in the detector, so the
+  // set before the load is kept until that evaluation has passed.
+  off_set_t               off_now_q;
+  logic     [  WIN_W-1:0] slow_win_now_q;
+  off_set_t               off_old_q;
+  logic     [  WIN_W-1:0] slow_win_old_q;
+  logic                   load_pending_q;
   off_set_t               off_q;
   logic     [  WIN_W-1:0] slow_win_q;
   logic     [  WIN_W-1:0] slow_win_bounded;
@@ -63,13 +70,26 @@ module wtb_vote
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      off_q      <= {RESET_SET.net_phase_off, RESET_SET.net_slow_off, RESET_SET.net_fast_off};
-      slow_win_q <= RESET_SET.det_slow_win;
+      off_now_q      <= {RESET_SET.net_phase_off, RESET_SET.net_slow_off, RESET_SET.net_fast_off};
+      slow_win_now_q <= RESET_SET.det_slow_win;
+      off_old_q      <= {RESET_SET.net_phase_off, RESET_SET.net_slow_off, RESET_SET.net_fast_off};
+      slow_win_old_q <= RESET_SET.det_slow_win;
+      load_pending_q <= 1'b0;
     end else begin
-      off_q      <= {cfg.active.net_phase_off, cfg.active.net_slow_off, cfg.active.net_fast_off};
-      slow_win_q <= cfg.active.det_slow_win;
+      off_now_q      <= {cfg.active.net_phase_off, cfg.active.net_slow_off, cfg.active.net_fast_off};
+      slow_win_now_q <= cfg.active.det_slow_win;
+      if (cfg.load) begin
+        off_old_q      <= off_now_q;
+        slow_win_old_q <= slow_win_now_q;
+        load_pending_q <= 1'b1;
+      end else if (check.eval) begin
+        load_pending_q <= 1'b0;
+      end
     end
   end
+
+  assign off_q      = load_pending_q ? off_old_q : off_now_q;
+  assign slow_win_q = load_pending_q ? slow_win_old_q : slow_win_now_q;
 
   always_comb begin
     slow_win_bounded = slow_win_q;

@@ -247,8 +247,14 @@ module tb_vote;
     if (net_state == NET_ADMITTED) return;
     if (net_state == NET_OFF) load(next);
     check(net_state == NET_QUALIFY, $sformatf("state %s after enabling", net_state.name()));
+    // The evaluation right after the enabling load still counts against the window of the
+    // set before it, so a smaller new window can take one evaluation more
     for (int n = 0; n < window_evals(); n++) begin
       check(net_state == NET_QUALIFY, "admitted before a whole slow window");
+      evaluate();
+      step(2);
+    end
+    if (net_state == NET_QUALIFY) begin
       evaluate();
       step(2);
     end

@@ -69,9 +69,13 @@ package vote_model_pkg;
     int unsigned net_blames;
     int unsigned lost_rises;
     bit lost_before;
-    // thresholds and window of the previous cycle, the set before a load of this cycle
+    // thresholds and window of the slot being judged: the set before a load is kept until the
+    // evaluation after the load has passed
     int unsigned off_before[NET_KINDS];
     int unsigned slow_win_before;
+    int unsigned off_previous[NET_KINDS];
+    int unsigned slow_win_previous;
+    bit load_pending;
 
     // next-cycle values worked out by evaluate and taken by commit
     net_state_e state_next;
@@ -110,6 +114,9 @@ package vote_model_pkg;
       off_before[KIND_SLOW] = init.net_slow_off;
       off_before[KIND_PHASE] = init.net_phase_off;
       slow_win_before = init.det_slow_win;
+      off_previous = off_before;
+      slow_win_previous = slow_win_before;
+      load_pending = 0;
     endfunction
 
     static function longint unsigned magnitude(int value);
@@ -330,8 +337,19 @@ package vote_model_pkg;
       net_blames += blame_net_now;
       lost_rises += lost_now && !lost_before;
       lost_before = lost_now;
-      off_before = i.off;
-      slow_win_before = i.slow_win;
+      if (i.load) begin
+        load_pending = 1;
+        off_before = off_previous;
+        slow_win_before = slow_win_previous;
+      end else if (i.eval) begin
+        load_pending = 0;
+      end
+      if (!load_pending) begin
+        off_before = i.off;
+        slow_win_before = i.slow_win;
+      end
+      off_previous = i.off;
+      slow_win_previous = i.slow_win;
     endfunction
 
   endclass
