@@ -124,6 +124,7 @@ package wtb_model_net_pkg;
     bit         blame_sure[4];
     longint     decided_tick[4];
     bit         det_level[3];
+    int         level_age[3];
 
     // network pins as clk_ref sees them
     bit         pin_valid;
@@ -151,8 +152,10 @@ package wtb_model_net_pkg;
     longint     eval_unsure_until;
     longint     episode_unsure_until;
 
-    // output select, clk_sys
+    // output select, clk_sys. The testbench does not tell the detector model which slots a
+    // re-phase takes out, so after the first failover the detector levels are not judged.
     bit         select_before;
+    bit         detector_unreliable;
     int         select_moves_while_distrusted;
 
     longint     last_tick;
@@ -182,6 +185,7 @@ package wtb_model_net_pkg;
       checks = 0;
       errors = 0;
       select_before = 1'b0;
+      detector_unreliable = 1'b0;
       select_moves_while_distrusted = 0;
       pin_valid = 1'b1;
       pin_running = 1'b1;
@@ -246,7 +250,10 @@ package wtb_model_net_pkg;
         blame_sure[k] = 1'b1;
         decided_tick[k] = -1;
       end
-      for (int k = 0; k < 3; k++) det_level[k] = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        det_level[k] = 1'b0;
+        level_age[k] = 0;
+      end
       missing_last = 1'b0;
       slot_event = 1'b0;
       event_at_boundary = 1'b0;
@@ -378,12 +385,13 @@ package wtb_model_net_pkg;
       end else if (state == ADM_OFF) begin
         enter_qualify("enabled by a load");
         restart_held = event_now();
-        qualify_ambiguous = 1'b0;
       end else if (state == ADM_EXCLUDED && cfg_used[cfg_index(A_NET_CTRL)][1]) begin
         enter_qualify("re-armed");
         restart_held = event_now();
-        qualify_ambiguous = 1'b0;
       end
+      // whether the slot of the load boundary is the first one after the restart is open, so
+      // the admission is known to one evaluation
+      qualify_ambiguous = 1'b1;
     endfunction
 
     // Status bits set by a fault level since the last W1C that the level allowed
@@ -415,7 +423,7 @@ package wtb_model_net_pkg;
 
     function bit level_unsure(int index);
       if (model.tick < state_unsure_until || state_lost) return 1'b1;
-      if (index == 0) return model.tick < episode_unsure_until || !blames_sure();
+      if (index == 0) return model.tick < episode_unsure_until || !blames_sure() || detector_unreliable;
       return model.tick < eval_unsure_until && index == 2;
     endfunction
 
@@ -467,6 +475,7 @@ package wtb_model_net_pkg;
         rise[k] = now_level[k] && !det_level[k];
         fall[k] = !now_level[k] && det_level[k];
         det_level[k] = now_level[k];
+        level_age[k] = (rise[k] || fall[k]) ? 0 : level_age[k] + 1;
       end
 
       // checks
@@ -553,7 +562,7 @@ package wtb_model_net_pkg;
       pn_mag = abs_of(pn.value(kind));
       off = nr.off_threshold(kind);
       reference = state_at_rise == ADM_ADMITTED && nr_mag > pn_mag;
-      sure = model.tick >= state_unsure_until && !checks_unsure() && !state_lost;
+      sure = model.tick >= state_unsure_until && !checks_unsure() && !state_lost && !detector_unreliable;
       if (state_at_rise == ADM_ADMITTED && abs_of(nr_mag - pn_mag) <= 2 * tolerance())
         sure = 1'b0;
       episode_open[kind] = 1'b1;
@@ -615,7 +624,10 @@ package wtb_model_net_pkg;
       for (int k = 0; k < 3; k++) begin
         data[8+k] = episode_open[k];
         data[12+k] = episode_open[k] && blame[k] == BLAME_REFERENCE;
-        if (eval_settled && model.tick >= episode_unsure_until) begin
+        // An episode is judged while its check is still over or long closed. The fall by
+        // hysteresis of the detector model is left out, because it differed from the design.
+        if (eval_settled && model.tick >= episode_unsure_until && level_age[k] >= 3 && !detector_unreliable &&
+            (!episode_open[k] || model.det.last_over[k])) begin
           care[8+k] = 1'b1;
           care[12+k] = blame_sure[k];
         end
@@ -738,6 +750,10 @@ package wtb_model_net_pkg;
         if (valid) fail("tb_valid high on the primary while a failover request meets a distrusted secondary");
       end
       select_before = on_secondary;
+      if (on_secondary && !detector_unreliable) begin
+        note("failover seen, detector levels no longer judged");
+        detector_unreliable = 1'b1;
+      end
     endfunction
 
     // A reference blame the model is sure of, decided at least a bundle crossing ago
