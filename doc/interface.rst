@@ -1474,7 +1474,10 @@ A clk_ref reset or stall must not forget a blame. The admission state is
 therefore kept in clk_sys from every bundle that carries it, and clk_ref reloads
 it with the active set after its reset or stall (off if the reloaded set
 disables the vote, qualify if the kept state is off and the set enables it). The
-episodes that open afterwards are voted as before. The failover controller holds
+reset or stall itself drops boundary samples and can stop the activity code for a
+sample, so a lost clk_net is no network event until two evaluations have passed
+after the reload, and neither is a boundary sample missing at those two
+evaluations. The episodes that open afterwards are voted as before. The failover controller holds
 the secondary-distrusted and the primary-blamed levels across a clk_ref reset or
 stall for the same slow window for which it holds the failover request, so that
 it neither selects a blamed secondary nor falls back onto a blamed primary while

@@ -6,7 +6,8 @@
 module wtb_vote_admit
   import wtb_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 7
+    parameter int unsigned COUNT_W = 7,
+    localparam logic [1:0] RELOAD_SETTLE_EVALS = 2'd2
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -44,9 +45,14 @@ module wtb_vote_admit
   logic                     calm_eval;
   logic                     admit_due;
   logic                     rearm;
+  logic       [        1:0] settle_q;
+  logic                     settling;
 
-  // Network events
-  assign net_event = clk_net_lost || clk_net_in_reset || !net_valid || missing_q;
+  // Network events. The clk_ref reset or stall behind a reload drops the boundary samples and
+  // can stop the activity code for a sample, so for two evaluations after the reload neither
+  // counts as an event, to keep an admitted source admitted through it.
+  assign settling  = settle_q != '0;
+  assign net_event = clk_net_in_reset || !net_valid || missing_q || (!settling && clk_net_lost);
   assign lost = (state_q != NET_OFF) && net_event;
 
   // The checks do not evaluate while off, so a missing sample seen before a disable is
@@ -57,7 +63,7 @@ module wtb_vote_admit
     end else if (state_q == NET_OFF) begin
       missing_q <= 1'b0;
     end else if (eval) begin
-      missing_q <= sample_missing;
+      missing_q <= sample_missing && !settling;
     end
   end
 
@@ -115,6 +121,7 @@ module wtb_vote_admit
       calm_count_q <= '0;
       low_seen_q   <= 1'b0;
       vote_valid_q <= 1'b0;
+      settle_q     <= '0;
     end else begin
       state_q   <= state_next;
       restart_q <= restart_next;
@@ -133,6 +140,12 @@ module wtb_vote_admit
 
       if (set_reload) begin
         vote_valid_q <= 1'b1;
+      end
+
+      if (set_reload) begin
+        settle_q <= RELOAD_SETTLE_EVALS;
+      end else if (eval && settling) begin
+        settle_q <= settle_q - 1'b1;
       end
     end
   end

@@ -649,6 +649,23 @@ module tb_vote;
     // reload after a stall, over a running state
     reload(NET_ADMITTED);
     check(net_state == NET_ADMITTED, "second reload");
+
+    // a lost clk_net and missing samples of the first two evaluations are no events
+    stim.lost = 1;
+    step(2);
+    check(net_state == NET_ADMITTED && !net_lost, "lost clk_net right after the reload");
+    stim.lost = 0;
+    stim.sample_missing = 1;
+    evaluate();
+    step(2);
+    evaluate();
+    step(2);
+    check(net_state == NET_ADMITTED && !net_lost, "missing samples of the first two evaluations");
+    evaluate();
+    step(2);
+    check(net_state == NET_QUALIFY && net_lost, "missing sample of the third evaluation");
+    stim.sample_missing = 0;
+    reload(NET_ADMITTED);
     reload(NET_EXCLUDED);
     check(net_state == NET_EXCLUDED, "reload over a running state");
   endtask

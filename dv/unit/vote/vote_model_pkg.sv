@@ -101,6 +101,7 @@ package vote_model_pkg;
       vote_valid = 0;
       calm_evals = 0;
       missing = 0;
+      settle = 0;
       valid_fell = 0;
       foreach (episode[k]) episode[k] = '{open: 0, pending: 0, on_reference: 0, evals: 0};
       excursion_last = 0;
@@ -146,8 +147,11 @@ package vote_model_pkg;
       return magnitude(i.pn[k]) > off_before[k];
     endfunction
 
+    // evaluations after a reload in which a lost clk_net or a missing sample is no event
+    int settle;
+
     function bit network_event(vote_in_t i);
-      return i.lost || i.in_reset || !i.net_valid || missing;
+      return i.in_reset || !i.net_valid || missing || (settle == 0 && i.lost);
     endfunction
 
     // Outputs of this cycle, and the state for the next one
@@ -323,13 +327,15 @@ package vote_model_pkg;
     // Clock edge at the end of the cycle
     function void commit(vote_in_t i);
       if (state == NET_OFF) missing = 0;
-      else if (i.eval) missing = i.sample_missing;
+      else if (i.eval) missing = i.sample_missing && settle == 0;
       state = state_next;
       restart = restart_next;
       calm_evals = calm_next;
       valid_fell = valid_fell_next;
       episode = episode_next;
       if (i.set_reload) vote_valid = 1;
+      if (i.set_reload) settle = 2;
+      else if (i.eval && settle > 0) settle--;
       if (i.excursion_tgl != excursion_last && !distrusted_now) excursion_out = !excursion_out;
       excursion_last = i.excursion_tgl;
       pri_blames += pri_now;
