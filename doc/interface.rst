@@ -1333,7 +1333,7 @@ pending from its rise. At every network evaluation while it is pending:
 * it blames the reference if for some kind the NR magnitude is above that
   kind's OFF threshold and larger than the PN magnitude
 * otherwise it blames the primary if for some kind the PN magnitude is above
-  that kind's OFF threshold
+  that kind's OFF threshold and larger than the NR magnitude
 * otherwise it stays pending.
 
 A pending band episode blames the primary once 2^(W-10) evaluations have passed

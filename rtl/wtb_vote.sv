@@ -110,7 +110,8 @@ module wtb_vote
     for (int unsigned k = 0; k < NET_KINDS; k++) begin
       nr_larger[k] = magnitude(check.nr_val[k]) > magnitude(check.pn_val[k]);
       nr_wins[k] = (magnitude(check.nr_val[k]) > NET_DEV_W'(off_q[k])) && nr_larger[k];
-      pn_above[k] = magnitude(check.pn_val[k]) > NET_DEV_W'(off_q[k]);
+      pn_above[k] = (magnitude(check.pn_val[k]) > NET_DEV_W'(off_q[k])) &&
+          (magnitude(check.pn_val[k]) > magnitude(check.nr_val[k]));
     end
   end
 

@@ -144,7 +144,7 @@ package vote_model_pkg;
     endfunction
 
     function bit primary_off(vote_in_t i, int k);
-      return magnitude(i.pn[k]) > off_before[k];
+      return magnitude(i.pn[k]) > off_before[k] && magnitude(i.pn[k]) > magnitude(i.nr[k]);
     endfunction
 
     // evaluations after a reload in which a lost clk_net or a missing sample is no event
