@@ -139,8 +139,12 @@ task automatic wait_episodes_closed(input int slots, input string what);
     if ((live & 32'h0400_0078) == 0 || model.tick > limit) break;
     wait_ticks(64);
   end
-  check((live & 32'h0400_0078) == 0, $sformatf("%s: episodes closed within %0d slots, FAULT_LIVE_LO %h", what, slots,
-                                               live));
+  if ((live & 32'h0400_0078) != 0) begin
+    logic [31:0] net_status;
+    rd(A_NET_STATUS, net_status);
+    check(1'b0, $sformatf("%s: episodes closed within %0d slots, FAULT_LIVE_LO %h NET_STATUS %h", what, slots, live,
+                          net_status));
+  end
 endtask
 
 // Enable the vote with the given extra words and wait for admission
@@ -328,6 +332,13 @@ task automatic test_net_blame_slow();
   end
 endtask
 
+// A leak just under the slot deviation of a 0.5% fault keeps both phase sums below their ON
+// thresholds, so the episodes end a few slots after the recovery instead of hundreds
+function automatic void leak_config(ref cfg_write_t extra[$]);
+  extra.push_back(cw(A_DET_PHASE_LEAK, 32'h2000));
+  extra.push_back(cw(A_NET_PHASE_LEAK, 32'h5A00));
+endfunction
+
 // V-1: a band narrow enough to fire before the detector, with the servo off so the offset grows
 // at the full deviation
 task automatic test_net_v1_band_ref();
@@ -370,7 +381,28 @@ task automatic test_net_v1_band_ref();
     end
     check(band_first, $sformatf("clk_ref %.0f ppm: band episode open before any detector episode, NET_STATUS %h",
                                 cases[i], band_seen));
+    // the network values of every evaluation while the band decision is pending
+    for (int slot = 0; slot < 16; slot++) begin
+      int nr_slow;
+      int pn_slow;
+      wait_tick_phase(40);
+      rd(A_NET_STATUS, seen);
+      if (seen[11:8] == 0 || seen[15:12] != 0 || seen[3:0] != 4'h6) break;
+      read_ns(A_NET_NR_SLOW, nr_slow);
+      read_ns(A_NET_PN_SLOW, pn_slow);
+      $display("band: clk_ref %.0f ppm, NET_STATUS %h, NR slow %0d ns, PN slow %0d ns, model %0d and %0d", cases[i],
+               seen, nr_slow, pn_slow, net.nr.slow_value, net.pn.slow_value);
+    end
     wait_live(FAULT_REF_OUTLIER, 1'b1, 16, waited);
+    if (waited < 0) begin
+      int nr_slow;
+      int pn_slow;
+      rd(A_NET_STATUS, seen);
+      read_ns(A_NET_NR_SLOW, nr_slow);
+      read_ns(A_NET_PN_SLOW, pn_slow);
+      $display("band: clk_ref %.0f ppm not blamed on the reference, NET_STATUS %h, NR slow %0d ns, PN slow %0d ns",
+               cases[i], seen, nr_slow, pn_slow);
+    end
     check(waited >= 0, $sformatf("clk_ref %.0f ppm: reference blamed", cases[i]));
     wait_slots(2);
     rd(A_FAULT_STATUS_LO, status);
@@ -451,6 +483,7 @@ task automatic test_net_v3_ref_reset_stall();
   logic [31:0] status;
   longint waited;
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
+  leak_config(extra);
   net_setup(extra, 8);
   watch_select(1'b1);
   u_osc_ref.set_ppm(5000.0);
@@ -488,10 +521,14 @@ task automatic ref_fault_in_lockout(input logic [31:0] slew_rate, output real ph
                                     output longint lockout_tick);
   cfg_write_t extra[$];
   longint waited;
+  logic [31:0] live;
+  logic [31:0] net_status;
+  logic [31:0] fast_value;
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
   extra.push_back(cw(A_FO_CTRL, 32'd16));
   extra.push_back(cw(A_SLEW_RATE, slew_rate));
   extra.push_back(cw(A_FAULT_CFG + 12'(4 * 32), 32'h029));
+  leak_config(extra);
   net_setup(extra, 8);
   @(negedge clk_ref);
   fault_in[0] = 1'b1;
@@ -508,7 +545,11 @@ task automatic ref_fault_in_lockout(input logic [31:0] slew_rate, output real ph
   wait_status(0, 1'b0, 10);
   $display("holdover: failback %0d ticks after the lockout began (lockout 16 slots), discontinuity %.3f ns",
            model.tick - lockout_tick, dut.u_chk.last_discontinuity_ns);
-  check(!tb_status[0], "failback on the reference blame");
+  rd(A_FAULT_LIVE_LO, live);
+  rd(A_NET_STATUS, net_status);
+  rd(A_DET_FAST_VAL, fast_value);
+  check(!tb_status[0], $sformatf("failback on the reference blame, FAULT_LIVE_LO %h NET_STATUS %h DET_FAST_VAL %0d (model %0d)",
+                                 live, net_status, int'(signed'(fast_value)), model.det.fast_value));
   check(model.tick - lockout_tick < 16 * SLOT_TICKS, "failback before the lockout ends");
   wait_sys(10);
   check(dut.u_chk.last_discontinuity_ns <= 40.0, $sformatf("failback discontinuity %.3f ns",
@@ -589,6 +630,7 @@ task automatic test_net_v5_sys_reset();
   realtime reset_start;
   logic [31:0] status;
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
+  leak_config(extra);
   net_setup(extra, 8);
   u_osc_ref.set_ppm(-5000.0);
   wait_live(FAULT_REF_OUTLIER, 1'b1, 10, waited);
@@ -597,6 +639,8 @@ task automatic test_net_v5_sys_reset();
   wait_slots(20);
   check(!tb_status[0], "on the primary");
   wait_ticks($urandom_range(0, 200));
+  // both phases are read at a clk_sys edge, so the sampling adds no increment to the bound
+  @(posedge clk_sys);
   phase_before = ns_of(tb_time) - $realtime;
   reset_start = $realtime;
   rst_sys_n = 1'b0;
@@ -618,6 +662,9 @@ task automatic test_net_v5_sys_reset();
   wait_slots(2);
   rd(A_FAULT_STATUS_LO, status);
   check(status[6:3] == 0, $sformatf("no primary blame, FAULT_STATUS_LO %h", status));
+  // the clk_sys reset brought back the reset set with its 64-slot slow window, so the short
+  // windows and leaks go in again before the episodes are waited for
+  net_setup(extra, 0);
   u_osc_ref.set_ppm(0.0);
   wait_episodes_closed(20, "after the reference fault");
 endtask
@@ -631,6 +678,9 @@ task automatic test_net_v6_net_clock();
   logic [31:0] counts_before;
   logic [31:0] counts_after;
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
+  // largest leaks, so the phase sums of the 3% runs drain within the wait for the episodes
+  extra.push_back(cw(A_DET_PHASE_LEAK, 32'hFF00));
+  extra.push_back(cw(A_NET_PHASE_LEAK, 32'hFF00));
   net_setup(extra, 8);
   foreach (periods[p]) begin
     net_clock_period(periods[p]);
@@ -922,6 +972,10 @@ task automatic test_net_commit_vote();
   extra.push_back(cw(A_XC_BAND, 32'h7FFF_0000));
   extra.push_back(cw(A_DET_PHASE_THR, 32'h8000_FFFF));
   extra.push_back(cw(A_NET_PHASE_THR, 32'h8000_FFFF));
+  // Confirmations land inside the grace period of the NET_CTRL loads, so faults 3 to 6 and 26
+  // are made insensitive to keep those loads from being rolled back
+  for (int f = 3; f <= 6; f++) extra.push_back(cw(A_FAULT_CFG + 12'(4 * f), 32'h02D));
+  extra.push_back(cw(A_FAULT_CFG + 12'(4 * FAULT_REF_OUTLIER), 32'h00D));
   net_setup(extra, 8);
 
   // disable mid-episode
@@ -972,6 +1026,7 @@ task automatic test_net_commit_vote();
   wait_status(0, 1'b0, 40);
   check(!tb_status[0], "failed back after the recovery");
   wait_episodes_closed(16, "disable at the confirmation");
+  wait_net_state(NET_STATE_OFF, 1, "still off after the disabling load");
 
   // enable at the confirming boundary, from off
   clear_fault_status();
@@ -1000,6 +1055,7 @@ task automatic test_net_sec_holdover();
   logic [31:0] status;
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
   extra.push_back(cw(A_FO_CTRL, 32'd2));
+  leak_config(extra);
   net_setup(extra, 8);
   for (int admitted = 1; admitted >= 0; admitted--) begin
     string label;
@@ -1059,6 +1115,16 @@ task automatic test_net_flapping_primary();
     u_osc_sys.set_ppm(8000.0);
     wait_slots(3);
     wait_tick_phase(512);
+    begin
+      logic [31:0] live;
+      logic [31:0] net_status;
+      logic [31:0] fast_value;
+      rd(A_FAULT_LIVE_LO, live);
+      rd(A_NET_STATUS, net_status);
+      rd(A_DET_FAST_VAL, fast_value);
+      $display("flapping %0d: FAULT_LIVE_LO %h NET_STATUS %h DET_FAST_VAL %0d (model %0d), tb_status %h", i, live,
+               net_status, int'(signed'(fast_value)), model.det.fast_value, tb_status);
+    end
     u_osc_sys.set_ppm(0.0);
     wait_slots(8);
     drain_log();
@@ -1113,6 +1179,8 @@ task automatic test_net_reset_stop();
   wait_net_state(NET_STATE_ADMITTED, slow_window_slots() + 4, "admitted again after the clk_net reset");
 
   // the access phase in the first clk_sys cycle after the pin rises
+  clear_fault_status();
+  wait_ticks(20);
   @(negedge clk_ref);
   rst_net_n = 1'b0;
   repeat (4) @(negedge clk_ref);
@@ -1120,8 +1188,11 @@ task automatic test_net_reset_stop();
   rst_net_n = 1'b1;
   first_cycle_access(A_NET_STATUS, data, error, ready_first, 1, waits);
   check(!error, $sformatf("NET_STATUS read right after the clk_net reset, PSLVERR %0d", error));
-  check(data[1:0] == 2'(NET_STATE_QUALIFY) && data[7], $sformatf("qualify and fault 28 right after the clk_net reset, NET_STATUS %h",
-                                                         data));
+  check(data[1:0] == 2'(NET_STATE_QUALIFY), $sformatf("qualify right after the clk_net reset, NET_STATUS %h", data));
+  // The in-reset flag clears two clk_net edges and two clk_ref cycles after the pin, which can be
+  // before the ref-window read completes, so the fault 28 rise is taken from its status bit.
+  rd(A_FAULT_STATUS_LO, data);
+  check(data[FAULT_NET_LOST], $sformatf("fault 28 for the second clk_net reset, FAULT_STATUS_LO %h", data));
   wait_net_state(NET_STATE_ADMITTED, slow_window_slots() + 4, "admitted again after the second clk_net reset");
   rd(A_VOTE_NET, counts_after);
   check(counts_after == counts_before + 32'h0002_0000, $sformatf("two losses, VOTE_NET %h before, %h after",
@@ -1174,6 +1245,7 @@ task automatic test_net_failover();
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
   extra.push_back(cw(A_FO_CTRL, 32'd2));
   extra.push_back(cw(A_FAULT_CFG + 12'(4 * 32), 32'h029));
+  leak_config(extra);
   net_setup(extra, 8);
   blame_case(SOURCE_SYS, ($urandom_range(0, 1) == 1) ? 5000.0 : -5000.0, 10, 1, 1'b1);
 
