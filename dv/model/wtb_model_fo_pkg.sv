@@ -281,6 +281,8 @@ package wtb_model_fo_pkg;
     int     forks;
     int     dropped;
     int     both_bad_checks;
+    // set by the testbench while the vote may distrust the secondary, which also sets both_bad
+    bit     vote_distrust_possible;
     int     outages;
     longint mismatch_cycles;
     longint mismatch_outage;
@@ -310,6 +312,7 @@ package wtb_model_fo_pkg;
       forks = 0;
       dropped = 0;
       both_bad_checks = 0;
+      vote_distrust_possible = 1'b0;
       outages = 0;
       mismatch_cycles = 0;
       mismatch_outage = -2;
@@ -889,16 +892,27 @@ package wtb_model_fo_pkg;
 
     // both_bad and tb_valid where clk_ref is surely away or surely back. A mismatch is reported
     // at its first cycle in each outage and counted in every cycle.
-    function void check_both_bad(logic [5:0] status, logic valid);
-      bit     surely_away;
-      bit     surely_back;
+    function bit ref_away_sure();
       longint silent;
       silent = (last_edge_cycle < 0) ? 0 : cycle - last_edge_cycle;
-      surely_away = (ref_in_reset || ref_declared) && outage_begin_cycle >= 0 &&
+      return (ref_in_reset || ref_declared) && outage_begin_cycle >= 0 &&
           cycle - outage_begin_cycle > OUTAGE_SETTLE_CYCLES && silent > OUTAGE_SETTLE_CYCLES;
-      surely_back = !ref_in_reset && !ref_declared && silent < 10 &&
+    endfunction
+
+    function bit ref_back_sure();
+      longint silent;
+      silent = (last_edge_cycle < 0) ? 0 : cycle - last_edge_cycle;
+      return !ref_in_reset && !ref_declared && silent < 10 &&
           (outage_end_cycle < 0 || cycle - outage_end_cycle > OUTAGE_SETTLE_CYCLES +
            RESEED_TICKS_MAX * TICK_CYCLES_MAX);
+    endfunction
+
+    function void check_both_bad(logic [5:0] status, logic valid);
+      bit surely_away;
+      bit surely_back;
+      surely_away = ref_away_sure();
+      surely_back = ref_back_sure();
+      if (vote_distrust_possible) return;
       if (!status[ON_SECONDARY]) begin
         both_bad_checks++;
         if (status[BOTH_BAD]) output_mismatch("both_bad set on the primary");

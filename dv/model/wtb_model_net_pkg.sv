@@ -756,6 +756,12 @@ package wtb_model_net_pkg;
       end
     endfunction
 
+    // Band episodes are not modelled, so any state but off may distrust the secondary
+    function bit distrust_possible();
+      if (!en_net) return 1'b0;
+      return state != ADM_OFF || ref_outlier() || level_unsure(0);
+    endfunction
+
     // A reference blame the model is sure of, decided at least a bundle crossing ago
     function bit distrusted_sure();
       for (int k = 0; k < 3; k++)

@@ -655,6 +655,11 @@ package wtb_model_time_pkg;
     bit          frozen;
     int          frozen_cycles;
     int          freezes;
+    // clk_ref surely away or surely running, set by the testbench from the failover model
+    bit          ref_away;
+    bit          ref_back;
+    int          still_cycles;
+    int          running_distrusts;
 
     // phase across a clk_sys stall
     stall_episode_t episode;
@@ -716,6 +721,10 @@ package wtb_model_time_pkg;
       trims_seen = 0;
       secondary_trim = 0;
       freezes = 0;
+      ref_away = 1'b0;
+      ref_back = 1'b0;
+      still_cycles = 0;
+      running_distrusts = 0;
       guard_cycles = 0;
       episode.open = 1'b0;
       episodes_judged = 0;
@@ -756,6 +765,7 @@ package wtb_model_time_pkg;
       fo_state = FO_PRIMARY;
       lockout_start_tick = -1;
       frozen = 1'b0;
+      still_cycles = 0;
       interp.stop();
       previous_on_secondary = 1'b0;
     endfunction
@@ -1257,15 +1267,40 @@ package wtb_model_time_pkg;
       end
     endfunction
 
-    // While both sources are distrusted tb_valid is low, and once the interpolator has reached its
-    // clamp the output holds, because no tick arrives and the offset decay pauses
+    // With both_bad set tb_valid is low. The output freezes at the clamp only where its source
+    // stopped, that is on the secondary with clk_ref away. A distrusted secondary that meets a
+    // failover request or a blamed primary leaves the output running on its source.
     function void freeze_edge(logic [95:0] time_value, logic time_valid, logic [5:0] status);
       if (!status[BOTH_BAD]) begin
         frozen = 1'b0;
+        still_cycles = 0;
         return;
       end
       checks++;
       if (time_valid) fail("tb_valid high with both sources distrusted");
+
+      // source running
+      if (!status[ON_SECONDARY] || ref_back) begin
+        frozen = 1'b0;
+        running_distrusts++;
+        if (time_value != previous_time || status[GUARD_HOLD] || restart_countdown > 0) begin
+          still_cycles = 0;
+          return;
+        end
+        still_cycles++;
+        checks++;
+        if (still_cycles > FREEZE_CYCLES)
+          fail($sformatf("output held for %0d cycles with both_bad set while its source runs (%s)", still_cycles,
+                         status[ON_SECONDARY] ? "secondary" : "primary"));
+        return;
+      end
+      still_cycles = 0;
+      if (!ref_away) begin
+        frozen = 1'b0;
+        return;
+      end
+
+      // clk_ref away on the secondary
       if (!frozen) begin
         frozen = 1'b1;
         frozen_cycles = 0;
@@ -1276,7 +1311,7 @@ package wtb_model_time_pkg;
         if (frozen_cycles > FREEZE_CYCLES) begin
           checks++;
           if (time_value != previous_time)
-            fail($sformatf("output moved by %.3f ns %0d cycles into a both-distrusted episode",
+            fail($sformatf("output moved by %.3f ns %0d cycles into a clk_ref outage on the secondary",
                            time_to_ns(time_value - previous_time), frozen_cycles));
         end
       end
@@ -1429,9 +1464,9 @@ package wtb_model_time_pkg;
     endfunction
 
     function void report();
-      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals (%0d with a slew in a decay, %0d with a guard hold), %0d lockouts timed, %0d freezes",
+      $display("time model: %0d exact cycles on the primary, %0d steps, %0d slews, %0d decays (largest offset %.3f ns), %0d PRI_INC changes, %0d rate intervals (%0d with a slew in a decay, %0d with a guard hold), %0d lockouts timed, %0d freezes, %0d cycles with both_bad and a running source",
                exact_cycles, steps_seen, slews_done, decays_done, max_offset_ns, increment_changes, rate_checks,
-               slew_in_decay_checks, held_checks, lockouts_timed, freezes);
+               slew_in_decay_checks, held_checks, lockouts_timed, freezes, running_distrusts);
       $display("time model: %0d cycles on the secondary exact (%0d clamped, %0d decaying), %0d loads at a held clamp, %0d holdover corrections, %0d anchors, %0d mismatches",
                interp.exact_cycles, interp.clamped_cycles, interp.decay_cycles, interp.clamp_loads, interp.corrections,
                interp.anchors, interp.mismatches);

@@ -259,6 +259,8 @@ module tb_top;
   always @(posedge clk_sys) begin
     if (tsb != null && rst_sys_n) begin
       if (sys_edge_time > 0.0 && $realtime - sys_edge_time > 4.0 * SYS_PERIOD_NS) tsb.sys_restart();
+      tsb.ref_away = fo != null && fo.ref_away_sure();
+      tsb.ref_back = fo != null && fo.ref_back_sure();
       tsb.sys_edge(tb_time, tb_valid, tb_status, crystal_ns(),
                    crystal_edges > 0 && $realtime - crystal_edge_time < 1.5 * u_osc_ref.current_period_ns());
       if (sec != null) sec.sys_edge(tsb.cycle, tb_time, tb_valid, tb_status, tsb.interp);
@@ -277,6 +279,7 @@ module tb_top;
     if (fo != null && rst_sys_n) begin
       if (model.ref_declared && !fo.ref_declared) fo.outage_begin(1'b0);
       if (!model.ref_declared && fo.ref_declared) fo.outage_end(1'b0, model.tick);
+      fo.vote_distrust_possible = net != null && net.distrust_possible();
       fo.sys_edge(tb_status, tb_valid);
     end
   end
