@@ -136,6 +136,10 @@ package wtb_model_net_pkg;
     bit         event_at_boundary;
     bit         missing_last;
     bit         valid_fell_excluded;
+    // after a reload of the admission state, a lost clk_net and a missing sample are no network
+    // event until this tick, past the second evaluation
+    longint     reload_grace_until;
+    realtime    last_edge_time;
 
     // faults and counts
     bit         lost_level;
@@ -193,6 +197,7 @@ package wtb_model_net_pkg;
       net_side_reset = 1'b0;
       pin_change_tick = 0;
       last_tick = 0;
+      last_edge_time = 0.0;
       state_lost = 1'b0;
       resyncs = 0;
       model.net_model_attached = en_net;
@@ -267,6 +272,8 @@ package wtb_model_net_pkg;
       for (int f = 0; f < 3; f++) status_possible[f] = 1'b0;
       fault_clears_seen = model.fault_lo_clears;
       have_boundary = 1'b0;
+      // reload at tick 1, evaluations at 1,024 + 12 and 2,048 + 12
+      reload_grace_until = 2 * SLOT_TICKS + EVAL_SETTLE_TICKS;
       if (state != ADM_OFF && !model.net_enabled()) state = ADM_OFF;
       else if (state == ADM_OFF && model.net_enabled()) state = ADM_QUALIFY;
       state_unsure_until = model.tick + 4 * SLOT_TICKS;
@@ -276,6 +283,33 @@ package wtb_model_net_pkg;
 
     function bit event_now();
       return !pin_valid || !pin_running || pin_reset || net_side_reset;
+    endfunction
+
+    function bit in_reload_grace();
+      return model.tick < reload_grace_until;
+    endfunction
+
+    // a lost clk_net right after a reload is no network event
+    function bit network_event();
+      return !pin_valid || pin_reset || net_side_reset || (!pin_running && !in_reload_grace());
+    endfunction
+
+    // clk_ref stalled and was declared lost: it reloads the state at the first snapshot after the
+    // restart, and the grace runs to the second evaluation after that. A reload close to an
+    // evaluation leaves the grace known to one slot.
+    function void stall_reload();
+      longint reload_tick;
+      longint first_boundary;
+      reload_tick = (model.tick + 15) / 16 * 16 + 4;
+      first_boundary = (reload_tick - 12 + SLOT_TICKS - 1) / SLOT_TICKS * SLOT_TICKS;
+      if (first_boundary + 12 <= reload_tick) first_boundary += SLOT_TICKS;
+      reload_grace_until = first_boundary + SLOT_TICKS + EVAL_SETTLE_TICKS;
+      if (first_boundary + 12 - reload_tick < 24) begin
+        reload_grace_until += SLOT_TICKS;
+        state_unsure_until = max_tick(state_unsure_until, reload_grace_until + EVAL_SETTLE_TICKS);
+        eval_unsure_until = max_tick(eval_unsure_until, reload_grace_until + EVAL_SETTLE_TICKS);
+      end
+      note($sformatf("clk_ref stall: reload grace to tick %0d", reload_grace_until));
     endfunction
 
     function void enter_qualify(string why);
@@ -293,8 +327,10 @@ package wtb_model_net_pkg;
       bit lost_before;
       if (!en_net) return;
       if (model.tick < last_tick) ref_reset();
+      else if (last_edge_time > 0.0 && $realtime - last_edge_time > 6 * REF_PERIOD_NS && model.ref_lost) stall_reload();
       last_tick = model.tick;
-      event_before = event_now();
+      last_edge_time = $realtime;
+      event_before = network_event();
       if (state == ADM_EXCLUDED && pin_valid && !valid) valid_fell_excluded = 1'b1;
       if (valid != pin_valid || running != pin_running || reset_pin != pin_reset) begin
         pin_change_tick = model.tick;
@@ -314,8 +350,16 @@ package wtb_model_net_pkg;
       if (reset_pin) net_side_reset = 1'b1;
       else if (running) net_side_reset = 1'b0;
 
-      if (event_now()) begin
-        slot_event = 1'b1;
+      if (event_now()) slot_event = 1'b1;
+      // the end of the grace with clk_net still lost is known to a few ticks
+      if (!pin_running && state != ADM_OFF && model.tick + EVAL_SETTLE_TICKS >= reload_grace_until &&
+          model.tick < reload_grace_until + EVAL_SETTLE_TICKS) begin
+        state_unsure_until = max_tick(state_unsure_until, reload_grace_until + EVAL_SETTLE_TICKS);
+        status_possible[2] = 1'b1;
+      end
+      if (!pin_running && state != ADM_OFF && in_reload_grace()) status_possible[2] = 1'b1;
+
+      if (network_event()) begin
         if (state == ADM_QUALIFY || state == ADM_ADMITTED) begin
           if (!restart_held || state == ADM_ADMITTED) enter_qualify("network event");
           restart_held = 1'b1;
@@ -326,10 +370,10 @@ package wtb_model_net_pkg;
       end
 
       lost_before = lost_level;
-      lost_level = state != ADM_OFF && (event_now() || missing_last);
+      lost_level = state != ADM_OFF && (network_event() || missing_last);
       if (lost_level && !lost_before) begin
         losses_possible++;
-        if (model.tick > pin_change_tick + PIN_SETTLE_TICKS || event_before == event_now()) losses_sure++;
+        if (model.tick > pin_change_tick + PIN_SETTLE_TICKS || event_before == network_event()) losses_sure++;
         status_possible[2] = 1'b1;
       end
 
@@ -384,10 +428,10 @@ package wtb_model_net_pkg;
         restart_held = 1'b0;
       end else if (state == ADM_OFF) begin
         enter_qualify("enabled by a load");
-        restart_held = event_now();
+        restart_held = network_event();
       end else if (state == ADM_EXCLUDED && cfg_used[cfg_index(A_NET_CTRL)][1]) begin
         enter_qualify("re-armed");
-        restart_held = event_now();
+        restart_held = network_event();
       end
       // whether the slot of the load boundary is the first one after the restart is open, so
       // the admission is known to one evaluation
@@ -462,7 +506,7 @@ package wtb_model_net_pkg;
       excluded = det_excluded || slot_event || first_slot || !have_boundary || load_changed_slot;
       boundary_net_ns = net_now_ns;
       have_boundary = 1'b1;
-      missing_last = !pin_running || pin_reset || net_side_reset;
+      missing_last = (!pin_running || pin_reset || net_side_reset) && model.tick + 12 >= reload_grace_until;
       if (event_at_boundary) begin
         eval_unsure_until = model.tick + SLOT_TICKS + EVAL_SETTLE_TICKS;
         state_unsure_until = max_tick(state_unsure_until, model.tick + 2 * SLOT_TICKS);
@@ -620,7 +664,9 @@ package wtb_model_net_pkg;
       // a band episode the model cannot see may raise it, so only a predicted distrust is checked
       if (!level_unsure(0) && eval_settled) care[5] = data[5];
       data[7] = lost_level;
-      if (pins_settled && eval_settled && model.tick >= state_unsure_until && !state_lost) care[7] = 1'b1;
+      if (pins_settled && eval_settled && model.tick >= state_unsure_until && !state_lost &&
+          !(in_reload_grace() && !pin_running))
+        care[7] = 1'b1;
       for (int k = 0; k < 3; k++) begin
         data[8+k] = episode_open[k];
         data[12+k] = episode_open[k] && blame[k] == BLAME_REFERENCE;
@@ -729,7 +775,7 @@ package wtb_model_net_pkg;
                   $sformatf("NET_STATUS %h: secondary distrusted differs from the reference blames", data));
       expect_true(!data[6] || (open[KIND_BAND] && !blamed_reference[KIND_BAND]),
                   $sformatf("NET_STATUS %h: band decision pending without an undecided band episode", data));
-      if (data[1:0] != 2'(ADM_OFF) && (!data[2] || data[3] || data[4]))
+      if (data[1:0] != 2'(ADM_OFF) && (!data[2] || (data[3] && model.tick >= reload_grace_until) || data[4]))
         expect_true(data[7], $sformatf("NET_STATUS %h: network event without fault 28", data));
       if (data[1:0] == 2'(ADM_OFF)) expect_true(!data[7], $sformatf("NET_STATUS %h: fault 28 while off", data));
     endfunction
