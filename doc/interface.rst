@@ -1271,14 +1271,16 @@ is 0 and dnsec + 10^9 when dsec is 1. Any other dsec saturates both slot
 deviations, with the sign of the error, and every slot deviation is saturated to
 +-(2^24 - 1) ns, so the 32-bit window sums never overflow.
 
-A slot contributes zero to both deviations when:
+A slot contributes zero to a deviation when:
 
 * the boundary sample at either end is missing or was captured with net_valid
   low
 * net_valid was low, clk_net was lost or clk_net was in reset at any time in
   the slot
-* the detector does not count the slot (a clk_sys or clk_ref event or a
-  re-phase, see `Slot arithmetic`_)
+* for PN only, the detector does not count the slot (a clk_sys or clk_ref event
+  or a re-phase, see `Slot arithmetic`_). NR does not involve clk_sys, so such a
+  slot still counts for NR, and a clk_ref stall or reset leaves it out through
+  the reload of the active set, which counts as a network event for the slot
 * the network checks were restarted at any time from its start boundary to its
   evaluation
 * a load at its end changed NET_CTRL.latency, PRI_INC or SEC_INC.

@@ -289,6 +289,7 @@ module wtb_net_check
 
   logic                 far_apart;
   logic                 backwards;
+  logic                 nr_included;
   logic                 included;
   logic                 stage2_q;
   logic                 counted_q;
@@ -297,7 +298,10 @@ module wtb_net_check
 
   assign backwards = dsec[NET_SEC_W-1];
   assign far_apart = backwards || (dsec > NET_SEC_W'(1));
-  assign included  = usable_q && det_counted && !restart;
+  // NR does not involve clk_sys, so a slot the detector leaves out (a re-phase, a clk_sys
+  // reset or stall) still counts for it. Only PN and the slot count need the detector's slot.
+  assign nr_included = usable_q && !restart;
+  assign included    = nr_included && det_counted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,13 +316,13 @@ module wtb_net_check
       if (restart) begin
         pn_frac_q <= '0;
         nr_frac_q <= '0;
-      end else if (stage1_q && included) begin
-        pn_frac_q <= pn_product[FRAC_W-1:0];
-        nr_frac_q <= nr_nominal[FRAC_W-1:0];
+      end else if (stage1_q) begin
+        if (included) pn_frac_q <= pn_product[FRAC_W-1:0];
+        if (nr_included) nr_frac_q <= nr_nominal[FRAC_W-1:0];
       end
       if (stage1_q) begin
         counted_q <= included;
-        nr_dev_q  <= included ? saturate(nr_raw, far_apart, backwards) : '0;
+        nr_dev_q  <= nr_included ? saturate(nr_raw, far_apart, backwards) : '0;
         pn_dev_q  <= included ? saturate(pn_raw, far_apart, !backwards) : '0;
       end
     end

@@ -9,6 +9,7 @@ module wtb_net_check_chk
     input logic                                            stage1_q,
     input logic                                            stage2_q,
     input logic                                            stage3_q,
+    input logic                                            nr_included,
     input logic                                            included,
     input logic       [      NET_DEV_W-1:0]                nr_dev_q,
     input logic       [      NET_DEV_W-1:0]                pn_dev_q,
@@ -44,8 +45,12 @@ module wtb_net_check_chk
   // Slot deviations
   a_excluded_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage1_q && !included |=> (nr_dev_q == '0) && (pn_dev_q == '0))
+      stage1_q && !included |=> (pn_dev_q == '0) && (nr_included || (nr_dev_q == '0)))
   else $error("ASSERTION FAILED: excluded slot with a deviation");
+
+  a_pn_within_nr :
+  assert property (@(posedge clk) disable iff (!rst_n) included |-> nr_included)
+  else $error("ASSERTION FAILED: PN slot counted without its NR slot");
 
   a_saturation :
   assert property (@(posedge clk) disable iff (!rst_n) ($signed(
@@ -97,6 +102,7 @@ bind wtb_net_check wtb_net_check_chk u_net_check_chk (
     .stage1_q    (stage1_q),
     .stage2_q    (stage2_q),
     .stage3_q    (stage3_q),
+    .nr_included (nr_included),
     .included    (included),
     .nr_dev_q    (nr_dev_q),
     .pn_dev_q    (pn_dev_q),

@@ -285,6 +285,7 @@ module tb_net_check;
     boundary_t starts;
     bit usable;
     bit included;
+    bit nr_included;
     string cause;
     longint dsec;
     longint dnsec;
@@ -316,7 +317,9 @@ module tb_net_check;
              cfg_now.net_latency != set_slot.net_latency)
       cause = "load";
     else if (in_window(b - SLOT, b + 12)) cause = "network event";
-    else if (!det_counted_seen) cause = "detector";
+    // NR does not involve clk_sys, so a slot the detector leaves out still counts for it
+    nr_included = cause == "";
+    if (nr_included && !det_counted_seen) cause = "detector";
     included = cause == "";
     if (!included) excluded_cause[cause]++;
     missing_m = !ends.seen;
@@ -324,7 +327,7 @@ module tb_net_check;
 
     nr = 0;
     pn = 0;
-    if (included) begin
+    if (nr_included) begin
       dsec = ends.sec - starts.sec;
       dnsec = ends.nsec - starts.nsec;
       elapsed = dnsec;
@@ -337,7 +340,7 @@ module tb_net_check;
       product  = 96'(measured) * 96'(set_slot.pri_inc) + 96'(pn_frac);
       pn_int   = longint'(product >> 32);
       nr_frac  = nominal & (FRAC_ONE - 1);
-      pn_frac  = longint'(product[31:0]);
+      if (included) pn_frac = longint'(product[31:0]);
       if (dsec > 1) begin
         nr = SAT;
         pn = -SAT;
@@ -348,6 +351,7 @@ module tb_net_check;
         nr = clamp(elapsed - (nominal >>> 32));
         pn = clamp(pn_int - elapsed);
       end
+      if (!included) pn = 0;
       if (magnitude(nr) == SAT || magnitude(pn) == SAT) saturations++;
     end
     start_good = ends.seen && ends.good;
