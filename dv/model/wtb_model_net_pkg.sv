@@ -403,6 +403,27 @@ package wtb_model_net_pkg;
       return (a > b) ? a : b;
     endfunction
 
+    // The set that loads at this slot boundary, if any. A commit at the tick of a rollback loads
+    // after it.
+    function bit load_at_boundary(output logic [31:0] loading[CFG_WORDS]);
+      if (model.commit_pending && model.commit_boundary == model.tick) begin
+        loading = model.shadow;
+        return 1'b1;
+      end
+      if (model.rollback_pending && model.rollback_tick == model.tick) begin
+        loading = model.lkg;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit changes_deviation(logic [31:0] loading[CFG_WORDS]);
+      if (loading[cfg_index(A_NET_CTRL)][31:16] != model.active[cfg_index(A_NET_CTRL)][31:16]) return 1'b1;
+      for (int i = 0; i < 4; i++)
+        if (loading[cfg_index(A_PRI_INC_LO)+i] != model.active[cfg_index(A_PRI_INC_LO)+i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // A load of the active set, taken one tick after its slot boundary as the register model does
     function void take_loads();
       bit enable;
@@ -413,10 +434,7 @@ package wtb_model_net_pkg;
       changed = model.active[cfg_index(A_NET_CTRL)][31:16] != cfg_used[cfg_index(A_NET_CTRL)][31:16];
       for (int i = 0; i < 4; i++)
         if (model.active[cfg_index(A_PRI_INC_LO)+i] != cfg_used[cfg_index(A_PRI_INC_LO)+i]) changed = 1'b1;
-      if (changed) begin
-        load_changed_slot = 1'b1;
-        values_unsure_evaluations = (1 << (nr.slow_window - 10)) + 2;
-      end
+      if (changed) values_unsure_evaluations = (1 << (nr.slow_window - 10)) + 2;
       cfg_used = model.active;
       nr.load_net_config(cfg_used);
       pn.load_net_config(cfg_used);
@@ -433,9 +451,6 @@ package wtb_model_net_pkg;
         enter_qualify("re-armed");
         restart_held = network_event();
       end
-      // whether the slot of the load boundary is the first one after the restart is open, so
-      // the admission is known to one evaluation
-      qualify_ambiguous = 1'b1;
     endfunction
 
     // Status bits set by a fault level since the last W1C that the level allowed
@@ -503,6 +518,10 @@ package wtb_model_net_pkg;
       if (pn_dev > NET_DEV_LIMIT) pn_dev = NET_DEV_LIMIT;
       if (pn_dev < -NET_DEV_LIMIT) pn_dev = -NET_DEV_LIMIT;
 
+      begin
+        logic [31:0] loading[CFG_WORDS];
+        load_changed_slot = load_at_boundary(loading) && changes_deviation(loading);
+      end
       excluded = det_excluded || slot_event || first_slot || !have_boundary || load_changed_slot;
       boundary_net_ns = net_now_ns;
       have_boundary = 1'b1;
