@@ -1340,8 +1340,10 @@ pending from its rise. At every network evaluation while it is pending:
 
 A pending band episode blames the primary once 2^(W-10) evaluations have passed
 since its rise, with W the slow window, or when the network source leaves the
-admitted state, or when the band level falls. In the last case fault 6 is high
-for one clk_ref cycle, so that every episode raises exactly one fault. A band
+admitted state. When the band level falls while the episode is pending, the
+episode ends undecided. It raises neither fault 6 nor fault 26 and counts as no
+blame, because a failover request for a band excursion that has already ended
+could move the output onto the very secondary that caused it. A band
 episode that rises while the network source is not admitted blames the primary
 at once, as in release 1.0. For example, clk_ref going 0.5% fast at tick 10 of a
 slot adds about 100 ns to NR by the next evaluation, just below the fast OFF

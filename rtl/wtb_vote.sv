@@ -197,8 +197,11 @@ module wtb_vote
       band_ref     = 1'b0;
       band_decide  = !admitted;
     end else if (band_pending_q) begin
-      // A fall while pending still raises fault 6 for that one cycle
-      if (!xc_band || !admitted) begin
+      // A fall while pending ends the episode undecided. Raising fault 6 then would ask for a
+      // failover, for one cycle, onto a secondary that may be the one at fault.
+      if (!xc_band) begin
+        band_pending = 1'b0;
+      end else if (!admitted) begin
         band_pending = 1'b0;
         band_decide  = 1'b1;
       end else if (check.eval) begin
@@ -215,7 +218,7 @@ module wtb_vote
   end
 
   assign band_open = xc_band || band_pending_q;
-  assign band_gated = band_open && !band_pending && !band_ref;
+  assign band_gated = xc_band && !band_pending && !band_ref;
   assign band_ref_open = xc_band && !band_pending && band_ref;
 
   always_ff @(posedge clk) begin

@@ -6,7 +6,6 @@ module wtb_vote_chk
     input logic                           rst_n,
     input logic       [    NET_KINDS-1:0] det_level,
     input logic                           xc_band,
-    input logic                           band_prev,
     input logic                           band_pending,
     input logic       [EPISODE_KINDS-1:0] gated,
     input logic       [EPISODE_KINDS-1:0] ref_open,
@@ -26,7 +25,7 @@ module wtb_vote_chk
   logic [EPISODE_KINDS-1:0] seen_ref;
   logic [EPISODE_KINDS-1:0] ended;
 
-  // A band episode stays open for the cycle of a fall while pending
+  // A band episode stays open for the cycle of a fall while pending, and ends undecided then
   assign level = {xc_band, det_level};
   assign open = level | {band_pending, {NET_KINDS{1'b0}}};
   assign start = level & ~level_q;
@@ -35,6 +34,16 @@ module wtb_vote_chk
   // Faults raised by each episode so far
   assign seen_pri = gated | (seen_pri_q & ~start);
   assign seen_ref = ref_open | (seen_ref_q & ~start);
+
+  logic band_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_pending_q <= 1'b0;
+    end else begin
+      band_pending_q <= band_pending;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,7 +77,7 @@ module wtb_vote_chk
 
     a_episode_raised :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ended[k] |-> seen_pri_q[k] || seen_ref_q[k])
+        ended[k] |-> seen_pri_q[k] || seen_ref_q[k] || ((k == KIND_BAND) && band_pending_q))
     else $error("ASSERTION FAILED: episode %0d ended without a fault", k);
 
     // Reference blame only from an admitted network source
@@ -84,10 +93,10 @@ module wtb_vote_chk
     else $error("ASSERTION FAILED: gated fault %0d without its detector level", k + 3);
   end
 
-  // The band fault may outlast its level by the one cycle of a fall while pending
+  // The band fault never outlasts its level
   a_gated_band :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gated[KIND_BAND] |-> xc_band || (band_prev && band_pending))
+      gated[KIND_BAND] |-> xc_band)
   else $error("ASSERTION FAILED: gated band fault without the band level");
 
   a_distrust :
@@ -105,7 +114,6 @@ bind wtb_vote wtb_vote_chk u_vote_chk (
     .rst_n         (rst_n),
     .det_level     (det_level),
     .xc_band       (xc_band),
-    .band_prev     (band_prev_q),
     .band_pending  (band_pending_q),
     .gated         (gated),
     .ref_open      (ref_open),

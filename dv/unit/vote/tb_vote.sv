@@ -327,6 +327,7 @@ module tb_vote;
   endtask
 
   task automatic test_band();
+    logic [31:0] blames_before;
     cfg.det_slow_win = 5'd12;
     values(0, 0);
     level(KIND_BAND, 1);
@@ -374,15 +375,17 @@ module tb_vote;
     expect_blame(KIND_BAND, 1, "band at the next evaluation");
     level(KIND_BAND, 0);
 
-    // the level falls while pending: fault 6 for one cycle
+    // the level falls while pending: the episode ends undecided, with no fault
     values(0, 0);
+    blames_before = stat_if.vote_blames;
     level(KIND_BAND, 1);
     step(3);
     stim.band = 0;
     drive();
-    #1 check(fault_band && !ref_outlier, "no fault 6 pulse at the fall while pending");
+    #1 check(!fault_band && !ref_outlier, "fault 6 or 26 at the fall while pending");
     step();
-    check(!fault_band, "fault 6 pulse longer than one cycle");
+    check(!fault_band && stat_if.vote_blames == blames_before,
+          "no fault and no blame counted after the fall while pending");
 
     // the state leaves admitted while pending
     level(KIND_BAND, 1);

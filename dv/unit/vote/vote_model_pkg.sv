@@ -173,10 +173,8 @@ package vote_model_pkg;
       for (int k = 0; k < EPISODE_KINDS; k++) begin
         episode_t e;
         bit decided_now;
-        bit pulse;
         e = episode[k];
         decided_now = 0;
-        pulse = 0;
         if (level[k] && !e.open) begin
           e = '{open: 1, pending: 0, on_reference: 0, evals: 0};
           if (k == KIND_BAND) begin
@@ -188,9 +186,7 @@ package vote_model_pkg;
           end
         end else if (e.open && e.pending) begin
           if (!level[k]) begin
-            pulse = 1;
             e.pending = 0;
-            decided_now = 1;
           end else if (!admitted) begin
             e.pending   = 0;
             decided_now = 1;
@@ -214,7 +210,7 @@ package vote_model_pkg;
             end
           end
         end
-        blamed_pri[k] = (level[k] || pulse) && e.open && !e.pending && !e.on_reference;
+        blamed_pri[k] = level[k] && e.open && !e.pending && !e.on_reference;
         blamed_ref[k] = level[k] && e.open && !e.pending && e.on_reference;
         if (decided_now) begin
           if (e.on_reference) ref_now++;
