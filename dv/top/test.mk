@@ -180,7 +180,8 @@ top_commit_random_long:
 # The top-level tests reach the freshness monitors, the self-test, the lockstep copies, the
 # event crossing, the register unit, the detector, the lost-clock check and the servo least, so
 # the unit tests of those units are added, except the register tests that force a net and the
-# one on the minimal build. Every failover unit test is added as well, because only
+# one on the minimal build. The unit tests of the network bridge, the network checks and the
+# vote are added too, but not the statistics bench. Every failover unit test is added as well, because only
 # failover_wrap and failover_gap_clip reach the carry into the top segment and the clipped
 # switch gap of the output stage.
 # A failing test's data is not merged, and a known failing test does not fail the step. A passing
@@ -188,7 +189,8 @@ top_commit_random_long:
 # asks for the report of a subset.
 COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events failover_%,$(TESTS)) \
 	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
-	lost_ref servo_%,$(TESTS)))
+	lost_ref servo_%,$(TESTS))) \
+	$(filter-out vote_stats_%,$(filter net_bridge_% net_check_% vote_%,$(TESTS)))
 COV_TESTS      ?= $(filter-out top_formal_sva_%,$(filter top_%,$(TESTS))) $(COV_UNIT_TESTS)
 COV_SECTIONS   := FILES LINE BRANCH COVER MISSED
 COV_PARTIAL    ?= 0
