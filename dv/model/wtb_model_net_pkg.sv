@@ -170,16 +170,7 @@ package wtb_model_net_pkg;
     int         checks;
     int         errors;
 
-    // Admission states entered, and the blame of each detector episode in each state
-    covergroup cg_vote with function sample (admission_e entered, int kind, blame_e decided);
-      coverpoint entered;
-      coverpoint kind {bins detector[] = {[0 : 2]}; bins none = {-1};}
-      coverpoint decided {bins primary = {BLAME_PRIMARY}; bins reference = {BLAME_REFERENCE}; bins none = {BLAME_NONE};}
-      cross entered, decided;
-    endgroup
-
     function new(wtb_model handle, bit net = 1'b1);
-      cg_vote = new();
       model = handle;
       en_net = net;
       nr = new();
@@ -309,6 +300,10 @@ package wtb_model_net_pkg;
         state_unsure_until = max_tick(state_unsure_until, reload_grace_until + EVAL_SETTLE_TICKS);
         eval_unsure_until = max_tick(eval_unsure_until, reload_grace_until + EVAL_SETTLE_TICKS);
       end
+      // the stall and the reload leave the slot out of NR, and a reload past the boundary the next one too
+      slot_event = 1'b1;
+      if (reload_tick / SLOT_TICKS != model.tick / SLOT_TICKS)
+        values_unsure_evaluations = (1 << (nr.slow_window - 10)) + 2;
       note($sformatf("clk_ref stall: reload grace to tick %0d", reload_grace_until));
     endfunction
 
@@ -499,6 +494,7 @@ package wtb_model_net_pkg;
       longint    nr_dev;
       longint    pn_dev;
       bit        excluded;
+      bit        pn_excluded;
       bit        rise[3];
       bit        fall[3];
       bit        now_level[3];
@@ -522,7 +518,9 @@ package wtb_model_net_pkg;
         logic [31:0] loading[CFG_WORDS];
         load_changed_slot = load_at_boundary(loading) && changes_deviation(loading);
       end
-      excluded = det_excluded || slot_event || first_slot || !have_boundary || load_changed_slot;
+      // NR does not involve clk_sys, so only PN leaves out the slots the detector leaves out
+      excluded = slot_event || first_slot || !have_boundary || load_changed_slot;
+      pn_excluded = excluded || det_excluded;
       boundary_net_ns = net_now_ns;
       have_boundary = 1'b1;
       missing_last = (!pin_running || pin_reset || net_side_reset) && model.tick + 12 >= reload_grace_until;
@@ -545,7 +543,7 @@ package wtb_model_net_pkg;
       if (state != ADM_OFF && !restart_held) begin
         evaluations++;
         nr.evaluate_ns(excluded ? 0 : int'(nr_dev), slot_number, tolerance());
-        pn.evaluate_ns(excluded ? 0 : int'(pn_dev), slot_number, tolerance());
+        pn.evaluate_ns(pn_excluded ? 0 : int'(pn_dev), slot_number, tolerance());
         if (values_unsure_evaluations > 0) values_unsure_evaluations--;
         first_slot = 1'b0;
         note($sformatf("slot %0d%s nr %0d pn %0d, fast %0d/%0d slow %0d/%0d phase %0d/%0d, conf nr %b%b%b pn %b%b%b",
@@ -592,7 +590,9 @@ package wtb_model_net_pkg;
       // qualify
       if (state == ADM_QUALIFY && !restart_held) begin
         if (nr.any_over() || pn.any_over()) qualify_count = 0;
-        else if (!excluded) qualify_count++;
+        else if (!pn_excluded) qualify_count++;
+        // a slot that only NR counts may count for qualify or not
+        if (!excluded && pn_excluded) qualify_ambiguous = 1'b1;
         if (qualify_count >= (1 << (nr.slow_window - 10))) begin
           note("admitted");
           state = ADM_ADMITTED;
@@ -605,7 +605,6 @@ package wtb_model_net_pkg;
       eval_unsure_until = max_tick(eval_unsure_until, model.tick + EVAL_SETTLE_TICKS);
       if (state != state_before) begin
         state_unsure_until = max_tick(state_unsure_until, model.tick + EVAL_SETTLE_TICKS);
-        cg_vote.sample(state, -1, BLAME_NONE);
       end
       publish();
     endfunction
@@ -634,7 +633,6 @@ package wtb_model_net_pkg;
       decided_tick[kind] = model.tick;
       if (reference) reference_blames++;
       else primary_blames++;
-      cg_vote.sample(state_at_rise, kind, blame[kind]);
       episode_unsure_until = max_tick(episode_unsure_until, model.tick + EVAL_SETTLE_TICKS);
       note($sformatf("episode %0d blames the %s%s (nr %0d pn %0d off %0d)", kind,
                      reference ? "reference" : "primary", sure ? "" : ", unsure", nr.value(kind), pn.value(kind),

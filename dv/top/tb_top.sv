@@ -227,6 +227,9 @@ module tb_top;
                   confirmed_before)
                 confirm_tick_due = model.tick + 17;
             end
+          end else if (net != null) begin
+            // NR counts a slot without a clk_sys count, PN leaves it out
+            net.slot_boundary(u_ptp.now_ns(), 0, 1'b1, int'(model.tick / SLOT_TICKS));
           end
           have_boundary = 1'b1;
           boundary_sys_edges = sys_edges;
