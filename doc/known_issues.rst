@@ -9,7 +9,10 @@ features and no known data corruption or hang.
 Features not built
 ==================
 
-Every unit of the specification is built, the three optional units included.
+Every unit of the specification is built, the three optional units and the network input
+with the vote included. The closure of the network input as a release (synthesis, layout,
+equivalence and gate-level runs with clk_net, proofs of the vote, its cover points) is not done
+yet, see `Checks not run`_.
 
 Known failing tests
 ===================
@@ -23,6 +26,35 @@ CI.
 
    * - Test
      - Reason
+   * - top_net_v4_holdover_ref, top_net_step_failback, top_net_flapping_primary
+     - After a failover every band excursion in lockout returns the controller to holdover and
+       re-phases the primary, and the detector leaves out the slot of each re-phase and the two
+       after it. A clk_ref deviation that starts on the secondary in lockout (design review row
+       V-4) or a clk_sys that flaps again after the first failover is therefore not confirmed
+       by the detector (DET_FAST_VAL reads -36 where the model expects -148), no episode opens,
+       and the vote has nothing to blame. NR does confirm, because the network checks count
+       those slots for NR, but the vote blames only episodes of the primary-reference checks.
+       So the output stays on the fast secondary until the lockout ends. Two ways out are open:
+       stop leaving out re-phase slots in the detector (a re-phase does not touch the clk_sys
+       cycle count), or let a confirmed NR check with a calm PN check distrust the secondary
+       by itself.
+   * - top_net_v1_band_ref
+     - The clk_ref 0.5% and +300 ppm cases pass. In the -300 ppm case the band episode ends
+       blamed on the primary (fault 6 only) and the select moves to the secondary. The servo is
+       off in this test and the cross-check offset is left at about +97 ns by the case before,
+       outside the 25 ns band, so the episode may start before the deviation. The cause has not
+       been found.
+   * - top_net_v5_sys_reset
+     - After a clk_sys reset during a reference blame (clk_ref 0.5% slow) the output resumes
+       10.5 ns behind the time before the reset, against the test's own bound of 8.9 ns (one
+       pair of the crystal's deviation, 1.6 ns, plus 0.5% of the outage and two clk_sys
+       observation phases). The specification gives no figure for this reset, so the bound is
+       the test's. Not analysed further.
+   * - top_commit_random_net_long (outside CI)
+     - 0 false faults in 1,000 commits with the NET fields, but 2 NET_STATUS reads showed
+       admitted where the model expected qualify, at a load that made the slow window smaller.
+       That run was on a tree before the vote kept the set of before a load for the load-slot
+       evaluation, which is the likely cause. It was not run again on the final tree.
    * - servo_hold_fast
      - The test asks for more than the specification promises. The 0.5% fault comes at slot 100 of
        a loop that started at -30 ppm, and the slow check makes holdover restore the integrator of
@@ -104,11 +136,25 @@ Checks not run
        the false-alarm rate. These figures come from detector_targets (``make detector-targets``),
        which drives the detector with snapshots from two modelled oscillators.
 
+   * - Network input and vote in synthesis, layout and proofs
+     - ``make synth``, ``make pnr``, ``make eq-pnr-<build>``, ``make gate-sim`` and ``make
+       gate-x`` were not run on the tree with the network input. The figures in README.md are
+       those of the release 1.0 RTL, without wtb_net_bridge, wtb_net_check and wtb_vote and
+       without clk_net. ``make elab`` and ``make lint`` pass on both builds. No proof covers
+       the new units, and the coverage step has no cover points of the vote yet. Line and
+       branch coverage of the new units is counted by the coverage step like every file of
+       rtl/.
+   * - Second simulator
+     - The top-level tests of the network input run in Verilator only. ``make sim-alt-all``
+       was not run on them.
+
 Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. The runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
+plan. The targets of the vote were measured by ``make vote-stats`` and the network top-level
+tests. The longer commit run with the NET fields (``make top_commit_random_net_long``) was not run
+on the final tree. The runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
 ``make top_commit_random_long``, ``make top-holdover-rate`` and ``make detector-phase-low``)
 and ``make test-servo_hold_fast_settled`` were run again on this release tree, which holds
 every design change of the design review, RR-26 to RR-28 included. Every one of them passed,
@@ -117,7 +163,9 @@ and each figure meets its target. The holdover rate has no target in the require
 Mutants
 =======
 
-Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
+Rows m047 to m054 are the share of the network bridge, the network checks and the vote, drawn by
+the draw script, and each is killed by its test. Rows m028 and m037 name the lines where their
+statements stand now, after lines were added above them. Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
 (``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
 on it. Rows m016 and m018 left the table because their lines are gone. Row m046 takes the place
 of m018 on the new line of the output stage that flags a changed slew step. Every other row must
@@ -134,6 +182,48 @@ These behaviours are known and are not covered by a failing test.
 
    * - Area
      - Weakness
+   * - Band episode without a rate deviation
+     - While the network source is admitted, a band episode waits for network evidence, one
+       slow window at most (64 slots, 1.3 ms at the reset window), before it blames the
+       primary. A corrupted primary timer value, which moves the phase but no clock rate, is
+       therefore failed over up to one slow window late, and not at all if the band check clears
+       before the decision. Found by reasoning while the specification was written.
+   * - Secondary after a reference blame
+     - While the secondary is distrusted and the output is on the primary, it follows the
+       output time at every pair. The first follow after a blame takes back all the drift that
+       the secondary built up before the vote blamed it, so software reading SEC_TIME sees it
+       step back once. A pair older than 251 ticks is never followed, and a follow is skipped
+       for a pair less than three ticks after a step lands.
+   * - Network bridge
+     - A clk_ref stall that lasts a multiple of 16 clk_net cycles can raise the lost flag of
+       clk_net for one clk_ref cycle after the stall. The vote ignores a lost clk_net for two
+       evaluations after the reload of such a stall, so no fault 28 follows from it, but the
+       case has no test. The extra hold-off cycle after a clk_net reset matters only when a
+       flip-flop goes metastable, which simulation does not model. A sample captured just
+       before a clk_net reset can be presented up to one clk_ref cycle before the reset is
+       seen in clk_ref.
+   * - Fault 13 with the failover reaction
+     - Fault 13 resets without the failover reaction. If software gives it that reaction,
+       both_bad on the primary feeds its own request, and when the secondary is trusted again
+       the controller switches once even if the original request has ended.
+   * - Failback from a distrusted secondary
+     - The immediate failback waits until the primary is valid, its time is not stale and no
+       holdover correction is due. After a skipped tick that can take up to about 8 ticks. The
+       unit tests check the bound without skipped ticks only.
+   * - clk_ref copy of the minimal build
+     - wtb_cfg_ref of the minimal build drops the flip-flops of the NET words but still keeps
+       those of the freshness and self-test fields, because it has no parameters for those
+       units. They are constant and unread.
+   * - Top-level model of the vote
+     - The reference model predicts NR and PN from the PTP time at the clk_ref boundary edge,
+       so its tolerance is two clk_net periods plus 3 ns (three times that for the phase
+       values). It does not predict the rises of fault 28. top_net_random never deviates
+       clk_sys or clk_ref, so blames are exercised only by the directed network tests and the
+       statistics bench. The PTP model has no wander or jitter of its rate, only of the
+       clk_net edges. A load in the same clk_ref cycle as a detector rise cannot be placed at
+       the top level, because loads come at slot boundaries and detector levels rise at
+       position 16, so top_net_commit_vote places the load at the boundary of the confirming
+       evaluation and the same-cycle rule is tested at unit level (vote_load_cycle).
    * - Timing at 360 MHz
      - Both layouts of this release meet timing at both corners with the 10% setup uncertainty
        of the constraints still applied (figures in README.md). With ideal clocks ``make

@@ -1838,6 +1838,156 @@ Verilator, were caught: REF_SCRATCH left out of the clk_ref reset, and
 ref-window accesses in the clk_ref reset sent to clk_ref instead of ending at
 once.
 
+Network input and vote
+======================
+
+The network input and the vote are tested at three levels. The unit tests
+drive each new unit at its interfaces and compare it with a model in the
+testbench, written from the specification. A statistics bench measures the
+blame targets on the clk_ref units alone, fed by modelled clocks, because a
+300 ppm step needs thousands of slots. The top-level tests drive the ports of
+wtb_top with a PTP clock model and judge the results with the reference model.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - What they check
+   * - net_bridge_* (11 runs)
+     - One sample per snapshot tick with the right tick number and network time
+       at clk_net 100, 125 and 250 MHz against clk_ref +-3% with jitter, clk_net
+       stop and restart (lost within 4 clk_ref cycles), clk_net and clk_ref
+       resets alone in mid-traffic, net_valid changes, random start state.
+   * - bridges_kept
+     - The vote levels kept in clk_sys from bundles with vote_valid, held over
+       clk_ref resets and stalls, cleared by a clk_sys reset.
+   * - net_check_directed, _confirm, _hysteresis, _restart, _tolerance,
+       _selftest, _random
+     - NR and PN of every slot against an integer model (second carries,
+       saturation, every exclusion cause, increments and latency changed at a
+       load), fast, slow and phase confirmations at 0.5% and 300 ppm of either
+       sign, N-of-M and hysteresis, restart, sources at +-100 ppm with jitter
+       (V-9), self-test injections of every kind, random runs with clk_ref
+       resets.
+   * - vote_det_blame, _band, _blame_held, _admission, _net_events,
+       _exclusion, _load_cycle, _reload, _counts, _excursion, _random,
+       _random_2
+     - Every blame and admission rule against a cycle model: the rise of a
+       detector episode, the pending band episode and each way it ends, blame
+       held through exclusion, disable, network resets and loads, each network
+       event, exclusion and re-arm, the set before a load at the load slot,
+       reload after a clk_ref reset or stall, counts and their saturation, band
+       excursions dropped during distrust.
+   * - failover_distrust_request, _manual, _failback, _both, _refreset,
+       lockstep_distrust
+     - The failover controller with a distrusted secondary: no switch and
+       tb_valid low with fault 13, manual switch and commit held, immediate
+       failback with the offset slew, no re-phase from the secondary, both
+       blames held over a clk_ref reset, and the lockstep copy in step.
+   * - servo_distrust_hold, timers_sec_follow, selftest_net, regs_net,
+       regs_net_minimal
+     - The servo hold, the secondary following the output time without
+       dropping valid, self-test rounds with network answers, the NET words,
+       their commit rule, the window registers and BUILD in both builds.
+
+Top-level tests
+---------------
+
+The top-level tests of the network input are registered in
+``dv/top/net_tests.mk`` and ``dv/top/commit_net.mk``. Most of them commit a
+slow window of 2^12 or 2^13 ticks at the start, so that qualify and a slow
+confirmation take a few slots instead of 64. That keeps each run under about a
+minute, and it means the detection times they print are not the targets. The
+targets are measured by the statistics bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - top_net_blame_fast, top_net_blame_slow
+     - clk_sys, clk_ref and the network time at 0.5% and 300 ppm of either
+       sign, each blamed on its source (faults 3 to 5, 26 or 27), the select
+       never moving to a distrusted secondary, failover on a primary blame
+   * - top_net_v1_band_ref to top_net_v9_phase
+     - The cases of design review rows V-1 to V-9
+   * - top_net_step_valid, top_net_valid_flap
+     - A PTP step with net_valid high (network blamed) and low (fault 28 only,
+       qualify again), net_valid flapping
+   * - top_net_commit_vote
+     - Enabling and disabling the vote at the slot of a confirmation and in
+       the middle of an episode
+   * - top_net_sec_holdover
+     - The secondary failing in holdover with the network admitted and not
+   * - top_net_flapping_primary, top_net_step_failback
+     - A primary flapping at its threshold with the network admitted, and a
+       software step during failback after a reference blame
+   * - top_net_reset_stop
+     - clk_net reset alone in mid-traffic with an access in the first cycle
+       after it, clk_net stop and restart
+   * - top_net_failover
+     - Failover on a primary blame within 32 clk_sys cycles, a request that
+       meets a distrusted secondary, a manual switch held until trust returns
+   * - top_net_minimal
+     - The minimal build: NET registers read zero, faults 26 to 28 never rise
+   * - top_net_random
+     - Random commits with the NET fields, clk_net resets, net_valid flaps and
+       guarded PTP steps, checked against the model
+   * - top_commit_random_net
+     - 200 random valid commits with the NET fields, enabling and disabling
+       the vote, with every fault source counted
+
+Targets of the vote
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Target
+     - Make target
+     - Measured
+   * - Blame of a 0.5% deviation of each source within two 4,096-tick windows
+       (164 us), at least 99% right
+     - ``make vote-stats`` (outside CI), ``make vote-stats-targets`` (CI size)
+     - clk_sys 334 of 334, clk_ref 334 of 334, network 333 of 333, worst 83.90 us (``make vote-stats``)
+   * - Blame of a 300 ppm deviation of each source within two 65,536-tick
+       windows (2.62 ms), at least 99% right
+     - ``make vote-stats``
+     - clk_sys 331 of 333 (99.40%), clk_ref 332 of 333 (99.70%), network 333 of 333, worst 1,174.64 us (``make vote-stats``)
+   * - At most one false reference blame, network blame or exclusion per
+       10,000 windows, all sources in tolerance with jitter
+     - ``make vote-stats``
+     - 0 reference blames and 0 network blames in 100,007 windows (``make vote-stats``)
+   * - Failover on a primary blame within 32 clk_sys cycles, never onto a
+       distrusted secondary
+     - ``make test-top_net_failover``
+     - 20 clk_sys cycles (clk_sys 0.5% fast, primary blamed), and a request that meets a distrusted secondary leaves the select on the primary
+   * - Network lost within 4 clk_ref cycles of clk_net stopping
+     - ``make test-net_bridge_stop_125``, ``make test-top_net_reset_stop``
+     - 3 clk_ref edges in every stop of the unit runs at 100 and 125 MHz, fault 28 within 3 clk_ref cycles at the top level
+   * - At most one false fault per 1,000 random commits with the NET fields
+     - ``make top_commit_random_net_long`` (outside CI)
+     - 0 false faults in 1,000 commits, but the run fails on 2 NET_STATUS reads on a tree before the last changes of the vote (see the known issues); the CI run of 200 commits passes with 0 false faults
+
+The statistics figures come from one run of ``make vote-stats`` (seed 6, 2,000 steps, about
+16 minutes of processor time) on the tree with every change of the detector-episode rule. The
+later changes of the vote touch only the band episode, which the bench does not drive, and the
+NR slots that the detector leaves out, which the bench never has. The failover and lost figures
+come from the TARGET lines of the named tests in the last runs before the final changes of the
+vote.
+
+The statistics bench draws the healthy sources within +-50 ppm of nominal, so
+every two are within 100 ppm of each other, and steps one source to +-0.5% or
++-300 ppm of nominal at a random position in a slot. Each network sample carries
+up to one clk_net period of noise at 125 MHz. Band episodes are not part of it,
+because the cross-check is not in the bench.
+
 Not yet built
 =============
 

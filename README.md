@@ -5,7 +5,9 @@ A redundant safety timebase for the safety island of a cockpit domain controller
 at 50 MHz from a crystal). Coincident snapshots of both are compared in clk_ref, a tick-count
 deviation detector judges the clocks against each other, a servo disciplines the secondary, and a
 failover multiplexer in clk_sys drives the output from exactly one source without ever letting it
-run backward.
+run backward. A third clock, the network time of the SoC's PTP hardware clock on its own clk_net,
+can join as a voter: it never drives the output, but when the two timers disagree it tells which
+of them is at fault, so a drifting crystal no longer makes the output fail over onto it.
 
 ```
                  clk_sys (360 MHz)                      |            clk_ref (50 MHz)
@@ -21,13 +23,20 @@ run backward.
             │                                           |      └──► irq, nmi, reset_req,
             ▼                                           |           safe_state, error_out
    tb_time, tb_valid, tb_status                         |
+                                                        |
+                        clk_net (100 to 250 MHz)        |
+ net_sec, net_nsec, net_valid ──► wtb_net_bridge ───────┼──► wtb_net_check ──► wtb_vote
+                                                        |    (NR, PN)          blame of faults 3 to 6,
+                                                        |                      faults 26 to 28, admission,
+                                                        |                      vote levels into the tick bundle
 ```
 
-This is release 1.0. Both shipped builds (the default build with the three optional units and
-the minimal build without them) are linted, tested, synthesized, laid out, proved equal to their
-RTL and simulated at gate level on the tree of this release, with the figures below. What the
-release does not meet, the tests that still fail and the weaknesses we know of are listed in
-doc/known_issues.rst.
+This tree holds release 1.0 and the network time input with the vote, which is not yet closed
+as a release. Both shipped builds (the default build with the four optional units and the
+minimal build without them) are linted, elaborated and tested on this tree. The synthesis,
+layout, equivalence and gate-level figures below are those of the release 1.0 RTL, before the
+network input was added, and have not been measured again. What the tree does not meet, the
+tests that still fail and the weaknesses we know of are listed in doc/known_issues.rst.
 
 The specification of everything seen at the ports and registers is doc/interface.rst. The plan
 review and the cases it raised are in doc/design_review.rst, the test plan and results in
@@ -57,10 +66,18 @@ header is sw/wtb_regs.h.
   frozen-frame checks judged in rotation by two checker lanes, and live reconfiguration.
 - Latent-fault self-test of the detector and cross-check comparators.
 - Lockstep copies of the failover controller and the fault core.
+- Network time input (EN_NET): a bridge from clk_net that samples the PTP time at every snapshot
+  tick, network checks that compare the network time with the reference ticks (NR) and with the
+  clk_sys cycles (PN) on the detector's windows, and a 2-of-3 vote that blames every episode of
+  the fast, slow, phase and band checks on the primary or the reference, admits the network
+  source only after a whole slow window of agreement, and excludes it when it is the outlier.
+  A reference blame never moves the select to the secondary, and on the secondary it leads to
+  a failback without a step.
 
-The three optional units are built: eight event-freshness channels (EN_FRESH), the self-test of
-the detector and cross-check comparators (EN_SELFTEST), and lockstep copies of the failover
-controller and the fault core (EN_LOCKSTEP). The minimal build leaves all three out.
+The four optional units are built: eight event-freshness channels (EN_FRESH), the self-test of
+the detector and cross-check comparators (EN_SELFTEST), lockstep copies of the failover
+controller and the fault core (EN_LOCKSTEP), and the network time input with the vote (EN_NET).
+The minimal build leaves all four out.
 
 ## Running the tests
 
@@ -79,10 +96,12 @@ make pnr         # synthesis and layout of both builds at both corners (outside 
 make eq-pnr-default eq-pnr-minimal   # routed netlists against the RTL (outside CI)
 make gate-sim gate-x    # both builds' netlists at gate level, in two simulators (outside CI)
 make detector-targets   # detection targets measured at unit level
+make vote-stats-targets # blame targets of the vote at unit level, CI size
 ```
 
 Longer runs outside CI: `make detector-stats`, `make top_commit_random_long`,
-`make top-failover-seeds`, `make top-holdover-rate` and `make top-seeds`.
+`make top-failover-seeds`, `make top-holdover-rate`, `make top-seeds`, `make vote-stats` and
+`make top_commit_random_net_long`.
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. The tools that run
 each step, with their versions, are listed in tools/README.rst.
@@ -121,6 +140,12 @@ each step, with their versions, are listed in tools/README.rst.
 | Missing self-test answer (ready or done low, either target): irq within one self-test period plus 17 cycles | 1,977 to 3,001 cycles, 17 after the round's start in all four cases | `make test-force_selftest_answer_det`, `make test-force_selftest_answer_xc` |
 | Holdover entry at the top level: restored trim and base correction against the servo model | exact trim, 0.000 ns phase error (slow and fast fault) | `make test-top_holdover_model_slow`, `make test-top_holdover_model_fast` |
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
+| Blame of a 0.5% deviation of clk_sys, clk_ref or the network within 164 us, at least 99% right | 1,001 of 1,001 steps right, worst 83.90 us | `make vote-stats` |
+| Blame of a 300 ppm deviation within 2.62 ms, at least 99% right | 996 of 999 steps right (clk_sys 99.40%, clk_ref 99.70%, network 100%), worst 1,174.64 us | `make vote-stats` |
+| False reference blame, network blame or exclusion at most 1 per 10,000 windows | 0 in 100,007 windows, sources within 100 ppm of each other with jitter | `make vote-stats` |
+| Failover on a primary blame within 32 clk_sys cycles | 20 cycles | `make test-top_net_failover` |
+| Network lost within 4 clk_ref cycles of clk_net stopping | 3 clk_ref edges in every stop | `make test-net_bridge_stop_125`, `make test-top_net_reset_stop` |
+| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, but 2 status reads against the model on an earlier tree (known issues) | `make top_commit_random_net_long` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 
 The detector figures are unit-level, the servo figures come from both levels and the failover
