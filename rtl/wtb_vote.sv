@@ -182,7 +182,6 @@ module wtb_vote
   logic               band_pending;
   logic               band_ref;
   logic               band_decide;
-  logic               band_open;
   logic               band_gated;
   logic               band_ref_open;
 
@@ -217,7 +216,6 @@ module wtb_vote
     end
   end
 
-  assign band_open = xc_band || band_pending_q;
   assign band_gated = xc_band && !band_pending && !band_ref;
   assign band_ref_open = xc_band && !band_pending && band_ref;
 

@@ -572,6 +572,7 @@ module tb_top;
     t.error = error;
     t.strobe = 4'h0;
     t.prot = 3'b001;
+    t.waits = waits;
     agent.board.check(t);
   endtask
 
