@@ -1039,12 +1039,12 @@ release tree with every design change of the design review and passed.
    * - 90% of lines and branches covered
      - the top-level tests except the force-point tests, and the unit tests of the freshness
        monitors, the self-test, the lockstep copies, the event crossing, the register unit
-       (without the tests that force a net), the detector, the lost-clock check, the servo
-       and the failover multiplexer
+       (without the tests that force a net), the detector, the lost-clock check, the servo,
+       the failover multiplexer, the network bridge, the network checks and the vote
      - coverage
-     - 99.2% of lines (1,460 of 1,472) and 98.4% of branches (722 of 734) of rtl/ (rtl/chk
-       excluded), 397 of 397 cover bins, in the CI run of this release, every test in the
-       list merged but the known failing servo_hold_fast (``make ci``)
+     - 98.9% of lines (1,697 of 1,716) and 98.5% of branches (896 of 910) of rtl/ (rtl/chk
+       excluded), 397 of 397 cover bins, in the CI run of the tree with the network input,
+       every test in the list merged but the known failing ones (``make ci``)
 
 The servo phase and trim targets are measured at unit level against models of the
 secondary and the detector, and at the top level by top_servo_model, which follows
@@ -1277,7 +1277,11 @@ for the whole of CI. On the final tree of this release, ``bash .ci/run`` with
 CI_JOBS=6, confined to six cores that ran nothing else, took 30.8 minutes of wall
 time and 149 minutes of processor time (lint 0.3, elab 0.1, formal 6.1, test
 16.3, coverage 0.2, mutants 7.4 and sim-alt 0.4 minutes), with 201 tests passing
-and servo_hold_fast known failing.
+and servo_hold_fast known failing. On the tree with the network input, ``bash .ci/run``
+on a clean clone with all eight cores of a machine that ran nothing else took 16.4
+minutes of wall time and 110 minutes of processor time (lint 0.2, elab 0.0, formal
+2.1, test 10.0, coverage 0.1, mutants 3.8 and sim-alt 0.2 minutes), with 260 tests
+passing and seven known failing. That tree was not run on two cores.
 
 .. list-table::
    :header-rows: 1

@@ -160,7 +160,7 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 
 | Check | Figure | Make target |
 | --- | --- | --- |
-| Line and branch coverage of rtl/ (target 90%), cover points | 99.2% of lines (1,460 of 1,472), 98.4% of branches (722 of 734), 397 of 397 cover bins, merged by the coverage step from the runs of a CI run on a clean clone (the tests that force a net and the known failure left out) | `make ci` (`make COVERAGE=1 test coverage`) |
+| Line and branch coverage of rtl/ (target 90%), cover points | 98.9% of lines (1,697 of 1,716), 98.5% of branches (896 of 910), 397 of 397 cover bins, merged by the coverage step from the runs of a CI run of this tree on a clean clone (the tests that force a net and the known failures left out). No cover point of the vote exists yet | `make ci` (`make COVERAGE=1 test coverage`) |
 | Proofs | 14 of 14 pass, 12 full and 2 with one bounded task (the log read-back of fault_unit at depth 14, the integrity check of cfg_sets at depth 6). refwin_resets proves the fields and data of the ref-window answers only in its task where clk_sys runs. The invariants of the requirements are mapped to the proofs in doc/verification.rst | `make formal` |
 | Synthesized and routed netlists in the gate-level test, with each domain reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs) | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs), every control output known | `make gate-x` |
