@@ -687,7 +687,7 @@ module tb_top;
     tsb = new(model);
     fo = new(model);
     agent = new(apb, model, seed);
-    cov = new(model);
+    cov = new(model, net);
     agent.board.cov = cov;
     agent.driver.idle();
     $display("test %s seed %0d", test_name, seed);

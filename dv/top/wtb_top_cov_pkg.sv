@@ -1,6 +1,7 @@
 // Functional coverage of the top-level testbench
 package wtb_top_cov_pkg;
   import wtb_model_pkg::*;
+  import wtb_model_net_pkg::*;
 
   // Register groups
   localparam int GROUP_SYS = 0;
@@ -74,6 +75,28 @@ package wtb_top_cov_pkg;
   localparam int CHANGE_SET = 1;
   localparam int CHANGE_CLEARED = 2;
 
+  // Vote: blame outcomes, events a blame is held through, entries to qualify, network events
+  localparam int BLAME_ON_PRIMARY = 0;
+  localparam int BLAME_ON_REFERENCE = 1;
+
+  localparam int HOLD_EXCLUSION = 0;
+  localparam int HOLD_DISABLE = 1;
+  localparam int HOLD_NET_RESET = 2;
+  localparam int HOLD_REF_RESET = 3;
+  localparam int HOLD_SYS_RESET = 4;
+  localparam int HOLD_EVENTS = 5;
+
+  localparam int ENTRY_ENABLE = 0;
+  localparam int ENTRY_EVENT_ADMITTED = 1;
+  localparam int ENTRY_EVENT_QUALIFY = 2;
+  localparam int ENTRY_REARM = 3;
+  localparam int ENTRY_VALID_CYCLE = 4;
+
+  localparam int DISTRUST_REFUSED = 0;
+  localparam int DISTRUST_FAULT_13 = 1;
+  localparam int DISTRUST_FAILBACK_HOLDOVER = 2;
+  localparam int DISTRUST_FAILBACK_LOCKOUT = 3;
+
   // A clk_ref gap this long, seen from clk_sys, counts as a stall
   localparam real REF_STALL_NS = 200.0;
   localparam real SYS_STALL_NS = 100.0;
@@ -125,6 +148,24 @@ package wtb_top_cov_pkg;
     int          fast_window_last = -1;
     int          slow_window_last = -1;
     bit          fault_before[3];
+
+    // vote: model state and what the ref window and the pins last showed
+    wtb_net_model net;
+    admission_e  net_state_last = ADM_OFF;
+    bit          net_restart_held_last = 1'b0;
+    bit          net_reset_pin_last = 1'b0;
+    int          net_resyncs_last = 0;
+    int          net_loads_last = 0;
+    bit          net_episode_last[3] = '{1'b0, 1'b0, 1'b0};
+    bit          reference_blame_seen = 1'b0;
+    bit          primary_blame_seen = 1'b0;
+    // blames known when a hold event came, still to be seen again after it
+    bit          hold_reference[HOLD_EVENTS];
+    bit          hold_primary[HOLD_EVENTS];
+    int          select_moves = 0;
+    int          hold_select_moves[HOLD_EVENTS];
+    bit          refused_now = 1'b0;
+    bit          net_started = 1'b0;
 
     // APB transfers. The simulator takes no ignore_bins in a cross, so the unreachable crosses
     // here and in cg_clock are listed with their reasons in cov_exclusions.tsv.
@@ -397,14 +438,102 @@ package wtb_top_cov_pkg;
       cp_ignoring : coverpoint status[3] {bins ignoring = {1};}
     endgroup
 
+    // Admission of the network source, from the network model at every clk_ref edge
+    covergroup cg_net_state with function sample (int state);
+      cp_state : coverpoint state {
+        bins off = {ADM_OFF};
+        bins qualify = {ADM_QUALIFY};
+        bins admitted = {ADM_ADMITTED};
+        bins excluded = {ADM_EXCLUDED};
+      }
+      cp_transition : coverpoint state {
+        bins off_to_qualify = (0 => 1);
+        bins qualify_to_admitted = (1 => 2);
+        bins qualify_to_off = (1 => 0);
+        bins admitted_to_qualify = (2 => 1);
+        bins admitted_to_excluded = (2 => 3);
+        bins admitted_to_off = (2 => 0);
+        bins excluded_to_qualify = (3 => 1);
+        bins excluded_to_off = (3 => 0);
+      }
+    endgroup
+
+    covergroup cg_net_entry with function sample (int entry);
+      cp_entry : coverpoint entry {
+        bins enable = {ENTRY_ENABLE};
+        bins event_admitted = {ENTRY_EVENT_ADMITTED};
+        bins event_qualify = {ENTRY_EVENT_QUALIFY};
+        bins rearm = {ENTRY_REARM};
+        bins valid_cycle = {ENTRY_VALID_CYCLE};
+      }
+    endgroup
+
+    // NET_STATUS reads: the state the design shows, and the network events it shows while not off
+    covergroup cg_net_status with function sample (int state, bit valid_low, bit lost, bit in_reset,
+                                                   bit missing);
+      cp_state : coverpoint state {
+        bins off = {ADM_OFF};
+        bins qualify = {ADM_QUALIFY};
+        bins admitted = {ADM_ADMITTED};
+        bins excluded = {ADM_EXCLUDED};
+      }
+      cp_valid_low : coverpoint valid_low iff (state != ADM_OFF) {bins seen = {1};}
+      cp_lost : coverpoint lost iff (state != ADM_OFF) {bins seen = {1};}
+      cp_in_reset : coverpoint in_reset iff (state != ADM_OFF) {bins seen = {1};}
+      // fault 28 with valid high, clk_net running and out of reset
+      cp_missing : coverpoint missing iff (state != ADM_OFF) {bins seen = {1};}
+    endgroup
+
+    // Blame of each check kind, from NET_STATUS and FAULT_LIVE_LO reads and the model's decisions
+    covergroup cg_blame with function sample (int kind, int outcome);
+      cp_kind : coverpoint kind {bins fast = {0}; bins slow = {1}; bins phase = {2}; bins band = {KIND_BAND};}
+      cp_outcome : coverpoint outcome {
+        bins primary = {BLAME_ON_PRIMARY};
+        bins reference = {BLAME_ON_REFERENCE};
+      }
+      x_kind_outcome : cross cp_kind, cp_outcome;
+    endgroup
+
+    // Kind whose NR and PN checks both confirmed at an exclusion, from the network model
+    covergroup cg_exclusion with function sample (int kind);
+      cp_kind : coverpoint kind {bins fast = {0}; bins slow = {1}; bins phase = {2};}
+    endgroup
+
+    // A blame seen before an event and seen again after it, with the select not moved onto the
+    // blamed source in between
+    covergroup cg_blame_held with function sample (int hold_event, int outcome);
+      cp_event : coverpoint hold_event {
+        bins exclusion = {HOLD_EXCLUSION};
+        bins disabling_commit = {HOLD_DISABLE};
+        bins net_reset = {HOLD_NET_RESET};
+        bins ref_reset = {HOLD_REF_RESET};
+        bins sys_reset = {HOLD_SYS_RESET};
+      }
+      cp_outcome : coverpoint outcome {
+        bins primary = {BLAME_ON_PRIMARY};
+        bins reference = {BLAME_ON_REFERENCE};
+      }
+    endgroup
+
+    // Failover against a distrusted secondary, from tb_status and the fault reads
+    covergroup cg_distrust with function sample (int what);
+      cp_what : coverpoint what {
+        bins refused = {DISTRUST_REFUSED};
+        bins fault_13 = {DISTRUST_FAULT_13};
+        bins failback_from_holdover = {DISTRUST_FAILBACK_HOLDOVER};
+        bins failback_from_lockout = {DISTRUST_FAILBACK_LOCKOUT};
+      }
+    endgroup
+
     covergroup cg_build with function sample (bit fresh, bit selftest, bit lockstep);
       cp_fresh : coverpoint fresh {bins absent = {0}; bins present = {1};}
       cp_selftest : coverpoint selftest {bins absent = {0}; bins present = {1};}
       cp_lockstep : coverpoint lockstep {bins absent = {0}; bins present = {1};}
     endgroup
 
-    function new(wtb_model m);
+    function new(wtb_model m, wtb_net_model n = null);
       model = m;
+      net = n;
       cg_transfer = new();
       cg_access = new();
       cg_slverr = new();
@@ -424,7 +553,19 @@ package wtb_top_cov_pkg;
       cg_detector = new();
       cg_detector_config = new();
       cg_cross_check = new();
+      cg_net_state = new();
+      cg_net_entry = new();
+      cg_net_status = new();
+      cg_blame = new();
+      cg_exclusion = new();
+      cg_blame_held = new();
+      cg_distrust = new();
       cg_build = new();
+      for (int e = 0; e < HOLD_EVENTS; e++) begin
+        hold_reference[e] = 1'b0;
+        hold_primary[e] = 1'b0;
+        hold_select_moves[e] = 0;
+      end
       cg_build.sample(m.en_fresh, m.en_selftest, m.en_lockstep);
     endfunction
 
@@ -517,6 +658,7 @@ package wtb_top_cov_pkg;
       end
 
       if (write || error) return;
+      vote_read(offset, rdata);
       case (offset)
         A_STATUS: cg_commit_status.sample(int'(rdata[3:0]), rdata[STATUS_TIMEOUT_APPLIED],
                                           rdata[3:0] == 4'(CS_ROLLED_BACK));
@@ -531,6 +673,101 @@ package wtb_top_cov_pkg;
         A_XC_STATUS: cg_cross_check.sample(rdata[7:0]);
         default: ;
       endcase
+    endfunction
+
+    // Reads of NET_STATUS and of the vote's fault levels
+    function void vote_read(logic [11:0] offset, logic [31:0] rdata);
+      bit open_primary;
+      if (net == null || !net.en_net) return;
+      case (offset)
+        A_NET_STATUS: begin
+          cg_net_status.sample(int'(rdata[1:0]), !rdata[2], rdata[3], rdata[4],
+                               rdata[7] && rdata[2] && !rdata[3] && !rdata[4]);
+          open_primary = 1'b0;
+          // a band episode still pending has no blame yet
+          for (int k = 0; k < 4; k++) begin
+            if (!rdata[8+k] || (k == KIND_BAND && rdata[6] && !rdata[12+k])) continue;
+            cg_blame.sample(k, rdata[12+k] ? BLAME_ON_REFERENCE : BLAME_ON_PRIMARY);
+            if (!rdata[12+k]) open_primary = 1'b1;
+          end
+          blames_seen(rdata[5], open_primary);
+        end
+        A_FAULT_LIVE_LO: begin
+          for (int k = 0; k < 4; k++) if (rdata[3+k]) cg_blame.sample(k, BLAME_ON_PRIMARY);
+          if (rdata[13] && refused_now) cg_distrust.sample(DISTRUST_FAULT_13);
+          blames_seen(rdata[VOTE_FAULT_FIRST], rdata[6:3] != 4'h0);
+        end
+        A_FAULT_STATUS_LO: if (rdata[13] && refused_now) cg_distrust.sample(DISTRUST_FAULT_13);
+        default: ;
+      endcase
+    endfunction
+
+    // A read that shows the blames ends every hold that waits for a read. The clk_ref reset
+    // restarts the vote, so its hold is judged at the pins instead.
+    function void blames_seen(bit on_reference, bit primary);
+      for (int e = 0; e < HOLD_EVENTS; e++) begin
+        if (e == HOLD_REF_RESET) continue;
+        if (hold_select_moves[e] == select_moves) begin
+          if (hold_reference[e] && on_reference) cg_blame_held.sample(e, BLAME_ON_REFERENCE);
+          if (hold_primary[e] && primary) cg_blame_held.sample(e, BLAME_ON_PRIMARY);
+        end
+        hold_reference[e] = 1'b0;
+        hold_primary[e] = 1'b0;
+      end
+      reference_blame_seen = on_reference;
+      primary_blame_seen = primary;
+    endfunction
+
+    function void hold_begin(int hold_event);
+      if (net == null || !net.en_net) return;
+      hold_reference[hold_event] = reference_blame_seen || net.ref_outlier();
+      hold_primary[hold_event] = (primary_blame_seen || net.primary_blamed()) && hold_event != HOLD_REF_RESET;
+      hold_select_moves[hold_event] = select_moves;
+    endfunction
+
+    // Network model after each clk_ref edge: admission, entries to qualify, exclusions, the
+    // clk_net reset pin and the detector episodes it has decided
+    function void net_edge();
+      bit loaded;
+      loaded = model.load_serial != net_loads_last;
+      net_loads_last = model.load_serial;
+      if (net.resyncs != net_resyncs_last || !net_started) begin
+        // a state taken from a read is no transition
+        net_resyncs_last = net.resyncs;
+        net_started = 1'b1;
+        cg_net_state.sample(int'(net.state));
+      end else if (net.state != net_state_last) begin
+        cg_net_state.sample(int'(net.state));
+        if (net.state == ADM_QUALIFY) begin
+          case (net_state_last)
+            ADM_OFF: cg_net_entry.sample(ENTRY_ENABLE);
+            ADM_ADMITTED: cg_net_entry.sample(ENTRY_EVENT_ADMITTED);
+            default: cg_net_entry.sample(loaded ? ENTRY_REARM : ENTRY_VALID_CYCLE);
+          endcase
+        end
+        if (net.state == ADM_EXCLUDED) begin
+          hold_begin(HOLD_EXCLUSION);
+          for (int k = 0; k < 3; k++)
+            if (net.nr.confirmed(k) && net.pn.confirmed(k) && !net.det_level[k]) begin
+              cg_exclusion.sample(k);
+              break;
+            end
+        end
+        if (net.state == ADM_OFF && loaded) hold_begin(HOLD_DISABLE);
+      end else if (net.state == ADM_QUALIFY && net.restart_held && !net_restart_held_last) begin
+        cg_net_entry.sample(ENTRY_EVENT_QUALIFY);
+      end
+      net_state_last = net.state;
+      net_restart_held_last = net.restart_held;
+
+      if (net.pin_reset && !net_reset_pin_last) hold_begin(HOLD_NET_RESET);
+      net_reset_pin_last = net.pin_reset;
+
+      for (int k = 0; k < 3; k++) begin
+        if (net.episode_open[k] && !net_episode_last[k] && net.blame_sure[k])
+          cg_blame.sample(k, net.blame[k] == BLAME_REFERENCE ? BLAME_ON_REFERENCE : BLAME_ON_PRIMARY);
+        net_episode_last[k] = net.episode_open[k];
+      end
     endfunction
 
     // A W1C of FAULT_STATUS_HI that meets a fault input still high is ignored
@@ -568,6 +805,7 @@ package wtb_top_cov_pkg;
       else if (status[4]) next_state = SOURCE_LOCKOUT;
       else if (status[5]) next_state = SOURCE_HOLDOVER;
       else next_state = SOURCE_READY;
+      if (sys_edges_since_release > 3) vote_sys_edge(status, next_state);
       if (next_state != source_state && sys_edges_since_release > 3) begin
         int move;
         move = -1;
@@ -587,6 +825,30 @@ package wtb_top_cov_pkg;
       previous_time = time_value;
     endfunction
 
+    // Select moves, refused failovers and failbacks from a distrusted secondary at tb_status
+    function void vote_sys_edge(logic [5:0] status, int next_state);
+      bit refused;
+      if (net == null || !net.en_net) return;
+      if ((next_state == SOURCE_PRIMARY || next_state == SOURCE_DECAYING) !=
+          (source_state == SOURCE_PRIMARY || source_state == SOURCE_DECAYING))
+        select_moves++;
+      // both_bad on the primary is a failover request that met a distrusted secondary
+      refused = !status[0] && status[1];
+      if (refused && !refused_now) cg_distrust.sample(DISTRUST_REFUSED);
+      refused_now = refused;
+      if ((next_state == SOURCE_PRIMARY || next_state == SOURCE_DECAYING) &&
+          (reference_blame_seen || net.ref_outlier())) begin
+        if (source_state == SOURCE_HOLDOVER) cg_distrust.sample(DISTRUST_FAILBACK_HOLDOVER);
+        if (source_state == SOURCE_LOCKOUT) cg_distrust.sample(DISTRUST_FAILBACK_LOCKOUT);
+      end
+      // the distrust still refuses the secondary well after clk_ref left its reset
+      if (hold_reference[HOLD_REF_RESET] && refused && ref_edges_since_release > 64) begin
+        if (hold_select_moves[HOLD_REF_RESET] == select_moves) cg_blame_held.sample(HOLD_REF_RESET, BLAME_ON_REFERENCE);
+        hold_reference[HOLD_REF_RESET] = 1'b0;
+      end
+      if (hold_select_moves[HOLD_REF_RESET] != select_moves) hold_reference[HOLD_REF_RESET] = 1'b0;
+    endfunction
+
     // clk_ref edge: reactions and error_out at the pins
     function void ref_edge(bit reset_n, bit irq, bit nmi, bit reset_req, bit safe_state, bit error_out);
       int period;
@@ -600,6 +862,7 @@ package wtb_top_cov_pkg;
         return;
       end
       ref_edges_since_release++;
+      if (net != null && net.en_net) net_edge();
       if (irq && !previous_irq) cg_reaction.sample(REACT_IRQ);
       if (nmi && !previous_nmi) cg_reaction.sample(REACT_NMI);
       if (reset_req && !previous_reset_req) cg_reaction.sample(REACT_RESET_REQ);
@@ -625,6 +888,7 @@ package wtb_top_cov_pkg;
     endfunction
 
     function void reset_fell(bit sys_domain, bit other_reset_n);
+      hold_begin(sys_domain ? HOLD_SYS_RESET : HOLD_REF_RESET);
       if (!other_reset_n) cg_clock.sample(CLOCK_BOTH_RESET, source_state);
       else cg_clock.sample(sys_domain ? CLOCK_SYS_RESET : CLOCK_REF_RESET, source_state);
     endfunction
