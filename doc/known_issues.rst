@@ -50,6 +50,21 @@ CI.
        pair of the crystal's deviation, 1.6 ns, plus 0.5% of the outage and two clk_sys
        observation phases). The specification gives no figure for this reset, so the bound is
        the test's. Not analysed further.
+   * - top_cov_vote_reset_lost
+     - With clk_net running at 125 MHz and rst_net_n held low, NET_STATUS reads 0x9D
+       (in reset and lost) 3 ticks and 40 ticks into the reset, where the network model and
+       the test expect 0x95 (in reset, not lost). The specification says that a running
+       clk_net from 100 to 250 MHz is never declared lost and does not say that the activity
+       code stops in the clk_net reset, so the test follows the model. Either the design or
+       the specification has to change. The reset is a network event in both readings, so
+       fault 28 and the state are the same.
+   * - top_cov_vote_failback
+     - The output is in holdover on the secondary with the failover request of fault_in[0]
+       high when clk_ref goes 0.5% fast. The design fails back to the primary as the reference
+       blame opens and then drops tb_valid with both_bad set, as the specification asks, and
+       the test's own checks pass. The time model allows only lockout and ready after
+       holdover, so it reports the move from holdover to the primary as illegal. The model
+       has to learn the failback from a distrusted secondary.
    * - top_rollback_missed
      - A release 1.0 test that passed before the network input was added. The design still rolls
        the too-tight set back (the active PRI_INC reads the LKG value again after the stall), but

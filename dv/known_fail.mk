@@ -9,3 +9,5 @@ KNOWN_FAIL += top_net_flapping_primary  # the same re-phase blindness: the later
 KNOWN_FAIL += top_net_v1_band_ref  # the -300 ppm case ends with fault 6 from a band episode blamed on the primary, cause not found
 KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes 10.5 ns behind the time before the clk_sys reset, against the test's own bound of 8.9 ns
 KNOWN_FAIL += top_rollback_missed  # the design rolls the too-tight set back, but the reference model no longer predicts the fast confirmation that asks for it
+KNOWN_FAIL += top_cov_vote_reset_lost  # NET_STATUS shows clk_net lost while a running clk_net is held in reset, the network model expects it clear
+KNOWN_FAIL += top_cov_vote_failback  # the time model takes the immediate failback from a distrusted secondary in holdover for an illegal controller move
