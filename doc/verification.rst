@@ -1161,7 +1161,33 @@ retire, a clear meeting a new confirmation) are left to the unit testbenches.
 * Timebase operations: step, slew of each sign, refused negative step, each busy
   case, a step during a decay.
 * Resets and lost clocks: each in each failover state.
+* Vote: every admission state, and every transition the specification allows
+  (off to qualify, qualify to admitted, admitted to qualify and to excluded,
+  excluded to qualify, and each of the other three to off). Each way into
+  qualify (a load that enables the vote, a network event in admitted and in
+  qualify, a re-arm, net_valid falling and rising while excluded). Each network
+  event shown by NET_STATUS outside off (net_valid low, clk_net lost, clk_net in
+  reset, and fault 28 with the pins good, which is a missing boundary sample),
+  and the kind whose network checks excluded the source. A primary and a
+  reference blame of each kind, and a blame held through an exclusion, a
+  disabling commit and a reset of clk_net, clk_sys and clk_ref. A failover
+  request that meets a distrusted secondary, with its fault 13, and the failback
+  from a distrusted secondary in holdover and in lockout.
 * Optional units present and absent.
+
+The vote's admission state, its ways into qualify and the kind of an exclusion
+are taken from the network model at every clk_ref edge, and a state that the
+model takes from a read is no transition. Blames and network events are taken
+from the NET_STATUS and FAULT_LIVE_LO reads of the tests, so they count what the
+design showed, and the blames of detector episodes also from the decisions the
+model is sure of. A blame counts as held through an event when a read or the
+model showed it before the event, the first read after the event shows it
+again, and the output select has not moved in between. A clk_ref reset
+restarts the vote, so there the hold is seen at tb_status: a failover request
+meets the secondary that was distrusted before the reset, and the output is
+still on the primary with both_bad set 64 clk_ref cycles after the release.
+top_cov_vote_held and top_cov_vote_events drive the blames held through events
+and each network event.
 
 Line and branch points that do not count
 ----------------------------------------
