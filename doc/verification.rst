@@ -1186,8 +1186,10 @@ again, and the output select has not moved in between. A clk_ref reset
 restarts the vote, so there the hold is seen at tb_status: a failover request
 meets the secondary that was distrusted before the reset, and the output is
 still on the primary with both_bad set 64 clk_ref cycles after the release.
-top_cov_vote_held and top_cov_vote_events drive the blames held through events
-and each network event.
+top_cov_vote_held drives the blames held through events, top_cov_vote_events
+each network event, top_cov_vote_phase a phase episode of either blame, and
+top_cov_vote_failback the failback from holdover. The two failback bins are
+still open, with their reasons in ``dv/top/cov_known_missed.tsv``.
 
 Line and branch points that do not count
 ----------------------------------------
