@@ -632,7 +632,8 @@ Both sources distrusted
 If clk_ref is declared lost, is in reset or has an unseeded secondary while the
 select is on the secondary, the output stays on the interpolator, which freezes
 at its clamp, tb_valid falls and tb_status.both_bad is set. The level of fault
-13 follows both_bad. The select stays on the secondary. After a clk_ref reset
+13 follows both_bad, and it never carries the failover reaction (see `Fault
+configuration`_). The select stays on the secondary. After a clk_ref reset
 the secondary is seeded from the frozen source time and the output resumes from
 it. After a clk_ref stall the output resumes at the first tick after the restart,
 from the frozen clamp, and the reseed that follows moves the secondary back by
@@ -1103,6 +1104,17 @@ Bits   Field          Meaning
 31:9   \-             Reserved, read as zero
 =====  =============  ===================================================
 
+Fault 13 must never have the failover reaction. Its level follows both_bad, and
+on the primary both_bad rises from a failover request that meets a distrusted
+secondary (see `Failover with a distrusted secondary`_). With the reaction,
+fault 13 would hold that request itself, and the controller would switch once
+the secondary is trusted again even when the original request has ended. A
+commit whose set has bit 5 set in the FAULT_CFG word of fault 13 is therefore
+refused with CS_BAD_REACT, whether or not the fault is enabled. The reset set
+clears that bit, and the active and LKG sets are loaded only from the reset
+set, from a set that passed the commit rules or from each other, so no set in
+force ever gives fault 13 the failover reaction.
+
 The reset configuration is:
 
 ========  ======  ===  =========================  =============  ==========
@@ -1427,7 +1439,9 @@ the tick bundle, and the failover controller acts on them:
   failover request or a clk_sys fault with the failover reaction that meets a
   distrusted secondary leaves the output on the primary, drops tb_valid and
   raises fault 13 while both last. If the request is still high when the
-  secondary is trusted again, the switch happens then.
+  secondary is trusted again, the switch happens then. Fault 13 itself never
+  requests a failover, because a commit refuses it the failover reaction (see
+  `Fault configuration`_).
 * A manual switch to the secondary or a commit that selects it waits until the
   secondary is trusted.
 * On the secondary with the secondary distrusted and the primary not blamed,
@@ -2145,7 +2159,12 @@ CS_BAD_FRESH    8      An enabled channel with FRESH_MIN not below FRESH_MAX or
 CS_BAD_SERVO    9      SERVO_CLAMP zero or above 85,899,345 (1,000 ppm of 20 ns)
 CS_BUSY         10     Commit written while another is pending
 CS_ROLLED_BACK  11     The active set was rolled back to the LKG set
+CS_BAD_REACT    12     FAULT_CFG of fault 13 with the failover reaction (bit 5),
+                       whether or not fault 13 is enabled
 ==============  =====  ========================================================
+
+The CS_BAD_REACT rule is checked last, after the CS_BAD_SERVO rule, so a set
+that fails another rule as well reads the code of that rule.
 
 Fields without a rule are taken as written. Within the PRI_INC and SEC_INC
 ranges no slew step can be zero. A refused commit also sets SYS_FAULT
