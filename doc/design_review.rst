@@ -14,7 +14,8 @@ to RR-25 are faults that tests and proofs found after the review of the landed
 RTL and that were fixed in the design before they had a row. RR-26 was found by
 reading the landed RTL, and its test was written before the fix. RR-27 was listed
 among the known issues before it was fixed. RR-28 was found by a
-proof and fixed before it had a row.
+proof and fixed before it had a row. RR-29 was listed among the known issues before
+it was fixed, and RR-30 was raised by a review of the released RTL.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -591,6 +592,18 @@ Every datapath width holds its largest value, and every array stores fewer than
        clk_ref reset or after it). A transfer that no edge of its access
        phase has sampled before the reset is an access after the reset, as the
        specification states (top_ref_window_setup_stall).
+   * - RR-29
+     - Software gave fault 13 the failover reaction. On the primary a failover request that
+       meets a distrusted secondary raises both_bad, and with it fault 13, which then held
+       the request by itself. Once the secondary was trusted again the controller switched
+       to it, although the request that started it had ended.
+     - Medium
+     - A commit whose set gives fault 13 the failover reaction is refused with CS_BAD_REACT
+       (12), whether or not the fault is enabled, so neither the active set nor the LKG set
+       can hold it. An elaboration check refuses a reset set that fails any commit rule, and
+       the register checker asserts the rule of both sets.
+     - regs_commit (unit: the reaction alone on a disabled fault, with the other reactions,
+       and behind a CS_BAD_SERVO rule)
 
 Third timebase input and vote
 =============================

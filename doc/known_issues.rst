@@ -208,10 +208,6 @@ These behaviours are known and are not covered by a failing test.
        flip-flop goes metastable, which simulation does not model. A sample captured just
        before a clk_net reset can be presented up to one clk_ref cycle before the reset is
        seen in clk_ref.
-   * - Fault 13 with the failover reaction
-     - Fault 13 resets without the failover reaction. If software gives it that reaction,
-       both_bad on the primary feeds its own request, and when the secondary is trusted again
-       the controller switches once even if the original request has ended.
    * - Failback from a distrusted secondary
      - The immediate failback waits until the primary is valid, its time is not stale and no
        holdover correction is due. After a skipped tick that can take up to about 8 ticks. The

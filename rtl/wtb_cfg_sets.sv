@@ -181,6 +181,7 @@ module wtb_cfg_sets
     logic bad_lost;
     logic bad_fresh;
     logic bad_servo;
+    logic bad_react;
     commit_status_e code;
     bad_inc = c.pri_inc < PRI_INC_MIN || c.pri_inc > PRI_INC_MAX || c.sec_inc < SEC_INC_MIN ||
         c.sec_inc > SEC_INC_MAX;
@@ -209,6 +210,9 @@ module wtb_cfg_sets
     end
     bad_servo = c.servo_clamp == '0 || c.servo_clamp > SERVO_CLAMP_MAX;
 
+    // With failover on fault 13, both_bad on the primary would hold its own request
+    bad_react = c.fault[F_BOTH_BAD].react.failover;
+
     // One return at the end, because the line coverage does not count an arm that returns
     if (bad_inc) code = CS_BAD_INC;
     else if (bad_win) code = CS_BAD_WINDOW;
@@ -218,6 +222,7 @@ module wtb_cfg_sets
     else if (bad_lost) code = CS_BAD_LOST;
     else if (EN_FRESH && bad_fresh) code = CS_BAD_FRESH;
     else if (bad_servo) code = CS_BAD_SERVO;
+    else if (bad_react) code = CS_BAD_REACT;
     else code = CS_OK;
     return code;
   endfunction
@@ -287,6 +292,11 @@ module wtb_cfg_sets
   localparam words_t MAPPED_MASK = cfg_to_words('1);
   localparam step_parts_t RESET_PARTS = step_parts(RESET_SET.pri_inc, RESET_SET.slew_rate);
   localparam commit_status_e RESET_CODE = check_set(RESET_SET, zero_step_of(RESET_PARTS));
+
+  // The reset set must pass every rule, in particular the fault 13 reaction rule
+  if (RESET_CODE != CS_OK) begin : g_reset_set_invalid
+    $fatal(1, "wtb_cfg_sets: the reset configuration fails the commit rules");
+  end
 
   // Shadow words
   words_t             shadow_words;

@@ -336,7 +336,8 @@ package wtb_pkg;
     CS_BAD_FRESH   = 4'd8,
     CS_BAD_SERVO   = 4'd9,
     CS_BUSY        = 4'd10,
-    CS_ROLLED_BACK = 4'd11
+    CS_ROLLED_BACK = 4'd11,
+    CS_BAD_REACT   = 4'd12
   } commit_status_e;
 
   // Register map (byte offsets, 12-bit address)

@@ -66,6 +66,7 @@
 #define WTB_CS_BAD_SERVO        9u
 #define WTB_CS_BUSY             10u
 #define WTB_CS_ROLLED_BACK      11u
+#define WTB_CS_BAD_REACT        12u
 
 /* Commit validation limits, inclusive (increments are 8 ns bits above 32 fraction bits) */
 #define WTB_PRI_INC_MIN         0x02B0000000ull
@@ -239,6 +240,9 @@
 #define WTB_FCFG_RESET          (1u << 6)
 #define WTB_FCFG_SAFE           (1u << 7)
 #define WTB_FCFG_CFG_SENSITIVE  (1u << 8)
+
+/* A commit that sets WTB_FCFG_FAILOVER for fault 13 is refused (WTB_CS_BAD_REACT) */
+#define WTB_FAULT_BOTH_BAD      13u
 
 /* Fault numbers of the network input and the vote */
 #define WTB_FAULT_REF_OUTLIER   26u

@@ -204,6 +204,7 @@ module wtb_regs_chk
     if (int'(c.lost_ref_limit) < 10 || int'(c.lost_ref_limit) > 24) return CS_BAD_LOST;
     if (EN_FRESH && bad_fresh) return CS_BAD_FRESH;
     if (c.servo_clamp == 0 || c.servo_clamp > 32'd85_899_345) return CS_BAD_SERVO;
+    if (c.fault[F_BOTH_BAD].react.failover) return CS_BAD_REACT;
     return CS_OK;
   endfunction
 
@@ -248,6 +249,15 @@ module wtb_regs_chk
   else $error("ASSERTION FAILED: commit judged before the slew step rule caught up");
   assert property (error_only_with_ready)
   else $error("ASSERTION FAILED: PSLVERR outside a completing access phase");
+
+  // No set in force gives fault 13 the failover reaction
+  property no_both_bad_failover;
+    @(posedge clk) disable iff (!rst_n) !active.fault[F_BOTH_BAD].react.failover &&
+        !lkg.fault[F_BOTH_BAD].react.failover;
+  endproperty
+
+  assert property (no_both_bad_failover)
+  else $error("ASSERTION FAILED: fault 13 has the failover reaction in the active or LKG set");
 
   // The active set changes only whole, and only on an observed load tick or a timeout
   property active_only_on_load;

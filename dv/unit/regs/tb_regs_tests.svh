@@ -535,12 +535,22 @@ task automatic test_commit();
                       "crc_limit zero on an enabled channel");
   end
 
+  // Fault 13 with failover, enabled or not, alone or with the other reactions
+  expect_bad_commit(FAULT_WORD0 + 13, 32'h03F, CS_BAD_REACT, "fault 13 with failover");
+  expect_bad_commit(FAULT_WORD0 + 13, 32'h020, CS_BAD_REACT, "fault 13 disabled, failover only");
+  expect_bad_commit(FAULT_WORD0 + 13, 32'h1FF, CS_BAD_REACT, "fault 13 with every reaction");
+
   // The first failing rule is reported
   unlock();
   wr_expect(word_addr(12), 32'd2, 1'b0, "lost_ref_limit 2");
   expect_bad_commit(20, 32'h0, CS_BAD_THRESH, "grace zero ahead of lost_ref_limit 2");
   unlock();
   wr_expect(word_addr(12), w[12], 1'b0, "restore lost_ref_limit");
+  unlock();
+  wr_expect(word_addr(FAULT_WORD0 + 13), 32'h02F, 1'b0, "fault 13 with failover");
+  expect_bad_commit(18, 32'd0, CS_BAD_SERVO, "servo clamp zero ahead of fault 13 failover");
+  unlock();
+  wr_expect(word_addr(FAULT_WORD0 + 13), w[FAULT_WORD0+13], 1'b0, "restore fault 13");
 
   // Zero primary slew step, computed from the shadow in the cycle after each write. The
   // increment range rule comes first, so these sets are refused with CS_BAD_INC.
