@@ -138,6 +138,18 @@ foreach corner {WC BC} {
     report_checks -path_delay $kind -scenes $corner -format full_clock_expanded -digits 1
   }
 }
+
+# Activity codes, each bit against the bound of its own clock (act_code_paths of the constraints)
+if {![info exists act_code_paths] || [llength $act_code_paths] == 0} {
+  fail "the constraints list no activity code paths"
+}
+foreach corner {WC BC} {
+  foreach {bound from to bits} $act_code_paths {
+    puts "== activity code $from to $to, bound $bound, corner $corner"
+    report_checks -path_delay max -scenes $corner -from [get_cells $from] -to [get_cells $to] \
+      -group_path_count $bits -endpoint_path_count 1 -format end -digits 1
+  }
+}
 foreach corner {WC BC} {
   puts "== unconstrained and limit checks, corner $corner"
   report_check_types -scenes $corner -max_slew -max_capacitance -max_fanout -violators

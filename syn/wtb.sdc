@@ -41,6 +41,36 @@ set_max_delay $net_period -ignore_clock_latency -from [get_clocks clk_ref] -to [
 set_false_path -hold -from [get_clocks clk_net] -to [get_clocks clk_ref]
 set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_net]
 
+# Activity codes
+# The activity codes of clk_sys and clk_net are Gray counts that step at every edge of their own
+# clock, and clk_ref samples them on the fly instead of waiting for a held value. Under the bound
+# of one clk_ref period their bits could arrive several steps apart, and a sample would mix an old
+# and a new code. With clk_net at 100 MHz and clk_ref 3% fast a running clk_net could then read as
+# stopped. Each bit therefore has to reach the first synchronizer stage within the shortest period
+# of its own clock, 2,778 ps for clk_sys and 4,000 ps for clk_net at 250 MHz.
+# A pattern that does not find exactly one register per bit is an error, which stops the layout,
+# so that a renamed or merged register cannot fall back to the loose bound. The network bridge is
+# present when registers run on clk_net. The layout report lists the paths of act_code_paths.
+set net_period_min 4000
+
+proc wtb_code_registers {pattern bits} {
+  set cells [get_cells $pattern]
+  if {[llength $cells] != $bits} {
+    error "constraints: $pattern finds [llength $cells] registers instead of $bits"
+  }
+  return $cells
+}
+
+set act_code_paths [list $sys_period u_snap_bridge.act_gray_q* u_snap_bridge.u_act_sync.meta_q* 5]
+if {[llength [all_registers -clock clk_net]] > 0} {
+  lappend act_code_paths $net_period_min g_net.u_net_bridge.act_gray_q* \
+    g_net.u_net_bridge.u_act_sync.u_sync.meta_q* 4
+}
+foreach {bound from to bits} $act_code_paths {
+  set_max_delay $bound -ignore_clock_latency -from [wtb_code_registers $from $bits] \
+    -to [wtb_code_registers $to $bits]
+}
+
 # The kept vote levels of the tick bridge are read by clk_ref without a synchronizer when the
 # vote reloads after a clk_ref reset or stall. They change only with a bundle that the vote
 # itself sends after that reload, so they are held during the read, and the clk_sys to clk_ref
