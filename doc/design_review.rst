@@ -604,6 +604,26 @@ Every datapath width holds its largest value, and every array stores fewer than
        the register checker asserts the rule of both sets.
      - regs_commit (unit: the reaction alone on a disabled fault, with the other reactions,
        and behind a CS_BAD_SERVO rule)
+   * - RR-30
+     - A clk_sys stall across a whole number of 1,024 clk_ref cycles, or one cycle more,
+       moved the 10-bit clk_ref cycle count of the tick bridge by no step or by one, so
+       clk_sys did not see it. Where the stall ended inside a clk_ref reset nothing else
+       told clk_sys either, and tb_valid stayed high with the output a whole stall behind
+       the crystal (20.48 us for one wrap). The unit test of the fix found a second case.
+       After a stall across a multiple of 256 clk_ref cycles the count left in the tick
+       synchronizer matched the wrapped tick number of a bank written during the stall,
+       and clk_sys could take that bank while clk_ref rewrote it.
+     - High
+     - clk_sys sends the cycle count it has seen back to clk_ref. After 8 clk_ref cycles
+       in which the echo does not move, clk_ref toggles a silence level once and keeps
+       the last code of the echo. clk_sys takes the toggle as a stall while its own count
+       is still at that code or one step past it, so the stall pulse comes at the third
+       edge after the restart for every stall over two clk_ref edges or more. Each tick
+       bank carries the silence level that clk_sys sees beside its count, so a count from
+       before a long stall never matches a bank written during it.
+     - bridges_stall_wrap (unit: stalls of 1,024 and 2,048 clk_ref cycles and their
+       neighbours, with clk_ref running and ending inside a clk_ref reset, which failed
+       before the fix), top_sys_stall_wrap
 
 Third timebase input and vote
 =============================

@@ -2426,12 +2426,28 @@ clk_sys also sees its stall on its own, from a count of clk_ref cycles. A
 The clk_sys reset clears it and the clk_ref reset does not, because the crystal
 runs on while its domain is held in reset. Between two clk_sys cycles the count
 moves by at most one step, so any other move means that clk_sys missed clk_ref
-edges. clk_sys sees this in the cycle after the third clk_sys edge after the
-restart, for every stall across which the count moved by 2 to 1,023 modulo
-1,024. After a clk_sys reset the check starts at the first single step of the
-count. tb_valid is low in the cycle in which the missed edges are seen and in
-the 16 cycles after it, which covers the output pipeline. So after every stall
-that spans two clk_ref edges or more, tb_time shows its stale value with
+edges.
+
+The count wraps every 1,024 clk_ref cycles, so across a stall of a whole number
+of wraps, or of one cycle more, it moves by no step or by one and shows nothing.
+We catch those stalls from the clk_ref side. clk_sys sends the count it has seen
+back to clk_ref, and clk_ref counts the cycles in which that echo stays still,
+which happens only while clk_sys is stopped. At 8 such cycles clk_ref toggles a
+silence level once and keeps the last code of the echo. The toggle crosses into
+clk_sys, which takes it as a stall if its own count is still that code or one
+step past it. A toggle that clk_ref raised just as clk_sys restarted, before the
+echo came back, finds clk_sys further on and is ignored, because the count has
+already shown that stall. The silence level, like the count, runs through
+clk_ref resets and is cleared only by the clk_sys reset.
+
+Either way clk_sys sees the stall in the cycle after the third clk_sys edge
+after the restart, for every stall that spans two clk_ref edges or more, however
+long. For example, a stall of exactly 1,024 clk_ref cycles leaves the count
+where it was, and the silence level, toggled some 20 us earlier, gives the stall
+at that third edge. After a clk_sys reset the check starts at the first single
+step of the count. tb_valid is low in the cycle in which the stall is seen and
+in the 16 cycles after it, which covers the output pipeline. So after every
+stall that spans two clk_ref edges or more, tb_time shows its stale value with
 tb_valid high in the first three cycles after the restart at most, whether
 clk_ref declares the stall or not.
 

@@ -208,6 +208,13 @@ These behaviours are known and are not covered by a failing test.
        flip-flop goes metastable, which simulation does not model. A sample captured just
        before a clk_net reset can be presented up to one clk_ref cycle before the reset is
        seen in clk_ref.
+   * - Silence level of the tick bridge
+     - The tick count and the silence level cross into clk_sys in synchronizers of their
+       own, and each tick bank carries the level that clk_sys is to see beside its count.
+       Where clk_ref toggles the level just as clk_sys restarts after a stall of about 8
+       clk_ref cycles, metastability can make one of the two arrive a cycle after the
+       other, and clk_sys then observes that tick a cycle late. Found by reasoning. The
+       simulation has no metastability, so no test shows it.
    * - Failback from a distrusted secondary
      - The immediate failback waits until the primary is valid, its time is not stale and no
        holdover correction is due. After a skipped tick that can take up to about 8 ticks. The
@@ -257,10 +264,10 @@ These behaviours are known and are not covered by a failing test.
    * - clk_sys restart
      - tb_valid falls within three clk_sys cycles of a restart after every stall that
        spans two clk_ref edges or more, because clk_sys sees the missed edges in its own
-       count of clk_ref cycles. A stall across which that count moves by 0 or 1 modulo
-       1,024 (at most one clk_ref edge, or about 20.5 us or a multiple of it) is not seen
-       at all. With clk_ref running, only a stall that spans three clk_ref edges or more
-       (two still samples of the activity code) is followed by a reload that wins the stall
+       count of clk_ref cycles and the silence level of clk_ref. A stall that spans at most
+       one clk_ref edge is not seen at all. With clk_ref running, only a stall that spans
+       three clk_ref edges or more (two still samples of the activity code) is followed by a
+       reload that wins the stall
        back. After a stall over two edges the primary, and with it the output, stays behind
        by the time that clk_sys lost (under 60 ns), and after a stall over one edge or none
        it does so with tb_valid high, so the lag of such stalls adds up. After a stall that

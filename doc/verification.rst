@@ -231,7 +231,7 @@ specification asks for a stall that ends in a clk_ref reset. tb_valid must then
 be low from the fourth clk_sys edge after the restart at the latest, stay low
 past the first snapshot tick after the reset (tick 16), which seeds the
 secondary that the primary is reloaded from, and rise exactly once after that.
-top_sys_stall_ref_reset uses this check.
+top_sys_stall_ref_reset and top_sys_stall_wrap use this check.
 
 The failover controller's states are taken from tb_status (primary, holdover,
 lockout, ready). Only the moves of the controller table are legal, and a lockout
@@ -575,6 +575,12 @@ bridges_stall_reset      clk_sys stalls of 100 ns to 10 us ending inside a clk_r
                          read at the third edge after the restart, and in every run a
                          pulse exactly where the clk_ref edges counted before a clk_sys
                          edge are 2 or more (RR-9)
+bridges_stall_wrap       clk_sys stalls of 1,024 and 2,048 clk_ref cycles, 30 ns short of
+                         them to 30 ns beyond in steps of 5 ns, with clk_ref running, and
+                         five of each ending inside a clk_ref reset: one stall pulse at
+                         the third edge after each restart, gaps of 1,024k - 1, 1,024k and
+                         1,024k + 1 clk_ref edges all seen, no tick taken from a bank
+                         written during the stall (RR-30)
 timers_pri_carry         Primary segment carries against a 96-bit model
 timers_pri_inc           Primary increment changes
 timers_pri_slew          Primary slew steps and exact remainder
@@ -686,7 +692,8 @@ fault_random             Random traffic against the model, seeds 1 and 2
 regs_map                 Every register's reset value and access type, default build
 regs_map_minimal         The same on the minimal build
 regs_lock                Unlock sequence and relock cases
-regs_commit              Validation codes, shadow freeze, load at the slot tick
+regs_commit              Validation codes (fault 13 with the failover reaction among them,
+                         RR-29), shadow freeze, load at the slot tick
 regs_commit_ctrl         Commit sequencing alone: a timeout due in the cycle of the commit's
                          own load, then a second commit that times out in a clk_ref reset,
                          and a rollback in the cycle in which the timeout falls due (limits 3
@@ -811,6 +818,8 @@ build except top_minimal.
      - RR-4: ten clk_sys stalls of 120 ns to 3 us at random phases, tb_valid low after the third edge of each restart, one rise of tb_valid after it, at most 3 cycles of stale output, no frequency fault
    * - top_sys_stall_ref_reset
      - Eight clk_sys stalls on the primary that end inside a clk_ref reset, 100 ns, 10 us and six draws between them on a logarithmic scale, with the reset starting before the stall or inside it in turn, then one stall of 2 us on the secondary inside a clk_ref reset. After each, the time model judges the output's phase against the crystal and where tb_valid falls and rises
+   * - top_sys_stall_wrap
+     - RR-30: six clk_sys stalls on the primary of 1,023, 1,024, 1,025, 2,047, 2,048 and 2,049 clk_ref cycles, each ending inside a clk_ref reset that began 200 ns before it, judged by the time model as in top_sys_stall_ref_reset
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset

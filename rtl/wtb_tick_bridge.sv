@@ -6,6 +6,8 @@
 // disagrees with the count is skipped, which drops stale counts left in the synchronizer.
 // A second Gray count of clk_ref cycles runs through clk_ref resets, so clk_sys can tell
 // that it missed clk_ref edges even when the tick count has meanwhile returned to zero.
+// That count wraps, so clk_ref also watches clk_sys echo it back and flags every long
+// silence, which catches the stalls that move the count by a whole number of wraps.
 // The tick Gray count also goes out to clk_net, which takes its network samples from it.
 module wtb_tick_bridge
   import wtb_pkg::*;
@@ -25,6 +27,8 @@ module wtb_tick_bridge
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned CYCLE_W = 10;
+  localparam int unsigned SILENCE_CYCLES = 8;
+  localparam int unsigned SILENCE_W = $clog2(SILENCE_CYCLES + 1);
 
   typedef logic [CYCLE_W-1:0] cycle_t;
 
@@ -82,6 +86,24 @@ module wtb_tick_bridge
 
   assign tick_gray = gray_q;
 
+  // Silence level of each bank (see the echo below). A bank carries the level that clk_sys
+  // sees beside its tick count, so a count that sat in the synchronizer over a long stall never
+  // matches a bank written since, even where the tick numbers have wrapped onto it.
+  logic             rst_cycle_n;
+  logic             silence_tgl_next;
+  logic             silence_sync;
+  logic [BANKS-1:0] bank_silence_q;
+
+  always_ff @(posedge clk_ref) begin
+    if (!rst_cycle_n) begin
+      bank_silence_q <= '0;
+    end else if (!rst_ref_n) begin
+      bank_silence_q <= {BANKS{silence_tgl_next}};
+    end else begin
+      bank_silence_q[bank_select_next] <= silence_tgl_next;
+    end
+  end
+
   // Count into clk_sys
   tick_num_t gray_sync;
 
@@ -100,6 +122,7 @@ module wtb_tick_bridge
   logic         bank_select;
   tick_num_t    bank_num;
   tick_bundle_t bank_bundle;
+  logic         bank_level;
   logic         count_changed;
   logic         bank_match;
   logic         sample;
@@ -108,8 +131,9 @@ module wtb_tick_bridge
   assign bank_select   = sync_num[0];
   assign bank_num      = {bank_num_q[bank_select], bank_select};
   assign bank_bundle   = bank_bundle_q[bank_select];
+  assign bank_level    = bank_silence_q[bank_select] == silence_sync;
   assign count_changed = sync_num != tick_out.tick_num;
-  assign bank_match    = bank_num == sync_num && (!bank_select || odd_filled_q);
+  assign bank_match    = bank_num == sync_num && (!bank_select || odd_filled_q) && bank_level;
   assign sample        = count_changed && bank_match;
 
   // Observed tick
@@ -195,7 +219,6 @@ module wtb_tick_bridge
 
   // Ref cycle count. It is cleared by the clk_sys reset and not by the clk_ref reset,
   // because the crystal keeps running while its domain is held in reset.
-  logic   rst_cycle_n;
   cycle_t cycle_gray_q;
 
   wtb_reset_sync u_cycle_reset_sync (
@@ -222,7 +245,6 @@ module wtb_tick_bridge
   logic   cycle_armed_q;
   logic   cycle_moved;
   logic   cycle_stepped;
-  logic   stall_q;
 
   wtb_sync #(
       .WIDTH      (CYCLE_W),
@@ -237,17 +259,97 @@ module wtb_tick_bridge
   assign cycle_moved   = cycle_sync != cycle_last_q;
   assign cycle_stepped = cycle_sync == cycle_next_q;
 
+  // Echo of the count into clk_ref. After SILENCE_CYCLES clk_ref cycles without a move of
+  // the echo, the silence level toggles once and the last code of the echo is kept. The
+  // echo crosses on the fly, and a code caught between two steps only counts as a move, so
+  // its bits need no bound tighter than the held buses.
+  cycle_t                 echo_sync;
+  cycle_t                 echo_last_q;
+  logic                   echo_moved;
+  logic   [SILENCE_W-1:0] quiet_q;
+  logic                   silence_armed_q;
+  logic                   silence_tgl_q;
+  cycle_t                 silence_code_q;
+  cycle_t                 silence_code_next_q;
+  logic                   silence_start;
+
+  wtb_sync #(
+      .WIDTH      (CYCLE_W),
+      .RESET_VALUE('0)
+  ) u_echo_sync (
+      .clk  (clk_ref),
+      .rst_n(rst_cycle_n),
+      .d    (cycle_sync),
+      .q    (echo_sync)
+  );
+
+  assign echo_moved       = echo_sync != echo_last_q;
+  assign silence_start    = silence_armed_q && quiet_q == SILENCE_W'(SILENCE_CYCLES);
+  assign silence_tgl_next = silence_tgl_q ^ silence_start;
+
+  always_ff @(posedge clk_ref) begin
+    if (!rst_cycle_n) begin
+      echo_last_q         <= '0;
+      quiet_q             <= '0;
+      silence_armed_q     <= 1'b0;
+      silence_tgl_q       <= 1'b0;
+      silence_code_q      <= '0;
+      silence_code_next_q <= cycle_gray_next('0);
+    end else begin
+      echo_last_q <= echo_sync;
+      if (echo_moved) begin
+        quiet_q <= '0;
+      end else if (quiet_q != SILENCE_W'(SILENCE_CYCLES)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+      silence_armed_q <= (silence_armed_q && !silence_start) || echo_moved;
+      silence_tgl_q   <= silence_tgl_next;
+      if (silence_start) begin
+        silence_code_q      <= echo_last_q;
+        silence_code_next_q <= cycle_gray_next(echo_last_q);
+      end
+    end
+  end
+
+  // Silence level into clk_sys. The code is held from the toggle until clk_sys has run again,
+  // so it is read without a synchronizer. A new silence counts only while clk_sys still sits at
+  // the recorded code or one step past it. A silence flagged just after a restart, before the
+  // echo came back, finds clk_sys well past it, and the count compare has taken that stall.
+  logic silence_seen_q;
+  logic silence_new;
+  logic silence_here;
+  logic count_jumped;
+  logic silence_stall;
+  logic stall_q;
+
+  wtb_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_silence_sync (
+      .clk  (clk_sys),
+      .rst_n(rst_sys_n),
+      .d    (silence_tgl_q),
+      .q    (silence_sync)
+  );
+
+  assign silence_new   = silence_sync != silence_seen_q;
+  assign silence_here  = cycle_last_q == silence_code_q || cycle_last_q == silence_code_next_q;
+  assign count_jumped  = cycle_moved && !cycle_stepped;
+  assign silence_stall = silence_new && silence_here;
+
   always_ff @(posedge clk_sys) begin
     if (!rst_sys_n) begin
-      cycle_last_q  <= '0;
-      cycle_next_q  <= cycle_gray_next('0);
-      cycle_armed_q <= 1'b0;
-      stall_q       <= 1'b0;
+      cycle_last_q   <= '0;
+      cycle_next_q   <= cycle_gray_next('0);
+      cycle_armed_q  <= 1'b0;
+      silence_seen_q <= 1'b0;
+      stall_q        <= 1'b0;
     end else begin
-      cycle_last_q  <= cycle_sync;
-      cycle_next_q  <= cycle_gray_next(cycle_sync);
-      cycle_armed_q <= cycle_armed_q || (cycle_moved && cycle_stepped);
-      stall_q       <= cycle_armed_q && cycle_moved && !cycle_stepped;
+      cycle_last_q   <= cycle_sync;
+      cycle_next_q   <= cycle_gray_next(cycle_sync);
+      cycle_armed_q  <= cycle_armed_q || (cycle_moved && cycle_stepped);
+      silence_seen_q <= silence_sync;
+      stall_q        <= cycle_armed_q && (count_jumped || silence_stall);
     end
   end
 

@@ -287,6 +287,26 @@ task automatic test_sys_stall_ref_reset();
   stall_in_ref_reset(2000.0, 200.0, 300.0, "stall of 2000 ns on the secondary, reset leading by 200 ns");
 endtask
 
+// Stalls that span a whole number of 1,024 clk_ref cycles, one cycle more or one less, and end
+// inside a clk_ref reset. Across the first two the clk_ref cycle count of the tick bridge shows
+// no missed edges, so clk_sys learns of such a stall from the silence that clk_ref flagged.
+task automatic test_sys_stall_wrap();
+  reseed_from_plusarg();
+  agent.unlock();
+  wait_slots(3);
+  clear_fault_status();
+  for (int wraps = 1; wraps <= 2; wraps++) begin
+    for (int extra = -1; extra <= 1; extra++) begin
+      real stall_ns;
+      stall_ns = real'(1024 * wraps + extra) * u_osc_ref.current_period_ns();
+      stall_in_ref_reset(stall_ns, 200.0, 300.0,
+                         $sformatf("stall of %0d clk_ref cycles on the primary, reset leading by 200 ns",
+                                   1024 * wraps + extra));
+      check(!tb_status[0], "still on the primary");
+    end
+  end
+endtask
+
 // A band of 20 us keeps the lag of the secondary after a clk_ref stall on it, so the failback
 // leaves an offset of about the stall's length, which decays for over a millisecond at the reset
 // slew rate. A slow window of one slot holds the request for three slot ticks after the stall.

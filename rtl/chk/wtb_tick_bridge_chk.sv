@@ -1,27 +1,34 @@
 // Assertions of the tick bridge
 module wtb_tick_bridge_chk
   import wtb_pkg::*;
-(
-    input logic         clk_ref,
-    input logic         rst_ref_n,
-    input logic         clk_sys,
-    input logic         rst_sys_n,
-    input tick_num_t    gray_q,
-    input logic         bank_select_next,
-    input tick_bundle_t bank_bundle_0,
-    input tick_bundle_t bank_bundle_1,
-    input tick_num_t    bank_num_0,
-    input tick_num_t    bank_num_1,
-    input logic         bank_select,
-    input logic         count_changed,
-    input logic         bank_match,
-    input logic         sample,
-    input logic         tick_q,
-    input tick_num_t    tick_num_q,
-    input tick_bundle_t bundle_q,
-    input net_state_e   net_state_kept_q,
-    input logic         sec_distrusted_kept_q,
-    input logic         pri_blamed_kept_q
+#(
+    parameter int unsigned CYCLE_W = 10
+) (
+    input logic                       clk_ref,
+    input logic                       rst_ref_n,
+    input logic                       clk_sys,
+    input logic                       rst_sys_n,
+    input tick_num_t                  gray_q,
+    input logic                       bank_select_next,
+    input tick_bundle_t               bank_bundle_0,
+    input tick_bundle_t               bank_bundle_1,
+    input tick_num_t                  bank_num_0,
+    input tick_num_t                  bank_num_1,
+    input logic                       bank_select,
+    input logic                       count_changed,
+    input logic                       bank_match,
+    input logic                       sample,
+    input logic                       tick_q,
+    input tick_num_t                  tick_num_q,
+    input tick_bundle_t               bundle_q,
+    input net_state_e                 net_state_kept_q,
+    input logic                       sec_distrusted_kept_q,
+    input logic                       pri_blamed_kept_q,
+    input logic                       rst_cycle_n,
+    input logic                       silence_start,
+    input logic         [CYCLE_W-1:0] silence_code_q,
+    input logic         [CYCLE_W-1:0] silence_code_next_q,
+    input logic                       stall_q
 );
 
   localparam int unsigned MISMATCH_LIMIT = 2;
@@ -168,9 +175,35 @@ module wtb_tick_bridge_chk
   assert property (kept_held)
   else $error("ASSERTION FAILED: kept vote levels changed without a bundle with vote_valid");
 
+  // The kept code of a silence is held from its toggle until the next one, because clk_sys
+  // reads it without a synchronizer
+  property silence_code_held;
+    @(posedge clk_ref) disable iff (!rst_cycle_n) $past(
+        rst_cycle_n
+    ) && !$past(
+        silence_start
+    ) |-> $stable(
+        silence_code_q
+    ) && $stable(
+        silence_code_next_q
+    );
+  endproperty
+
+  // The count compare and the silence level answer one stall with one pulse
+  property stall_single;
+    @(posedge clk_sys) disable iff (!rst_sys_n) stall_q |=> !stall_q;
+  endproperty
+
+  assert property (silence_code_held)
+  else $error("ASSERTION FAILED: kept silence code changed without a toggle");
+  assert property (stall_single)
+  else $error("ASSERTION FAILED: stall pulse longer than one clk_sys cycle");
+
 endmodule
 
-bind wtb_tick_bridge wtb_tick_bridge_chk u_tick_bridge_chk (
+bind wtb_tick_bridge wtb_tick_bridge_chk #(
+    .CYCLE_W(CYCLE_W)
+) u_tick_bridge_chk (
     .clk_ref              (clk_ref),
     .rst_ref_n            (rst_ref_n),
     .clk_sys              (clk_sys),
@@ -190,5 +223,10 @@ bind wtb_tick_bridge wtb_tick_bridge_chk u_tick_bridge_chk (
     .bundle_q             (bundle_q),
     .net_state_kept_q     (net_state_kept_q),
     .sec_distrusted_kept_q(sec_distrusted_kept_q),
-    .pri_blamed_kept_q    (pri_blamed_kept_q)
+    .pri_blamed_kept_q    (pri_blamed_kept_q),
+    .rst_cycle_n          (rst_cycle_n),
+    .silence_start        (silence_start),
+    .silence_code_q       (silence_code_q),
+    .silence_code_next_q  (silence_code_next_q),
+    .stall_q              (stall_q)
 );

@@ -270,9 +270,15 @@ module tb_bridges;
     return entry;
   endfunction
 
+  // Newest tick of that number among the 300 sent before limit_time. After a long clk_sys stall
+  // many more ticks follow limit_time, so those are passed over without counting.
   function automatic longint find_sent(tick_num_t number, realtime limit_time);
-    for (int i = sent.size() - 1; i >= 0 && i >= sent.size() - 300; i--) begin
-      if (sent[i].t < limit_time && tick_num_t'(sent[i].k) == number) return longint'(i);
+    int unsigned older = 0;
+    for (int i = sent.size() - 1; i >= 0 && older < 300; i--) begin
+      if (sent[i].t < limit_time) begin
+        older++;
+        if (tick_num_t'(sent[i].k) == number) return longint'(i);
+      end
     end
     return -1;
   endfunction
@@ -542,10 +548,11 @@ module tb_bridges;
     end
   end
 
-  // Stall pulse. The clk_ref cycle count runs through clk_ref resets, and clk_sys samples it
-  // at each edge, so a restart edge that follows more than one clk_ref edge since the edge
-  // before it shows missed edges. The pulse is read at the third edge after that one. A
-  // clk_sys reset restarts the count, so the check waits for a single step after it.
+  // Stall pulse. Every restart edge that follows more than one clk_ref edge since the edge
+  // before it shows missed edges, however many, clk_ref resets included. The pulse is read at
+  // the third edge after that one. A clk_sys reset restarts the count, so the check waits for
+  // a single step after it. Gaps of a whole number of 1,024 edges, and one edge more or less,
+  // are counted apart, because the clk_ref cycle count alone does not move across them.
   localparam int unsigned CYCLE_MOD = 1024;
   localparam int unsigned STALL_READ_EDGES = 3;
 
@@ -559,6 +566,7 @@ module tb_bridges;
   int unsigned stall_pulses = 0;
   int unsigned stalls_expected = 0;
   int unsigned stall_checks = 0;
+  int unsigned wrap_gaps[3];
 
   always @(posedge clk_ref) ref_edge_count <= ref_edge_count + 1;
 
@@ -573,7 +581,15 @@ module tb_bridges;
     end else begin
       sys_run_edges++;
       expected = single_step_seen && sys_run_edges > STALL_READ_EDGES + 2 &&
-          (edges_per_sys[STALL_READ_EDGES] % CYCLE_MOD) > 1;
+          edges_per_sys[STALL_READ_EDGES] > 1;
+      if (expected && edges_per_sys[STALL_READ_EDGES] >= CYCLE_MOD - 1) begin
+        case (edges_per_sys[STALL_READ_EDGES] % CYCLE_MOD)
+          CYCLE_MOD - 1: wrap_gaps[0]++;
+          0: wrap_gaps[1]++;
+          1: wrap_gaps[2]++;
+          default: ;
+        endcase
+      end
       if (sys_run_edges > STALL_READ_EDGES + 2) begin
         check(tick_if.stall == expected, $sformatf(
               "stall pulse %0b, %0d clk_ref edges before the restart edge", tick_if.stall,
@@ -990,6 +1006,33 @@ module tb_bridges;
         check(stall_pulses == 4 * $size(stall_lengths), $sformatf(
               "%0d stall pulses for %0d stalls", stall_pulses, 4 * $size(stall_lengths)));
       end
+      "stall_wrap": begin
+        // Gaps of 1,024 and 2,048 edges and their neighbours, with clk_ref running and with a
+        // clk_ref reset over the restart
+        check_latency_mean = 1'b0;
+        for (int wraps = 1; wraps <= 2; wraps++) begin
+          for (int offset = -30; offset <= 30; offset += 5) begin
+            run_ns(rand_range(1_000.0, 2_000.0));
+            sys_stall(real'(wraps * CYCLE_MOD) * REF_PERIOD_NS + real'(offset) - 2.0);
+          end
+          for (int offset = -30; offset <= 30; offset += 15) begin
+            run_ns(rand_range(1_000.0, 2_000.0));
+            fork
+              sys_stall(real'(wraps * CYCLE_MOD) * REF_PERIOD_NS + real'(offset) - 2.0);
+              begin
+                run_ns(real'(wraps * CYCLE_MOD) * REF_PERIOD_NS - 300.0);
+                ref_reset_pulse(450.0);
+              end
+            join
+          end
+        end
+        run_ns(3_000.0);
+        check(stall_pulses == 2 * (13 + 5), $sformatf(
+              "%0d stall pulses for %0d stalls", stall_pulses, 2 * (13 + 5)));
+        check(wrap_gaps[0] > 0 && wrap_gaps[1] > 0 && wrap_gaps[2] > 0, $sformatf(
+              "gaps of 1,024k - 1, 1,024k and 1,024k + 1 edges: %0d %0d %0d", wrap_gaps[0],
+              wrap_gaps[1], wrap_gaps[2]));
+      end
       "kept": begin
         check_latency_mean = 1'b0;
         run_ns(2_000.0);
@@ -1075,6 +1118,8 @@ module tb_bridges;
     $display("stall pulses %0d, expected %0d, stall checks %0d", stall_pulses, stalls_expected,
              stall_checks);
     $display("kept vote level checks %0d", kept_checks);
+    $display("gaps of 1,024k - 1, 1,024k and 1,024k + 1 edges: %0d %0d %0d", wrap_gaps[0],
+             wrap_gaps[1], wrap_gaps[2]);
     check(stall_checks > 1000, "too few stall pulse checks");
     check(ticks_checked > 1000, "too few ticks observed");
     check(snaps_checked > 50, "too few snapshots delivered");
