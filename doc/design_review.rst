@@ -623,7 +623,9 @@ Every datapath width holds its largest value, and every array stores fewer than
        before a long stall never matches a bank written during it.
      - bridges_stall_wrap (unit: stalls of 1,024 and 2,048 clk_ref cycles and their
        neighbours, with clk_ref running and ending inside a clk_ref reset, which failed
-       before the fix), top_sys_stall_wrap
+       before the fix), top_sys_stall_wrap (stalls of 1,023 to 2,049 clk_ref cycles ending
+       inside a clk_ref reset, where tb_valid stayed high before the fix at 1,024, 1,025,
+       2,048 and 2,049 cycles with the output 20.5 us and 41 us behind the crystal)
 
 Third timebase input and vote
 =============================
