@@ -14,7 +14,8 @@ to RR-25 are faults that tests and proofs found after the review of the landed
 RTL and that were fixed in the design before they had a row. RR-26 was found by
 reading the landed RTL, and its test was written before the fix. RR-27 was listed
 among the known issues before it was fixed. RR-28 was found by a
-proof and fixed before it had a row.
+proof and fixed before it had a row. RR-29 was listed among the known issues before
+it was fixed, and RR-30 was raised by a review of the released RTL.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -591,6 +592,40 @@ Every datapath width holds its largest value, and every array stores fewer than
        clk_ref reset or after it). A transfer that no edge of its access
        phase has sampled before the reset is an access after the reset, as the
        specification states (top_ref_window_setup_stall).
+   * - RR-29
+     - Software gave fault 13 the failover reaction. On the primary a failover request that
+       meets a distrusted secondary raises both_bad, and with it fault 13, which then held
+       the request by itself. Once the secondary was trusted again the controller switched
+       to it, although the request that started it had ended.
+     - Medium
+     - A commit whose set gives fault 13 the failover reaction is refused with CS_BAD_REACT
+       (12), whether or not the fault is enabled, so neither the active set nor the LKG set
+       can hold it. An elaboration check refuses a reset set that fails any commit rule, and
+       the register checker asserts the rule of both sets.
+     - regs_commit (unit: the reaction alone on a disabled fault, with the other reactions,
+       and behind a CS_BAD_SERVO rule)
+   * - RR-30
+     - A clk_sys stall across a whole number of 1,024 clk_ref cycles, or one cycle more,
+       moved the 10-bit clk_ref cycle count of the tick bridge by no step or by one, so
+       clk_sys did not see it. Where the stall ended inside a clk_ref reset nothing else
+       told clk_sys either, and tb_valid stayed high with the output a whole stall behind
+       the crystal (20.48 us for one wrap). The unit test of the fix found a second case.
+       After a stall across a multiple of 256 clk_ref cycles the count left in the tick
+       synchronizer matched the wrapped tick number of a bank written during the stall,
+       and clk_sys could take that bank while clk_ref rewrote it.
+     - High
+     - clk_sys sends the cycle count it has seen back to clk_ref. After 8 clk_ref cycles
+       in which the echo does not move, clk_ref toggles a silence level once and keeps
+       the last code of the echo. clk_sys takes the toggle as a stall while its own count
+       is still at that code or one step past it, so the stall pulse comes at the third
+       edge after the restart for every stall over two clk_ref edges or more. Each tick
+       bank carries the silence level that clk_sys sees beside its count, so a count from
+       before a long stall never matches a bank written during it.
+     - bridges_stall_wrap (unit: stalls of 1,024 and 2,048 clk_ref cycles and their
+       neighbours, with clk_ref running and ending inside a clk_ref reset, which failed
+       before the fix), top_sys_stall_wrap (stalls of 1,023 to 2,049 clk_ref cycles ending
+       inside a clk_ref reset, where tb_valid stayed high before the fix at 1,024, 1,025,
+       2,048 and 2,049 cycles with the output 20.5 us and 41 us behind the crystal)
 
 Third timebase input and vote
 =============================
