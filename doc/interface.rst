@@ -1329,26 +1329,58 @@ NR can still be below its OFF threshold. The gated fault rises in the same cycle
 the vote adds nothing to the failover path.
 
 A band episode usually starts inside a slot, before any network window has seen
-the cause. While the network source is admitted its decision is therefore
-pending from its rise. At every network evaluation while it is pending:
+the cause, and a 300 ppm deviation reaches a narrow band long before a network
+window value passes its threshold. A band episode is therefore judged on values
+that remove the in-tolerance offset of the healthy clocks. At every evaluation
+we form, for each series (NR and PN) from its fast value F, slow value S and
+phase value P:
 
-* it blames the reference if for some kind the NR magnitude is above that
-  kind's OFF threshold and larger than the PN magnitude
-* otherwise it blames the primary if for some kind the PN magnitude is above
-  that kind's OFF threshold and larger than the NR magnitude
-* otherwise it stays pending.
+* the rate change ``R = F - (S >>> (Ws - Wf))``, the fast value minus the slow
+  value scaled down to the length of the fast window, with Wf and Ws the fast
+  and slow windows of DET_WIN (bounded as the detector bounds them) and >>> an
+  arithmetic shift that rounds towards minus infinity
+* the series shows a deviation when ``|R| > 12 ns``, ``|P| > 12 ns`` or ``|S|``
+  is above the slow OFF threshold.
 
-A pending band episode blames the primary once 2^(W-10) evaluations have passed
-since its rise, with W the slow window, or when the network source leaves the
-admitted state. When the band level falls while the episode is pending, the
-episode ends undecided. It raises neither fault 6 nor fault 26 and counts as no
-blame, because a failover request for a band excursion that has already ended
-could move the output onto the very secondary that caused it. A band
-episode that rises while the network source is not admitted blames the primary
-at once, as in release 1.0. For example, clk_ref going 0.5% fast at tick 10 of a
-slot adds about 100 ns to NR by the next evaluation, just below the fast OFF
-threshold, so the band episode is decided one slot later, and a 300 ppm
-deviation is decided by the slow window after about 28 slots.
+The vote decides a band episode as follows:
+
+* A band episode that rises while the network source is not admitted blames the
+  primary at once, as in release 1.0.
+* At the rise, while the network source is admitted, the values of the last
+  evaluation decide the episode if exactly one series shows a deviation. It
+  blames the reference if that series is NR and the primary if it is PN.
+* Otherwise the next evaluation decides it. It blames the reference if NR shows
+  a deviation and PN does not, and the primary otherwise.
+* When the band level falls before the decision, the episode is decided in the
+  cycle of the fall by the rule of the next evaluation, applied to the values
+  of the last evaluation (including one in that cycle). Its fault, 6 or 26, is
+  high in that cycle only and is confirmed and logged like any other.
+* When the network source leaves the admitted state before the decision, the
+  episode blames the primary in that cycle, because the restart of the network
+  checks has cleared the values.
+
+The next evaluation comes at most one slot and 16 clk_ref cycles after the
+rise, so every band episode is decided within that time, and every episode ends
+with exactly one of its fault and fault 26. Until the decision neither is high.
+
+The figures behind the rule are these. A network sample carries up to one
+clk_net period of noise, at most 10 ns from 100 MHz on, and F, R and P each
+take the difference of two samples, so on a healthy series they stay within one
+period plus 1 ns of rounding. With the healthy clocks up to 100 ppm apart, F
+carries up to 8.2 ns of offset over a 4-slot window and S the same per 4 slots,
+so the offset cancels in R, and it never passes the leak of P (NET_PHASE_LEAK,
+about 203 ppm or 4.16 ns per slot) nor the slow OFF threshold (131 ns over the
+64-slot window against 167 ns). A 300 ppm deviation adds 6.1 ns per slot to one
+series, so once it fills the fast window R is about 24.6 ns, less 0.4 ns for
+every slot of the deviation already in the slow window. P then grows by about
+2 ns per slot, and S passes its OFF threshold after some 50 slots, so P and S
+carry the evidence when the band rises long after the onset and R has faded.
+For example, clk_ref going 0.5% fast at tick 10 of a slot reaches a 50 ns band
+near tick 560 of the same slot. The last evaluation shows nothing, so the
+episode waits for the next one, about 470 cycles later, where R and P of NR are
+about 100 ns and PN shows only its noise, and the reference is blamed. A
+corrupted timer value moves the phase and no clock rate. Neither series shows a
+deviation, and the episode blames the primary at the next evaluation.
 
 =========  ===============================================================
 Blamed     Effect while the episode lasts
@@ -1356,7 +1388,6 @@ Blamed     Effect while the episode lasts
 Primary    Fault 3, 4, 5 or 6 is high, with its reactions (failover at reset)
 Reference  Fault 26 is high instead, the secondary is distrusted, and band
            excursions do not reach the failover controller
-Pending    Neither fault 6 nor fault 26 is high for this episode
 =========  ===============================================================
 
 A blame is held for the whole episode, through an exclusion of the network
@@ -1365,10 +1396,6 @@ confirmation in the cycle of a load is voted with the state and thresholds of
 before the load, as it is judged by the old set. While any episode blamed on the
 reference is open, the secondary is distrusted. While any episode blamed on the
 primary is open, the primary is blamed.
-
-The vote judges clock rates only. A band episode without a rate deviation on
-either side, such as a corrupted timer value, blames the primary when its
-pending time ends, one slow window after its rise at the latest.
 
 Admission
 ---------
