@@ -705,3 +705,39 @@ onto the bad secondary (row V-1b).
      - Medium
      - The network checks have their own leak and thresholds in nanoseconds.
      - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
+
+Review of the network input as first built
+==========================================
+
+The first landed RTL of the network input and the vote was read against the
+plan, and the plan was corrected where it was the cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - N-2
+     - A band episode while the network source is admitted waited for a
+       network value above its OFF threshold, up to one slow window (64
+       slots, 1.3 ms at the reset window), and one whose level fell first
+       ended with neither fault 6 nor fault 26. A corrupted primary timer
+       value, which moves the phase and no clock rate, was failed over
+       1.3 ms late or never.
+     - High
+     - A band episode is decided at its rise if the last evaluation already
+       points at one side, and otherwise at the next evaluation, at most one
+       slot and 16 cycles later. The rule weighs the rate change (the fast
+       value less the scaled slow value), the phase and the slow value of NR
+       and PN against a 12 ns noise floor, and blames the reference only
+       where NR shows a deviation and PN does not. An episode that falls
+       first is decided at the fall, and its fault is raised for that cycle
+       and logged.
+     - vote_band (unit: each decision path, the bound and the fall), vote_random
+       and vote_random_2 (unit: exactly one fault per band episode), ``make
+       vote-band-stats`` (outside CI), top_net_phase_fault,
+       top_net_band_short, top_net_band_first

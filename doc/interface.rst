@@ -1337,8 +1337,9 @@ phase value P:
 
 * the rate change ``R = F - (S >>> (Ws - Wf))``, the fast value minus the slow
   value scaled down to the length of the fast window, with Wf and Ws the fast
-  and slow windows of DET_WIN (bounded as the detector bounds them) and >>> an
-  arithmetic shift that rounds towards minus infinity
+  and slow windows of DET_WIN (bounded as the detector bounds them), >>> an
+  arithmetic shift that rounds towards minus infinity, and a shift of zero when
+  the slow window is not the longer one
 * the series shows a deviation when ``|R| > 12 ns``, ``|P| > 12 ns`` or ``|S|``
   is above the slow OFF threshold.
 
@@ -1355,13 +1356,16 @@ The vote decides a band episode as follows:
   cycle of the fall by the rule of the next evaluation, applied to the values
   of the last evaluation (including one in that cycle). Its fault, 6 or 26, is
   high in that cycle only and is confirmed and logged like any other.
-* When the network source leaves the admitted state before the decision, the
-  episode blames the primary in that cycle, because the restart of the network
-  checks has cleared the values.
+* In the first cycle before the decision in which the network source is no
+  longer admitted, the episode blames the primary, also when its level falls in
+  that cycle, because the restart of the network checks clears the values.
 
 The next evaluation comes at most one slot and 16 clk_ref cycles after the
 rise, so every band episode is decided within that time, and every episode ends
 with exactly one of its fault and fault 26. Until the decision neither is high.
+A decision between evaluations uses the slow OFF threshold and windows that the
+vote uses at that time (`Configuration`_), so after a load they are those of the
+new set once the evaluation of the load slot has passed.
 
 The figures behind the rule are these. A network sample carries up to one
 clk_net period of noise, at most 10 ns from 100 MHz on, and F, R and P each

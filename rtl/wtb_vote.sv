@@ -2,8 +2,8 @@
 // Each episode of the fast, slow and phase checks and of the cross-check band is blamed on the
 // primary or on the reference, and the blame holds until the episode's level falls. A detector
 // episode is decided from the network values of the same slot in the cycle its level rises, so
-// the gated fault rises with the level. A band episode that starts while the network source is
-// admitted waits for the network evaluations, and neither of its faults is raised meanwhile.
+// the gated fault rises with the level. A band episode is decided at its rise when the last
+// evaluation already points at one side, and otherwise at the next evaluation or at its fall.
 module wtb_vote
   import wtb_pkg::*;
 (
@@ -41,12 +41,19 @@ module wtb_vote
   localparam cfg_t RESET_SET = cfg_reset();
   localparam int unsigned COUNT_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2;
   localparam int unsigned SUM_W = $clog2(EPISODE_KINDS + 1);
+  // Noise floor of the band evidence: one clk_net period at 100 MHz plus rounding
+  localparam int unsigned BAND_NOISE_NS = 12;
 
-  typedef logic [NET_KINDS-1:0][NET_THR_W-1:0] off_set_t;
   typedef logic [VOTE_CNT_W-1:0] count_t;
 
   function automatic logic [NET_DEV_W-1:0] magnitude(logic [NET_DEV_W-1:0] value);
     return value[NET_DEV_W-1] ? -value : value;
+  endfunction
+
+  function automatic logic [WIN_W-1:0] window_bounded(logic [WIN_W-1:0] win_log2);
+    if (win_log2 < WIN_W'(WIN_LOG2_MIN)) return WIN_W'(WIN_LOG2_MIN);
+    if (win_log2 > WIN_W'(WIN_LOG2_MAX)) return WIN_W'(WIN_LOG2_MAX);
+    return win_log2;
   endfunction
 
   function automatic count_t count_up(count_t count, logic [SUM_W-1:0] step);
@@ -55,32 +62,40 @@ module wtb_vote
     return sum[VOTE_CNT_W] ? '1 : sum[VOTE_CNT_W-1:0];
   endfunction
 
-  // Off thresholds and slow window of the slot being judged. A load at a slot boundary
+  // Slow OFF threshold and windows of the slot being judged. A load at a slot boundary
   // applies from the evaluation after the one of that boundary, as in the detector, so the
   // set before the load is kept until that evaluation has passed.
-  off_set_t               off_now_q;
-  logic     [  WIN_W-1:0] slow_win_now_q;
-  off_set_t               off_old_q;
-  logic     [  WIN_W-1:0] slow_win_old_q;
-  logic                   load_pending_q;
-  off_set_t               off_q;
-  logic     [  WIN_W-1:0] slow_win_q;
-  logic     [  WIN_W-1:0] slow_win_bounded;
-  logic     [COUNT_W-1:0] slow_slots;
+  logic [NET_THR_W-1:0] slow_off_now_q;
+  logic [    WIN_W-1:0] slow_win_now_q;
+  logic [    WIN_W-1:0] fast_win_now_q;
+  logic [NET_THR_W-1:0] slow_off_old_q;
+  logic [    WIN_W-1:0] slow_win_old_q;
+  logic [    WIN_W-1:0] fast_win_old_q;
+  logic                 load_pending_q;
+  logic [NET_THR_W-1:0] slow_off_q;
+  logic [    WIN_W-1:0] slow_win_q;
+  logic [    WIN_W-1:0] fast_win_q;
+  logic [    WIN_W-1:0] slow_win_bounded;
+  logic [    WIN_W-1:0] fast_win_bounded;
+  logic [  COUNT_W-1:0] slow_slots;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      off_now_q      <= {RESET_SET.net_phase_off, RESET_SET.net_slow_off, RESET_SET.net_fast_off};
+      slow_off_now_q <= RESET_SET.net_slow_off;
       slow_win_now_q <= RESET_SET.det_slow_win;
-      off_old_q      <= {RESET_SET.net_phase_off, RESET_SET.net_slow_off, RESET_SET.net_fast_off};
+      fast_win_now_q <= RESET_SET.det_fast_win;
+      slow_off_old_q <= RESET_SET.net_slow_off;
       slow_win_old_q <= RESET_SET.det_slow_win;
+      fast_win_old_q <= RESET_SET.det_fast_win;
       load_pending_q <= 1'b0;
     end else begin
-      off_now_q      <= {cfg.active.net_phase_off, cfg.active.net_slow_off, cfg.active.net_fast_off};
+      slow_off_now_q <= cfg.active.net_slow_off;
       slow_win_now_q <= cfg.active.det_slow_win;
+      fast_win_now_q <= cfg.active.det_fast_win;
       if (cfg.load) begin
-        off_old_q      <= off_now_q;
+        slow_off_old_q <= slow_off_now_q;
         slow_win_old_q <= slow_win_now_q;
+        fast_win_old_q <= fast_win_now_q;
         load_pending_q <= 1'b1;
       end else if (check.eval) begin
         load_pending_q <= 1'b0;
@@ -88,32 +103,59 @@ module wtb_vote
     end
   end
 
-  assign off_q      = load_pending_q ? off_old_q : off_now_q;
+  assign slow_off_q = load_pending_q ? slow_off_old_q : slow_off_now_q;
   assign slow_win_q = load_pending_q ? slow_win_old_q : slow_win_now_q;
-
-  always_comb begin
-    slow_win_bounded = slow_win_q;
-    if (slow_win_q < WIN_W'(WIN_LOG2_MIN)) slow_win_bounded = WIN_W'(WIN_LOG2_MIN);
-    if (slow_win_q > WIN_W'(WIN_LOG2_MAX)) slow_win_bounded = WIN_W'(WIN_LOG2_MAX);
-  end
+  assign fast_win_q = load_pending_q ? fast_win_old_q : fast_win_now_q;
+  assign slow_win_bounded = window_bounded(slow_win_q);
+  assign fast_win_bounded = window_bounded(fast_win_q);
 
   assign slow_slots = COUNT_W'(1) << (slow_win_bounded - WIN_W'(WIN_LOG2_MIN));
 
-  // Network rules per kind. A detector episode only needs NR to be the larger deviation,
-  // because at a slow confirmation NR can still sit below its OFF threshold while the
-  // in-tolerance offset of the two healthy clocks fills part of the window.
+  // A detector episode only needs NR to be the larger deviation, because at a slow
+  // confirmation NR can still sit below its OFF threshold while the in-tolerance offset of the
+  // two healthy clocks fills part of the window.
   logic [NET_KINDS-1:0] nr_larger;
-  logic [NET_KINDS-1:0] nr_wins;
-  logic [NET_KINDS-1:0] pn_above;
 
   always_comb begin
     for (int unsigned k = 0; k < NET_KINDS; k++) begin
       nr_larger[k] = magnitude(check.nr_val[k]) > magnitude(check.pn_val[k]);
-      nr_wins[k] = (magnitude(check.nr_val[k]) > NET_DEV_W'(off_q[k])) && nr_larger[k];
-      pn_above[k] = (magnitude(check.pn_val[k]) > NET_DEV_W'(off_q[k])) &&
-          (magnitude(check.pn_val[k]) > magnitude(check.nr_val[k]));
     end
   end
+
+  // Band evidence per series: the rate change against the long-term rate, the phase and the
+  // slow value. The rate change is one bit wider, because two window sums can reach 2^30 each.
+  logic [WIN_W-1:0]                rate_shift;
+  logic [      1:0][NET_DEV_W-1:0] fast_of;
+  logic [      1:0][NET_DEV_W-1:0] slow_of;
+  logic [      1:0][NET_DEV_W-1:0] phase_of;
+  logic [      1:0][  NET_DEV_W:0] rate_change;
+  logic [      1:0][  NET_DEV_W:0] rate_size;
+  logic [      1:0]                deviates;
+  logic                            nr_deviates;
+  logic                            pn_deviates;
+
+  assign rate_shift = (slow_win_bounded > fast_win_bounded) ?
+      slow_win_bounded - fast_win_bounded : '0;
+  assign fast_of = {check.pn_val[KIND_FAST], check.nr_val[KIND_FAST]};
+  assign slow_of = {check.pn_val[KIND_SLOW], check.nr_val[KIND_SLOW]};
+  assign phase_of = {check.pn_val[KIND_PHASE], check.nr_val[KIND_PHASE]};
+
+  for (genvar series = 0; series < 2; series++) begin : g_evidence
+    logic signed [NET_DEV_W:0] slow_scaled;
+
+    assign slow_scaled = $signed({slow_of[series][NET_DEV_W-1], slow_of[series]}) >>> rate_shift;
+    assign rate_change[series] = {fast_of[series][NET_DEV_W-1], fast_of[series]} - slow_scaled;
+    assign rate_size[series] = rate_change[series][NET_DEV_W] ? -rate_change[series] :
+        rate_change[series];
+    assign deviates[series] = (rate_size[series] > (NET_DEV_W + 1)'(BAND_NOISE_NS)) || (magnitude(
+        phase_of[series]
+    ) > NET_DEV_W'(BAND_NOISE_NS)) || (magnitude(
+        slow_of[series]
+    ) > NET_DEV_W'(slow_off_q));
+  end
+
+  assign nr_deviates = deviates[0];
+  assign pn_deviates = deviates[1];
 
   // Admission
   net_state_e                 state;
@@ -173,67 +215,60 @@ module wtb_vote
     end
   end
 
-  // Band episode, pending while admitted until a network evaluation decides it
-  logic               band_prev_q;
-  logic               band_pending_q;
-  logic               band_ref_q;
-  logic [COUNT_W-1:0] band_evals_q;
-  logic               band_rise;
-  logic               band_pending;
-  logic               band_ref;
-  logic               band_decide;
-  logic               band_gated;
-  logic               band_ref_open;
+  // Band episode. The fall of a pending episode is its decision cycle, so the episode stays
+  // open for that cycle and its fault is raised there for one cycle.
+  logic band_prev_q;
+  logic band_pending_q;
+  logic band_ref_q;
+  logic band_rise;
+  logic band_open;
+  logic band_pending;
+  logic band_ref;
+  logic band_decide;
+  logic band_gated;
+  logic band_ref_open;
 
   assign band_rise = xc_band && !band_prev_q;
+  assign band_open = xc_band || band_pending_q;
 
   always_comb begin
     band_pending = band_pending_q;
     band_ref     = band_ref_q;
     band_decide  = 1'b0;
     if (band_rise) begin
-      band_pending = admitted;
-      band_ref     = 1'b0;
-      band_decide  = !admitted;
+      band_ref = 1'b0;
+      if (!admitted) begin
+        band_decide = 1'b1;
+      end else if (nr_deviates != pn_deviates) begin
+        band_ref    = nr_deviates;
+        band_decide = 1'b1;
+      end else begin
+        band_pending = 1'b1;
+      end
     end else if (band_pending_q) begin
-      // A fall while pending ends the episode undecided. Raising fault 6 then would ask for a
-      // failover, for one cycle, onto a secondary that may be the one at fault.
-      if (!xc_band) begin
-        band_pending = 1'b0;
-      end else if (!admitted) begin
+      if (!admitted) begin
         band_pending = 1'b0;
         band_decide  = 1'b1;
-      end else if (check.eval) begin
-        if (|nr_wins) begin
-          band_pending = 1'b0;
-          band_ref     = 1'b1;
-          band_decide  = 1'b1;
-        end else if (|pn_above || ((band_evals_q + 1'b1) >= slow_slots)) begin
-          band_pending = 1'b0;
-          band_decide  = 1'b1;
-        end
+      end else if (check.eval || !xc_band) begin
+        band_pending = 1'b0;
+        band_ref     = nr_deviates && !pn_deviates;
+        band_decide  = 1'b1;
       end
     end
   end
 
-  assign band_gated = xc_band && !band_pending && !band_ref;
-  assign band_ref_open = xc_band && !band_pending && band_ref;
+  assign band_gated = band_open && !band_pending && !band_ref;
+  assign band_ref_open = band_open && !band_pending && band_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       band_prev_q    <= 1'b0;
       band_pending_q <= 1'b0;
       band_ref_q     <= 1'b0;
-      band_evals_q   <= '0;
     end else begin
       band_prev_q    <= xc_band;
       band_pending_q <= band_pending;
-      band_ref_q     <= band_ref_open;
-      if (band_rise) begin
-        band_evals_q <= '0;
-      end else if (band_pending_q && check.eval) begin
-        band_evals_q <= band_evals_q + 1'b1;
-      end
+      band_ref_q     <= band_ref_open && xc_band;
     end
   end
 

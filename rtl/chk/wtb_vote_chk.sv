@@ -14,6 +14,8 @@ module wtb_vote_chk
     input net_state_e                     state
 );
 
+  localparam int unsigned BAND_DECISION_CYCLES = (1 << SLOT_TICKS_LOG2) + 16;
+
   logic [EPISODE_KINDS-1:0] level;
   logic [EPISODE_KINDS-1:0] level_q;
   logic [EPISODE_KINDS-1:0] open;
@@ -25,7 +27,7 @@ module wtb_vote_chk
   logic [EPISODE_KINDS-1:0] seen_ref;
   logic [EPISODE_KINDS-1:0] ended;
 
-  // A band episode stays open for the cycle of a fall while pending, and ends undecided then
+  // A band episode that falls while pending stays open for that cycle, its decision cycle
   assign level = {xc_band, det_level};
   assign open = level | {band_pending, {NET_KINDS{1'b0}}};
   assign start = level & ~level_q;
@@ -34,16 +36,6 @@ module wtb_vote_chk
   // Faults raised by each episode so far
   assign seen_pri = gated | (seen_pri_q & ~start);
   assign seen_ref = ref_open | (seen_ref_q & ~start);
-
-  logic band_pending_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      band_pending_q <= 1'b0;
-    end else begin
-      band_pending_q <= band_pending;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,6 +48,19 @@ module wtb_vote_chk
       open_q     <= open;
       seen_pri_q <= open & seen_pri;
       seen_ref_q <= open & seen_ref;
+    end
+  end
+
+  // Cycles for which the band decision has been pending
+  logic [SLOT_TICKS_LOG2+1:0] pending_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_cycles_q <= '0;
+    end else if (!band_pending) begin
+      pending_cycles_q <= '0;
+    end else if (pending_cycles_q != '1) begin
+      pending_cycles_q <= pending_cycles_q + 1'b1;
     end
   end
 
@@ -77,7 +82,7 @@ module wtb_vote_chk
 
     a_episode_raised :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ended[k] |-> seen_pri_q[k] || seen_ref_q[k] || ((k == KIND_BAND) && band_pending_q))
+        ended[k] |-> seen_pri_q[k] || seen_ref_q[k])
     else $error("ASSERTION FAILED: episode %0d ended without a fault", k);
 
     // Reference blame only from an admitted network source
@@ -93,14 +98,24 @@ module wtb_vote_chk
     else $error("ASSERTION FAILED: gated fault %0d without its detector level", k + 3);
   end
 
-  // The band fault never outlasts its level
+  // The band fault outlasts its level only in the decision cycle of a pending episode
   a_gated_band :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gated[KIND_BAND] |-> xc_band)
+  assert property (@(posedge clk) disable iff (!rst_n) gated[KIND_BAND] |-> xc_band || band_pending)
   else $error("ASSERTION FAILED: gated band fault without the band level");
 
+  // A band episode is decided within one slot and 16 cycles of its rise
+  a_band_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start[KIND_BAND] |-> ##[0:BAND_DECISION_CYCLES] (gated[KIND_BAND] || ref_open[KIND_BAND]))
+  else $error("ASSERTION FAILED: band episode undecided one slot and 16 cycles after its rise");
+
+  a_band_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_pending |-> pending_cycles_q < BAND_DECISION_CYCLES)
+  else $error("ASSERTION FAILED: band decision pending for %0d cycles", pending_cycles_q);
+
   a_distrust :
-  assert property (@(posedge clk) disable iff (!rst_n) sec_distrusted == |(level & seen_ref))
+  assert property (@(posedge clk) disable iff (!rst_n) sec_distrusted == |(open & seen_ref))
   else $error("ASSERTION FAILED: sec_distrusted differs from the reference-blamed episodes");
 
   a_excluded :

@@ -93,6 +93,7 @@ module tb_vote;
     stim.off[KIND_SLOW] = cfg.net_slow_off;
     stim.off[KIND_PHASE] = cfg.net_phase_off;
     stim.slow_win = cfg.det_slow_win;
+    stim.fast_win = cfg.det_fast_win;
     cfg_load = stim.load;
     set_reload = stim.set_reload;
     kept = stim.kept;
@@ -326,80 +327,228 @@ module tb_vote;
     level(KIND_FAST, 0);
   endtask
 
+  // Band stimulus helpers. The values hold between evaluations, as the network checks hold them.
+  task automatic evaluate_with(int nr_fast, int pn_fast, int nr_slow = 0, int pn_slow = 0,
+                               int nr_phase = 0, int pn_phase = 0);
+    values(nr_fast, pn_fast, nr_slow, pn_slow, nr_phase, pn_phase);
+    evaluate();
+  endtask
+
+  // Outputs of the coming cycle without a clock edge
+  task automatic settle_inputs();
+    drive();
+    #1;
+  endtask
+
+  // Fault 6 and the band's fault-26 bit (NET_STATUS bit 15) of the coming cycle
+  function automatic bit band_ref_bit();
+    return stat_if.net_status[12+KIND_BAND];
+  endfunction
+
+  task automatic expect_band(bit on_reference, string what);
+    check(
+        fault_band == !on_reference && band_ref_bit() == on_reference &&
+              ref_outlier == on_reference,
+        $sformatf("%s: fault 6 is %0d, fault 26 is %0d", what, fault_band, ref_outlier));
+  endtask
+
+  task automatic expect_band_pending(string what);
+    check(!fault_band && !ref_outlier && stat_if.net_status[6], $sformatf(
+          "%s: fault 6 %0d, fault 26 %0d, pending %0d",
+          what,
+          fault_band,
+          ref_outlier,
+          stat_if.net_status[6]
+          ));
+  endtask
+
+  // Rise of the band in the coming cycle, with the decision expected in the rise cycle
+  task automatic band_rise_decided(bit on_reference, string what);
+    stim.band = 1;
+    settle_inputs();
+    expect_band(on_reference, what);
+    step();
+    expect_band(on_reference, {what, ", held"});
+  endtask
+
+  // Rise of the band in the coming cycle, with no decision in the rise cycle
+  task automatic band_rise_pending(string what);
+    stim.band = 1;
+    settle_inputs();
+    check(!fault_band && !ref_outlier, $sformatf("%s: decided in the rise cycle", what));
+    step();
+    expect_band_pending(what);
+  endtask
+
+  task automatic band_fall();
+    stim.band = 0;
+    step();
+    step();
+  endtask
+
   task automatic test_band();
     logic [31:0] blames_before;
-    cfg.det_slow_win = 5'd12;
+    longint unsigned rise_cycle;
+    cfg.det_fast_win = 5'd10;
+    cfg.det_slow_win = 5'd13;
     values(0, 0);
     level(KIND_BAND, 1);
-    expect_blame(KIND_BAND, 0, "band while off");
+    expect_band(0, "band while off");
     level(KIND_BAND, 0);
     admit();
 
-    // decided by the reference rule
-    level(KIND_BAND, 1);
-    check(!fault_band && !ref_outlier && stat_if.net_status[6], "band not pending");
-    evaluate();
-    check(!fault_band && !ref_outlier, "calm evaluation decided the band");
-    values(0, 0, 400, 20);
+    // At the rise: a 300 ppm clk_ref step whose fast value is 30 ns above the scaled slow value
+    evaluate_with(38, 4, 64, 30);
+    band_rise_decided(1, "reference at the rise from the rate change of NR");
+    evaluate_with(0, 0);
+    expect_band(1, "reference held over a calm evaluation");
+    band_fall();
+    check(!ref_outlier && !sec_distrusted, "distrust after the fall");
+
+    evaluate_with(0, 0, 0, 0, 3, -40);
+    band_rise_decided(0, "primary at the rise from the phase of PN");
+    band_fall();
+
+    evaluate_with(0, 0, -200, 30);
+    band_rise_decided(1, "reference at the rise from the slow value of NR");
+    band_fall();
+
+    // The in-tolerance offset alone is no evidence: 8 ns per fast window, 64 per slow window
+    evaluate_with(8, -8, 64, -64, 5, -5);
+    band_rise_pending("offset only at the rise");
+
+    // Reference at the next evaluation, a 0.5% clk_ref step
+    step(200);
+    expect_band_pending("before the next evaluation");
+    values(110, -3, 150, -60, 106, 2);
     stim.eval = 1;
-    drive();
-    #1 check(ref_outlier && !fault_band, "band not blamed on the reference at the evaluation");
-    step(3);
-    values(0, 0);
-    evaluate();
-    expect_blame(KIND_BAND, 1, "band held");
-    level(KIND_BAND, 0);
-
-    // decided by the primary rule
-    level(KIND_BAND, 1);
-    values(0, 0, 0, 0, 100, 400);
-    evaluate();
-    expect_blame(KIND_BAND, 0, "band with PN over off");
-    level(KIND_BAND, 0);
-
-    // the wait runs out
-    values(0, 0);
-    level(KIND_BAND, 1);
-    for (int n = 1; n < window_evals(); n++) evaluate();
-    check(!fault_band && !ref_outlier, "band decided before the slow window ran out");
-    evaluate();
-    expect_blame(KIND_BAND, 0, "band at the end of the wait");
-    level(KIND_BAND, 0);
-
-    // an evaluation in the rise cycle is not used
-    values(0, 0, 400, 0);
-    stim.band = 1;
-    evaluate();
-    check(!fault_band && !ref_outlier, "band decided in its rise cycle");
-    evaluate();
-    expect_blame(KIND_BAND, 1, "band at the next evaluation");
-    level(KIND_BAND, 0);
-
-    // the level falls while pending: the episode ends undecided, with no fault
-    values(0, 0);
-    blames_before = stat_if.vote_blames;
-    level(KIND_BAND, 1);
-    step(3);
-    stim.band = 0;
-    drive();
-    #1 check(!fault_band && !ref_outlier, "fault 6 or 26 at the fall while pending");
+    settle_inputs();
+    expect_band(1, "reference at the next evaluation");
     step();
-    check(!fault_band && stat_if.vote_blames == blames_before,
-          "no fault and no blame counted after the fall while pending");
+    step(5);
+    expect_band(1, "reference held");
+    band_fall();
 
-    // the state leaves admitted while pending
+    // Primary at the next evaluation: a corrupted timer value moves no rate
+    evaluate_with(9, 7, 70, 60, -6, 8);
+    band_rise_pending("rate-free phase fault at the rise");
+    step(29);
+    expect_band_pending("rate-free phase fault before the evaluation");
+    evaluate_with(-1, 10, 60, 70, -2, 6);
+    expect_band(0, "primary for a rate-free phase fault");
+    step(3);
+    expect_band(0, "primary held");
+    band_fall();
+
+    // Primary at the next evaluation: both series deviate, or only PN
+    evaluate_with(0, 0);
+    stim.band = 1;
+    step();
+    expect_band_pending("calm rise");
+    evaluate_with(60, -60);
+    expect_band(0, "primary when both series deviate");
+    band_fall();
+    stim.band = 1;
+    step();
+    expect_band_pending("both series deviate at the rise");
+    evaluate();
+    expect_band(0, "primary at the next evaluation when both series deviate");
+    band_fall();
+    evaluate_with(0, 0);
+    stim.band = 1;
+    step();
+    evaluate_with(0, 5, 0, 250);
+    expect_band(0, "primary at the next evaluation from the slow value of PN");
+    band_fall();
+
+    // Thresholds: 12 ns is no evidence, 13 ns is, on the rate change and on the phase
+    evaluate_with(12, 0, 0, 0, -12, 0);
+    band_rise_pending("evidence at the noise floor");
+    evaluate_with(-13, 0);
+    expect_band(1, "rate change one above the noise floor");
+    band_fall();
+    evaluate_with(21, 0, 167, 0);
+    band_rise_pending("slow value at its OFF threshold");
+    evaluate_with(0, 0, 0, 0, 13, 0);
+    expect_band(1, "phase one above the noise floor");
+    band_fall();
+
+    // The scaled slow value rounds towards minus infinity: -9 >>> 3 is -2, so 10 - (-2) = 12
+    evaluate_with(10, 0, -9, 0);
+    band_rise_pending("rate change of 12 after rounding");
+    evaluate_with(11, 0, -9, 0);
+    expect_band(1, "rate change of 13 after rounding");
+    band_fall();
+
+    // Fall before the decision, decided by the rule and raised for that cycle only
+    evaluate_with(0, 0);
+    blames_before = stat_if.vote_blames;
+    stim.band = 1;
+    step(4);
+    expect_band_pending("short excursion");
+    stim.band = 0;
+    settle_inputs();
+    expect_band(0, "primary at the fall");
+    step();
+    check(!fault_band && !ref_outlier, "fault 6 longer than the fall cycle");
+    check(stat_if.vote_blames == blames_before + 32'd1, $sformatf(
+          "VOTE_BLAMES %08h after a primary decision at the fall", stat_if.vote_blames));
+    step();
+
+    blames_before = stat_if.vote_blames;
+    stim.band = 1;
+    step(7);
+    values(120, 0, 0, 0, 110, 0);
+    stim.eval = 1;
+    stim.band = 0;
+    settle_inputs();
+    expect_band(1, "reference at a fall in the cycle of the evaluation");
+    check(sec_distrusted, "secondary not distrusted in the decision cycle at the fall");
+    step();
+    check(!fault_band && !ref_outlier && !sec_distrusted, "fault 26 longer than the fall cycle");
+    check(stat_if.vote_blames == blames_before + 32'h0001_0000, $sformatf(
+          "VOTE_BLAMES %08h after a reference decision at the fall", stat_if.vote_blames));
+    step();
+
+    // A one-cycle excursion decided at the rise raises its fault for that cycle only
+    evaluate_with(30, 0);
+    stim.band = 1;
+    settle_inputs();
+    expect_band(1, "one-cycle excursion at the rise");
+    step();
+    stim.band = 0;
+    settle_inputs();
+    check(!fault_band && !ref_outlier, "fault after a one-cycle excursion decided at the rise");
+    step();
+
+    // Bound: a rise just after an evaluation waits for the next one, one slot later
+    evaluate_with(0, 0);
+    stim.band = 1;
+    step();
+    rise_cycle = cycle - 1;
+    step((1 << SLOT_TICKS_LOG2) - 2);
+    expect_band_pending("one slot after the evaluation before the rise");
+    values(0, 0);
+    stim.eval = 1;
+    settle_inputs();
+    expect_band(0, "decision at the next evaluation");
+    check(cycle - rise_cycle <= (1 << SLOT_TICKS_LOG2) + 16, $sformatf(
+          "decision %0d cycles after the rise", cycle - rise_cycle));
+    step();
+    band_fall();
+
+    // The state leaves admitted while the decision is pending
+    evaluate_with(0, 0);
     level(KIND_BAND, 1);
     stim.lost = 1;
-    drive();
-    #1
-      check(
-          !fault_band && net_state == NET_ADMITTED, "band decided before the state left admitted");
+    settle_inputs();
+    check(!fault_band && net_state == NET_ADMITTED, "band decided before the state left admitted");
     step();
     check(net_state == NET_QUALIFY, "network loss left the state admitted");
-    expect_blame(KIND_BAND, 0, "band in the first cycle out of admitted");
+    expect_band(0, "band in the first cycle out of admitted");
     stim.lost = 0;
     step(2);
-    expect_blame(KIND_BAND, 0, "band after the state left admitted");
+    expect_band(0, "band after the state left admitted");
     level(KIND_BAND, 0);
     step(2);
   endtask
@@ -411,7 +560,7 @@ module tb_vote;
     values(600, 0);
     level(KIND_FAST, 1);
     expect_blame(KIND_FAST, 1, "fast");
-    values(0, 0, 300, 20);
+    values(0, 0, 300, 5);
     level(KIND_BAND, 1);
     evaluate();
     expect_blame(KIND_BAND, 1, "band");
@@ -618,13 +767,16 @@ module tb_vote;
     expect_blame(KIND_FAST, 1, "rise with a threshold load");
     level(KIND_FAST, 0);
     level(KIND_FAST, 1);
-    expect_blame(KIND_FAST, 1, "rise after the threshold load, no threshold for a detector episode");
+    expect_blame(KIND_FAST, 1,
+                 "rise after the threshold load, no threshold for a detector episode");
     level(KIND_FAST, 0);
 
-    // a band decision at an evaluation in a load cycle
-    values(0, 0, 400, 0);
+    // a band decision at an evaluation in a load cycle takes the slow OFF threshold before it
+    values(0, 0);
     level(KIND_BAND, 1);
+    values(50, 0, 400, 0);
     next.net_slow_off = 16'd900;
+    next.det_slow_win = 5'd12;
     stim.eval = 1;
     load(next);
     expect_blame(KIND_BAND, 1, "band decided in a load cycle");
@@ -757,12 +909,32 @@ module tb_vote;
   int unsigned seen_admitted = 0;
   int unsigned seen_pending_decided = 0;
 
-  // A calm evaluation keeps every value within its off-threshold, so a band stays pending
+  int unsigned band_episodes = 0;
+  bit band_level_q = 0;
+  bit band_seen_pri = 0;
+  bit band_seen_ref = 0;
+  bit band_was_open = 0;
+
+  // Values around the noise floor of the band evidence in most evaluations, so that a band
+  // episode often waits for the next one, and around the OFF thresholds in the rest
   function automatic int rand_value(int unsigned off, bit calm);
     int span;
-    span = calm ? int'(off) : int'(off) * 3 + 1;
+    span = calm ? 16 : int'(off) * 3 + 1;
     return int'($urandom_range(0, 2 * span)) - span;
   endfunction
+
+  // Every band episode raises exactly one of fault 6 and its fault-26 bit, counted from the
+  // outputs alone. The episode is open while its level is high and in the cycle of a fall
+  // while pending, the cycle after which the pending bit clears.
+  task automatic watch_band_episode(bit level_before, bit pending_before);
+    bit open_now;
+    open_now = level_before || pending_before;
+    if (open_now) begin
+      band_seen_pri |= fault_band;
+      band_seen_ref |= stat_if.net_status[12+KIND_BAND];
+    end
+    band_was_open = open_now;
+  endtask
 
   task automatic random_start();
     net_state_e states[4] = '{NET_OFF, NET_QUALIFY, NET_ADMITTED, NET_EXCLUDED};
@@ -774,6 +946,10 @@ module tb_vote;
     stim.band = 1'($urandom_range(0, 1));
     step($urandom_range(0, 3));
     reload(states[$urandom_range(0, 3)]);
+    band_seen_pri = 0;
+    band_seen_ref = 0;
+    band_was_open = 0;
+    band_level_q  = stim.band;
   endtask
 
   task automatic test_random(int unsigned cycles);
@@ -825,6 +1001,30 @@ module tb_vote;
       end else if (pick == 10 && $urandom_range(0, 19) == 0) begin
         random_start();
       end
+      begin
+        bit level_now;
+        bit pending_now;
+        bit open_before;
+        open_before = band_was_open;
+        drive();
+        #1;
+        level_now   = stim.band;
+        pending_now = stat_if.net_status[6];
+        // an episode ends when the previous cycle was open and this one starts afresh or closes
+        if (open_before && (!(level_now || pending_now) || (level_now && !band_level_q))) begin
+          band_episodes++;
+          check(band_seen_pri != band_seen_ref, $sformatf(
+                "band episode %0d raised fault 6 %0d and fault 26 %0d",
+                band_episodes,
+                band_seen_pri,
+                band_seen_ref
+                ));
+          band_seen_pri = 0;
+          band_seen_ref = 0;
+        end
+        watch_band_episode(level_now, pending_now);
+        band_level_q = level_now;
+      end
       step();
       if (ref_outlier) seen_ref++;
       if (|{fault_fast, fault_slow, fault_phase, fault_band}) seen_pri++;
@@ -835,9 +1035,10 @@ module tb_vote;
     $display(
         "random: %0d cycles with a reference blame, %0d with a primary blame, %0d admitted, %0d excluded, %0d band pending",
         seen_ref, seen_pri, seen_admitted, seen_excluded, seen_pending_decided);
+    $display("random: %0d band episodes checked for exactly one fault", band_episodes);
     check(
         seen_ref > 100 && seen_pri > 100 && seen_admitted > 1000 && seen_excluded > 100 &&
-          seen_pending_decided > 50,
+          seen_pending_decided > 50 && band_episodes > 500,
         "random traffic did not reach every state");
   endtask
 

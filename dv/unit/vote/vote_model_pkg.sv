@@ -27,6 +27,7 @@ package vote_model_pkg;
     bit net_rearm;
     int unsigned off[NET_KINDS];
     int unsigned slow_win;
+    int unsigned fast_win;
   } vote_in_t;
 
   // Outputs of the same cycle
@@ -51,8 +52,10 @@ package vote_model_pkg;
     bit open;
     bit pending;
     bit on_reference;
-    int unsigned evals;
   } episode_t;
+
+  // Noise floor of the band evidence in ns
+  localparam int BAND_NOISE_NS = 12;
 
   class vote_model;
     net_state_e state;
@@ -73,8 +76,10 @@ package vote_model_pkg;
     // evaluation after the load has passed
     int unsigned off_before[NET_KINDS];
     int unsigned slow_win_before;
+    int unsigned fast_win_before;
     int unsigned off_previous[NET_KINDS];
     int unsigned slow_win_previous;
+    int unsigned fast_win_previous;
     bit load_pending;
 
     // next-cycle values worked out by evaluate and taken by commit
@@ -103,7 +108,7 @@ package vote_model_pkg;
       missing = 0;
       settle = 0;
       valid_fell = 0;
-      foreach (episode[k]) episode[k] = '{open: 0, pending: 0, on_reference: 0, evals: 0};
+      foreach (episode[k]) episode[k] = '{open: 0, pending: 0, on_reference: 0};
       excursion_last = 0;
       excursion_out = 0;
       pri_blames = 0;
@@ -115,8 +120,10 @@ package vote_model_pkg;
       off_before[KIND_SLOW] = init.net_slow_off;
       off_before[KIND_PHASE] = init.net_phase_off;
       slow_win_before = init.det_slow_win;
+      fast_win_before = init.det_fast_win;
       off_previous = off_before;
       slow_win_previous = slow_win_before;
+      fast_win_previous = fast_win_before;
       load_pending = 0;
     endfunction
 
@@ -124,13 +131,15 @@ package vote_model_pkg;
       return (value < 0) ? longint'(-longint'(value)) : longint'(value);
     endfunction
 
-    // Evaluations of calm network checks needed to admit, and band wait
+    static function int unsigned bounded(int unsigned win);
+      if (win < 10) return 10;
+      if (win > 16) return 16;
+      return win;
+    endfunction
+
+    // Evaluations of calm network checks needed to admit
     function int unsigned window_evals();
-      int unsigned win;
-      win = slow_win_before;
-      if (win < 10) win = 10;
-      if (win > 16) win = 16;
-      return 1 << (win - 10);
+      return 1 << (bounded(slow_win_before) - 10);
     endfunction
 
     // A detector episode blames the reference when NR is the larger deviation
@@ -138,13 +147,28 @@ package vote_model_pkg;
       return magnitude(i.nr[k]) > magnitude(i.pn[k]);
     endfunction
 
-    // The network values point at the reference for kind k
-    function bit reference_worse(vote_in_t i, int k);
-      return magnitude(i.nr[k]) > off_before[k] && magnitude(i.nr[k]) > magnitude(i.pn[k]);
+    // Band evidence of one series: the fast value less the slow value scaled to the fast
+    // window, the phase against the noise floor, or the slow value above its OFF threshold
+    function bit deviates(int fast, int slow, int phase);
+      int shift;
+      longint rate;
+      shift = int'(bounded(slow_win_before)) - int'(bounded(fast_win_before));
+      if (shift < 0) shift = 0;
+      rate = longint'(fast) - (longint'(slow) >>> shift);
+      if (rate < 0) rate = -rate;
+      return rate > BAND_NOISE_NS || magnitude(
+          phase
+      ) > BAND_NOISE_NS || magnitude(
+          slow
+      ) > off_before[KIND_SLOW];
     endfunction
 
-    function bit primary_off(vote_in_t i, int k);
-      return magnitude(i.pn[k]) > off_before[k] && magnitude(i.pn[k]) > magnitude(i.nr[k]);
+    function bit nr_deviates(vote_in_t i);
+      return deviates(i.nr[KIND_FAST], i.nr[KIND_SLOW], i.nr[KIND_PHASE]);
+    endfunction
+
+    function bit pn_deviates(vote_in_t i);
+      return deviates(i.pn[KIND_FAST], i.pn[KIND_SLOW], i.pn[KIND_PHASE]);
     endfunction
 
     // evaluations after a reload in which a lost clk_net or a missing sample is no event
@@ -169,54 +193,45 @@ package vote_model_pkg;
       pri_now = 0;
       ref_now = 0;
 
-      // Episodes
+      // Episodes. A band episode that falls while pending is decided in the fall cycle and
+      // counts as open there.
       for (int k = 0; k < EPISODE_KINDS; k++) begin
         episode_t e;
         bit decided_now;
+        bit open_now;
         e = episode[k];
         decided_now = 0;
+        open_now = level[k] || (e.open && e.pending);
         if (level[k] && !e.open) begin
-          e = '{open: 1, pending: 0, on_reference: 0, evals: 0};
-          if (k == KIND_BAND) begin
-            e.pending   = admitted;
-            decided_now = !admitted;
-          end else begin
+          e = '{open: 1, pending: 0, on_reference: 0};
+          decided_now = 1;
+          if (k != KIND_BAND) begin
             e.on_reference = admitted && reference_larger(i, k);
-            decided_now = 1;
+          end else if (admitted) begin
+            if (nr_deviates(i) != pn_deviates(i)) begin
+              e.on_reference = nr_deviates(i);
+            end else begin
+              e.pending   = 1;
+              decided_now = 0;
+            end
           end
         end else if (e.open && e.pending) begin
-          if (!level[k]) begin
-            e.pending = 0;
-          end else if (!admitted) begin
-            e.pending   = 0;
-            decided_now = 1;
-          end else if (i.eval) begin
-            bit any_ref;
-            bit any_pri;
-            any_ref = 0;
-            any_pri = 0;
-            for (int n = 0; n < NET_KINDS; n++) begin
-              any_ref |= reference_worse(i, n);
-              any_pri |= primary_off(i, n);
-            end
-            e.evals++;
-            if (any_ref) begin
-              e.on_reference = 1;
-              e.pending = 0;
-              decided_now = 1;
-            end else if (any_pri || e.evals >= window_evals()) begin
-              e.pending   = 0;
-              decided_now = 1;
-            end
+          e.pending   = 0;
+          decided_now = 1;
+          if (!admitted) e.on_reference = 0;
+          else if (i.eval || !level[k]) e.on_reference = nr_deviates(i) && !pn_deviates(i);
+          else begin
+            e.pending   = 1;
+            decided_now = 0;
           end
         end
-        blamed_pri[k] = level[k] && e.open && !e.pending && !e.on_reference;
-        blamed_ref[k] = level[k] && e.open && !e.pending && e.on_reference;
+        blamed_pri[k] = open_now && e.open && !e.pending && !e.on_reference;
+        blamed_ref[k] = open_now && e.open && !e.pending && e.on_reference;
         if (decided_now) begin
           if (e.on_reference) ref_now++;
           else pri_now++;
         end
-        if (!level[k]) e = '{open: 0, pending: 0, on_reference: 0, evals: 0};
+        if (!level[k]) e = '{open: 0, pending: 0, on_reference: 0};
         episode_next[k] = e;
       end
 
@@ -343,15 +358,18 @@ package vote_model_pkg;
         load_pending = 1;
         off_before = off_previous;
         slow_win_before = slow_win_previous;
+        fast_win_before = fast_win_previous;
       end else if (i.eval) begin
         load_pending = 0;
       end
       if (!load_pending) begin
         off_before = i.off;
         slow_win_before = i.slow_win;
+        fast_win_before = i.fast_win;
       end
       off_previous = i.off;
       slow_win_previous = i.slow_win;
+      fast_win_previous = i.fast_win;
     endfunction
 
   endclass
