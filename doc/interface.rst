@@ -1335,13 +1335,19 @@ that remove the in-tolerance offset of the healthy clocks. At every evaluation
 we form, for each series (NR and PN) from its fast value F, slow value S and
 phase value P:
 
-* the rate change ``R = F - (S >>> (Ws - Wf))``, the fast value minus the slow
-  value scaled down to the length of the fast window, with Wf and Ws the fast
-  and slow windows of DET_WIN (bounded as the detector bounds them), >>> an
-  arithmetic shift that rounds towards minus infinity, and a shift of zero when
-  the slow window is not the longer one
-* the series shows a deviation when ``|R| > 12 ns``, ``|P| > 12 ns`` or ``|S|``
-  is above the slow OFF threshold.
+* the rate change ``R = F - (S >>> h)``, the fast value minus the slow value
+  scaled down to the length of the fast window. Here h is ``Ws - Wf``, or zero
+  when the slow window is not the longer one, with Wf and Ws the fast and slow
+  windows of DET_WIN bounded as the detector bounds them, and >>> is an
+  arithmetic shift that rounds towards minus infinity.
+
+A series shows a deviation when any of these holds:
+
+* ``|R| > 12 + (12 >> h)`` ns
+* the common rate change ``C = R(NR) + R(PN)`` has ``|C| > 16 + (16 >> h)`` ns
+  and ``|R|`` of this series is larger than that of the other
+* ``|P| > 12`` ns
+* ``|S|`` is above the slow OFF threshold.
 
 The vote decides a band episode as follows:
 
@@ -1368,23 +1374,35 @@ vote uses at that time (`Configuration`_), so after a load they are those of the
 new set once the evaluation of the load slot has passed.
 
 The figures behind the rule are these. A network sample carries up to one
-clk_net period of noise, at most 10 ns from 100 MHz on, and F, R and P each
-take the difference of two samples, so on a healthy series they stay within one
-period plus 1 ns of rounding. With the healthy clocks up to 100 ppm apart, F
+clk_net period of noise, at most 10 ns from 100 MHz on. F, R and P each take the
+difference of two samples, so on a healthy series they stay within one period
+plus 1 ns of rounding, and the scaled slow value adds its own share of the noise
+to R, hence the ``12 >> h`` term. With the healthy clocks up to 100 ppm apart, F
 carries up to 8.2 ns of offset over a 4-slot window and S the same per 4 slots,
-so the offset cancels in R, and it never passes the leak of P (NET_PHASE_LEAK,
-about 203 ppm or 4.16 ns per slot) nor the slow OFF threshold (131 ns over the
-64-slot window against 167 ns). A 300 ppm deviation adds 6.1 ns per slot to one
-series, so once it fills the fast window R is about 24.6 ns, less 0.4 ns for
-every slot of the deviation already in the slow window. P then grows by about
-2 ns per slot, and S passes its OFF threshold after some 50 slots, so P and S
-carry the evidence when the band rises long after the onset and R has faded.
+so the offset cancels in R. It never passes the leak of P (NET_PHASE_LEAK, about
+203 ppm or 4.16 ns per slot) nor the slow OFF threshold (131 ns over the 64-slot
+window against 167 ns).
+
+NR and PN are formed from the same network times, so the sample noise enters
+them with opposite signs and C is free of it. C is the rate change of clk_sys
+against clk_ref, with only the clk_sys count quantization of about 3 ns and the
+rounding of the shifts. When one clock moves, the series that carries C has the
+larger R unless the sample noise exceeds half of C. A 300 ppm step adds 6.1 ns
+per slot to one series, so once it fills the fast window R and C are about
+24.6 ns, less 0.4 ns for every slot of the step already in the slow window. The
+sample noise alone can pull R below its floor, but it cannot make the other
+series the larger one while C is above 2 clk_net periods. P grows by about 2 ns
+per slot at 300 ppm, and S passes its OFF threshold after some 50 slots, so P
+and S carry the evidence when the band rises long after the onset and R has
+faded.
+
 For example, clk_ref going 0.5% fast at tick 10 of a slot reaches a 50 ns band
 near tick 560 of the same slot. The last evaluation shows nothing, so the
 episode waits for the next one, about 470 cycles later, where R and P of NR are
 about 100 ns and PN shows only its noise, and the reference is blamed. A
-corrupted timer value moves the phase and no clock rate. Neither series shows a
-deviation, and the episode blames the primary at the next evaluation.
+corrupted timer value moves the phase and no clock rate. C stays within the
+quantization, neither series shows a deviation, and the episode blames the
+primary at the next evaluation.
 
 =========  ===============================================================
 Blamed     Effect while the episode lasts
