@@ -42,7 +42,9 @@ module wtb_vote
   localparam int unsigned COUNT_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2;
   localparam int unsigned SUM_W = $clog2(EPISODE_KINDS + 1);
   // Noise floor of the band evidence: one clk_net period at 100 MHz plus rounding
-  localparam int unsigned BAND_NOISE_NS = 12;
+  localparam logic [NET_DEV_W:0] BAND_NOISE = (NET_DEV_W + 1)'(12);
+  // Floor of the common rate change, above which the series that moved more is taken
+  localparam logic [NET_DEV_W+1:0] BAND_COMMON = (NET_DEV_W + 2)'(16);
 
   typedef logic [VOTE_CNT_W-1:0] count_t;
 
@@ -123,19 +125,31 @@ module wtb_vote
   end
 
   // Band evidence per series: the rate change against the long-term rate, the phase and the
-  // slow value. The rate change is one bit wider, because two window sums can reach 2^30 each.
-  logic [WIN_W-1:0]                rate_shift;
-  logic [      1:0][NET_DEV_W-1:0] fast_of;
-  logic [      1:0][NET_DEV_W-1:0] slow_of;
-  logic [      1:0][NET_DEV_W-1:0] phase_of;
-  logic [      1:0][  NET_DEV_W:0] rate_change;
-  logic [      1:0][  NET_DEV_W:0] rate_size;
-  logic [      1:0]                deviates;
-  logic                            nr_deviates;
-  logic                            pn_deviates;
+  // slow value. The rate change is one bit wider, because two window sums can reach 2^30 each,
+  // and its floor adds the noise share of the scaled slow value.
+  logic [    WIN_W-1:0]                rate_shift;
+  logic [  NET_DEV_W:0]                rate_floor;
+  logic [          1:0][NET_DEV_W-1:0] fast_of;
+  logic [          1:0][NET_DEV_W-1:0] slow_of;
+  logic [          1:0][NET_DEV_W-1:0] phase_of;
+  logic [          1:0][  NET_DEV_W:0] rate_change;
+  logic [          1:0][  NET_DEV_W:0] rate_size;
+  logic [          1:0]                rate_over;
+  logic [          1:0]                rate_more;
+  logic [NET_DEV_W+1:0]                common;
+  logic [NET_DEV_W+1:0]                common_size;
+  logic [NET_DEV_W+1:0]                common_floor;
+  logic                                common_over;
+  logic [          1:0]                phase_over;
+  logic [          1:0]                slow_over;
+  logic [          1:0]                deviates;
+  logic                                nr_deviates;
+  logic                                pn_deviates;
 
   assign rate_shift = (slow_win_bounded > fast_win_bounded) ?
       slow_win_bounded - fast_win_bounded : '0;
+  assign rate_floor = BAND_NOISE + (BAND_NOISE >> rate_shift);
+  assign common_floor = BAND_COMMON + (BAND_COMMON >> rate_shift);
   assign fast_of = {check.pn_val[KIND_FAST], check.nr_val[KIND_FAST]};
   assign slow_of = {check.pn_val[KIND_SLOW], check.nr_val[KIND_SLOW]};
   assign phase_of = {check.pn_val[KIND_PHASE], check.nr_val[KIND_PHASE]};
@@ -147,12 +161,22 @@ module wtb_vote
     assign rate_change[series] = {fast_of[series][NET_DEV_W-1], fast_of[series]} - slow_scaled;
     assign rate_size[series] = rate_change[series][NET_DEV_W] ? -rate_change[series] :
         rate_change[series];
-    assign deviates[series] = (rate_size[series] > (NET_DEV_W + 1)'(BAND_NOISE_NS)) || (magnitude(
-        phase_of[series]
-    ) > NET_DEV_W'(BAND_NOISE_NS)) || (magnitude(
-        slow_of[series]
-    ) > NET_DEV_W'(slow_off_q));
+    assign rate_over[series] = rate_size[series] > rate_floor;
+    assign phase_over[series] = {1'b0, magnitude(phase_of[series])} > BAND_NOISE;
+    assign slow_over[series] = magnitude(slow_of[series]) > NET_DEV_W'(slow_off_q);
+    assign deviates[series] = rate_over[series] || (common_over && rate_more[series]) ||
+        phase_over[series] || slow_over[series];
   end
+
+  // The clk_net sample noise enters NR and PN with opposite signs, so their sum is free of it
+  // and gives the rate change of clk_sys against clk_ref. Above its floor the series that moved
+  // more is the one that carries it.
+  assign common = {rate_change[0][NET_DEV_W], rate_change[0]} +
+      {rate_change[1][NET_DEV_W], rate_change[1]};
+  assign common_size = common[NET_DEV_W+1] ? -common : common;
+  assign common_over = common_size > common_floor;
+  assign rate_more[0] = rate_size[0] > rate_size[1];
+  assign rate_more[1] = rate_size[1] > rate_size[0];
 
   assign nr_deviates = deviates[0];
   assign pn_deviates = deviates[1];

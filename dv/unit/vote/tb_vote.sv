@@ -461,11 +461,12 @@ module tb_vote;
     expect_band(0, "primary at the next evaluation from the slow value of PN");
     band_fall();
 
-    // Thresholds: 12 ns is no evidence, 13 ns is, on the rate change and on the phase
-    evaluate_with(12, 0, 0, 0, -12, 0);
+    // Thresholds: the rate change needs more than 12 + (12 >> 3) = 13 ns, the phase more
+    // than 12 ns
+    evaluate_with(13, 0, 0, 0, -12, 0);
     band_rise_pending("evidence at the noise floor");
-    evaluate_with(-13, 0);
-    expect_band(1, "rate change one above the noise floor");
+    evaluate_with(-14, 0);
+    expect_band(1, "rate change one above its noise floor");
     band_fall();
     evaluate_with(21, 0, 167, 0);
     band_rise_pending("slow value at its OFF threshold");
@@ -473,11 +474,33 @@ module tb_vote;
     expect_band(1, "phase one above the noise floor");
     band_fall();
 
-    // The scaled slow value rounds towards minus infinity: -9 >>> 3 is -2, so 10 - (-2) = 12
-    evaluate_with(10, 0, -9, 0);
-    band_rise_pending("rate change of 12 after rounding");
+    // Below the floor, the series with the larger rate change carries their sum once the sum
+    // is above 16 + (16 >> 3) = 18 ns. Opposite rate changes, such as a network clock that
+    // moved, cancel in the sum.
+    evaluate_with(10, 8);
+    band_rise_pending("sum of the rate changes at its floor");
+    evaluate_with(11, 8);
+    expect_band(1, "NR carries the sum of the rate changes");
+    band_fall();
+    evaluate_with(0, 0);
+    band_rise_pending("calm rise before a PN rate change");
+    evaluate_with(-8, -11);
+    expect_band(0, "PN carries the sum of the rate changes");
+    band_fall();
+    evaluate_with(-11, -8);
+    band_rise_decided(1, "reference at the rise from the sum of the rate changes");
+    band_fall();
+    evaluate_with(11, -11);
+    band_rise_pending("opposite rate changes");
+    evaluate_with(13, -13);
+    expect_band(0, "primary for opposite rate changes");
+    band_fall();
+
+    // The scaled slow value rounds towards minus infinity: -9 >>> 3 is -2, so 11 - (-2) = 13
     evaluate_with(11, 0, -9, 0);
-    expect_band(1, "rate change of 13 after rounding");
+    band_rise_pending("rate change of 13 after rounding");
+    evaluate_with(12, 0, -9, 0);
+    expect_band(1, "rate change of 14 after rounding");
     band_fall();
 
     // Fall before the decision, decided by the rule and raised for that cycle only

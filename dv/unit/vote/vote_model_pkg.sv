@@ -56,6 +56,7 @@ package vote_model_pkg;
 
   // Noise floor of the band evidence in ns
   localparam int BAND_NOISE_NS = 12;
+  localparam int BAND_COMMON_NS = 16;
 
   class vote_model;
     net_state_e state;
@@ -147,28 +148,49 @@ package vote_model_pkg;
       return magnitude(i.nr[k]) > magnitude(i.pn[k]);
     endfunction
 
-    // Band evidence of one series: the fast value less the slow value scaled to the fast
-    // window, the phase against the noise floor, or the slow value above its OFF threshold
-    function bit deviates(int fast, int slow, int phase);
+    // Band evidence of one series: the rate change (the fast value less the slow value scaled
+    // to the fast window) above its noise floor, or the larger rate change of the two while
+    // their sum is above its floor, the phase above the noise floor, or the slow value above
+    // its OFF threshold
+    function int rate_shift();
       int shift;
-      longint rate;
       shift = int'(bounded(slow_win_before)) - int'(bounded(fast_win_before));
-      if (shift < 0) shift = 0;
-      rate = longint'(fast) - (longint'(slow) >>> shift);
+      return (shift < 0) ? 0 : shift;
+    endfunction
+
+    function longint rate_change(int fast, int slow);
+      return longint'(fast) - (longint'(slow) >>> rate_shift());
+    endfunction
+
+    function bit deviates(int fast, int slow, int phase, int other_fast, int other_slow);
+      longint rate;
+      longint other;
+      longint common;
+      bit rate_over;
+      bit rate_more;
+      bit phase_over;
+      bit slow_over;
+      rate   = rate_change(fast, slow);
+      other  = rate_change(other_fast, other_slow);
+      common = rate + other;
       if (rate < 0) rate = -rate;
-      return rate > BAND_NOISE_NS || magnitude(
-          phase
-      ) > BAND_NOISE_NS || magnitude(
-          slow
-      ) > off_before[KIND_SLOW];
+      if (other < 0) other = -other;
+      if (common < 0) common = -common;
+      rate_over  = rate > BAND_NOISE_NS + (BAND_NOISE_NS >> rate_shift());
+      rate_more  = common > BAND_COMMON_NS + (BAND_COMMON_NS >> rate_shift()) && rate > other;
+      phase_over = magnitude(phase) > BAND_NOISE_NS;
+      slow_over  = magnitude(slow) > off_before[KIND_SLOW];
+      return rate_over || rate_more || phase_over || slow_over;
     endfunction
 
     function bit nr_deviates(vote_in_t i);
-      return deviates(i.nr[KIND_FAST], i.nr[KIND_SLOW], i.nr[KIND_PHASE]);
+      return deviates(i.nr[KIND_FAST], i.nr[KIND_SLOW], i.nr[KIND_PHASE], i.pn[KIND_FAST],
+                      i.pn[KIND_SLOW]);
     endfunction
 
     function bit pn_deviates(vote_in_t i);
-      return deviates(i.pn[KIND_FAST], i.pn[KIND_SLOW], i.pn[KIND_PHASE]);
+      return deviates(i.pn[KIND_FAST], i.pn[KIND_SLOW], i.pn[KIND_PHASE], i.nr[KIND_FAST],
+                      i.nr[KIND_SLOW]);
     endfunction
 
     // evaluations after a reload in which a lost clk_net or a missing sample is no event

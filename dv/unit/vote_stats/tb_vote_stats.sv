@@ -103,7 +103,9 @@ module tb_vote_stats;
       .inj_off_zero()
   );
 
-  // No cross-check here: the band is held clear, so every episode is a detector episode
+  // The cross-check is modelled by the band model, which is held clear outside the band runs
+  logic xc_band;
+
   wtb_vote vote (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -115,7 +117,7 @@ module tb_vote_stats;
       .det_fast         (det_fast),
       .det_slow         (det_slow),
       .det_phase        (det_phase),
-      .xc_band          (1'b0),
+      .xc_band          (xc_band),
       .excursion_tgl_in (1'b0),
       .fault_fast       (fault_fast),
       .fault_slow       (fault_slow),
@@ -135,6 +137,8 @@ module tb_vote_stats;
   // Testbench state
   det_rng rng;
   vote_clocks clocks;
+  band_model band;
+  bit band_enabled;
   longint k;
   longint cycles;
   longint max_cycles;
@@ -258,6 +262,14 @@ module tb_vote_stats;
     k = rst_n ? k + 1 : 0;
     in_slot = int'(k % SLOT);
     tick_count <= TICK_LOW_W'(k);
+
+    // Cross-check band
+    if (band_enabled && rst_n) begin
+      band.tick(TICK_NS * (clocks.rate(SRC_SYS) / clocks.rate(SRC_REF) - 1.0));
+      if (k % SNAP_TICKS == 0) band.pair(rng);
+      if (in_slot == 0) band.slot();
+    end
+    xc_band <= band_enabled && band.level;
 
     // Activity code through the two flops of its synchronizer
     act_meta <= clocks.pair.act_raw();
@@ -541,20 +553,156 @@ module tb_vote_stats;
         restarts);
   endtask
 
+  // Band-first runs: the band is narrow enough to fire before the detector. The first band
+  // episode after the onset must blame the faulty source, within one slot and 16 cycles of its
+  // rise. Returns the outcome: 1 right, 0 wrong, -1 no band episode before the detector.
+  task automatic band_run(source_e source, real fault_ppm, bit servo, real band_ns,
+                          output int outcome, output longint delay, output longint rise_after);
+    bit admitted;
+    longint onset;
+    longint limit;
+    longint rise_at;
+    longint det_at;
+    longint decided_at;
+    bit on_reference;
+    bit band_prev;
+    for (int i = 0; i < SOURCES; i++) begin
+      clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
+    end
+    band_enabled = 0;
+    start_run(admitted);
+    outcome = -1;
+    delay = -1;
+    rise_after = -1;
+    if (!admitted) return;
+    band.servo = servo;
+    band.band_ns = band_ns;
+    band.start(TICK_NS * (clocks.rate(SRC_SYS) / clocks.rate(SRC_REF) - 1.0));
+    band_enabled = 1;
+    onset = (k / SLOT + 2) * SLOT + longint'(rng.range(0, SLOT - 1));
+    wait_until_tick(onset);
+    check_that(!xc_band && !det_fast && !det_slow && !det_phase,
+               "no band or detector level before the onset");
+    clocks.set_ppm(source, fault_ppm);
+
+    rise_at = -1;
+    det_at = -1;
+    decided_at = -1;
+    on_reference = 0;
+    band_prev = 0;
+    limit = onset + bound_ticks_of(fault_ppm > 1000.0 || fault_ppm < -1000.0 ? 0 : 1);
+    while (k < limit && decided_at < 0) begin
+      @(negedge clk);
+      if (det_at < 0 && (det_fast || det_slow || det_phase)) det_at = k;
+      if (rise_at < 0 && xc_band && !band_prev) rise_at = k;
+      if (rise_at >= 0 && (fault_band || stat.net_status[12+KIND_BAND])) begin
+        decided_at = k;
+        on_reference = stat.net_status[12+KIND_BAND];
+      end
+      band_prev = xc_band;
+    end
+    band_enabled = 0;
+    if (rise_at < 0 || (det_at >= 0 && det_at <= rise_at)) return;
+    rise_after = rise_at - onset;
+    check_that(decided_at >= 0, "band episode undecided");
+    if (decided_at < 0) return;
+    delay = decided_at - rise_at;
+    check_that(delay <= SLOT + 16, $sformatf("band decided %0d cycles after its rise", delay));
+    outcome = (on_reference == (source == SRC_REF)) ? 1 : 0;
+    if (outcome == 0) begin
+      $display(
+          "INFO band %s %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset, blamed the %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
+          source_name(source), fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS],
+          clocks.ppm[SRC_REF], clocks.ppm[SRC_NET], rise_after,
+          on_reference ? "reference" : "primary", $signed(check.nr_val[KIND_FAST]),
+          $signed(check.nr_val[KIND_SLOW]), $signed(check.nr_val[KIND_PHASE]),
+          $signed(check.pn_val[KIND_FAST]), $signed(check.pn_val[KIND_SLOW]),
+          $signed(check.pn_val[KIND_PHASE]));
+    end
+  endtask
+
+  // Every source, size, sign and servo mode with the given number of runs each
+  task automatic band_runs(int runs_per_case, real band_fast_ns, real band_slow_ns);
+    source_e sources[2] = '{SRC_SYS, SRC_REF};
+    int total_right;
+    int total_first;
+    $display(
+        "RESULT band: healthy sources within +-%0.0f ppm of nominal, half of them at a corner; the faulty one steps to +-0.5%% (band %0.0f ns) or +-300 ppm (band %0.0f ns) from nominal at a random slot position",
+        HEALTHY_HALF_SPAN_PPM, band_fast_ns, band_slow_ns);
+    total_right = 0;
+    total_first = 0;
+    foreach (sources[s]) begin
+      for (int kind = 0; kind < FAULT_KINDS; kind++) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          for (int servo = 0; servo < 2; servo++) begin
+            int right;
+            int first;
+            int outcome;
+            longint delay;
+            longint rise_after;
+            longint worst_delay;
+            longint rise_min;
+            longint rise_max;
+            real fault_ppm;
+            real ratio;
+            bit met;
+            fault_ppm = (sign == 0) ? fault_ppm_of(kind) : -fault_ppm_of(kind);
+            right = 0;
+            first = 0;
+            worst_delay = 0;
+            rise_min = -1;
+            rise_max = -1;
+            for (int run = 0; run < runs_per_case; run++) begin
+              band_run(sources[s], fault_ppm, 1'(servo), (kind == 0) ? band_fast_ns : band_slow_ns,
+                       outcome, delay, rise_after);
+              if (outcome < 0) continue;
+              first++;
+              right += outcome;
+              if (delay > worst_delay) worst_delay = delay;
+              if (rise_min < 0 || rise_after < rise_min) rise_min = rise_after;
+              if (rise_after > rise_max) rise_max = rise_after;
+            end
+            ratio = (first > 0) ? real'(right) / real'(first) : 0.0;
+            met = first > 0 && ratio >= BLAMED_RATIO_MIN;
+            check_that(met, $sformatf("band %s %0.0f ppm servo %0d blame target",
+                                      source_name(sources[s]), fault_ppm, servo));
+            total_right += right;
+            total_first += first;
+            $display(
+                "TARGET band %s %s%s servo %s: %0d of %0d band-first episodes blamed on the %s (%.2f%%, requirement >= 99%%), %0d of %0d runs band-first, rise %0d to %0d ticks after the onset, decided at most %0d cycles after the rise %s",
+                source_name(sources[s]), (sign == 0) ? "+" : "-", fault_name_of(kind),
+                (servo != 0) ? "on" : "off", right, first,
+                (sources[s] == SRC_REF) ? "reference" : "primary", ratio * 100.0, first,
+                runs_per_case, rise_min, rise_max, worst_delay, met ? "MET" : "MISSED");
+          end
+        end
+      end
+    end
+    $display("RESULT band: %0d of %0d band-first episodes blamed right", total_right, total_first);
+  endtask
+
   initial begin
     longint seed;
     int injections;
     longint windows;
     string test_name;
+    int band_runs_per_case;
+    real band_fast_ns;
+    real band_slow_ns;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "targets";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200_000_000;
     if (!$value$plusargs("injections=%d", injections)) injections = 24;
     if (!$value$plusargs("windows=%d", windows)) windows = 10000;
+    if (!$value$plusargs("band_runs=%d", band_runs_per_case)) band_runs_per_case = 20;
+    if (!$value$plusargs("band_fast_ns=%f", band_fast_ns)) band_fast_ns = 50.0;
+    if (!$value$plusargs("band_slow_ns=%f", band_slow_ns)) band_slow_ns = 20.0;
 
     rng = new(seed);
     clocks = new();
+    band = new();
+    band_enabled = 0;
     k = 0;
     cycles = 0;
     errors = 0;
@@ -596,6 +744,7 @@ module tb_vote_stats;
       end
       "blame": blame_runs(injections);
       "false_blame": false_blame_run(windows);
+      "band": band_runs(band_runs_per_case, band_fast_ns, band_slow_ns);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

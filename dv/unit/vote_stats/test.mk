@@ -17,7 +17,7 @@ vote_stats_targets_ARGS   := +seed=5 +test=targets +injections=24 +windows=10000
 vote_stats_targets_VFLAGS := -MAKEFLAGS OPT_FAST=-O2
 VOPT_RUN_TESTS += vote_stats_targets
 
-.PHONY: vote-stats-targets vote-stats
+.PHONY: vote-stats-targets vote-stats vote-band-stats
 vote-stats-targets: $(BUILD_DIR)/results/vote_stats_targets.res
 	@grep -h '^TARGET' $(LOGS)/vote_stats_targets.log
 	@grep -q '^PASS' $< || { echo "FAIL $<: $$(cat $<)"; exit 1; }
@@ -28,3 +28,14 @@ vote-stats:
 	$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
 	  vote_stats_targets_ARGS="+seed=6 +test=targets +injections=2000 +windows=100000 +max_cycles=2000000000" \
 	  vote-stats-targets
+
+# Band-first runs with the band model, 20 runs per source, size, sign and servo mode, not part of
+# make test. They reuse the build and result file of vote_stats_targets, as vote-stats does.
+VOTE_BAND_ARGS ?= +seed=7 +band_runs=20
+vote-band-stats:
+	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
+	  vote_stats_targets_ARGS="+test=band +max_cycles=2000000000 $(VOTE_BAND_ARGS)" \
+	  $(BUILD_DIR)/results/vote_stats_targets.res; \
+	  grep -h '^TARGET\|^RESULT\|^INFO' $(LOGS)/vote_stats_targets.log; \
+	  grep -q '^PASS' $(BUILD_DIR)/results/vote_stats_targets.res || \
+	    { echo "FAIL vote-band-stats: $$(cat $(BUILD_DIR)/results/vote_stats_targets.res)"; exit 1; }

@@ -127,4 +127,68 @@ package vote_stats_pkg;
     return (rng.uniform() * 2.0 - 1.0) * half_span;
   endfunction
 
+  // Cross-check band seen from clk_ref: the offset of the primary against the secondary, a pair
+  // every 16 ticks with half a clk_sys period of noise, and the band fault at 2 of the last 3
+  // pairs outside the band, cleared when the last 3 are inside. With the servo on, a PI step per
+  // slot on the offset of the boundary pair trims the secondary increment as the servo does
+  // (a quarter of the error through Kp, 1/64 through Ki, both clamped at 200 ppm of 20 ns).
+  // With the servo off the trim holds the healthy offset of before the onset.
+  class band_model;
+    localparam real CLAMP_NS_PER_TICK = 200.0e-6 * TICK_NS;
+    localparam real PAIR_NOISE_NS = 1.4;
+    localparam int PAIRS_N = 2;
+    localparam int PAIRS_M = 3;
+
+    bit servo;
+    real band_ns;
+    real offset_ns;
+    real trim;
+    real integral;
+    bit outside[PAIRS_M];
+    bit level;
+
+    function new();
+      servo = 0;
+      band_ns = 50.0;
+      start(0.0);
+    endfunction
+
+    static function real clamp(real value);
+      if (value > CLAMP_NS_PER_TICK) return CLAMP_NS_PER_TICK;
+      if (value < -CLAMP_NS_PER_TICK) return -CLAMP_NS_PER_TICK;
+      return value;
+    endfunction
+
+    // Locked onto the healthy offset, drift in ns per tick of the primary against the secondary
+    function void start(real drift);
+      offset_ns = 0.0;
+      integral = clamp(drift);
+      trim = integral;
+      level = 0;
+      foreach (outside[i]) outside[i] = 0;
+    endfunction
+
+    function void tick(real drift);
+      offset_ns += drift - trim;
+    endfunction
+
+    function void pair(det_rng rng);
+      int count;
+      real seen;
+      seen = offset_ns + (rng.uniform() * 2.0 - 1.0) * PAIR_NOISE_NS;
+      for (int i = PAIRS_M - 1; i > 0; i--) outside[i] = outside[i-1];
+      outside[0] = (seen > band_ns) || (seen < -band_ns);
+      count = 0;
+      foreach (outside[i]) count += outside[i];
+      if (count >= PAIRS_N) level = 1;
+      else if (count == 0) level = 0;
+    endfunction
+
+    function void slot();
+      if (!servo) return;
+      trim = clamp(offset_ns / 4.0 / 1024.0 + integral);
+      integral = clamp(integral + offset_ns / 64.0 / 1024.0);
+    endfunction
+  endclass
+
 endpackage
