@@ -1343,10 +1343,10 @@ phase value P:
 
 A series shows a deviation when any of these holds:
 
-* ``|R| > 12 + (12 >> h)`` ns
+* ``|R| > 14 + (14 >> h)`` ns
 * the common rate change ``C = R(NR) + R(PN)`` has ``|C| > 16 + (16 >> h)`` ns
   and ``|R|`` of this series is larger than that of the other
-* ``|P| > 12`` ns
+* ``|P| > 14`` ns
 * ``|S|`` is above the slow OFF threshold.
 
 The vote decides a band episode as follows:
@@ -1375,9 +1375,10 @@ new set once the evaluation of the load slot has passed.
 
 The figures behind the rule are these. A network sample carries up to one
 clk_net period of noise, at most 10 ns from 100 MHz on. F, R and P each take the
-difference of two samples, so on a healthy series they stay within one period
-plus 1 ns of rounding, and the scaled slow value adds its own share of the noise
-to R, hence the ``12 >> h`` term. With the healthy clocks up to 100 ppm apart, F
+difference of two samples, and PN also that of two clk_sys counts, so on a
+healthy series they stay within one clk_net period, one clk_sys period (about
+3 ns) and 1 ns of rounding, below 14 ns. The scaled slow value adds its own
+share of the noise to R, hence the ``14 >> h`` term. With the healthy clocks up to 100 ppm apart, F
 carries up to 8.2 ns of offset over a 4-slot window and S the same per 4 slots,
 so the offset cancels in R. It never passes the leak of P (NET_PHASE_LEAK, about
 203 ppm or 4.16 ns per slot) nor the slow OFF threshold (131 ns over the 64-slot
@@ -1385,8 +1386,8 @@ window against 167 ns).
 
 NR and PN are formed from the same network times, so the sample noise enters
 them with opposite signs and C is free of it. C is the rate change of clk_sys
-against clk_ref, with only the clk_sys count quantization of about 3 ns and the
-rounding of the shifts. When one clock moves, the series that carries C has the
+against clk_ref, with only the clk_sys count quantization and the rounding of
+the shifts, about 5 ns. When one clock moves, the series that carries C has the
 larger R unless the sample noise exceeds half of C. A 300 ppm step adds 6.1 ns
 per slot to one series, so once it fills the fast window R and C are about
 24.6 ns, less 0.4 ns for every slot of the step already in the slow window. The
