@@ -41,8 +41,9 @@ module wtb_vote
   localparam cfg_t RESET_SET = cfg_reset();
   localparam int unsigned COUNT_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2;
   localparam int unsigned SUM_W = $clog2(EPISODE_KINDS + 1);
-  // Noise floor of the band evidence: one clk_net period at 100 MHz plus rounding
-  localparam logic [NET_DEV_W:0] BAND_NOISE = (NET_DEV_W + 1)'(12);
+  // Noise floor of the band evidence: one clk_net period at 100 MHz, one clk_sys period of
+  // count quantization and rounding
+  localparam logic [NET_DEV_W:0] BAND_NOISE = (NET_DEV_W + 1)'(14);
   // Floor of the common rate change, above which the series that moved more is taken
   localparam logic [NET_DEV_W+1:0] BAND_COMMON = (NET_DEV_W + 2)'(16);
 

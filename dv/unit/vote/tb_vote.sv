@@ -461,16 +461,16 @@ module tb_vote;
     expect_band(0, "primary at the next evaluation from the slow value of PN");
     band_fall();
 
-    // Thresholds: the rate change needs more than 12 + (12 >> 3) = 13 ns, the phase more
-    // than 12 ns
-    evaluate_with(13, 0, 0, 0, -12, 0);
+    // Thresholds: the rate change needs more than 14 + (14 >> 3) = 15 ns, the phase more
+    // than 14 ns
+    evaluate_with(15, 0, 0, 0, -14, 0);
     band_rise_pending("evidence at the noise floor");
-    evaluate_with(-14, 0);
+    evaluate_with(-16, 0);
     expect_band(1, "rate change one above its noise floor");
     band_fall();
     evaluate_with(21, 0, 167, 0);
     band_rise_pending("slow value at its OFF threshold");
-    evaluate_with(0, 0, 0, 0, 13, 0);
+    evaluate_with(0, 0, 0, 0, 15, 0);
     expect_band(1, "phase one above the noise floor");
     band_fall();
 
@@ -496,11 +496,11 @@ module tb_vote;
     expect_band(0, "primary for opposite rate changes");
     band_fall();
 
-    // The scaled slow value rounds towards minus infinity: -9 >>> 3 is -2, so 11 - (-2) = 13
-    evaluate_with(11, 0, -9, 0);
-    band_rise_pending("rate change of 13 after rounding");
-    evaluate_with(12, 0, -9, 0);
-    expect_band(1, "rate change of 14 after rounding");
+    // The scaled slow value rounds towards minus infinity: -9 >>> 3 is -2, so 13 - (-2) = 15
+    evaluate_with(13, 0, -9, 0);
+    band_rise_pending("rate change of 15 after rounding");
+    evaluate_with(14, 0, -9, 0);
+    expect_band(1, "rate change of 16 after rounding");
     band_fall();
 
     // Fall before the decision, decided by the rule and raised for that cycle only

@@ -55,7 +55,7 @@ package vote_model_pkg;
   } episode_t;
 
   // Noise floor of the band evidence in ns
-  localparam int BAND_NOISE_NS = 12;
+  localparam int BAND_NOISE_NS = 14;
   localparam int BAND_COMMON_NS = 16;
 
   class vote_model;

@@ -277,7 +277,7 @@ module tb_vote_stats;
 
     // Snapshot and network sample of every 16th tick, each delivered a few cycles later
     if (!rst_n) begin
-      snap_pending = 0;
+      snap_pending   = 0;
       sample_pending = 0;
     end else if (k % SNAP_TICKS == 0) begin
       snap_next = '0;
@@ -318,7 +318,7 @@ module tb_vote_stats;
     if (rst_n && in_slot == 0 && load_pending) begin
       cfg_run = cfg_pending;
       cfg.active <= cfg_pending;
-      cfg.load <= 1'b1;
+      cfg.load   <= 1'b1;
       load_pending = 0;
     end
   end
@@ -360,14 +360,15 @@ module tb_vote_stats;
     c.net_enable = 1'b1;
     schedule_load(c);
     wait_until_tick(ENABLE_SLOT * SLOT + 2);
-    check_that(net_state == NET_QUALIFY, $sformatf("state %s after the enabling load",
-                                                   net_state.name()));
+    check_that(net_state == NET_QUALIFY, $sformatf(
+               "state %s after the enabling load", net_state.name()));
     while (net_state != NET_ADMITTED && k < longint'(ADMIT_LIMIT_SLOTS) * SLOT) begin
       wait_until_tick(k + SLOT);
     end
     admitted = net_state == NET_ADMITTED;
-    check_that(admitted, $sformatf("network source not admitted after %0d slots, state %s",
-                                   k / SLOT, net_state.name()));
+    check_that(admitted, $sformatf(
+               "network source not admitted after %0d slots, state %s", k / SLOT, net_state.name()
+               ));
   endtask
 
   // Network values against the clock model. Over the fast window NR is the network time against
@@ -393,8 +394,8 @@ module tb_vote_stats;
   // One injection: healthy offsets, admission, then a rate step of one source at a random
   // slot position. The step takes the source to the fault offset from nominal, so it lies
   // within 50 ppm of the fault offset from each healthy source.
-  task automatic injection_run(source_e source, real fault_ppm, longint bound,
-                               output bit blamed, output longint latency);
+  task automatic injection_run(source_e source, real fault_ppm, longint bound, output bit blamed,
+                               output longint latency);
     bit admitted;
     longint onset;
     longint expected_first;
@@ -404,7 +405,7 @@ module tb_vote_stats;
       clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
     end
     start_run(admitted);
-    blamed = 0;
+    blamed  = 0;
     latency = -1;
     if (!admitted) return;
     wait_until_tick((k / SLOT + 1) * SLOT + 100);
@@ -440,13 +441,14 @@ module tb_vote_stats;
     if (!blamed) begin
       $display(
           "INFO %s from %0.1f to %0.0f ppm (sys %0.1f, ref %0.1f, net %0.1f ppm after the step): latency %0d, first primary %0d, reference %0d, network %0d ticks after the onset",
-          source_name(source), before_ppm, fault_ppm, clocks.ppm[SRC_SYS],
-          clocks.ppm[SRC_REF], clocks.ppm[SRC_NET], latency, since(first_primary, onset),
-          since(first_reference, onset), since(first_network, onset));
+          source_name(source), before_ppm, fault_ppm, clocks.ppm[SRC_SYS], clocks.ppm[SRC_REF],
+          clocks.ppm[SRC_NET], latency, since(first_primary, onset), since(first_reference, onset),
+          since(first_network, onset));
       if (first_primary >= 0) begin
-        $display("INFO   NR and PN at the primary blame: fast %0d %0d, slow %0d %0d, phase %0d %0d ns",
-                 nr_at_primary[KIND_FAST], pn_at_primary[KIND_FAST], nr_at_primary[KIND_SLOW],
-                 pn_at_primary[KIND_SLOW], nr_at_primary[KIND_PHASE], pn_at_primary[KIND_PHASE]);
+        $display(
+            "INFO   NR and PN at the primary blame: fast %0d %0d, slow %0d %0d, phase %0d %0d ns",
+            nr_at_primary[KIND_FAST], pn_at_primary[KIND_FAST], nr_at_primary[KIND_SLOW],
+            pn_at_primary[KIND_SLOW], nr_at_primary[KIND_PHASE], pn_at_primary[KIND_PHASE]);
       end
     end
   endtask
@@ -489,14 +491,14 @@ module tb_vote_stats;
     for (int s = 0; s < SOURCES; s++) begin
       for (int j = 0; j < FAULT_KINDS; j++) begin
         ratio = (runs[s][j] > 0) ? real'(hits[s][j]) / real'(runs[s][j]) : 0.0;
-        met = runs[s][j] > 0 && ratio >= BLAMED_RATIO_MIN;
-        check_that(met, $sformatf("%s %s blame target", source_name(source_e'(s)),
-                                  fault_name_of(j)));
+        met   = runs[s][j] > 0 && ratio >= BLAMED_RATIO_MIN;
+        check_that(met, $sformatf("%s %s blame target", source_name(source_e'(s)), fault_name_of(j)
+                   ));
         $display(
             "TARGET blame %s %s: %0d of %0d steps blamed on the %s within %0d ticks (%.2f%%, requirement >= 99%%), worst %0d ticks (%.2f us) %s",
-            source_name(source_e'(s)), fault_name_of(j), hits[s][j], runs[s][j],
-            blame_name[s], bound_ticks_of(j), ratio * 100.0, worst[s][j],
-            real'(worst[s][j]) * TICK_NS / 1000.0, met ? "MET" : "MISSED");
+            source_name(source_e'(s)), fault_name_of(j), hits[s][j], runs[s][j], blame_name[s],
+            bound_ticks_of(j), ratio * 100.0, worst[s][j], real'(worst[s][j]) * TICK_NS / 1000.0,
+            met ? "MET" : "MISSED");
       end
     end
   endtask
@@ -557,7 +559,8 @@ module tb_vote_stats;
   // episode after the onset must blame the faulty source, within one slot and 16 cycles of its
   // rise. Returns the outcome: 1 right, 0 wrong, -1 no band episode before the detector.
   task automatic band_run(source_e source, real fault_ppm, bit servo, real band_ns,
-                          output int outcome, output longint delay, output longint rise_after);
+                          output int outcome, output longint delay, output longint rise_after,
+                          output bit at_fall);
     bit admitted;
     longint onset;
     longint limit;
@@ -566,6 +569,7 @@ module tb_vote_stats;
     longint decided_at;
     bit on_reference;
     bit band_prev;
+    at_fall = 0;
     for (int i = 0; i < SOURCES; i++) begin
       clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
     end
@@ -575,7 +579,7 @@ module tb_vote_stats;
     delay = -1;
     rise_after = -1;
     if (!admitted) return;
-    band.servo = servo;
+    band.servo   = servo;
     band.band_ns = band_ns;
     band.start(TICK_NS * (clocks.rate(SRC_SYS) / clocks.rate(SRC_REF) - 1.0));
     band_enabled = 1;
@@ -598,6 +602,7 @@ module tb_vote_stats;
       if (rise_at >= 0 && (fault_band || stat.net_status[12+KIND_BAND])) begin
         decided_at = k;
         on_reference = stat.net_status[12+KIND_BAND];
+        at_fall = !xc_band;
       end
       band_prev = xc_band;
     end
@@ -611,10 +616,10 @@ module tb_vote_stats;
     outcome = (on_reference == (source == SRC_REF)) ? 1 : 0;
     if (outcome == 0) begin
       $display(
-          "INFO band %s %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset, blamed the %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
-          source_name(source), fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS],
-          clocks.ppm[SRC_REF], clocks.ppm[SRC_NET], rise_after,
-          on_reference ? "reference" : "primary", $signed(check.nr_val[KIND_FAST]),
+          "INFO band %s %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset at slot position %0d, blamed the %s %0d cycles after the rise%s in state %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
+          source_name(source), fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS], clocks.ppm[SRC_REF],
+          clocks.ppm[SRC_NET], rise_after, onset % SLOT, on_reference ? "reference" : "primary",
+          delay, at_fall ? " at its fall" : "", net_state.name(), $signed(check.nr_val[KIND_FAST]),
           $signed(check.nr_val[KIND_SLOW]), $signed(check.nr_val[KIND_PHASE]),
           $signed(check.pn_val[KIND_FAST]), $signed(check.pn_val[KIND_SLOW]),
           $signed(check.pn_val[KIND_PHASE]));
@@ -638,6 +643,8 @@ module tb_vote_stats;
             int right;
             int first;
             int outcome;
+            int wrong_at_fall;
+            bit at_fall;
             longint delay;
             longint rise_after;
             longint worst_delay;
@@ -649,13 +656,15 @@ module tb_vote_stats;
             fault_ppm = (sign == 0) ? fault_ppm_of(kind) : -fault_ppm_of(kind);
             right = 0;
             first = 0;
+            wrong_at_fall = 0;
             worst_delay = 0;
             rise_min = -1;
             rise_max = -1;
             for (int run = 0; run < runs_per_case; run++) begin
               band_run(sources[s], fault_ppm, 1'(servo), (kind == 0) ? band_fast_ns : band_slow_ns,
-                       outcome, delay, rise_after);
+                       outcome, delay, rise_after, at_fall);
               if (outcome < 0) continue;
+              wrong_at_fall += (outcome == 0) && at_fall;
               first++;
               right += outcome;
               if (delay > worst_delay) worst_delay = delay;
@@ -663,17 +672,24 @@ module tb_vote_stats;
               if (rise_after > rise_max) rise_max = rise_after;
             end
             ratio = (first > 0) ? real'(right) / real'(first) : 0.0;
-            met = first > 0 && ratio >= BLAMED_RATIO_MIN;
-            check_that(met, $sformatf("band %s %0.0f ppm servo %0d blame target",
-                                      source_name(sources[s]), fault_ppm, servo));
+            met   = first > 0 && ratio >= BLAMED_RATIO_MIN;
+            check_that(met, $sformatf(
+                       "band %s %0.0f ppm servo %0d blame target",
+                       source_name(
+                           sources[s]
+                       ),
+                       fault_ppm,
+                       servo
+                       ));
             total_right += right;
             total_first += first;
             $display(
-                "TARGET band %s %s%s servo %s: %0d of %0d band-first episodes blamed on the %s (%.2f%%, requirement >= 99%%), %0d of %0d runs band-first, rise %0d to %0d ticks after the onset, decided at most %0d cycles after the rise %s",
+                "TARGET band %s %s%s servo %s: %0d of %0d band-first episodes blamed on the %s (%.2f%%, requirement >= 99%%), %0d of %0d runs band-first, rise %0d to %0d ticks after the onset, decided at most %0d cycles after the rise, %0d wrong at a fall before the first evaluation %s",
                 source_name(sources[s]), (sign == 0) ? "+" : "-", fault_name_of(kind),
                 (servo != 0) ? "on" : "off", right, first,
                 (sources[s] == SRC_REF) ? "reference" : "primary", ratio * 100.0, first,
-                runs_per_case, rise_min, rise_max, worst_delay, met ? "MET" : "MISSED");
+                runs_per_case, rise_min, rise_max, worst_delay, wrong_at_fall,
+                met ? "MET" : "MISSED");
           end
         end
       end

@@ -55,7 +55,7 @@ package vote_stats_pkg;
       pair = new();
       pair.jitter = 0.05;
       for (int i = 0; i < SOURCES; i++) set_ppm(source_e'(i), 0.0);
-      net_epoch_ns = 0;
+      net_epoch_ns   = 0;
       net_elapsed_ns = 0.0;
     endfunction
 
@@ -77,7 +77,7 @@ package vote_stats_pkg;
 
     function void ramp_to(source_e source, real value, longint ticks);
       target[source] = value;
-      ramp[source] = (value - ppm[source]) / real'(ticks);
+      ramp[source]   = (value - ppm[source]) / real'(ticks);
     endfunction
 
     function real rate(source_e source);
@@ -111,10 +111,13 @@ package vote_stats_pkg;
       longint whole;
       net_time_t sample;
       phase = rng.uniform() * NET_PERIOD_NS;
-      whole = longint'($floor($ceil((net_elapsed_ns + 2.0 * NET_PERIOD_NS + phase) / NET_PERIOD_NS) *
-                              NET_PERIOD_NS - phase));
+      whole = longint'($floor(
+          $ceil(
+              (net_elapsed_ns + 2.0 * NET_PERIOD_NS + phase) / NET_PERIOD_NS
+          ) * NET_PERIOD_NS - phase
+      ));
       whole += net_epoch_ns;
-      sample.sec = NET_SEC_W'(whole / NS_PER_SEC);
+      sample.sec  = NET_SEC_W'(whole / NS_PER_SEC);
       sample.nsec = NET_NSEC_W'(whole % NS_PER_SEC);
       return sample;
     endfunction
@@ -148,7 +151,7 @@ package vote_stats_pkg;
     bit level;
 
     function new();
-      servo = 0;
+      servo   = 0;
       band_ns = 50.0;
       start(0.0);
     endfunction
@@ -173,7 +176,7 @@ package vote_stats_pkg;
     endfunction
 
     function void pair(det_rng rng);
-      int count;
+      int  count;
       real seen;
       seen = offset_ns + (rng.uniform() * 2.0 - 1.0) * PAIR_NOISE_NS;
       for (int i = PAIRS_M - 1; i > 0; i--) outside[i] = outside[i-1];
