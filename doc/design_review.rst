@@ -732,7 +732,7 @@ plan, and the plan was corrected where it was the cause.
      - A band episode is decided at its rise if the last evaluation already
        points at one side, and otherwise at the next evaluation, at most one
        slot and 16 cycles later. The rule weighs the rate change (the fast
-       value less the scaled slow value) of NR and PN against a 12 ns noise
+       value less the scaled slow value) of NR and PN against a 14 ns noise
        floor and against each other, their sum being free of the clk_net
        sample noise, and their phase and slow values. It blames the reference
        only where NR shows a deviation and PN does not. An episode that falls
