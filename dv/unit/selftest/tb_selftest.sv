@@ -536,14 +536,19 @@ module tb_selftest #(
 
   // A valid set with new thresholds and band
   function automatic cfg_t random_thresholds(cfg_t c);
+    int unsigned band;
     c.det_fast_on = THR_W'($urandom_range(60, 4000));
     c.det_fast_off = THR_W'($urandom_range(0, int'(c.det_fast_on) - 1));
     c.det_slow_on = THR_W'($urandom_range(80, 65535));
     c.det_slow_off = THR_W'($urandom_range(0, int'(c.det_slow_on) - 1));
     c.det_phase_on = THR_W'($urandom_range(1, 65535));
     c.det_phase_off = THR_W'($urandom_range(0, int'(c.det_phase_on) - 1));
-    c.xc_band = $urandom_range(1, 3) == 1 ? 32'd1 : $urandom();
-    if (c.xc_band == 0) c.xc_band = 32'd1;
+    // The band is drawn into a variable first, and not in an operand of ?:. The simulator
+    // splits an assignment to a field that spans two words into one per word, and a draw on
+    // its right side would run twice.
+    if ($urandom_range(1, 3) == 1) band = 32'd1;
+    else band = $urandom();
+    c.xc_band = band == 0 ? 32'd1 : band;
     // OFF at zero, where no below value is calm
     if ($urandom_range(0, 3) == 0) c.det_fast_off = '0;
     if ($urandom_range(0, 3) == 0) c.det_slow_off = '0;
