@@ -170,30 +170,43 @@ module tb_lockstep;
     return ($urandom % one_in) == 0;
   endfunction
 
+  // A draw never stands in an operand of &&, || or ?:, because the simulator evaluates such an
+  // operand always in one build and only when needed in another. These two draw only when the
+  // operator would.
+  function automatic bit and_chance(bit level, int unsigned one_in);
+    if (!level) return 1'b0;
+    return chance(one_in);
+  endfunction
+
+  function automatic bit or_chance(bit level, int unsigned one_in);
+    if (level) return 1'b1;
+    return chance(one_in);
+  endfunction
+
   task automatic drive_sys();
     tick                = chance(7);
-    tick_skipped        = tick && chance(40);
+    tick_skipped        = and_chance(tick, 40);
     sys_stall           = chance(2000);
-    snap_tick           = tick && chance(4);
-    tick_slot           = tick && chance(6);
+    snap_tick           = and_chance(tick, 4);
+    tick_slot           = and_chance(tick, 6);
     manual_to_secondary = chance(3000);
     manual_to_primary   = chance(1500);
     corr_next           = chance(300);
-    if (chance(200)) tick_valid = !tick_valid || chance(2);
-    if (chance(400)) tick_sys_reload = !tick_sys_reload && chance(3);
+    if (chance(200)) tick_valid = or_chance(!tick_valid, 2);
+    if (chance(400)) tick_sys_reload = and_chance(!tick_sys_reload, 3);
     if (chance(600)) failover_req = !failover_req;
-    if (chance(500)) failover_req_other = !failover_req_other && chance(2);
+    if (chance(500)) failover_req_other = and_chance(!failover_req_other, 2);
     if (chance(700)) excursion_tgl = !excursion_tgl;
-    if (chance(800)) sys_failover = !sys_failover && chance(2);
-    if (chance(1500)) ref_down = !ref_down && chance(2);
+    if (chance(800)) sys_failover = and_chance(!sys_failover, 2);
+    if (chance(1500)) ref_down = and_chance(!ref_down, 2);
     if (chance(distrust_one_in)) sec_distrusted = !sec_distrusted;
-    if (chance(distrust_one_in)) pri_blamed = !pri_blamed && chance(2);
-    if (chance(1500)) ref_restarting = !ref_restarting && chance(2);
+    if (chance(distrust_one_in)) pri_blamed = and_chance(!pri_blamed, 2);
+    if (chance(1500)) ref_restarting = and_chance(!ref_restarting, 2);
     if (chance(4000)) cfg_sel_secondary = !cfg_sel_secondary;
     if (chance(3000)) lockout_slots = FO_LOCKOUT_W'($urandom_range(0, 3));
     if (chance(3000)) slow_win = SLOW_WIN_W'($urandom_range(8, 18));
-    if (chance(300)) pri_valid = !pri_valid || chance(2);
-    if (chance(300)) secondary_valid = !secondary_valid || chance(2);
+    if (chance(300)) pri_valid = or_chance(!pri_valid, 2);
+    if (chance(300)) secondary_valid = or_chance(!secondary_valid, 2);
   endtask
 
   initial begin
@@ -273,27 +286,48 @@ module tb_lockstep;
   // Random fault traffic: levels that rise and fall, clears, retires, reads of the log and
   // configuration changes as a commit or rollback would make them. Fault 25 is left
   // enabled with the safe reaction, so a false mismatch would also show on the pins.
+  // The fields of the set are drawn into a variable first. The simulator splits an assignment
+  // to a field that spans two words into one per word, and a draw on its right side would run
+  // once per part.
   task automatic drive_ref();
-    sec_time    = sec_time + time_t'(TIME_W'(20) << FRAC_W);
-    log_retire  = chance(8);
-    log_index   = LOG_IDX_W'($urandom);
-    fault_clear = chance(10) ? {$urandom, $urandom} : (chance(50) ? '1 : '0);
+    int unsigned draw;
+    int unsigned clear_high;
+    sec_time   = sec_time + time_t'(TIME_W'(20) << FRAC_W);
+    log_retire = chance(8);
+    log_index  = LOG_IDX_W'($urandom);
+    if (chance(10)) begin
+      clear_high  = $urandom;
+      draw        = $urandom;
+      fault_clear = {clear_high, draw};
+    end else if (chance(50)) begin
+      fault_clear = '1;
+    end else begin
+      fault_clear = '0;
+    end
     for (int i = 0; i < FAULT_N; i++) begin
-      if (i != int'(F_LS_FAULT) && chance(400)) ref_faults[i] = !ref_faults[i];
+      if (i != int'(F_LS_FAULT)) begin
+        if (chance(400)) ref_faults[i] = !ref_faults[i];
+      end
       if (chance(900)) sys_faults[i] = !sys_faults[i];
-      if (i >= FAULT_N - FAULT_EXT_N && chance(900)) begin
-        fault_in[i-(FAULT_N-FAULT_EXT_N)] = !fault_in[i-(FAULT_N-FAULT_EXT_N)];
+      if (i >= FAULT_N - FAULT_EXT_N) begin
+        if (chance(900)) fault_in[i-(FAULT_N-FAULT_EXT_N)] = !fault_in[i-(FAULT_N-FAULT_EXT_N)];
       end
     end
     if (chance(300)) begin
       for (int i = 0; i < FAULT_N; i++) begin
         if (i != int'(F_LS_FAULT)) begin
-          cfg.fault[i]     = fault_cfg_t'($urandom);
-          cfg.fault[i].sev = chance(16) ? SEV_W'(3) : SEV_W'($urandom_range(0, 2));
+          draw = $urandom;
+          cfg.fault[i] = fault_cfg_t'(draw);
+          if (chance(16)) draw = 3;
+          else draw = $urandom_range(0, 2);
+          cfg.fault[i].sev = SEV_W'(draw);
         end
       end
-      cfg.err_period = 16'($urandom_range(0, 12));
-      cfg.err_sev    = chance(4) ? SEV_W'($urandom) : SEV_W'(3);
+      draw = $urandom_range(0, 12);
+      cfg.err_period = 16'(draw);
+      if (chance(4)) draw = $urandom;
+      else draw = 3;
+      cfg.err_sev = SEV_W'(draw);
     end
   endtask
 
