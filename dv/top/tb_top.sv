@@ -157,6 +157,8 @@ module tb_top;
   longint      sys_edges = 0;
   longint      ref_edges_since_release = 0;
   bit          ref_logic_running = 1'b0;
+  // slot phase of the model's tick after the last clk_ref edge, -1 while the logic is in reset
+  int          ref_phase = -1;
   longint      boundary_sys_edges = 0;
   bit          have_boundary = 1'b0;
   int          slot_number = 0;
@@ -193,6 +195,7 @@ module tb_top;
     if (!rst_ref_n) begin
       ref_edges_since_release = 0;
       ref_logic_running = 1'b0;
+      ref_phase <= -1;
     end else begin
       ref_edges_since_release++;
       // the logic leaves reset on the second edge, and the count moves from the third
@@ -236,6 +239,7 @@ module tb_top;
           slot_disturbed = 1'b0;
         end
       end
+      ref_phase <= ref_logic_running ? int'(model.tick % SLOT_TICKS) : -1;
     end
   end
 
@@ -316,8 +320,12 @@ module tb_top;
     repeat (count) @(posedge clk_sys);
   endtask
 
+  // The model moves its tick at the rising clk_ref edge, so a wait that read it at that edge
+  // would return there or one edge later, by process order. It reads the phase at the falling
+  // edge instead, and what follows the wait starts between two edges. The phase is written
+  // nonblocking, so a reset asserted at that falling edge does not decide the wait either.
   task automatic wait_tick_phase(int phase);
-    do @(posedge clk_ref); while (!ref_logic_running || int'(model.tick % SLOT_TICKS) != phase);
+    do @(negedge clk_ref); while (ref_phase != phase);
   endtask
 
   task automatic wait_slots(int count);
