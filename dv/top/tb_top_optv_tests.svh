@@ -653,6 +653,7 @@ task automatic test_fresh_resets();
   end
 
   // clk_sys reset in mid-traffic: every channel returns to reset and the reset set disables them
+  @(negedge clk_sys);
   rst_sys_n = 1'b0;
   model.sys_reset_event();
   slot_disturbed = 1'b1;
@@ -683,6 +684,7 @@ task automatic test_fresh_resets();
   end
 
   // clk_ref reset in mid-traffic: the channels run on, tb_valid decides the suspension
+  @(negedge clk_sys);
   rst_ref_n = 1'b0;
   model.ref_reset_event();
   #200;
@@ -692,7 +694,7 @@ task automatic test_fresh_resets();
   slots_since_reset = 0;
   have_boundary = 1'b0;
   @(posedge clk_ref);
-  fresh_evt_tgl[6] = ~fresh_evt_tgl[6];
+  fresh_evt_tgl[6] <= ~fresh_evt_tgl[6];
   repeat (4) begin
     wait_sys(1500);
     fresh_check("traffic after the clk_ref reset");
@@ -918,6 +920,7 @@ task automatic lockstep_flip(input bit fault_core, input bit in_copy);
   traffic = 1'b1;
   fork
     while (traffic) begin
+      @(negedge clk_ref);
       fault_in[3] = ~fault_in[3];
       wait_ticks($urandom_range(3, 12));
     end
@@ -979,6 +982,7 @@ task automatic lockstep_flip(input bit fault_core, input bit in_copy);
   end
   traffic = 1'b0;
   wait_ticks(13);
+  @(negedge clk_ref);
   fault_in[3] = 1'b0;
   // sticky: no write clears it
   wait_slots(1);
@@ -1093,7 +1097,7 @@ task automatic test_opt_minimal();
     fresh_evt_seq = {$urandom(), $urandom()};
     fresh_evt_crc[31:0] = 32'h0;
     wait_sys(4);
-    fresh_evt_tgl = fresh_evt_tgl ^ 8'($urandom());
+    fresh_evt_tgl <= fresh_evt_tgl ^ 8'($urandom());
     wr(A_HEARTBEAT, 32'hFF);
   end
   wait_slots(3);

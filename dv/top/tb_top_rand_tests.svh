@@ -595,6 +595,7 @@ task automatic mix_reset_then_access(wtb_reset_event event_item, output int firs
   first_cycle_accesses = 0;
   if (event_item.sys_domain) begin
     wait_ticks(30);
+    @(negedge clk_ref);
     rst_sys_n = 1'b0;
     model.sys_reset_event();
     slot_disturbed = 1'b1;
@@ -613,6 +614,7 @@ task automatic mix_reset_then_access(wtb_reset_event event_item, output int firs
     mix_configure_faults();
   end else begin
     wait_ticks(30);
+    @(negedge clk_ref);
     rst_ref_n = 1'b0;
     model.ref_reset_event();
     #(event_item.length_ns);
@@ -767,7 +769,7 @@ task automatic test_random_mix();
     end
     wait_ticks(20);
   end
-  dut.u_chk.reaction_enable = 1'b0;
+  dut.u_chk.reaction_enable <= 1'b0;
   foreach (counts[kind]) $display("mix: %0d x %s", counts[kind], kind);
   $display("mix: %0d transfers, %0d accesses right after a reset, %0d switches, max discontinuity %.3f ns",
            agent.transfers, first_cycle_accesses, dut.u_chk.switch_count, dut.u_chk.max_discontinuity_ns);
@@ -1338,6 +1340,7 @@ task automatic test_cov_states();
   if (reached) begin
     seen["sys stall and ref reset in both distrusted"]++;
     states_sys_stall();
+    @(negedge clk_sys);
     rst_ref_n = 1'b0;
     model.ref_reset_event();
     states_ref_start();
@@ -1367,6 +1370,7 @@ task automatic test_cov_states();
 
   // a clk_sys reset that meets both distrusted from a clk_ref reset
   states_reach(SOURCE_READY, reached);
+  @(negedge clk_sys);
   rst_ref_n = 1'b0;
   model.ref_reset_event();
   wait_source(SOURCE_BOTH_BAD, 1, reached);

@@ -171,7 +171,7 @@ task automatic srf_reset(input bit traffic, input bit on_secondary, input string
   if (release_tick >= 0) begin
     // start after the boundary snapshot has arrived, so that the slot is judged
     length_ns = $urandom_range(64, 120);
-    do @(posedge clk_ref); while (model.tick < release_tick - (length_ns + 19) / 20);
+    do @(negedge clk_ref); while (model.tick < release_tick - (length_ns + 19) / 20);
     traffic = 1'b0;
   end else begin
     length_ns = $urandom_range(80, 1500);
@@ -188,7 +188,10 @@ task automatic srf_reset(input bit traffic, input bit on_secondary, input string
       if (traffic) repeat ($urandom_range(4, 40)) rd(12'(4 * $urandom_range(0, 17)), data);
     end
     begin
-      if (traffic) wait_sys($urandom_range(4, 60));
+      if (traffic) begin
+        wait_sys($urandom_range(4, 60));
+        @(negedge clk_sys);
+      end
       rst_sys_n = 1'b0;
       model.sys_reset_event();
       slot_disturbed = 1'b1;

@@ -432,6 +432,7 @@ task automatic test_ref_window();
     begin
       wait (apb.psel && apb.penable);
       @(posedge clk_sys);
+      @(negedge clk_sys);
       rst_ref_n = 1'b0;
       model.ref_reset_event();
     end
@@ -713,7 +714,7 @@ task automatic test_transient_recovery();
            dut.u_chk.last_discontinuity_ns);
   check(tb_status[5] && tb_status[0], "holdover and on_secondary after the failover");
   // recovery after 10 slots of deviation
-  do @(posedge clk_ref); while (model.tick < onset_tick + 10 * SLOT_TICKS);
+  do @(negedge clk_ref); while (model.tick < onset_tick + 10 * SLOT_TICKS);
   u_osc_sys.set_ppm(0.0);
   // re-phase, lockout, failback
   fork
@@ -914,6 +915,7 @@ task automatic test_sys_reset();
     end
     begin
       wait_ticks(50);
+      @(negedge clk_ref);
       rst_sys_n = 1'b0;
       model.sys_reset_event();
       slot_disturbed = 1'b1;
@@ -924,6 +926,7 @@ task automatic test_sys_reset();
   join
   // second reset, with the first-cycle access
   wait_ticks(30);
+  @(negedge clk_ref);
   rst_sys_n = 1'b0;
   model.sys_reset_event();
   slot_disturbed = 1'b1;
@@ -935,6 +938,7 @@ task automatic test_sys_reset();
   check(!error && data == SYS_IRQ_EN_RESET, $sformatf("SYS_IRQ_EN %h after the clk_sys reset", data));
   // third reset, with the setup phase in the last reset cycle: one wait state
   wait_ticks(30);
+  @(negedge clk_ref);
   rst_sys_n = 1'b0;
   model.sys_reset_event();
   slot_disturbed = 1'b1;
@@ -971,6 +975,7 @@ task automatic test_ref_reset();
     end
     begin
       wait_ticks(40);
+      @(negedge clk_ref);
       rst_ref_n = 1'b0;
       model.ref_reset_event();
       #200;
@@ -1396,7 +1401,7 @@ task automatic test_step_failback();
   join_any
   disable fork;
   check(tb_status[0], "failed over on the 0.5% deviation");
-  do @(posedge clk_ref); while (model.tick < onset_tick + 8 * SLOT_TICKS);
+  do @(negedge clk_ref); while (model.tick < onset_tick + 8 * SLOT_TICKS);
   u_osc_sys.set_ppm(0.0);
   fork
     wait (tb_status[0] === 1'b0);
@@ -1686,7 +1691,7 @@ task automatic test_minimal();
     fresh_evt_seq[7:0] = 8'(3 * i);
     fresh_evt_crc[31:0] = 32'h0;
     wait_sys(4);
-    fresh_evt_tgl = fresh_evt_tgl ^ 8'hFF;
+    fresh_evt_tgl <= fresh_evt_tgl ^ 8'hFF;
     wr(A_HEARTBEAT, 32'hFF);
   end
   wait_ticks(200);

@@ -206,6 +206,7 @@ task automatic stall_in_ref_reset(input real stall_ns, input real lead_ns, input
   wait_ticks(20);
   @(posedge clk_sys);
   tsb.episode_begin(tb_time, crystal_ns());
+  @(negedge clk_sys);
 
   if (lead_ns >= 0.0) begin
     rst_ref_n = 1'b0;
