@@ -550,30 +550,33 @@ These behaviours are known and are not covered by a failing test.
        whether sys_irq lags the lost flag by a cycle, and a read that spans the rise is not
        compared.
    * - Process order in the testbenches
-     - The waits of the top-level testbench for a tick phase (wait_tick_phase and wait_slots)
-       read the model's tick count at the clk_ref edge at which the model process advances it,
-       so they return at that edge or at the next one, depending on the order in which the
-       simulator runs the two processes. The models run on the clock edges themselves, so no
-       check depends on it, but the stimulus that follows such a wait can move by one clk_ref
-       cycle from one build to another. Several top-level scenarios also assert a reset pin,
-       set a checker enable or toggle a freshness event pin right after a rising edge, and
-       the lockstep flip tests drop fault_in[3] after a rising clk_ref edge. The resets are
-       asserted asynchronously, the enables only open or close a check window, the events fall
-       in loops that expect them to be ignored and no later check reads fault 35, so these were
-       left as they are. In the gate-level testbench a falling clk_sys edge meets a rising clk_ref edge
+     - The top-level waits for a tick phase read the model's phase at the falling clk_ref
+       edge, and the resets, fault_in changes, event pins and checker enables that followed a
+       rising edge are now placed off it (see Testbench structure in the verification plan).
+       Some stimulus can still meet an edge of the other clock by chance: resets and checker
+       enables placed after a random delay or after APB traffic, and oscillator controls
+       changed at an edge of the other clock. A reset or a control then lands one cycle
+       earlier or later in that domain, and a checker enable decides whether one check runs
+       at that edge. top_net_v5_sys_reset still asserts rst_sys_n in the time step of a rising
+       clk_sys edge, so whether the design and the models take that edge before the reset
+       depends on process order. That test is known to fail by less than a clk_sys cycle
+       (10.5 ns against its bound of 8.9 ns), and whether this order accounts for it was not
+       checked. In the gate-level testbench a falling clk_sys edge meets a rising clk_ref edge
        every 27.78 us, and there the count of reads that met a clk_ref reset may include a read
        or not, but that count is only printed. The power-on reset of the register testbench and
        the reset pulses of the bridge testbench end at fixed or random times, which can meet an
        oscillator edge by chance, and the windows around each reset in those checks absorb the
        cycle this moves.
-   * - Plain and coverage runs that differ
-     - Two unit tests pass in both builds but do not repeat each other. The plain and the
-       coverage build of selftest give the same first draw of each process but different draws
-       after it, so the stuck-case latencies and round counts differ (142 rounds and 743,303
-       checks plain, 133 rounds and 778,090 checks with coverage, ``make test-selftest``). In
-       lockstep_random the resets are the same (115 and 137) but the traffic is not (157
-       failovers, 48 failbacks and 7,242 confirmations plain, 164, 53 and 7,330 with coverage,
-       ``make test-lockstep_random``). Both runs gave the same figures on the tree before the
-       testbench race fixes. A small probe with two processes that reseed and draw in the same
-       time steps gave the same values in both builds, so the per-process random streams are
-       not the cause by themselves. The cause was not found.
+   * - Random draws in other testbenches
+     - The plain and coverage builds of selftest and lockstep_random used to draw different
+       values, because the simulator evaluated a draw in an operand of ``&&`` or ``?:``
+       always in one build and only when needed in the other, and split a draw assigned to a
+       field that spans two words into one draw per word. With the draws moved into variables
+       of their own both builds give the same figures: selftest 148 rounds and 823,335 checks,
+       selftest_net 153 rounds and 814,755 checks, lockstep_random 115 and 137 resets, 143
+       failovers, 80 failbacks and 7,283 confirmations (``make test-selftest``,
+       ``make test-selftest_net`` and ``make test-lockstep_random``, each with and without
+       COVERAGE=1). The fault, vote and register unit testbenches and a few top-level
+       scenarios (the network latency and enable of top_commit_random, the pulse and outage
+       lengths of the failover tests, the jitter of the freshness events) still draw in such
+       operands, and their two builds were not compared.

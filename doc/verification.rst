@@ -47,6 +47,24 @@ shared stream would hand out its values in process order whenever two edges meet
 controls such as a stop flag or a period scale are set at their declaration and changed off
 the clock's own edge times.
 
+In the top-level testbench the model advances its tick at the rising clk_ref edge. The waits
+for a tick phase (wait_tick_phase and wait_slots) therefore read the phase at the falling
+edge, from a copy that the model process writes nonblocking, and return there. The stimulus
+that follows them starts between two edges, and a reset asserted at that falling edge cannot
+decide the wait. Other loops that poll the model's tick wait for falling edges as well. A
+reset pin or fault_in that follows a wait for rising edges is changed at the next falling
+edge of the clock that samples it, and an event pin or a checker enable that is changed at a
+rising edge is written nonblocking. The oscillator model reads its controls right after it
+drives an edge, before the processes woken by that edge run, so a control changed at an edge
+of its own clock always takes effect from the next half period.
+
+A random draw is never an operand of ``&&``, ``||`` or ``?:``, and it is never assigned
+straight to a field of a packed structure that may span two words. It goes into a variable
+of its own first, under an ``if`` where the draw is conditional. The simulator evaluated such
+operands always in the build without coverage and only when needed in the build with it, and
+it split an assignment to a field that spans two words into one draw per word, so the two
+builds of selftest and lockstep_random drew different values.
+
 =========  ===================  ============================================================
 Unit       Folder               Approach
 =========  ===================  ============================================================
