@@ -553,6 +553,14 @@ These behaviours are known and are not covered by a failing test.
      - The top-level waits for a tick phase read the model's phase at the falling clk_ref
        edge, and the resets, fault_in changes, event pins and checker enables that followed a
        rising edge are now placed off it (see Testbench structure in the verification plan).
+       With that change every top-level test kept its verdict (the 119 tests of tb_top in
+       ``make test``: 113 pass and the six known failing fail), the plain and the coverage
+       build printed the same log for top_sys_reset, top_ref_reset, top_random_mix,
+       top_sys_reset_failover, top_cov_states, top_commit, top_fresh_resets, top_grace_end,
+       top_ref_window, top_sys_stall_ref_reset and top_step_failback, and eighteen top-level
+       tests, the three lockstep force tests among them, passed in the second simulator (their
+       runs of ``make sim-alt-all``). The second simulator draws other random values, so its
+       figures are not compared with those of the first.
        Some stimulus can still meet an edge of the other clock by chance: resets and checker
        enables placed after a random delay or after APB traffic, and oscillator controls
        changed at an edge of the other clock. A reset or a control then lands one cycle
