@@ -705,3 +705,37 @@ onto the bad secondary (row V-1b).
      - Medium
      - The network checks have their own leak and thresholds in nanoseconds.
      - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
+
+Review of the network input as first built
+==========================================
+
+The first landed RTL of the network input and the vote was read against the
+plan, and the plan was corrected where it was the cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - N-1
+     - The output is on the secondary in the lockout after a failover, and
+       clk_ref goes 0.5% fast. Each band excursion re-phases the primary, and
+       the span flag of every re-phase made the detector leave out that slot
+       and the two after it, and PN with them. No detector episode opened,
+       nothing was blamed, and the output stayed on the fast secondary to the
+       end of the lockout. A later flap of clk_sys was missed the same way.
+     - High
+     - A re-phase changes no clock count, so it no longer sets the span flag.
+       It restarts the cross-check only, and the detector and PN count its
+       slots. The restart alone leaves out the pair captured across the
+       re-phase, because that pair reaches clk_ref no earlier than the
+       restart. Resets, lost clocks and the reloads after a clk_sys stall
+       still set the flag.
+     - top_net_v4_holdover_ref, top_net_step_failback,
+       top_net_flapping_primary, top_lockout_ref_fast (minimal build),
+       detector_rephase (unit: re-phases in mid-deviation confirm in the
+       same slot as without them)

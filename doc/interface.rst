@@ -169,7 +169,10 @@ time, the selected source time (tb_time before the output offset is added), a
 free-running 32-bit clk_sys cycle count and the source select, tagged with the
 tick number. Three flags describe what happened since the previous snapshot. The
 span flag is set when the clk_sys reset ended, clk_ref was declared lost or was
-in reset, or the primary was reloaded or re-phased. The ref_lost flag is set
+in reset, or the primary was reloaded after a clk_sys stall (the first tick of a
+sys_reload episode, or the load after a stall that ended while clk_ref was in
+reset). A re-phase also loads the primary but does not set the span flag,
+because the cycle count runs free through it. The ref_lost flag is set
 when clk_ref was declared lost. The src_valid flag is set when the selected
 source is valid, that is, the primary has been loaded or the interpolator is
 running. clk_ref reads the snapshot and pairs it with the secondary time of the
@@ -564,9 +567,19 @@ Re-phase, lockout and failback
 While the select is on the secondary, the primary drives nothing and may be far
 off. The controller therefore re-phases it before trusting it again. At the
 re-phase tick it loads the primary from the secondary as described under
-`Primary timer`_, sets the span flag of the next snapshot, and sends a restart
-to the cross-check, which clears the band history and the band fault. The
-lockout then counts FO_CTRL.lockout observed slot ticks (reset 16, 328 us).
+`Primary timer`_ and sends a restart to the cross-check, which clears the band
+history and the band fault. The lockout then counts FO_CTRL.lockout observed
+slot ticks (reset 16, 328 us).
+
+The re-phase moves the primary time but no clock count, so it does not set the
+span flag. The detector and PN count the slot of the re-phase and the slots
+after it, and their running sums, phase values and confirmation histories go on
+through it. This matters in the lockout, where every band excursion re-phases
+the primary again. For example, when clk_ref goes 0.5% fast in the lockout, the
+fast check confirms in the same slot as it would without the re-phases that the
+band excursions cause in between (about 4 slots after the onset). Only the
+cross-check restarts, and the pair captured across the re-phase is left out of
+it (see `Cross-check`_).
 
 The gate opens in the ready state when there is no failover request (the band
 fault included), no clk_sys fault with failover, no request for the secondary,
@@ -675,11 +688,19 @@ A pair is not usable, enters no history and does not feed the servo when:
 * it carries the span flag
 * it is one of the first two pairs after a clk_ref reset or after clk_ref saw the
   clk_sys reset
-* it is the first pair after a restart from the failover controller
+* it arrives in the clk_ref cycle in which a restart from the failover
+  controller is seen, or it is the first pair after that cycle
 * the secondary was not valid at its tick.
 
 A restart clears the history and the band fault in the clk_ref cycle in which it
-is seen.
+is seen. The restart toggles in the cycle after the re-phase tick is observed,
+as the snapshot flag does when the re-phase tick is a snapshot tick, and both
+cross into clk_ref through two flops. The snapshot then takes one more clk_ref
+register, so the pair of the re-phase tick arrives in the cycle of the restart
+or after it and is left out either way. Its primary time is from before the
+load. The pair of every later tick carries the re-phased primary, because the
+load shows in the primary 4 clk_sys cycles after the re-phase tick, before the
+next tick is observed.
 
 The missing-pair fault (fault 7) is raised in the 21st clk_ref cycle after the
 last pair when no pair came in between, so a pair 20 ticks after the previous
@@ -761,6 +782,9 @@ one of these happened in it:
 * its start or end boundary snapshot is missing
 * a snapshot with the span flag arrived
 * clk_sys was lost or in reset.
+
+A re-phase of the primary does not disturb a slot, because it changes no cycle
+count (see `Re-phase, lockout and failback`_).
 
 A disturbed slot and the two slots after it are excluded. A clk_ref reset counts
 as a disturbance, so the evaluations at k = 12, 1,036 and 2,060 after the reset
@@ -1277,8 +1301,9 @@ A slot contributes zero to a deviation when:
   low
 * net_valid was low, clk_net was lost or clk_net was in reset at any time in
   the slot
-* for PN only, the detector does not count the slot (a clk_sys or clk_ref event
-  or a re-phase, see `Slot arithmetic`_). NR does not involve clk_sys, so such a
+* for PN only, the detector does not count the slot (a clk_sys or clk_ref event,
+  see `Slot arithmetic`_). A re-phase is no such event, so its slot counts for
+  PN. NR does not involve clk_sys, so such a
   slot still counts for NR, and a clk_ref stall or reset leaves it out through
   the reload of the active set, which counts as a network event for the slot
 * the network checks were restarted at any time from its start boundary to its
