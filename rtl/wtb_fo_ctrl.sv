@@ -225,12 +225,14 @@ module wtb_fo_ctrl
 
   assign secondary_loaded = state.secondary_loaded || secondary_valid;
 
-  // Span flag for the next snapshot: a reset, a lost clk_ref, a reload or a re-phase
+  // Span flag for the next snapshot: a reset, a lost clk_ref or a reload. A re-phase moves
+  // the primary but no cycle count, so it leaves the detector's slot alone. The cross-check
+  // drops the pair across it through the restart.
   logic span_q;
   logic span_event;
 
   assign span_q     = state.span;
-  assign span_event = reload_req || (ref_down && !state.ref_down);
+  assign span_event = reload_tick || (ref_down && !state.ref_down);
 
   always_comb begin
     reset_value             = '0;

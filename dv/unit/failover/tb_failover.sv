@@ -632,32 +632,56 @@ module tb_failover;
   end
 
   // Span flag at each snapshot tick: set if the clk_sys reset ended, clk_ref went down or
-  // the primary was reloaded since the previous snapshot. A snapshot tick that has such an
-  // event in its own cycle is not checked.
+  // the primary was reloaded since the previous snapshot. A re-phase reloads the primary
+  // too but sets no span. We tell it by the restart toggle one cycle later, so the model
+  // takes a reload, and checks a snapshot, in the cycle after it. A snapshot tick at which
+  // clk_ref goes down is not checked.
   bit   span_pending = 1'b1;
   logic ref_down_prev = 1'b0;
+  logic reload_prev = 1'b0;
+  logic restart_prev = 1'b0;
+  bit   snap_prev = 1'b0;
+  bit   snap_span = 1'b0;
+  bit   snap_pending = 1'b0;
   int   span_checks = 0;
+  int   rephase_count = 0;
+  int   rephase_snap_checks = 0;
 
   always @(posedge clk_sys) begin
     bit ref_down_now;
-    bit event_now;
+    bit down_now;
+    bit rephase_done;
+    bit reload_done;
     ref_down_now = lost_ref || tick_if.ref_in_reset;
-    event_now = reload_req || (ref_down_now && !ref_down_prev);
+    down_now = ref_down_now && !ref_down_prev;
+    rephase_done = reload_prev && (xc_restart_tgl != restart_prev);
+    reload_done = reload_prev && !rephase_done;
     if (!rst_n) begin
       span_pending = 1'b1;
+      snap_prev = 1'b0;
     end else begin
+      if (rephase_done) rephase_count++;
+      if (snap_prev) begin
+        check(snap_span == (snap_pending || reload_done), $sformatf(
+              "span %b at a snapshot tick, model %b (reload %b, re-phase %b)", snap_span,
+              snap_pending || reload_done, reload_done, rephase_done));
+        span_checks++;
+        if (rephase_done) rephase_snap_checks++;
+      end
+      if (reload_done) span_pending = 1'b1;
+      snap_prev = 1'b0;
       if (tick_if.tick && tick_if.tick_num[3:0] == 0) begin
-        if (!event_now) begin
-          check(span == span_pending, $sformatf(
-                "span %b at snapshot tick %0d, model %b", span, tick_if.tick_num, span_pending));
-          span_checks++;
-        end
-        span_pending = event_now;
-      end else if (event_now) begin
+        snap_prev    = !down_now;
+        snap_span    = span;
+        snap_pending = span_pending;
+        span_pending = down_now;
+      end else if (down_now) begin
         span_pending = 1'b1;
       end
     end
     ref_down_prev = rst_n && ref_down_now;
+    reload_prev = rst_n && reload_req;
+    restart_prev = xc_restart_tgl;
   end
 
   // A full step of the interpolator advances it by at least one increment. The load that
@@ -1159,6 +1183,7 @@ module tb_failover;
     bit seen;
     longint unsigned at;
     int slots;
+    int snap_rephases;
 
     // band-only request: re-phase goes ahead although the request stays high
     band_fault_model <= 1'b1;
@@ -1178,6 +1203,18 @@ module tb_failover;
     excursion_tgl = !excursion_tgl;
     expect_reload(3 * 1024, seen, at);
     check(seen, "re-phase after an excursion in the lockout");
+    // an excursion seen at tick 15 of 16 puts the next re-phase on a snapshot tick, whose
+    // snapshot and the next one carry no span
+    wait_slot();
+    do @(posedge clk_sys); while (!(tick_if.tick && tick_if.tick_num[3:0] == 4'd14));
+    @(negedge clk_sys);
+    excursion_tgl = !excursion_tgl;
+    snap_rephases = rephase_snap_checks;
+    expect_reload(64, seen, at);
+    check(seen && tick_if.tick && tick_if.tick_num[3:0] == 4'd0,
+          "re-phase at a snapshot tick after an excursion at tick 15");
+    wait_sys(4);
+    check(rephase_snap_checks == snap_rephases + 1, "span checked at a re-phase snapshot");
     count_slots_to_failback(slots);
     $display("failback %0d slots after the last re-phase (lockout %0d)", slots,
              cfg_if.active.fo_lockout);
