@@ -178,7 +178,10 @@ module wtb_xcheck
     end
   end
 
-  // Pairs to leave out
+  // Pairs to leave out. The pair of a re-phase tick has no span and holds the primary from
+  // before the load. Its flag leaves clk_sys at the same edge as the restart toggle and
+  // takes one more register in the bridge, so it arrives with the restart or later and the
+  // restart leaves it out.
   logic [IGNORE_W-1:0] ignore_q;
   logic                pair_usable;
 

@@ -186,6 +186,7 @@ module tb_xcheck;
 
   // Send a pair for the next snapshot tick with primary = secondary + latency + gap
   longint unsigned last_pair_cycle = 0;
+  bit              restart_with_pair = 1'b0;
 
   task automatic send_pair(input wide_t gap, input bit span, input bit usable,
                            output offset_t expected);
@@ -203,6 +204,12 @@ module tb_xcheck;
     snap_if.snap.span = span;
     snap_if.snap.on_secondary = 1'b0;
     snap_if.snap_valid = 1'b1;
+    if (restart_with_pair) begin
+      restart_tgl = !restart_tgl;
+      history.delete();
+      fault_model = 1'b0;
+      last_over_known = 1'b0;
+    end
     last_pair_cycle = cycle;
     @(posedge clk);
     #1;
@@ -303,24 +310,39 @@ module tb_xcheck;
     send_pair(-(wide_t'(1) <<< 80), 1'b0, 1'b1, expected);
     check(offset == offset_t'(-48'sh8000_0000_0000), "negative saturation");
 
-    // restart clears the history and the fault, and the next pair is ignored
-    check(band_fault, "fault set before the restart");
-    tgl_before = excursion_tgl;
-    @(negedge clk);
-    restart_tgl = !restart_tgl;
-    repeat (2) @(posedge clk);
-    #1;
-    check(!band_fault, "restart clears the band fault");
-    history.delete();
-    fault_model = 1'b0;
-    last_over_known = 1'b0;
-    send_pair(ns(900), 1'b0, 1'b0, expected);
-    check(excursion_tgl == tgl_before, "no excursion from the pair after a restart");
-    send_pair(ns(900), 1'b0, 1'b1, expected);
-    check(excursion_tgl != tgl_before, "excursion toggles on a pair outside the band");
-    send_pair(ns(0), 1'b0, 1'b1, expected);
-    send_pair(ns(0), 1'b0, 1'b1, expected);
-    send_pair(ns(0), 1'b0, 1'b1, expected);
+    // A restart clears the history and the fault, and the next pair is ignored. The pair of
+    // a re-phase tick has no span and can also arrive in the restart's own cycle. It stays out
+    // of the history then, and so does the pair after it.
+    for (int with_pair = 0; with_pair < 2; with_pair++) begin
+      if (with_pair != 0) begin
+        send_pair(ns(900), 1'b0, 1'b1, expected);
+        send_pair(ns(-900), 1'b0, 1'b1, expected);
+      end
+      check(band_fault, "fault set before the restart");
+      tgl_before = excursion_tgl;
+      if (with_pair != 0) begin
+        restart_with_pair = 1'b1;
+        send_pair(ns(900), 1'b0, 1'b0, expected);
+        restart_with_pair = 1'b0;
+        check(excursion_tgl == tgl_before, "no excursion from the pair in the restart cycle");
+      end else begin
+        @(negedge clk);
+        restart_tgl = !restart_tgl;
+        repeat (2) @(posedge clk);
+        #1;
+        history.delete();
+        fault_model = 1'b0;
+        last_over_known = 1'b0;
+      end
+      check(!band_fault, "restart clears the band fault");
+      send_pair(ns(900), 1'b0, 1'b0, expected);
+      check(excursion_tgl == tgl_before, "no excursion from the pair after a restart");
+      send_pair(ns(900), 1'b0, 1'b1, expected);
+      check(excursion_tgl != tgl_before, "excursion toggles on a pair outside the band");
+      send_pair(ns(0), 1'b0, 1'b1, expected);
+      send_pair(ns(0), 1'b0, 1'b1, expected);
+      send_pair(ns(0), 1'b0, 1'b1, expected);
+    end
 
     // A new band applies to the injections of the next cycle
     cfg.xc_band = 32'h0000_0001;
