@@ -119,6 +119,14 @@ module tb_detector;
   snap_t pend_snap;
   int episode_tail;
   bit compare_enable;
+
+  // Primary time in the snapshots and the re-phases that move it
+  localparam time_t TICK_TIME = time_t'(20) << FRAC_W;
+  bit times_on;
+  time_t pri_shift;
+  longint rephase_ticks[$];
+  time_t rephase_shifts[$];
+  int rephases_done;
   bit prev_in_reset;
   longint last_disturb_k;
   bit inj_taken;
@@ -341,9 +349,22 @@ module tb_detector;
       pend_snap.tick = tick_num_t'(k);
       pend_snap.span = span_next;
       pend_snap.sys_count = SYS_CNT_W'(osc.observe(rng) + count_base);
+      if (times_on) begin
+        pend_snap.on_secondary = 1'b1;
+        pend_snap.src_valid = 1'b1;
+        pend_snap.src_time = time_t'(k) * TICK_TIME;
+        pend_snap.pri_time = pend_snap.src_time + pri_shift;
+      end
       pend_at = k + rng.range(3, 5);
       pend_valid = 1;
       span_next = 0;
+    end
+    // A re-phase loads the primary at its tick, so a snapshot of that tick still holds the
+    // old primary time. The clk_sys count runs on and no span is sent.
+    if (rst_n && rephase_ticks.size() != 0 && k == rephase_ticks[0]) begin
+      void'(rephase_ticks.pop_front());
+      pri_shift = rephase_shifts.pop_front();
+      rephases_done++;
     end
     if (rst_n && pend_valid && k == pend_at) begin
       snap.snap_valid <= 1'b1;
@@ -466,25 +487,35 @@ module tb_detector;
   // detection latency in ticks, or -1 when nothing was flagged within bound + 4 slots.
   task automatic onset_run(real fault_ppm, longint bound, output longint latency, output bit early);
     longint onset;
-    longint limit;
-    longint rises;
+    longint rise_k;
     ref_reset(det_set_default());
     set_relative_ppm((rng.uniform() * 2.0 - 1.0) * TOLERANCE_PPM);
     osc.jitter = 0.05;
     onset = 67 * SLOT + longint'(rng.range(0, SLOT - 1));
+    fault_after_onset(fault_ppm, onset, bound, early, rise_k);
+    latency = (rise_k < 0) ? -1 : rise_k - onset;
+  endtask
+
+  // Waits for the onset, moves clk_sys to fault_ppm and waits up to bound + 4 slots for a
+  // fault level to rise. Returns the tick of the rise (-1 if none) and whether a fault had
+  // risen or was high before the onset.
+  task automatic fault_after_onset(real fault_ppm, longint onset, longint bound,
+                                   output bit early, output longint rise_k);
+    longint rises;
+    longint limit;
     rises = fault_rise_count;
     wait_until_tick(onset);
     early = (fault_rise_count != rises) || any_fault();
     set_relative_ppm(fault_ppm);
-    limit   = onset + bound + 4 * SLOT;
-    latency = -1;
+    limit  = onset + bound + 4 * SLOT;
+    rise_k = -1;
     fork
       @(posedge fault_any);
       wait_until_tick(limit);
     join_any
     disable fork;
     @(negedge clk);
-    if (any_fault()) latency = k - 1 - onset;
+    if (any_fault()) rise_k = k - 1;
   endtask
 
   // Directed tests
@@ -599,6 +630,72 @@ module tb_detector;
       wait_until_tick(k + longint'(rng.range(1, 5)) * SLOT);
     end
     `CHECK(!any_fault(), "no fault from span snapshots");
+  endtask
+
+  // One onset of a 0.5% clk_sys deviation, optionally with re-phases while it builds up: on a
+  // plain tick, a snapshot tick, a slot-boundary tick and an evaluation tick. The runs of one
+  // seed draw the same oscillator and delivery times, because the re-phases take their own
+  // random source. Returns the tick of the first fault's rise (-1 if none) and the first
+  // slot of the fast fault.
+  task automatic rephase_run(longint run_seed, longint onset, bit with_rephase,
+                             output longint rise_k, output int rise_slot);
+    det_rng draw;
+    bit early;
+    @(negedge clk);
+    rst_n = 1'b0;
+    rng = new(run_seed);
+    osc = new();
+    span_next = 0;
+    times_on = 1;
+    pri_shift = '0;
+    rephases_done = 0;
+    rephase_ticks.delete();
+    rephase_shifts.delete();
+    if (with_rephase) begin
+      draw = new(run_seed ^ 64'h5A5A);
+      rephase_ticks.push_back(onset + longint'(draw.range(1, 600)));
+      rephase_ticks.push_back(((onset / SLOT) + 1) * SLOT + 16 * longint'(draw.range(1, 62)));
+      rephase_ticks.push_back(((onset / SLOT) + 2) * SLOT);
+      rephase_ticks.push_back(((onset / SLOT) + 3) * SLOT + EVAL_TICK);
+      foreach (rephase_ticks[i]) begin
+        rephase_shifts.push_back(time_t'(draw.range(1, 4000)) << FRAC_W);
+      end
+    end
+    ref_reset(det_set_default());
+    set_relative_ppm(40.0);
+    osc.jitter = 0.05;
+    fault_after_onset(FAST_FAULT_PPM, onset, FAST_BOUND_TICKS, early, rise_k);
+    `CHECK(!early && (rise_k < 0 || fault_fast), "the fast check rises first, after the onset");
+    rise_slot = int'(first_fast_slot);
+    if (with_rephase) begin
+      `CHECK(rephases_done == 4 && rise_k > ((onset / SLOT) + 3) * SLOT + EVAL_TICK,
+             $sformatf("%0d re-phases before the confirmation at tick %0d", rephases_done,
+                       rise_k));
+    end
+    times_on = 0;
+  endtask
+
+  task automatic test_rephase();
+    longint onset;
+    longint plain_k;
+    longint rephase_k;
+    int plain_slot;
+    int rephase_slot;
+    longint run_seed;
+    $display("-- re-phases during a 0.5%% deviation");
+    for (int i = 0; i < 4; i++) begin
+      run_seed = longint'(rng.next());
+      onset = 67 * SLOT + longint'(rng.range(0, SLOT - 1));
+      rephase_run(run_seed, onset, 1'b0, plain_k, plain_slot);
+      rephase_run(run_seed, onset, 1'b1, rephase_k, rephase_slot);
+      `CHECK(plain_k > 0 && plain_k - onset <= FAST_BOUND_TICKS, $sformatf(
+             "fast check confirmed at tick %0d, onset %0d", plain_k, onset));
+      `CHECK(rephase_k == plain_k && rephase_slot == plain_slot, $sformatf(
+             "with re-phases confirmed at tick %0d slot %0d, without at tick %0d slot %0d",
+             rephase_k, rephase_slot, plain_k, plain_slot));
+      $display("RESULT rephase: onset %0d, confirmed at tick %0d (slot %0d) without and %0d (slot %0d) with 4 re-phases",
+               onset, plain_k, plain_slot, rephase_k, rephase_slot);
+    end
   endtask
 
   // Windows, thresholds, confirmation and leak drawn around an in-tolerance set
@@ -959,6 +1056,9 @@ module tb_detector;
     count_base = longint'(rng.next() & 64'hFFFF_FFFF);
     sys_in_reset_raw = 0;
     span_next = 0;
+    times_on = 0;
+    pri_shift = '0;
+    rephases_done = 0;
     episode_tail = 0;
     compare_enable = 1;
     prev_in_reset = 0;
@@ -1019,6 +1119,7 @@ module tb_detector;
       "fault": test_fault_and_clear();
       "injection": test_injection();
       "reload": test_reload();
+      "rephase": test_rephase();
       default: begin
         $display("unknown test %s", test_name);
         errors++;

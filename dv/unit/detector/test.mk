@@ -74,3 +74,10 @@ lost_sys_RTL    := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_tick_if.sv rtl/wtb_s
 	rtl/chk/wtb_lost_ref_chk.sv rtl/chk/wtb_det_check_chk.sv rtl/chk/wtb_detector_chk.sv
 lost_sys_ARGS   := +seed=9
 lost_sys_VFLAGS := --timescale 1ns/1ps --no-sched-zero-delay
+
+TESTS += detector_rephase
+detector_rephase_TOP    := tb_detector
+detector_rephase_SRCS   := $(DETECTOR_SRCS)
+detector_rephase_RTL    := $(DETECTOR_RTL)
+detector_rephase_ARGS   := +seed=13 +test=rephase
+detector_rephase_VFLAGS := $(DETECTOR_VFLAGS)
