@@ -589,7 +589,8 @@ timers_sec_corr          Holdover base corrections of both signs and at their ex
                          slews, and at slot boundaries with and without a trim change
 timers_align             Both timers aligned at the apply tick across steps and slews
 xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
-                         missing pairs, all with self-test injections in the free
+                         missing pairs, a pair in the cycle of a restart and the pair
+                         after it left out, all with self-test injections in the free
                          cycles, injections against a changing band and a stuck
                          band compare
 detector_directed        Fraction accumulator, clk_ref stall, lost clk_sys, span,
@@ -598,6 +599,11 @@ detector_directed        Fraction accumulator, clk_ref stall, lost clk_sys, span
 detector_reload          A set reloaded on the first edge after a clk_ref reset judges
                          the first evaluation, and sets reloaded between boundaries (as
                          after a stall) judge the next one, against the model
+detector_rephase         A 0.5% deviation run twice per seed, once with four re-phases
+                         while it builds up (on a plain, a snapshot, a slot-boundary and
+                         an evaluation tick) that move the primary time and set no span.
+                         The fast fault rises at the same tick and slot in both runs,
+                         within the bound, and every evaluation matches the model (N-1)
 detector_targets         Detection targets and false alarms with modelled oscillators
 detector_phase           The phase sum driven to +2^39 by clamped slot deviations, held
                          there, and moved off it by one slot below the expectation, against
@@ -631,7 +637,10 @@ failover_switch_phase    Manual switches at 16 phases against the ticks with clk
                          slow: the switch cycle advances by the old source's advance
                          and the next cycle by the new one's (checked at every switch
                          of every failover test)
-failover_rephase         Re-phase, lockout, excursion, failback, manual switch back
+failover_rephase         Re-phase, lockout, excursion, failback, manual switch back, and
+                         a re-phase on a snapshot tick. The span flag of every snapshot
+                         is checked against a model in which a reload sets it and a
+                         re-phase (known by its restart toggle) does not
 failover_wrap            The output crossing 2^32 ns ahead of its source with a positive
                          offset and behind it with a negative one, within 400 ns of the
                          source in every such cycle
