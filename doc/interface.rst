@@ -530,6 +530,11 @@ lockout    secondary  FO_CTRL.lockout observed slot ticks have passed (to ready)
 ready      secondary  The gate opens (failback to primary)
 =========  =========  ================================================================
 
+From every state but primary, a distrusted secondary with a primary that is not
+blamed returns the controller to primary, as described under `Failover with a
+distrusted secondary`_. Holdover, re-phase, settle and lockout can therefore
+move straight to primary as well.
+
 In lockout and ready, a failover request other than the band fault, a clk_sys
 fault with failover, or a new band excursion returns the controller to holdover,
 so the lockout restarts after a new re-phase. The band fault alone neither
