@@ -576,10 +576,9 @@ re-phase tick it loads the primary from the secondary as described under
 history and the band fault. The lockout then counts FO_CTRL.lockout observed
 slot ticks (reset 16, 328 us).
 
-The re-phase moves the primary time but no clock count, so it does not set the
-span flag. The detector and PN count the slot of the re-phase and the slots
-after it, and their running sums, phase values and confirmation histories go on
-through it. This matters in the lockout, where every band excursion re-phases
+The re-phase sets no span flag (see `Ticks, slots and snapshots`_), so the
+detector and PN count the slot of the re-phase and the slots after it, and their
+running sums, phase values and confirmation histories go on through it. This matters in the lockout, where every band excursion re-phases
 the primary again. For example, when clk_ref goes 0.5% fast in the lockout, the
 fast check confirms in the same slot as it would without the re-phases that the
 band excursions cause in between (about 4 slots after the onset). Only the
