@@ -26,18 +26,14 @@ CI.
 
    * - Test
      - Reason
-   * - top_net_v4_holdover_ref, top_net_step_failback, top_net_flapping_primary
-     - After a failover every band excursion in lockout returns the controller to holdover and
-       re-phases the primary, and the detector leaves out the slot of each re-phase and the two
-       after it. A clk_ref deviation that starts on the secondary in lockout (design review row
-       V-4) or a clk_sys that flaps again after the first failover is therefore not confirmed
-       by the detector (DET_FAST_VAL reads -36 where the model expects -148), no episode opens,
-       and the vote has nothing to blame. NR does confirm, because the network checks count
-       those slots for NR, but the vote blames only episodes of the primary-reference checks.
-       So the output stays on the fast secondary until the lockout ends. Two ways out are open:
-       stop leaving out re-phase slots in the detector (a re-phase does not touch the clk_sys
-       cycle count), or let a confirmed NR check with a calm PN check distrust the secondary
-       by itself.
+   * - top_net_v4_holdover_ref, top_net_step_failback
+     - clk_ref goes 0.5% fast while the output is on the secondary in lockout. The detector now
+       confirms through the re-phases (design review row N-1), the vote blames the reference,
+       and the controller returns from lockout to the primary at once, as `Failover with a
+       distrusted secondary` in the specification requires. The top-level time model's table
+       of legal controller moves has no move from lockout (or holdover) to primary, so it
+       reports that move as its only error. Every other check of both tests passes. The model
+       has to learn the return to the primary from every state.
    * - top_net_v1_band_ref
      - The clk_ref 0.5% and +300 ppm cases pass. In the -300 ppm case the band episode ends
        blamed on the primary (fault 6 only) and the select moves to the secondary. The servo is
