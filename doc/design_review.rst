@@ -756,6 +756,24 @@ plan, and the plan was corrected where it was the cause.
      - Severity
      - Fix
      - Test or run
+   * - N-1
+     - The output is on the secondary in the lockout after a failover, and
+       clk_ref goes 0.5% fast. Each band excursion re-phases the primary, and
+       the span flag of every re-phase made the detector leave out that slot
+       and the two after it, and PN with them. No detector episode opened,
+       nothing was blamed, and the output stayed on the fast secondary to the
+       end of the lockout. A later flap of clk_sys was missed the same way.
+     - High
+     - A re-phase changes no clock count, so it no longer sets the span flag.
+       It restarts the cross-check only, and the detector and PN count its
+       slots. The restart alone leaves out the pair captured across the
+       re-phase, because that pair reaches clk_ref no earlier than the
+       restart. Resets, lost clocks and the reloads after a clk_sys stall
+       still set the flag.
+     - top_net_v4_holdover_ref, top_net_step_failback,
+       top_net_flapping_primary, top_lockout_ref_fast (minimal build),
+       detector_rephase (unit: re-phases in mid-deviation confirm in the
+       same slot as without them)
    * - N-2
      - A band episode while the network source is admitted waited for a
        network value above its OFF threshold, up to one slow window (64
