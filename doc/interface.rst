@@ -1280,9 +1280,12 @@ invented or repeated, also across resets of clk_net or clk_ref:
 clk_net is declared lost when its activity code is unchanged between two
 consecutive clk_ref samples, which happens within 4 clk_ref cycles of clk_net
 stopping. From 100 to 250 MHz, with clk_ref up to 3% off, a running clk_net is
-never declared lost. clk_ref also sees the rst_net_n pin through its own
-synchronizer, so a clk_net reset is seen while clk_net is stopped, and net_valid
-through two stages.
+never declared lost while its logic runs. A clk_net reset holds the activity
+code, so while rst_net_n is low clk_net is declared lost as well as in reset
+(NET_STATUS shows both), even if the clock itself runs. Both are network events
+and raise fault 28, so the state and the faults are the same either way. clk_ref
+also sees the rst_net_n pin through its own synchronizer, so a clk_net reset is
+seen while clk_net is stopped, and net_valid through two stages.
 
 Slot deviations
 ---------------
@@ -1490,9 +1493,10 @@ the state. A load that disables the vote goes to off from every state, and the
 open episodes keep their blame. Every entry to qualify restarts the network
 checks.
 
-The network source is blamed when, for some kind, the NR check and the PN check
-of that kind are both confirmed while the primary-reference check of that kind
-(fault 3, 4 or 5) is low. The state then goes to excluded.
+The network source is blamed when, while it is admitted, for some kind the NR
+check and the PN check of that kind are both confirmed while the
+primary-reference check of that kind (fault 3, 4 or 5) is low. The state then
+goes to excluded. In qualify the network checks only decide the qualify count.
 
 ======  ================================================================
 Fault   Level
