@@ -1,11 +1,15 @@
 // Proof harness of the failover controller: one source selected, the switch bound, no
-// switch gap against a source that was never loaded, and never onto a distrusted secondary
+// switch gap against a source that was never loaded, never onto a distrusted secondary, and no
+// re-phase from a distrusted secondary
 module wtb_fo_ctrl_prop
   import wtb_pkg::*;
 #(
+    parameter bit NESTED_OUTAGES = 1'b1,
     localparam int unsigned SLOW_WIN_W = $bits(cfg_reset().det_slow_win),
     localparam int unsigned SWITCH_LIMIT = 11,
-    localparam int unsigned TICK_SWITCH_LIMIT = 10
+    localparam int unsigned TICK_SWITCH_LIMIT = 10,
+    localparam int unsigned HOLD_EXTRA_SLOTS = 2,
+    localparam int unsigned HOLD_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -43,6 +47,7 @@ module wtb_fo_ctrl_prop
   logic       stale;
   logic       holdover;
   logic       lockout;
+  logic       restart_tgl;
 
   wtb_fo_ctrl u_ctrl (
       .clk                (clk),
@@ -77,7 +82,7 @@ module wtb_fo_ctrl_prop
       .reloading          (),
       .stale              (stale),
       .reload_req         (),
-      .restart_tgl        (),
+      .restart_tgl        (restart_tgl),
       .span               (),
       .holdover           (holdover),
       .lockout            (lockout),
@@ -94,17 +99,64 @@ module wtb_fo_ctrl_prop
       .started(started_q)
   );
 
-  // Distrust as the controller holds it across a clk_ref outage, and the select of the
-  // cycle before
-  logic       distrusted;
-  logic       distrusted_q;
-  logic [1:0] select_q;
+  // Hold length after an outage in observed slot ticks with a valid bundle, 2^(W-10) + 2 with
+  // W the slow window, and W = 16 when it is out of range
+  logic [HOLD_W-1:0] hold_slots;
 
-  assign distrusted = u_ctrl.distrusted;
+  always_comb begin
+    if (slow_win < SLOW_WIN_W'(WIN_LOG2_MIN) || slow_win > SLOW_WIN_W'(WIN_LOG2_MAX)) begin
+      hold_slots = HOLD_W'((1 << (WIN_LOG2_MAX - WIN_LOG2_MIN)) + HOLD_EXTRA_SLOTS);
+    end else begin
+      hold_slots = (HOLD_W'(1) << (slow_win - SLOW_WIN_W'(WIN_LOG2_MIN))) +
+          HOLD_W'(HOLD_EXTRA_SLOTS);
+    end
+  end
+
+  // Distrust as the rules of the controller see it. An outage holds the level of the cycle in
+  // which it is first seen, and the live level adds to it until the hold has passed. An outage
+  // inside the hold of the last one keeps what that hold stood for, because clk_ref has not
+  // voted again in between.
+  logic              down_q;
+  logic              held_q;
+  logic [HOLD_W-1:0] hold_left_q;
+  logic              hold_before;
+  logic              held;
+  logic              distrust;
+
+  assign hold_before = (hold_left_q != '0) && held_q;
+  assign held = (ref_down && !down_q) ? (sec_distrusted || hold_before) : held_q;
+  assign distrust = sec_distrusted || ((ref_down || hold_left_q != '0) && held);
 
   always_ff @(posedge clk) begin
-    distrusted_q <= rst_n && distrusted;
-    select_q     <= select;
+    if (!rst_n) begin
+      down_q      <= 1'b0;
+      held_q      <= 1'b0;
+      hold_left_q <= '0;
+    end else begin
+      down_q <= ref_down;
+      held_q <= held;
+      if (ref_down) begin
+        hold_left_q <= hold_slots;
+      end else if (tick && tick_valid && tick_slot && hold_left_q != '0) begin
+        hold_left_q <= hold_left_q - 1'b1;
+      end
+    end
+  end
+
+  // Without NESTED_OUTAGES a new outage starts only after the hold of the last one has passed
+  always_comb begin
+    if (!NESTED_OUTAGES && rst_n) assume (!(ref_down && !down_q && hold_left_q != '0));
+  end
+
+  // The cycle before
+  logic       distrust_q;
+  logic [1:0] select_q;
+  logic       restart_q;
+
+  always_ff @(posedge clk) begin
+    distrust_q <= rst_n && distrust;
+    select_q   <= select;
+    restart_q  <= restart_tgl;
   end
 
   // Cycles a held clk_sys fault with failover has waited on the primary, counted while
@@ -112,7 +164,7 @@ module wtb_fo_ctrl_prop
   logic [3:0] waited_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !sys_failover || distrusted || select != SELECT_PRIMARY) begin
+    if (!rst_n || !sys_failover || distrust || select != SELECT_PRIMARY) begin
       waited_q <= '0;
     end else if (waited_q != '1) begin
       waited_q <= waited_q + 1'b1;
@@ -124,7 +176,7 @@ module wtb_fo_ctrl_prop
   logic [3:0] since_tick_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || distrusted || select != SELECT_PRIMARY) begin
+    if (!rst_n || distrust || select != SELECT_PRIMARY) begin
       since_tick_q <= '0;
     end else if (since_tick_q != '0 && since_tick_q != '1) begin
       since_tick_q <= since_tick_q + 1'b1;
@@ -163,9 +215,12 @@ module wtb_fo_ctrl_prop
       if (rst_n) assert (select != SELECT_SECONDARY || secondary_seen_q || stale);
       // a switch from a primary never valid clears the offset
       if (rst_n) assert (!switch_to_secondary || primary_seen_q || clear_offset);
-      // the select never moves to a distrusted secondary, held or live
-      if (rst_n) assert (!(distrusted_q && select_q == SELECT_PRIMARY) || select == SELECT_PRIMARY);
-      if (rst_n) assert (!sec_distrusted || distrusted);
+      // no path moves the select onto a distrusted secondary, held or live
+      if (rst_n) assert (!(distrust_q && select_q == SELECT_PRIMARY) || select == SELECT_PRIMARY);
+      // a re-phase never loads the primary from a distrusted secondary
+      if (rst_n) assert (!(u_ctrl.rephase_now && distrust));
+      // and the restart it sends to the cross-check shows none either
+      if (rst_n) assert (!distrust_q || restart_tgl == restart_q);
     end
   end
 
