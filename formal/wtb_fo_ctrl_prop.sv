@@ -7,9 +7,7 @@ module wtb_fo_ctrl_prop
     parameter bit NESTED_OUTAGES = 1'b1,
     localparam int unsigned SLOW_WIN_W = $bits(cfg_reset().det_slow_win),
     localparam int unsigned SWITCH_LIMIT = 11,
-    localparam int unsigned TICK_SWITCH_LIMIT = 10,
-    localparam int unsigned HOLD_EXTRA_SLOTS = 2,
-    localparam int unsigned HOLD_W = WIN_LOG2_MAX - WIN_LOG2_MIN + 2
+    localparam int unsigned TICK_SWITCH_LIMIT = 10
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -99,53 +97,26 @@ module wtb_fo_ctrl_prop
       .started(started_q)
   );
 
-  // Hold length after an outage in observed slot ticks with a valid bundle, 2^(W-10) + 2 with
-  // W the slow window, and W = 16 when it is out of range
-  logic [HOLD_W-1:0] hold_slots;
+  // Distrust, live or held over a clk_ref outage
+  logic distrust;
+  logic nested;
 
-  always_comb begin
-    if (slow_win < SLOW_WIN_W'(WIN_LOG2_MIN) || slow_win > SLOW_WIN_W'(WIN_LOG2_MAX)) begin
-      hold_slots = HOLD_W'((1 << (WIN_LOG2_MAX - WIN_LOG2_MIN)) + HOLD_EXTRA_SLOTS);
-    end else begin
-      hold_slots = (HOLD_W'(1) << (slow_win - SLOW_WIN_W'(WIN_LOG2_MIN))) +
-          HOLD_W'(HOLD_EXTRA_SLOTS);
-    end
-  end
-
-  // Distrust as the rules of the controller see it. An outage holds the level of the cycle in
-  // which it is first seen, and the live level adds to it until the hold has passed. An outage
-  // inside the hold of the last one keeps what that hold stood for, because clk_ref has not
-  // voted again in between.
-  logic              down_q;
-  logic              held_q;
-  logic [HOLD_W-1:0] hold_left_q;
-  logic              hold_before;
-  logic              held;
-  logic              distrust;
-
-  assign hold_before = (hold_left_q != '0) && held_q;
-  assign held = (ref_down && !down_q) ? (sec_distrusted || hold_before) : held_q;
-  assign distrust = sec_distrusted || ((ref_down || hold_left_q != '0) && held);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      down_q      <= 1'b0;
-      held_q      <= 1'b0;
-      hold_left_q <= '0;
-    end else begin
-      down_q <= ref_down;
-      held_q <= held;
-      if (ref_down) begin
-        hold_left_q <= hold_slots;
-      end else if (tick && tick_valid && tick_slot && hold_left_q != '0) begin
-        hold_left_q <= hold_left_q - 1'b1;
-      end
-    end
-  end
+  wtb_prop_distrust u_distrust (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tick          (tick),
+      .tick_valid    (tick_valid),
+      .tick_slot     (tick_slot),
+      .ref_down      (ref_down),
+      .sec_distrusted(sec_distrusted),
+      .slow_win      (slow_win),
+      .distrust      (distrust),
+      .nested        (nested)
+  );
 
   // Without NESTED_OUTAGES a new outage starts only after the hold of the last one has passed
   always_comb begin
-    if (!NESTED_OUTAGES && rst_n) assume (!(ref_down && !down_q && hold_left_q != '0));
+    if (!NESTED_OUTAGES && rst_n) assume (!nested);
   end
 
   // The cycle before
