@@ -3,32 +3,31 @@
 module wtb_vote_prop
   import wtb_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input cfg_t                                 cfg_active,
-    input logic                                 cfg_load,
-    input logic                                 set_reload,
-    input net_state_e                           net_state_kept,
-    input logic                                 net_valid,
-    input logic                                 clk_net_lost,
-    input logic                                 clk_net_in_reset,
-    input logic                                 eval,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input cfg_t                                      cfg_active,
+    input logic                                      cfg_load,
+    input logic                                      set_reload,
+    input net_state_e                                net_state_kept,
+    input logic                                      net_valid,
+    input logic                                      clk_net_lost,
+    input logic                                      clk_net_in_reset,
+    input logic                                      eval,
     input logic       [NET_KINDS-1:0][NET_DEV_W-1:0] nr_val,
     input logic       [NET_KINDS-1:0][NET_DEV_W-1:0] pn_val,
     input logic       [NET_KINDS-1:0]                nr_over_on,
     input logic       [NET_KINDS-1:0]                pn_over_on,
     input logic       [NET_KINDS-1:0]                nr_conf,
     input logic       [NET_KINDS-1:0]                pn_conf,
-    input logic                                 slot_counted,
-    input logic                                 sample_missing,
-    input logic                                 det_fast,
-    input logic                                 det_slow,
-    input logic                                 det_phase,
-    input logic                                 xc_band,
-    input logic                                 excursion_tgl_in
+    input logic                                      slot_counted,
+    input logic                                      sample_missing,
+    input logic                                      det_fast,
+    input logic                                      det_slow,
+    input logic                                      det_phase,
+    input logic                                      xc_band,
+    input logic                                      excursion_tgl_in
 );
 
-  localparam int unsigned STATUS_LEVEL_LSB = 8;
   localparam int unsigned STATUS_REF_LSB = 12;
 
   wtb_cfg_if cfg ();
@@ -36,24 +35,24 @@ module wtb_vote_prop
   wtb_vote_if check ();
   wtb_ref_stat_if stat ();
 
-  assign cfg.active             = cfg_active;
-  assign cfg.load               = cfg_load;
-  assign net.sample_valid       = 1'b0;
-  assign net.sample_tick        = '0;
-  assign net.sample_time        = '0;
-  assign net.sample_net_valid   = 1'b0;
-  assign net.net_valid          = net_valid;
-  assign net.lost               = clk_net_lost;
-  assign net.in_reset           = clk_net_in_reset;
-  assign check.eval             = eval;
-  assign check.nr_val           = nr_val;
-  assign check.pn_val           = pn_val;
-  assign check.nr_over_on       = nr_over_on;
-  assign check.pn_over_on       = pn_over_on;
-  assign check.nr_conf          = nr_conf;
-  assign check.pn_conf          = pn_conf;
-  assign check.slot_counted     = slot_counted;
-  assign check.sample_missing   = sample_missing;
+  assign cfg.active           = cfg_active;
+  assign cfg.load             = cfg_load;
+  assign net.sample_valid     = 1'b0;
+  assign net.sample_tick      = '0;
+  assign net.sample_time      = '0;
+  assign net.sample_net_valid = 1'b0;
+  assign net.net_valid        = net_valid;
+  assign net.lost             = clk_net_lost;
+  assign net.in_reset         = clk_net_in_reset;
+  assign check.eval           = eval;
+  assign check.nr_val         = nr_val;
+  assign check.pn_val         = pn_val;
+  assign check.nr_over_on     = nr_over_on;
+  assign check.pn_over_on     = pn_over_on;
+  assign check.nr_conf        = nr_conf;
+  assign check.pn_conf        = pn_conf;
+  assign check.slot_counted   = slot_counted;
+  assign check.sample_missing = sample_missing;
 
   logic fault_fast;
   logic fault_slow;
@@ -110,41 +109,28 @@ module wtb_vote_prop
   assign own        = {fault_band, fault_phase, fault_slow, fault_fast};
   assign blamed_ref = stat.net_status[STATUS_REF_LSB+:EPISODE_KINDS];
 
-  // Episode state: the level of the cycle before, and which fault the episode has raised. A
-  // band episode may be decided at its fall and raise its fault in that cycle.
-  logic [EPISODE_KINDS-1:0] level_q;
-  logic [EPISODE_KINDS-1:0] own_seen_q;
-  logic [EPISODE_KINDS-1:0] ref_seen_q;
+  // Episodes
   logic [EPISODE_KINDS-1:0] rise;
   logic [EPISODE_KINDS-1:0] fall;
   logic [EPISODE_KINDS-1:0] lasting;
+  logic [EPISODE_KINDS-1:0] own_seen_q;
+  logic [EPISODE_KINDS-1:0] ref_seen_q;
+  logic                     band_eval_seen_q;
 
-  assign rise    = level & ~level_q;
-  assign fall    = ~level & level_q;
-  assign lasting = level | (fall & EPISODE_KINDS'(1 << KIND_BAND));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_q    <= '0;
-      own_seen_q <= '0;
-      ref_seen_q <= '0;
-    end else begin
-      level_q    <= level;
-      own_seen_q <= (own_seen_q & ~rise & level) | (own & level);
-      ref_seen_q <= (ref_seen_q & ~rise & level) | (blamed_ref & level);
-    end
-  end
-
-  // An evaluation has come after the rise of the open band episode
-  logic band_eval_seen_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !xc_band) begin
-      band_eval_seen_q <= 1'b0;
-    end else if (eval && level_q[KIND_BAND]) begin
-      band_eval_seen_q <= 1'b1;
-    end
-  end
+  wtb_prop_episodes u_episodes (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .eval          (eval),
+      .level         (level),
+      .own           (own),
+      .blamed_ref    (blamed_ref),
+      .rise          (rise),
+      .fall          (fall),
+      .lasting       (lasting),
+      .own_seen      (own_seen_q),
+      .ref_seen      (ref_seen_q),
+      .band_eval_seen(band_eval_seen_q)
+  );
 
   // Properties, each one expression per clock and kind
   always_comb begin

@@ -1,28 +1,52 @@
 // The rules of the proofs of formal/ as concurrent assertions, bound into the units
 
 // Failover controller
-module wtb_fo_ctrl_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       tick,
-    input logic       tick_valid,
-    input logic       failover_req,
-    input logic       sys_failover,
-    input logic       ref_down,
-    input logic       pri_valid,
-    input logic       secondary_valid,
-    input logic [1:0] select,
-    input logic       switch_to_secondary,
-    input logic       clear_offset,
-    input logic       stale,
-    input logic       holdover,
-    input logic       lockout
+module wtb_fo_ctrl_sva
+  import wtb_pkg::*;
+#(
+    localparam int unsigned SLOW_WIN_W = $bits(cfg_reset().det_slow_win)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  tick,
+    input logic                  tick_valid,
+    input logic                  tick_slot,
+    input logic                  failover_req,
+    input logic                  sys_failover,
+    input logic                  ref_down,
+    input logic                  sec_distrusted,
+    input logic [SLOW_WIN_W-1:0] slow_win,
+    input logic                  pri_valid,
+    input logic                  secondary_valid,
+    input logic [           1:0] select,
+    input logic                  switch_to_secondary,
+    input logic                  clear_offset,
+    input logic                  stale,
+    input logic                  holdover,
+    input logic                  lockout,
+    input logic                  rephase_now
 );
 
   localparam logic [1:0] SELECT_PRIMARY = 2'b01;
   localparam logic [1:0] SELECT_SECONDARY = 2'b10;
   localparam int unsigned SWITCH_LIMIT = 11;
   localparam int unsigned TICK_SWITCH_LIMIT = 10;
+
+  // Distrust of the secondary, live or held over a clk_ref outage
+  logic distrust;
+
+  wtb_prop_distrust u_distrust (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tick          (tick),
+      .tick_valid    (tick_valid),
+      .tick_slot     (tick_slot),
+      .ref_down      (ref_down),
+      .sec_distrusted(sec_distrusted),
+      .slow_win      (slow_win),
+      .distrust      (distrust),
+      .nested        ()
+  );
 
   a_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(select))
@@ -32,17 +56,27 @@ module wtb_fo_ctrl_sva (
   assert property (@(posedge clk) disable iff (!rst_n) holdover || lockout |-> select == SELECT_SECONDARY)
   else $error("ASSERTION FAILED: holdover or lockout on the primary");
 
+  // The switch bounds hold while the secondary is trusted
   a_fault_switch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sys_failover && select == SELECT_PRIMARY
-      |-> ##[0:SWITCH_LIMIT] select == SELECT_SECONDARY || !sys_failover)
+      sys_failover && select == SELECT_PRIMARY && !distrust
+      |-> ##[0:SWITCH_LIMIT] select == SELECT_SECONDARY || !sys_failover || distrust)
   else $error("ASSERTION FAILED: clk_sys fault with failover not switched in time");
 
   a_tick_switch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tick && tick_valid && failover_req && !ref_down && select == SELECT_PRIMARY
-      |-> ##[1:TICK_SWITCH_LIMIT] select == SELECT_SECONDARY)
+      tick && tick_valid && failover_req && !ref_down && select == SELECT_PRIMARY && !distrust
+      |-> ##[1:TICK_SWITCH_LIMIT] select == SELECT_SECONDARY || distrust)
   else $error("ASSERTION FAILED: failover request of the bundle not switched in time");
+
+  a_no_distrusted_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      distrust && select == SELECT_PRIMARY |=> select == SELECT_PRIMARY)
+  else $error("ASSERTION FAILED: select moved onto a distrusted secondary");
+
+  a_no_distrusted_rephase :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rephase_now && distrust))
+  else $error("ASSERTION FAILED: re-phase from a distrusted secondary");
 
   // Sources seen valid since reset
   logic primary_seen;
@@ -340,9 +374,12 @@ bind wtb_fo_ctrl wtb_fo_ctrl_sva u_fo_ctrl_sva (
     .rst_n              (rst_n),
     .tick               (tick),
     .tick_valid         (tick_valid),
+    .tick_slot          (tick_slot),
     .failover_req       (failover_req),
     .sys_failover       (sys_failover),
     .ref_down           (ref_down),
+    .sec_distrusted     (sec_distrusted),
+    .slow_win           (slow_win),
     .pri_valid          (pri_valid),
     .secondary_valid    (secondary_valid),
     .select             (select),
@@ -350,7 +387,8 @@ bind wtb_fo_ctrl wtb_fo_ctrl_sva u_fo_ctrl_sva (
     .clear_offset       (clear_offset),
     .stale              (stale),
     .holdover           (holdover),
-    .lockout            (lockout)
+    .lockout            (lockout),
+    .rephase_now        (rephase_now)
 );
 
 bind wtb_commit_ctrl wtb_commit_ctrl_sva #(
