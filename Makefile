@@ -128,7 +128,7 @@ elab-%: rtl-check
 # fails. A cover task passes only when each cover statement is reached.
 SBY      ?= sby
 # The longest proofs start first
-PROOFS_LONG := event_resets event_resets_free cfg_sets fault_core fault_unit event_bridge
+PROOFS_LONG := net_resets event_resets event_resets_free cfg_sets fault_core fault_unit event_bridge
 PROOFS   := $(basename $(notdir $(wildcard formal/*.sby)))
 PROOFS   := $(filter $(PROOFS),$(PROOFS_LONG)) $(filter-out $(PROOFS_LONG),$(PROOFS))
 

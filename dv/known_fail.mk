@@ -9,5 +9,4 @@ KNOWN_FAIL += top_net_flapping_primary  # the same re-phase blindness: the later
 KNOWN_FAIL += top_net_v1_band_ref  # the -300 ppm case ends with fault 6 from a band episode blamed on the primary, cause not found
 KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes 10.5 ns behind the time before the clk_sys reset, against the test's own bound of 8.9 ns
 KNOWN_FAIL += top_rollback_missed  # the design rolls the too-tight set back, but the reference model no longer predicts the fast confirmation that asks for it
-KNOWN_FAIL += fo_ctrl_nested  # a clk_ref outage that starts inside the hold of the last one holds the live distrust, which the vote has meanwhile forgotten, so a held request selects the distrusted secondary
-KNOWN_FAIL += vote  # a band episode whose level falls while its decision is pending ends with neither fault 6 nor fault 26, design review row N-2
+KNOWN_FAIL += fo_ctrl_nested  # proof: a clk_ref outage inside the hold of the last one holds the live distrust, which the vote has forgotten after a clk_ref reset, so a pending request selects the distrusted secondary
