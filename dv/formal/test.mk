@@ -1,8 +1,8 @@
 # The concurrent assertions of the proofs, bound into the units, in top-level scenarios: a
 # clk_sys fault with failover, a detector failover that reaches the controller in the tick
-# bundle, rollbacks, LKG updates and a commit timeout, and three with the network source
-# admitted for the vote and the network samples (a failover, clk_ref resets and stalls, and
-# clk_net resets). All share one build.
+# bundle, rollbacks, LKG updates and a commit timeout, and four with the network source
+# admitted for the vote and the network samples (a failover, clk_ref resets and stalls,
+# clk_net at both ends of its range, and clk_net resets). All share one build.
 # name, scenario of tb_top, seed, cycle watchdog
 define formal_sva_test
 TESTS += top_formal_sva_$(1)
@@ -21,3 +21,4 @@ $(eval $(call formal_sva_test,rollback,rollback_edges,138,1000000))
 $(eval $(call formal_sva_test,net,net_failover,319,4000000))
 $(eval $(call formal_sva_test,net_ref_reset,net_v3_ref_reset_stall,305,4000000))
 $(eval $(call formal_sva_test,net_clock,net_v6_net_clock,308,6000000))
+$(eval $(call formal_sva_test,net_reset,net_reset_stop,318,3000000))
