@@ -11,8 +11,8 @@ Features not built
 
 Every unit of the specification is built, the three optional units and the network input
 with the vote included. The closure of the network input as a release (synthesis, layout,
-equivalence and gate-level runs with clk_net, proofs of the vote, its cover points) is not done
-yet, see `Checks not run`_.
+equivalence and gate-level runs with clk_net, the cover points of the vote) is not done yet,
+see `Checks not run`_.
 
 Known failing tests
 ===================
@@ -26,6 +26,17 @@ CI.
 
    * - Test
      - Reason
+   * - fo_ctrl_nested (proof)
+     - The failover controller holds the secondary-distrusted level over a clk_ref outage and
+       its hold of 2^(W-10) + 2 slots, but a second outage that begins inside that hold takes
+       the live level of its first cycle instead. After a clk_ref reset the vote has forgotten
+       its episodes, so the live level is low by then. pdr shows it in five cycles: the
+       secondary is distrusted as an outage begins, the live level falls during the hold,
+       software asks for the secondary, a second outage begins, and the select moves onto the
+       distrusted secondary in the next cycle. A re-phase from the distrusted secondary follows
+       the same way. Reading the code, the held failover requests are replaced by the live ones
+       at a second outage in the same way, which no proof shows.
+       The fix belongs in the controller, which should keep the held level while the hold runs.
    * - top_net_v4_holdover_ref, top_net_step_failback, top_net_flapping_primary
      - After a failover every band excursion in lockout returns the controller to holdover and
        re-phases the primary, and the detector leaves out the slot of each re-phase and the two
@@ -112,7 +123,10 @@ Checks not run
        finishing in 25 minutes. Its free task, where either clock may stop, does not check that
        clk_ref serves a request with its own fields and that an OKAY read returns the answer
        clk_ref gave to it, because pdr had not decided these two after 22 minutes. The steady
-       task proves them with clk_sys running at least as fast as clk_ref.
+       task proves them with clk_sys running at least as fast as clk_ref. The network sample
+       proof (net_resets) carries one free bit of the seconds and one of the nanoseconds, with the
+       other bits of the network time at zero, because with the full 78 bits pdr had not decided
+       the data check after 30 minutes while it had proved every other rule.
    * - Coverage in CI
      - ``make ci`` builds the tests with coverage and runs ``make coverage`` after its test step.
        The optimized top-level builds find the file to leave unoptimized by the name of the
@@ -126,7 +140,7 @@ Checks not run
        the mutant step relies on for its time is installed by ``.ci/run``. Without it the
        step takes about 20 more minutes of processor time.
    * - Second simulator
-     - The unit tests run in Verilator only. In CI the second simulator runs the three
+     - The unit tests run in Verilator only. In CI the second simulator runs the seven
        top-level runs with the proofs' assertions bound in and seven top-level tests from a
        random two-state start of the design (``random_start.<test>`` in ``make sim-alt``), each
        with one start state drawn from the test's seed. The other top-level tests run there only
@@ -146,13 +160,15 @@ Checks not run
      - ``make synth``, ``make pnr``, ``make eq-pnr-<build>``, ``make gate-sim`` and ``make
        gate-x`` were not run on the tree with the network input. The figures in README.md are
        those of the release 1.0 RTL, without wtb_net_bridge, wtb_net_check and wtb_vote and
-       without clk_net. ``make elab`` and ``make lint`` pass on both builds. No proof covers
-       the new units, and the coverage step has no cover points of the vote yet. Line and
+       without clk_net. ``make elab`` and ``make lint`` pass on both builds. The vote and the
+       network sample bridge have proofs (vote, net_resets), and the network checks have none.
+       The coverage step has no cover points of the vote yet. Line and
        branch coverage of the new units is counted by the coverage step like every file of
        rtl/.
    * - Second simulator
-     - The top-level tests of the network input run in Verilator only. ``make sim-alt-all``
-       was not run on them.
+     - Apart from the four scenarios that run the proofs' assertions (top_formal_sva_net,
+       top_formal_sva_net_ref_reset, top_formal_sva_net_clock and top_formal_sva_net_reset), the
+       top-level tests of the network input run in Verilator only. ``make sim-alt-all`` was not run on them.
 
 Targets not yet measured
 ========================
@@ -513,9 +529,24 @@ These behaviours are known and are not covered by a failing test.
        follow the specification (low for 3 clk_ref cycles). Their credit check
        reads the crossing's own in-flight and waiting flags at a clk_ref reset, because the
        specification allows the event in flight to be sent again unless its acknowledge had
-       reached clk_sys, which no port shows.
+       reached clk_sys, which no port shows. The distrust rules of fo_ctrl assume that a new
+       clk_ref outage does not begin inside the hold of the last one. Without that assumption
+       (fo_ctrl_nested) the proof fails, because the controller then holds the live distrust,
+       which the vote has forgotten after a clk_ref reset, so a pending request selects the
+       distrusted secondary or re-phases the primary from it. fo_ctrl_nested is listed as known
+       failing. The specification holds the requests of the last cycle before the outage is
+       seen in clk_sys. The harness, like the controller, holds the distrust of the first cycle
+       in which it is seen, because the stricter reading fails only where the vote ends the
+       distrust in that very cycle. The vote proof does not show
+       that an evaluation comes in every slot, so its bound on a band decision counts
+       evaluations, not cycles, and it does not judge an episode cut by a clk_ref reset. The
+       network sample proof counts a clk_net reset as seen in clk_ref from the third clk_ref
+       edge of its pin, so a capture made just before the pin falls may still be presented in
+       the first two clk_ref cycles of the reset.
    * - Assertions of the proofs in simulation
-     - The concurrent assertions of dv/formal run in three scenarios. Planted false
+     - The concurrent assertions of dv/formal run in seven scenarios, four of them with the
+       network source (see Formal proofs in the verification plan for what those reach). Of the
+       first three, planted false
        assertions showed that these reach a commit load, an LKG update, irq, the failover
        request of the fault unit and both switch paths, and that only
        top_formal_sva_rollback reaches a rollback load and a commit timeout. Which of them

@@ -1264,7 +1264,7 @@ end of its step.
 The mutant step comes after the test step and takes the test step's passes as
 the runs of the unchanged design, so it builds only the mutated copies. A
 mutant run is built at -O0 and without coverage. In the second simulator CI runs
-the three top-level runs with the proofs' assertions bound in and the seven
+the seven top-level runs with the proofs' assertions bound in and the seven
 random-start runs. ``make sim-alt-all`` runs every top-level test there, outside
 CI.
 
@@ -1355,7 +1355,7 @@ Other runs
    * - test
      - All unit and top-level tests, directed and random on fixed seeds
    * - sim-alt
-     - In the second simulator, the three top-level runs with the proofs' concurrent assertions bound in, and seven top-level tests from a random two-state start of the design, in CI
+     - In the second simulator, the seven top-level runs with the proofs' concurrent assertions bound in, and seven top-level tests from a random two-state start of the design, in CI
    * - sim-alt-all
      - Every top-level test in the second simulator from X, and the seven random-start runs, outside CI
    * - detector-targets
@@ -1479,7 +1479,72 @@ within a few minutes, bounded model checking where none does.
        switch takes up its gap only after the secondary has been valid since
        reset, the output is stale while the select waits on the secondary for
        that, and a switch from a primary not yet valid since reset clears the
-       offset.
+       offset. No path moves the select onto a distrusted secondary (a
+       failover request, a clk_sys fault with failover, a manual switch or a
+       commit that selects it), and no re-phase reloads the primary while the
+       secondary is distrusted, neither by the controller's own decision nor
+       by the restart it sends to the cross-check. The switch bounds count only
+       while the secondary is trusted. The harness forms the distrust from the
+       specification in wtb_prop_distrust: the live level, or during a clk_ref
+       outage and for 2^(W-10) + 2 observed slot ticks with a valid bundle
+       after it (W the slow window, 16 when out of range) the level of the
+       cycle in which the outage is first seen. The harness assumes that a new
+       outage does not begin inside the hold of the last one. On copies of the
+       RTL, a re-phase without its distrust gate, a switch from the primary
+       without it and a held distrust tied low each made the proof fail.
+   * - fo_ctrl_nested
+     - Failover controller
+     - pdr, fails (known failing)
+     - The same harness without that assumption. An outage inside the hold of
+       the last one keeps the distrust that hold stood for, because clk_ref has
+       not voted again in between. pdr finds a run of five cycles: the
+       secondary is distrusted as a clk_ref outage begins, the live level falls
+       during the hold (as it does once the vote has reloaded after a clk_ref
+       reset and forgotten its episodes), software asks for the secondary, and
+       a second outage begins inside the hold. The controller then holds the
+       live level, which is low, and the select moves onto the secondary in the
+       next cycle. With the select assertion left out, a re-phase from the
+       distrusted secondary follows the same way.
+   * - vote
+     - Vote, with its admission unit
+     - pdr, full
+     - Every input is free, the network values, evaluations, loads, reloads
+       and admission state included. For each of the four kinds (fast, slow,
+       phase, band) an episode lasts while its level is high. Its own fault
+       (3 to 6) and its bit of NET_STATUS[15:12] are never high together and
+       show only while the episode lasts, where a band episode may also show
+       its blame in the cycle of its fall. Once shown, a blame never changes
+       and never returns to pending while the level stays high, and every
+       episode has shown one of the two by the cycle of its fall. A detector
+       episode shows its blame in the cycle its level rises, and a band
+       episode by the cycle after the first evaluation that follows its rise.
+       Fault 26 is the OR of the reference blames, sec_distrusted equals it,
+       and pri_blamed is the OR of faults 3 to 6. The bound of one slot and
+       16 cycles then rests on an evaluation in every slot, which this proof
+       does not show. An episode cut by a clk_ref reset is not judged, because
+       the reset clears the vote and the fault unit alike. The RTL before the
+       band decision of design review row N-2 fails it in three cycles, with a
+       band episode that falls while pending. On copies of the RTL, a fall that
+       does not decide, a decision at the fall that is not shown, a detector
+       blame taken afresh in every cycle and a band episode decided only at its
+       fall each made the proof fail.
+   * - net_resets
+     - Network sample bridge with the reset synchronizers of clk_net and clk_ref
+     - pdr, full
+     - clk_net and clk_ref and their reset pins are free as in event_resets_free
+       (either clock may stop for any time, with any number of resets of
+       either domain), and the harness keeps the clk_ref tick count that the
+       bridge follows. Every presented sample is the capture that clk_ref
+       read at its take, made while clk_ref was out of reset and with no
+       clk_ref reset since, and not made before a clk_net reset that clk_ref
+       has seen (3 clk_ref edges into the reset pin). It is presented once,
+       with the tick, time and net_valid of that capture, 1 to 7 ticks old at
+       its take, and with a tick that differs from the last one presented
+       since the clk_ref reset. The network time carries one free bit of the
+       seconds and one of the nanoseconds. On copies of the RTL, a take without
+       the age check, one without the hold-off of a clk_net reset, one without
+       the refill after a clk_ref reset and one without the check against the
+       last tick presented each made the proof fail.
    * - commit_ctrl
      - Commit controller (16-bit timeout)
      - pdr, full
@@ -1652,6 +1717,13 @@ run. ``make build/results/refwin_resets.proof`` took 202 s for the steady task
 and 61 s for the free task, which ran in parallel on the same machine. With
 them, event_resets took 189 s and event_resets_free 78 s.
 
+The proofs of the distrusted secondary and of the network input came later, on
+a machine at a load of about 20. ``make build/results/<proof>.proof`` took 6 s
+for fo_ctrl, 6 s for fo_ctrl_nested (to its counterexample) and 9 s for vote.
+net_resets took 785 s of wall time and 781 s of processor time, so it
+starts first among the long proofs. pdr proves its data check last, and with
+the full 78 bits of network time it had not decided it after 30 minutes.
+
 In a bounded proof the first cycles are spent leaving reset. For example, the
 output stage first shows two valid cycles in a row at step 12, so its former
 depth of 16 checked only four of them. Two tasks stay bounded. The read-back of a log entry
@@ -1689,6 +1761,35 @@ the credit cut to one at a clk_ref reset, and its rules of the first run hold
 until either domain is reset after power-up. The levels and log counters of
 fault_core and fault_unit run in the designers' fault checker, and the
 read-back of a log entry has no concurrent assertion.
+
+The rules of vote and net_resets are written as concurrent assertions in
+dv/formal/wtb_net_sva.sv, and those of the distrusted secondary in the failover
+controller's checker of dv/formal/wtb_formal_sva.sv. They share the distrust
+model (formal/wtb_prop_distrust.sv) and the episode tracking
+(formal/wtb_prop_episodes.sv) with the harnesses. a_fault_switch and
+a_tick_switch count, as the proof does, only while the secondary is trusted.
+Before that, top_formal_sva_net raised a_tick_switch wherever a bundle's
+request met a distrusted secondary. The network checker follows
+every capture of clk_net and the copy that clk_ref reads at each of its edges,
+with epochs of clk_ref that advance in every cycle of a clk_ref reset and from
+the third clk_ref edge of a clk_net reset pin on. Four network scenarios run
+them in both simulators: top_formal_sva_net (net_failover),
+top_formal_sva_net_ref_reset (net_v3_ref_reset_stall), top_formal_sva_net_clock
+(net_v6_net_clock) and top_formal_sva_net_reset (net_reset_stop). Planted false
+assertions on a copy of the files showed what they reach. top_formal_sva_net
+reaches a distrusted secondary while the output is on the primary, a bundle's
+failover request that meets it, a re-phase, a switch on a bundle's request, and
+primary and reference blames of fast and slow episodes and their falls.
+top_formal_sva_net_ref_reset reaches a reference blame of a band episode decided
+at its rise and samples after a clk_ref reset in mid-run,
+top_formal_sva_net_clock a band episode decided after an evaluation, and
+top_formal_sva_net_reset samples after a clk_net reset in mid-run. A clk_sys
+fault switch on the primary with a trusted secondary is not reached in the
+network runs, and top_formal_sva_sys_fault reaches it. No phase episode, no
+band episode blamed on the primary and no band episode decided at its fall
+occurs in these runs. The last
+two occur in top_net_v1_band_ref, which is known failing for its own checks,
+and a run of that scenario with the assertions bound in raised none of them.
 
 Invariants of the requirements
 ------------------------------
