@@ -1,7 +1,5 @@
-=============
-Design review
-=============
-
+======Design review
+======
 The architecture plan was reviewed before any design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
@@ -628,8 +626,7 @@ Every datapath width holds its largest value, and every array stores fewer than
        2,048 and 2,049 cycles with the output 20.5 us and 41 us behind the crystal)
 
 Third timebase input and vote
-=============================
-
+======================
 The plan of the network input and the vote was reviewed in the same way by a
 reviewer who had only the requirements and the plan. Each finding was fixed in
 the plan before the design (V-1 to V-9). The reviewer recomputed and found to
@@ -742,8 +739,7 @@ onto the bad secondary (row V-1b).
      - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
 
 Review of the network input as first built
-==========================================
-
+===================================
 The first landed RTL of the network input and the vote was read against the
 plan, and the plan was corrected where it was the cause.
 
