@@ -50,12 +50,6 @@ CI.
        pair of the crystal's deviation, 1.6 ns, plus 0.5% of the outage and two clk_sys
        observation phases). The specification gives no figure for this reset, so the bound is
        the test's. Not analysed further.
-   * - top_rollback_missed
-     - A release 1.0 test that passed before the network input was added. The design still rolls
-       the too-tight set back (the active PRI_INC reads the LKG value again after the stall), but
-       the reference model no longer predicts the fast confirmation that requests the rollback,
-       so the test's own timing checks fail. The register and detector models were changed for
-       the network input on the same day, which is the likely cause. Not analysed further.
    * - top_commit_random_net_long (outside CI)
      - 0 false faults in 1,000 commits with the NET fields, but 2 NET_STATUS reads showed
        admitted where the model expected qualify, at a load that made the slow window smaller.

@@ -8,4 +8,3 @@ KNOWN_FAIL += top_net_step_failback  # the same re-phase blindness of the detect
 KNOWN_FAIL += top_net_flapping_primary  # the same re-phase blindness: the later flaps of clk_sys are not confirmed, 1 of 4 fault 3 entries logged
 KNOWN_FAIL += top_net_v1_band_ref  # the -300 ppm case ends with fault 6 from a band episode blamed on the primary, cause not found
 KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes 10.5 ns behind the time before the clk_sys reset, against the test's own bound of 8.9 ns
-KNOWN_FAIL += top_rollback_missed  # the design rolls the too-tight set back, but the reference model no longer predicts the fast confirmation that asks for it

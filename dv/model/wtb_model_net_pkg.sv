@@ -624,7 +624,11 @@ package wtb_model_net_pkg;
       pn_mag = abs_of(pn.value(kind));
       off = nr.off_threshold(kind);
       reference = state_at_rise == ADM_ADMITTED && nr_mag > pn_mag;
-      sure = model.tick >= state_unsure_until && !checks_unsure() && !state_lost && !detector_unreliable;
+      // Outside admitted the values do not take part, so a state known to be off or qualify
+      // blames the primary for sure. The values stay unsure in off, where no evaluation counts
+      // their uncertainty down.
+      sure = model.tick >= state_unsure_until && !state_lost && !detector_unreliable &&
+          (state_at_rise != ADM_ADMITTED || !checks_unsure());
       if (state_at_rise == ADM_ADMITTED && abs_of(nr_mag - pn_mag) <= 2 * tolerance())
         sure = 1'b0;
       episode_open[kind] = 1'b1;

@@ -597,6 +597,7 @@ package wtb_model_time_pkg;
     logic [95:0] increment;
     logic [95:0] increment_next;
     longint      increment_deadline;
+    longint      anchor_cycle;
     logic [39:0] model_increment;
     logic [39:0] model_sec_inc;
     logic [31:0] model_servo_clamp;
@@ -751,6 +752,7 @@ package wtb_model_time_pkg;
       model_servo_clamp = model.active[cfg_index(A_SERVO_CLAMP)];
       increment = 96'(model_increment);
       increment_deadline = -1;
+      anchor_cycle = -1;
       model_slew_step = model.pri_slew_step();
       slew_step = model_slew_step;
       slew_step_deadline = -1;
@@ -873,8 +875,12 @@ package wtb_model_time_pkg;
         if (step_pending) step_deadline++;
         if (slew_state == SLEW_PENDING) slew_deadline++;
       end
+      // An anchor taken in the last cycle has judged no advance yet. After a clk_sys stall the
+      // output can first be valid again only at the deadline of a change loaded at the restart.
       if (increment_deadline >= 0 && cycle > increment_deadline) begin
-        if (anchored) fail($sformatf("PRI_INC change to %h not seen at the output", increment_next));
+        if (anchored && anchor_cycle < cycle - 1)
+          fail($sformatf("PRI_INC change to %h not seen at the output (anchored at cycle %0d, deadline %0d)",
+                         increment_next, anchor_cycle, increment_deadline));
         increment = increment_next;
         increment_deadline = -1;
       end
@@ -995,6 +1001,7 @@ package wtb_model_time_pkg;
       end else if (!anchored) begin
         // the failback cycle itself is judged against the interpolator, the primary follows from here
         anchored = 1'b1;
+        anchor_cycle = cycle;
         expected = time_value;
         decay_sign = 0;
         decay_sum = '0;
