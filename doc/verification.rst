@@ -891,6 +891,8 @@ build except top_minimal.
      - 64 slots disciplined at a random in-tolerance offset, then clk_sys 0.5% to 3% or 300 to 1,000 ppm off, fast or slow, at a random tick and phase: failover latency from irq (32 cycles) and discontinuity (40 ns). The kind and the sign are drawn with plain random numbers, and the solver picks the offset within them
    * - top_commit_rules
      - Random invalid sets that break each commit rule in turn, with the later rules free: PSLVERR, commit_status and SYS_FAULT bit 4, and the model's validation against the rule the set was drawn for. Every fourth set is an edge set that must be accepted and loaded, with the faults it would raise disabled and the bound against crystal time off
+   * - top_commit_both_bad_failover
+     - Sets that give fault 13 the failover reaction, enabled and disabled and with every reaction: refused with CS_BAD_REACT, PSLVERR and SYS_FAULT bit 4, every active and LKG word unchanged against the model. With SERVO_CLAMP zero or LOST_REF 9 as well the earlier rule's code is read. Sets with every reaction but failover are accepted. The select never moves and the output stays valid on the primary
    * - top_random_mix
      - 24 slots, each with a random APB burst (gaps, ref-window accesses, wrong PSTRB and PPROT, unlocks) and one event: a fault_in pulse or level on one of 8 inputs with random severity and reactions, a step or slew (also refused ones), a manual switch, a reset of either domain in mid-traffic followed by a second reset with an access right after it, or a stop of either clock for 0.2 to 2 us at a random phase. Clock offset in tolerance or a ramp. Checked by the scoreboard, the reaction and switch checks of the checker, and the reset values after each reset
    * - top_minimal_sys_reset, top_minimal_ref_reset, top_minimal_commit, top_minimal_discontinuity, top_minimal_holdover, top_minimal_random, top_minimal_rollback

@@ -152,7 +152,8 @@ package wtb_model_pkg;
     CS_BAD_FRESH   = 8,
     CS_BAD_SERVO   = 9,
     CS_BUSY        = 10,
-    CS_ROLLED_BACK = 11
+    CS_ROLLED_BACK = 11,
+    CS_BAD_REACT   = 12
   } commit_status_e;
 
   // Time and increments
@@ -242,6 +243,8 @@ package wtb_model_pkg;
 
   // Reaction bits of a FAULT_CFG word, in the order of the pins irq, nmi, reset_req, safe_state
   localparam int REACTION_BIT[4] = '{3, 4, 6, 7};
+  localparam int FAULT_CFG_FAILOVER = 5;
+  localparam int FAULT_BOTH_BAD = 13;
 
   // Configuration set: 128 words from 0x100 to 0x2FC, indexed by (offset - 0x100) / 4
   localparam int CFG_WORDS = 128;
@@ -1060,6 +1063,7 @@ package wtb_model_pkg;
       end
       if (cfg[cfg_index(A_SERVO_CLAMP)] == 32'h0 || cfg[cfg_index(A_SERVO_CLAMP)] > 32'd85_899_345)
         return CS_BAD_SERVO;
+      if (cfg[cfg_index(A_FAULT_CFG) + FAULT_BOTH_BAD][FAULT_CFG_FAILOVER]) return CS_BAD_REACT;
       return CS_OK;
     endfunction
 

@@ -735,6 +735,7 @@ module tb_top;
       "grace_end": test_grace_end();
       "load_deferred": test_load_deferred();
       "rollback_missed": test_rollback_missed();
+      "commit_both_bad_failover": test_commit_both_bad_failover();
       "commit_ref_reset": test_commit_ref_reset();
       "timeout_rollback": test_timeout_rollback();
       "interp_clamp": test_interp_clamp();

@@ -1065,3 +1065,95 @@ task automatic test_timeout_rollback();
   $display("timeout rollback: the rollback taken in %0d resets and missed in %0d", seen, missed);
   check(seen > 0, "the sweep reaches the rollback load");
 endtask
+
+// Fault 13 never carries the failover reaction. A commit that gives it one is refused with
+// CS_BAD_REACT whether or not the fault is enabled, after every other rule, and leaves the active
+// set and the select alone.
+task automatic both_bad_commit(input logic [31:0] fault_word, input cfg_write_t others[$],
+                               input commit_status_e expected, input string what);
+  cfg_write_t writes[$];
+  logic [31:0] data;
+  bit error;
+  longint done_tick;
+  writes = others;
+  writes.push_back(cw(A_FAULT_CFG + 12'(4 * FAULT_BOTH_BAD), fault_word));
+  commit(writes, error);
+  check(model.validate(model.shadow) == expected, $sformatf("%s: model finds %s", what,
+                                                            model.validate(model.shadow).name()));
+  rd(A_STATUS, data);
+  if (expected == CS_OK) begin
+    check(!error, $sformatf("%s: commit accepted", what));
+    wait_commit_done(3, done_tick);
+    rd(A_STATUS, data);
+    check(data[3:0] == 4'(CS_OK), $sformatf("%s: STATUS %h after the load", what, data));
+  end else begin
+    check(error, $sformatf("%s: commit refused with PSLVERR", what));
+    check(!data[STATUS_PENDING] && data[3:0] == 4'(expected),
+          $sformatf("%s: STATUS %h, commit_status %0d expected", what, data, expected));
+    rd(A_SYS_FAULT, data);
+    check(data[SF_COMMIT_REFUSED], $sformatf("%s: SYS_FAULT %h, commit refused", what, data));
+    wr(A_SYS_FAULT, 32'h1 << SF_COMMIT_REFUSED);
+  end
+  rd(A_FAULT_CFG + ACTIVE_OFFSET + 12'(4 * FAULT_BOTH_BAD), data);
+  check(!data[FAULT_CFG_FAILOVER], $sformatf("%s: active FAULT_CFG of fault 13 %h", what, data));
+  read_set_words(ACTIVE_OFFSET);
+  read_set_words(LKG_OFFSET);
+endtask
+
+function automatic logic [31:0] reset_word(logic [11:0] address);
+  bit mapped;
+  logic [31:0] mask;
+  logic [31:0] value;
+  cfg_word_info(cfg_index(address), mapped, mask, value, EN_FRESH, EN_NET);
+  return value;
+endfunction
+
+task automatic test_commit_both_bad_failover();
+  logic [31:0] fault_reset;
+  logic [31:0] data;
+  cfg_write_t none[$];
+  cfg_write_t others[$];
+  int switches;
+  bit select_moved;
+  bit watching;
+  agent.unlock();
+  wait_slots(3);
+  clear_fault_status();
+  fault_reset = fault_cfg_reset(FAULT_BOTH_BAD);
+  check(!fault_reset[FAULT_CFG_FAILOVER], $sformatf("reset FAULT_CFG of fault 13 %h", fault_reset));
+  switches = dut.u_chk.switch_count;
+  select_moved = 1'b0;
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(posedge clk_sys);
+      if (tb_status[0] !== 1'b0) select_moved = 1'b1;
+    end
+  join_none
+
+  both_bad_commit(fault_reset | (32'h1 << FAULT_CFG_FAILOVER), none, CS_BAD_REACT, "enabled, failover");
+  both_bad_commit(32'h1 << FAULT_CFG_FAILOVER, none, CS_BAD_REACT, "disabled, failover only");
+  both_bad_commit(32'h0000_01FF, none, CS_BAD_REACT, "every reaction");
+
+  // a set that also breaks an earlier rule reads that rule's code
+  others.push_back(cw(A_SERVO_CLAMP, 32'h0));
+  both_bad_commit(fault_reset | (32'h1 << FAULT_CFG_FAILOVER), others, CS_BAD_SERVO, "servo clamp zero as well");
+  others.delete();
+  others.push_back(cw(A_SERVO_CLAMP, reset_word(A_SERVO_CLAMP)));
+  others.push_back(cw(A_LOST_REF, 32'd9));
+  both_bad_commit(fault_reset | (32'h1 << FAULT_CFG_FAILOVER), others, CS_BAD_LOST, "LOST_REF 9 as well");
+  others.delete();
+  others.push_back(cw(A_LOST_REF, reset_word(A_LOST_REF)));
+
+  // every other reaction is allowed
+  both_bad_commit(32'h0000_01DF, others, CS_OK, "every reaction but failover");
+  rd(A_FAULT_CFG + ACTIVE_OFFSET + 12'(4 * FAULT_BOTH_BAD), data);
+  check(data == 32'h0000_01DF, $sformatf("active FAULT_CFG of fault 13 %h after the accepted commit", data));
+  both_bad_commit(fault_reset, none, CS_OK, "reset word");
+
+  wait_slots(2);
+  watching = 1'b0;
+  check(!select_moved, "select stayed on the primary");
+  check(dut.u_chk.switch_count == switches, $sformatf("%0d switches", dut.u_chk.switch_count - switches));
+  check(!tb_status[0] && tb_valid, $sformatf("output on the primary and valid, tb_status %b", tb_status));
+endtask

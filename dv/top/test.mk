@@ -89,6 +89,7 @@ $(eval $(call top_test,fo_refreset,164,4000000))
 $(eval $(call top_test,sys_reset_failover,165,1500000))
 $(eval $(call top_test,sys_fault_switch,227,1500000))
 $(eval $(call top_test,rollback_missed,228,1000000))
+$(eval $(call top_test,commit_both_bad_failover,229,1000000))
 $(eval $(call top_test,ref_reset_decay,166,800000))
 $(eval $(call top_test,ref_reset_decay_behind,169,800000,,ref_reset_decay))
 top_ref_reset_decay_behind_ARGS += +behind
