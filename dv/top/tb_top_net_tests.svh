@@ -339,13 +339,69 @@ function automatic void leak_config(ref cfg_write_t extra[$]);
   extra.push_back(cw(A_NET_PHASE_LEAK, 32'h5A00));
 endfunction
 
+// The vote at rest: no episode open or pending, no NR or PN check confirmed and faults 3 to 6 and
+// 26 low, in two reads a slot apart. A single read can fall between a band episode that closed
+// and a detector episode of the same deviation that has not risen yet.
+task automatic wait_vote_calm(input int slots, input string what);
+  logic [31:0] live;
+  logic [31:0] status;
+  longint limit;
+  int calm_reads;
+  limit = model.tick + longint'(slots) * SLOT_TICKS;
+  calm_reads = 0;
+  while (calm_reads < 2 && model.tick <= limit) begin
+    wait_tick_phase(40);
+    rd(A_FAULT_LIVE_LO, live);
+    rd(A_NET_STATUS, status);
+    calm_reads = ((live & 32'h0400_0078) == 0 && status[21:6] == 0) ? calm_reads + 1 : 0;
+  end
+  check(calm_reads == 2, $sformatf("%s: vote calm within %0d slots, FAULT_LIVE_LO %h NET_STATUS %h", what, slots,
+                                   live, status));
+endtask
+
+task automatic read_xc_offset(output longint offset);
+  logic [31:0] low;
+  logic [31:0] high;
+  rd(A_XC_OFFSET_LO, low);
+  rd(A_XC_OFFSET_HI, high);
+  offset = longint'({high, low});
+endtask
+
+// With the servo off a cross-check offset stays where a case left it. The servo is turned on
+// with a band wide enough for that offset until the offset has been under 2 ns for four slots,
+// then the case's band and the servo off go back in.
+task automatic recentre_cross_check(input logic [31:0] band, input string what);
+  cfg_write_t writes[$];
+  longint boundary;
+  longint offset;
+  int settled;
+  read_xc_offset(offset);
+  if (offset > -longint'(2) * 65536 && offset < longint'(2) * 65536) return;
+  $display("band: %s, cross-check offset %.3f ns, recentred by the servo", what, real'(offset) / 65536.0);
+  writes.push_back(cw(A_XC_BAND, 32'h03E8_0000));
+  writes.push_back(cw(A_SERVO_KP, reset_word(A_SERVO_KP)));
+  writes.push_back(cw(A_SERVO_KI, reset_word(A_SERVO_KI)));
+  net_commit(writes, {what, ", servo on"}, boundary);
+  settled = 0;
+  for (int slot = 0; slot < 120 && settled < 4; slot++) begin
+    wait_slots(1);
+    wait_tick_phase(40);
+    read_xc_offset(offset);
+    settled = (offset > -longint'(2) * 65536 && offset < longint'(2) * 65536) ? settled + 1 : 0;
+  end
+  check(settled == 4, $sformatf("%s: offset %.3f ns after the servo ran", what, real'(offset) / 65536.0));
+  writes.delete();
+  writes.push_back(cw(A_XC_BAND, band));
+  writes.push_back(cw(A_SERVO_KP, 32'h0));
+  writes.push_back(cw(A_SERVO_KI, 32'h0));
+  net_commit(writes, {what, ", servo off"}, boundary);
+endtask
+
 // V-1: a band narrow enough to fire before the detector, with the servo off so the offset grows
 // at the full deviation
 task automatic test_net_v1_band_ref();
   cfg_write_t extra[$];
   real cases[4] = '{5000.0, -5000.0, 300.0, -300.0};
-  logic [31:0] low;
-  logic [31:0] high;
   longint offset;
   slow_config(extra);
   extra.push_back(cw(A_XC_BAND, 32'h0019_0000));
@@ -358,9 +414,10 @@ task automatic test_net_v1_band_ref();
     logic [31:0] band_seen;
     longint waited;
     bit band_first;
-    rd(A_XC_OFFSET_LO, low);
-    rd(A_XC_OFFSET_HI, high);
-    offset = longint'({high, low});
+    string label;
+    label = $sformatf("before clk_ref %.0f ppm", cases[i]);
+    recentre_cross_check(32'h0019_0000, label);
+    read_xc_offset(offset);
     $display("band: cross-check offset %.3f ns before clk_ref %.0f ppm", real'(offset) / 65536.0, cases[i]);
     check(offset > -longint'(8) * 65536 && offset < longint'(8) * 65536, "offset well inside the 25 ns band");
     clear_fault_status();
@@ -409,7 +466,7 @@ task automatic test_net_v1_band_ref();
     check(status[6:3] == 0 && status[FAULT_REF_OUTLIER],
           $sformatf("clk_ref %.0f ppm: fault 26 and none of 3 to 6, FAULT_STATUS_LO %h", cases[i], status));
     u_osc_ref.set_ppm(0.0);
-    wait_episodes_closed(3 * slow_window_slots() + 12, "band case");
+    wait_vote_calm(3 * slow_window_slots() + 12, "band case");
     rd(A_FAULT_STATUS_LO, status);
     check(status[6:3] == 0 && !status[FAULT_NET_OUTLIER],
           $sformatf("clk_ref %.0f ppm: no primary blame over the episode, FAULT_STATUS_LO %h", cases[i], status));
