@@ -38,12 +38,6 @@ CI.
        stop leaving out re-phase slots in the detector (a re-phase does not touch the clk_sys
        cycle count), or let a confirmed NR check with a calm PN check distrust the secondary
        by itself.
-   * - top_net_v1_band_ref
-     - The clk_ref 0.5% and +300 ppm cases pass. In the -300 ppm case the band episode ends
-       blamed on the primary (fault 6 only) and the select moves to the secondary. The servo is
-       off in this test and the cross-check offset is left at about +97 ns by the case before,
-       outside the 25 ns band, so the episode may start before the deviation. The cause has not
-       been found.
    * - top_net_v5_sys_reset
      - After a clk_sys reset during a reference blame (clk_ref 0.5% slow) the output resumes
        10.5 ns behind the time before the reset, against the test's own bound of 8.9 ns (one
