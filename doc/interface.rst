@@ -1464,7 +1464,8 @@ skipped if its tick is not at least three ticks later than the tick at which a
 step lands on the secondary, because its output time may not contain the step
 yet. The secondary therefore never strays from the output by more than one pair
 interval of the crystal's deviation (1.6 ns at 0.5%). A clk_sys reset, which
-loads the primary from the tick bundle, then resumes at the right time.
+loads the primary from the tick bundle, then resumes close to the time before
+the reset (see `Resets`_).
 
 Configuration
 -------------
@@ -1501,6 +1502,27 @@ stall for the same slow window for which it holds the failover request, so that
 it neither selects a blamed secondary nor falls back onto a blamed primary while
 clk_ref has not voted again. A clk_sys reset alone clears the kept
 copy until the next bundle.
+
+A clk_sys reset during a reference blame loads the primary from a secondary
+that was last rebased onto the output at a snapshot tick j before the reset.
+From the edge of tick j to the edge of the tick k whose bundle the load takes,
+the secondary runs with its own rate error d, the crystal's deviation less the
+trim that the servo holds. The source time of tick j and the secondary time of
+tick k are each taken 2 to 3 clk_sys cycles after the edge, while ``lat``
+stands for 2.5 cycles, so the two observations add at most one clk_sys period T.
+The output therefore resumes within::
+
+    |d| * (t_k - t_j) + T
+
+of the time before the reset plus the time elapsed, with t_j and t_k the times
+of the two edges. Tick j is one of the last two snapshot ticks before the reset
+begins, because the pair of a snapshot taken just before the reset may not
+reach clk_ref. Tick k is the first tick after clk_sys leaves reset, which is at
+most two cycles after the pin rises. For example, with clk_ref 0.5% slow (ticks
+of 20.1 ns), the trim held at zero and a reset of 100 ns, t_k - t_j is at most
+32 ticks (643.2 ns) plus the reset, two cycles (5.6 ns) and one tick (20.1 ns),
+768.9 ns in all, and the output resumes within 3.8 + 2.8 = 6.6 ns
+(``make test-top_net_v5_sys_reset``).
 
 Status and counts
 -----------------
