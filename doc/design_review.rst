@@ -604,6 +604,28 @@ Every datapath width holds its largest value, and every array stores fewer than
        the register checker asserts the rule of both sets.
      - regs_commit (unit: the reaction alone on a disabled fault, with the other reactions,
        and behind a CS_BAD_SERVO rule)
+   * - RR-30
+     - A clk_sys stall across a whole number of 1,024 clk_ref cycles, or one cycle more,
+       moved the 10-bit clk_ref cycle count of the tick bridge by no step or by one, so
+       clk_sys did not see it. Where the stall ended inside a clk_ref reset nothing else
+       told clk_sys either, and tb_valid stayed high with the output a whole stall behind
+       the crystal (20.48 us for one wrap). The unit test of the fix found a second case.
+       After a stall across a multiple of 256 clk_ref cycles the count left in the tick
+       synchronizer matched the wrapped tick number of a bank written during the stall,
+       and clk_sys could take that bank while clk_ref rewrote it.
+     - High
+     - clk_sys sends the cycle count it has seen back to clk_ref. After 8 clk_ref cycles
+       in which the echo does not move, clk_ref toggles a silence level once and keeps
+       the last code of the echo. clk_sys takes the toggle as a stall while its own count
+       is still at that code or one step past it, so the stall pulse comes at the third
+       edge after the restart for every stall over two clk_ref edges or more. Each tick
+       bank carries the silence level that clk_sys sees beside its count, so a count from
+       before a long stall never matches a bank written during it.
+     - bridges_stall_wrap (unit: stalls of 1,024 and 2,048 clk_ref cycles and their
+       neighbours, with clk_ref running and ending inside a clk_ref reset, which failed
+       before the fix), top_sys_stall_wrap (stalls of 1,023 to 2,049 clk_ref cycles ending
+       inside a clk_ref reset, where tb_valid stayed high before the fix at 1,024, 1,025,
+       2,048 and 2,049 cycles with the output 20.5 us and 41 us behind the crystal)
 
 Third timebase input and vote
 =============================
@@ -718,3 +740,40 @@ onto the bad secondary (row V-1b).
      - Medium
      - The network checks have their own leak and thresholds in nanoseconds.
      - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
+
+Review of the network input as first built
+==========================================
+
+The first landed RTL of the network input and the vote was read against the
+plan, and the plan was corrected where it was the cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - N-2
+     - A band episode while the network source is admitted waited for a
+       network value above its OFF threshold, up to one slow window (64
+       slots, 1.3 ms at the reset window), and one whose level fell first
+       ended with neither fault 6 nor fault 26. A corrupted primary timer
+       value, which moves the phase and no clock rate, was failed over
+       1.3 ms late or never.
+     - High
+     - A band episode is decided at its rise if the last evaluation already
+       points at one side, and otherwise at the next evaluation, at most one
+       slot and 16 cycles later. The rule weighs the rate change (the fast
+       value less the scaled slow value) of NR and PN against a 14 ns noise
+       floor and against each other, their sum being free of the clk_net
+       sample noise, and their phase and slow values. It blames the reference
+       only where NR shows a deviation and PN does not. An episode that falls
+       first is decided at the fall, and its fault is raised for that cycle
+       and logged.
+     - vote_band (unit: each decision path, the bound and the fall), vote_random
+       and vote_random_2 (unit: exactly one fault per band episode), ``make
+       vote-band-stats`` (outside CI), top_net_phase_fault,
+       top_net_band_short, top_net_band_first

@@ -1341,26 +1341,81 @@ NR can still be below its OFF threshold. The gated fault rises in the same cycle
 the vote adds nothing to the failover path.
 
 A band episode usually starts inside a slot, before any network window has seen
-the cause. While the network source is admitted its decision is therefore
-pending from its rise. At every network evaluation while it is pending:
+the cause, and a 300 ppm deviation reaches a narrow band long before a network
+window value passes its threshold. A band episode is therefore judged on values
+that remove the in-tolerance offset of the healthy clocks. At every evaluation
+we form, for each series (NR and PN) from its fast value F, slow value S and
+phase value P:
 
-* it blames the reference if for some kind the NR magnitude is above that
-  kind's OFF threshold and larger than the PN magnitude
-* otherwise it blames the primary if for some kind the PN magnitude is above
-  that kind's OFF threshold and larger than the NR magnitude
-* otherwise it stays pending.
+* the rate change ``R = F - (S >>> h)``, the fast value minus the slow value
+  scaled down to the length of the fast window. Here h is ``Ws - Wf``, or zero
+  when the slow window is not the longer one, with Wf and Ws the fast and slow
+  windows of DET_WIN bounded as the detector bounds them, and >>> is an
+  arithmetic shift that rounds towards minus infinity.
 
-A pending band episode blames the primary once 2^(W-10) evaluations have passed
-since its rise, with W the slow window, or when the network source leaves the
-admitted state. When the band level falls while the episode is pending, the
-episode ends undecided. It raises neither fault 6 nor fault 26 and counts as no
-blame, because a failover request for a band excursion that has already ended
-could move the output onto the very secondary that caused it. A band
-episode that rises while the network source is not admitted blames the primary
-at once, as in release 1.0. For example, clk_ref going 0.5% fast at tick 10 of a
-slot adds about 100 ns to NR by the next evaluation, just below the fast OFF
-threshold, so the band episode is decided one slot later, and a 300 ppm
-deviation is decided by the slow window after about 28 slots.
+A series shows a deviation when any of these holds:
+
+* ``|R| > 14 + (14 >> h)`` ns
+* the common rate change ``C = R(NR) + R(PN)`` has ``|C| > 16 + (16 >> h)`` ns
+  and ``|R|`` of this series is larger than that of the other
+* ``|P| > 14`` ns
+* ``|S|`` is above the slow OFF threshold.
+
+The vote decides a band episode as follows:
+
+* A band episode that rises while the network source is not admitted blames the
+  primary at once, as in release 1.0.
+* At the rise, while the network source is admitted, the values of the last
+  evaluation decide the episode if exactly one series shows a deviation. It
+  blames the reference if that series is NR and the primary if it is PN.
+* Otherwise the next evaluation decides it. It blames the reference if NR shows
+  a deviation and PN does not, and the primary otherwise.
+* When the band level falls before the decision, the episode is decided in the
+  cycle of the fall by the rule of the next evaluation, applied to the values
+  of the last evaluation (including one in that cycle). Its fault, 6 or 26, is
+  high in that cycle only and is confirmed and logged like any other.
+* In the first cycle before the decision in which the network source is no
+  longer admitted, the episode blames the primary, also when its level falls in
+  that cycle, because the restart of the network checks clears the values.
+
+The next evaluation comes at most one slot and 16 clk_ref cycles after the
+rise, so every band episode is decided within that time, and every episode ends
+with exactly one of its fault and fault 26. Until the decision neither is high.
+A decision between evaluations uses the slow OFF threshold and windows that the
+vote uses at that time (`Configuration`_), so after a load they are those of the
+new set once the evaluation of the load slot has passed.
+
+The figures behind the rule are these. A network sample carries up to one
+clk_net period of noise, at most 10 ns from 100 MHz on. F, R and P each take the
+difference of two samples, and PN also that of two clk_sys counts, so on a
+healthy series they stay within one clk_net period, one clk_sys period (about
+3 ns) and 1 ns of rounding, below 14 ns. The scaled slow value adds its own
+share of the noise to R, hence the ``14 >> h`` term. With the healthy clocks up to 100 ppm apart, F
+carries up to 8.2 ns of offset over a 4-slot window and S the same per 4 slots,
+so the offset cancels in R. It never passes the leak of P (NET_PHASE_LEAK, about
+203 ppm or 4.16 ns per slot) nor the slow OFF threshold (131 ns over the 64-slot
+window against 167 ns).
+
+NR and PN are formed from the same network times, so the sample noise enters
+them with opposite signs and C is free of it. C is the rate change of clk_sys
+against clk_ref, with only the clk_sys count quantization and the rounding of
+the shifts, about 5 ns. When one clock moves, the series that carries C has the
+larger R unless the sample noise exceeds half of C. A 300 ppm step adds 6.1 ns
+per slot to one series, so once it fills the fast window R and C are about
+24.6 ns, less 0.4 ns for every slot of the step already in the slow window. The
+sample noise alone can pull R below its floor, but it cannot make the other
+series the larger one while C is above 2 clk_net periods. P grows by about 2 ns
+per slot at 300 ppm, and S passes its OFF threshold after some 50 slots, so P
+and S carry the evidence when the band rises long after the onset and R has
+faded.
+
+For example, clk_ref going 0.5% fast at tick 10 of a slot reaches a 50 ns band
+near tick 560 of the same slot. The last evaluation shows nothing, so the
+episode waits for the next one, about 470 cycles later, where R and P of NR are
+about 100 ns and PN shows only its noise, and the reference is blamed. A
+corrupted timer value moves the phase and no clock rate. C stays within the
+quantization, neither series shows a deviation, and the episode blames the
+primary at the next evaluation.
 
 =========  ===============================================================
 Blamed     Effect while the episode lasts
@@ -1368,7 +1423,6 @@ Blamed     Effect while the episode lasts
 Primary    Fault 3, 4, 5 or 6 is high, with its reactions (failover at reset)
 Reference  Fault 26 is high instead, the secondary is distrusted, and band
            excursions do not reach the failover controller
-Pending    Neither fault 6 nor fault 26 is high for this episode
 =========  ===============================================================
 
 A blame is held for the whole episode, through an exclusion of the network
@@ -1377,10 +1431,6 @@ confirmation in the cycle of a load is voted with the state and thresholds of
 before the load, as it is judged by the old set. While any episode blamed on the
 reference is open, the secondary is distrusted. While any episode blamed on the
 primary is open, the primary is blamed.
-
-The vote judges clock rates only. A band episode without a rate deviation on
-either side, such as a corrupted timer value, blames the primary when its
-pending time ends, one slow window after its rise at the latest.
 
 Admission
 ---------
@@ -2448,12 +2498,28 @@ clk_sys also sees its stall on its own, from a count of clk_ref cycles. A
 The clk_sys reset clears it and the clk_ref reset does not, because the crystal
 runs on while its domain is held in reset. Between two clk_sys cycles the count
 moves by at most one step, so any other move means that clk_sys missed clk_ref
-edges. clk_sys sees this in the cycle after the third clk_sys edge after the
-restart, for every stall across which the count moved by 2 to 1,023 modulo
-1,024. After a clk_sys reset the check starts at the first single step of the
-count. tb_valid is low in the cycle in which the missed edges are seen and in
-the 16 cycles after it, which covers the output pipeline. So after every stall
-that spans two clk_ref edges or more, tb_time shows its stale value with
+edges.
+
+The count wraps every 1,024 clk_ref cycles, so across a stall of a whole number
+of wraps, or of one cycle more, it moves by no step or by one and shows nothing.
+We catch those stalls from the clk_ref side. clk_sys sends the count it has seen
+back to clk_ref, and clk_ref counts the cycles in which that echo stays still,
+which happens only while clk_sys is stopped. At 8 such cycles clk_ref toggles a
+silence level once and keeps the last code of the echo. The toggle crosses into
+clk_sys, which takes it as a stall if its own count is still that code or one
+step past it. A toggle that clk_ref raised just as clk_sys restarted, before the
+echo came back, finds clk_sys further on and is ignored, because the count has
+already shown that stall. The silence level, like the count, runs through
+clk_ref resets and is cleared only by the clk_sys reset.
+
+Either way clk_sys sees the stall in the cycle after the third clk_sys edge
+after the restart, for every stall that spans two clk_ref edges or more, however
+long. For example, a stall of exactly 1,024 clk_ref cycles leaves the count
+where it was, and the silence level, toggled some 20 us earlier, gives the stall
+at that third edge. After a clk_sys reset the check starts at the first single
+step of the count. tb_valid is low in the cycle in which the stall is seen and
+in the 16 cycles after it, which covers the output pipeline. So after every
+stall that spans two clk_ref edges or more, tb_time shows its stale value with
 tb_valid high in the first three cycles after the restart at most, whether
 clk_ref declares the stall or not.
 

@@ -44,6 +44,21 @@ CI.
        pair of the crystal's deviation, 1.6 ns, plus 0.5% of the outage and two clk_sys
        observation phases). The specification gives no figure for this reset, so the bound is
        the test's. Not analysed further.
+   * - top_cov_vote_reset_lost
+     - With clk_net running at 125 MHz and rst_net_n held low, NET_STATUS reads 0x9D
+       (in reset and lost) 3 ticks and 40 ticks into the reset, where the network model and
+       the test expect 0x95 (in reset, not lost). The specification says that a running
+       clk_net from 100 to 250 MHz is never declared lost and does not say that the activity
+       code stops in the clk_net reset, so the test follows the model. Either the design or
+       the specification has to change. The reset is a network event in both readings, so
+       fault 28 and the state are the same.
+   * - top_cov_vote_failback
+     - The output is in holdover on the secondary with the failover request of fault_in[0]
+       high when clk_ref goes 0.5% fast. The design fails back to the primary as the reference
+       blame opens and then drops tb_valid with both_bad set, as the specification asks, and
+       the test's own checks pass. The time model allows only lockout and ready after
+       holdover, so it reports the move from holdover to the primary as illegal. The model
+       has to learn the failback from a distrusted secondary.
    * - top_commit_random_net_long (outside CI)
      - 0 false faults in 1,000 commits with the NET fields, but 2 NET_STATUS reads showed
        admitted where the model expected qualify, at a load that made the slow window smaller.
@@ -196,6 +211,13 @@ These behaviours are known and are not covered by a failing test.
        flip-flop goes metastable, which simulation does not model. A sample captured just
        before a clk_net reset can be presented up to one clk_ref cycle before the reset is
        seen in clk_ref.
+   * - Silence level of the tick bridge
+     - The tick count and the silence level cross into clk_sys in synchronizers of their
+       own, and each tick bank carries the level that clk_sys is to see beside its count.
+       Where clk_ref toggles the level just as clk_sys restarts after a stall of about 8
+       clk_ref cycles, metastability can make one of the two arrive a cycle after the
+       other, and clk_sys then observes that tick a cycle late. Found by reasoning. The
+       simulation has no metastability, so no test shows it.
    * - Failback from a distrusted secondary
      - The immediate failback waits until the primary is valid, its time is not stale and no
        holdover correction is due. After a skipped tick that can take up to about 8 ticks. The
@@ -245,10 +267,10 @@ These behaviours are known and are not covered by a failing test.
    * - clk_sys restart
      - tb_valid falls within three clk_sys cycles of a restart after every stall that
        spans two clk_ref edges or more, because clk_sys sees the missed edges in its own
-       count of clk_ref cycles. A stall across which that count moves by 0 or 1 modulo
-       1,024 (at most one clk_ref edge, or about 20.5 us or a multiple of it) is not seen
-       at all. With clk_ref running, only a stall that spans three clk_ref edges or more
-       (two still samples of the activity code) is followed by a reload that wins the stall
+       count of clk_ref cycles and the silence level of clk_ref. A stall that spans at most
+       one clk_ref edge is not seen at all. With clk_ref running, only a stall that spans
+       three clk_ref edges or more (two still samples of the activity code) is followed by a
+       reload that wins the stall
        back. After a stall over two edges the primary, and with it the output, stays behind
        by the time that clk_sys lost (under 60 ns), and after a stall over one edge or none
        it does so with tb_valid high, so the lag of such stalls adds up. After a stall that

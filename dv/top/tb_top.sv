@@ -673,6 +673,7 @@ module tb_top;
   `include "tb_top_sys_fault_tests.svh"
   `include "tb_top_decay_window_tests.svh"
   `include "tb_top_net_tests.svh"
+  `include "tb_top_cov_vote_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -687,7 +688,7 @@ module tb_top;
     tsb = new(model);
     fo = new(model);
     agent = new(apb, model, seed);
-    cov = new(model);
+    cov = new(model, net);
     agent.board.cov = cov;
     agent.driver.idle();
     $display("test %s seed %0d", test_name, seed);
@@ -704,6 +705,7 @@ module tb_top;
       "sys_stall": test_sys_stall();
       "sys_stall_valid": test_sys_stall_valid();
       "sys_stall_ref_reset": test_sys_stall_ref_reset();
+      "sys_stall_wrap": test_sys_stall_wrap();
       "sys_fault_events": test_sys_fault_events();
       "sys_reset": test_sys_reset();
       "ref_reset": test_ref_reset();
@@ -754,6 +756,7 @@ module tb_top;
         bit known;
         run_optv_test(test_name, known);
         if (!known) run_net_test(test_name, known);
+        if (!known) run_cov_vote_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
