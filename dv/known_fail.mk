@@ -6,6 +6,6 @@ KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the rest
 KNOWN_FAIL += top_net_v4_holdover_ref  # in lockout every band excursion re-phases the primary, and each re-phase hides three slots from the detector, so no episode opens to be blamed on clk_ref
 KNOWN_FAIL += top_net_step_failback  # the same re-phase blindness of the detector in lockout as top_net_v4_holdover_ref
 KNOWN_FAIL += top_net_flapping_primary  # the same re-phase blindness: the later flaps of clk_sys are not confirmed, 1 of 4 fault 3 entries logged
-KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes 10.5 ns behind the time before the clk_sys reset, against the test's own bound of 8.9 ns
+KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes about 8 ns behind after every clk_sys reset, calm clocks included, beyond the bound of 6.5 ns of the specification
 KNOWN_FAIL += top_cov_vote_reset_lost  # NET_STATUS shows clk_net lost while a running clk_net is held in reset, the network model expects it clear
 KNOWN_FAIL += top_cov_vote_failback  # the time model takes the immediate failback from a distrusted secondary in holdover for an illegal controller move

@@ -677,14 +677,98 @@ task automatic test_net_step_failback();
   check(!tb_status[0], "still on the primary");
 endtask
 
-// V-5: a clk_sys reset during a reference blame resumes at the time before the reset
+// Real times of the last clk_ref edges and of the last snapshot ticks, for the clk_sys reset
+realtime ref_edge_times[$];
+realtime snapshot_times[$];
+longint  snapshot_tick_seen = -1;
+
+always @(negedge clk_ref) begin
+  if (ref_logic_running) begin
+    ref_edge_times.push_back(crystal_edge_time);
+    if (ref_edge_times.size() > 64) void'(ref_edge_times.pop_front());
+    if (model.tick % 16 == 0 && model.tick != snapshot_tick_seen) begin
+      snapshot_tick_seen = model.tick;
+      snapshot_times.push_back(crystal_edge_time);
+      if (snapshot_times.size() > 8) void'(snapshot_times.pop_front());
+    end
+  end
+end
+
+// A clk_sys reset of 100 ns at a random tick phase. Returns how far the output resumed from the
+// time before the reset, the length of the reset and the trim in force before it, in ns per tick.
+// The printed terms come from the testbench: the last snapshot tick observed before the reset,
+// and the load, which shows 4 cycles after the cycle that observed its tick.
+task automatic sys_reset_measured(input string what, output real shift, output real reset_ns, output real trim_ns);
+  longint offset;
+  real lowest;
+  real highest;
+  real mean;
+  real phase_before;
+  real phase_after;
+  realtime reset_start;
+  realtime reset_end;
+  realtime load_cycle;
+  realtime load_edge;
+  realtime last_snapshot;
+  realtime valid_delay;
+  logic [31:0] trim;
+  lowest = 1.0e9;
+  highest = -1.0e9;
+  mean = 0.0;
+  for (int pair = 0; pair < 16; pair++) begin
+    wait_ticks(16);
+    read_xc_offset(offset);
+    mean += real'(offset) / 65536.0 / 16.0;
+    if (real'(offset) / 65536.0 < lowest) lowest = real'(offset) / 65536.0;
+    if (real'(offset) / 65536.0 > highest) highest = real'(offset) / 65536.0;
+  end
+  rd(A_SERVO_TRIM_ACT, trim);
+  wait_ticks($urandom_range(0, 200));
+  // both phases are read at a clk_sys edge, so the sampling adds no increment
+  @(posedge clk_sys);
+  phase_before = ns_of(tb_time) - $realtime;
+  reset_start = $realtime;
+  last_snapshot = snapshot_times[$];
+  rst_sys_n = 1'b0;
+  model.sys_reset_event();
+  slot_disturbed = 1'b1;
+  #100;
+  @(negedge clk_sys);
+  rst_sys_n = 1'b1;
+  reset_end = $realtime;
+  // the primary holds zero until its load, which shows 4 cycles after the cycle that observed it
+  do @(posedge clk_sys); while (tb_time == '0);
+  load_cycle = $realtime - 4.0 * SYS_PERIOD_NS;
+  wait (tb_valid === 1'b1);
+  valid_delay = $realtime - load_cycle;
+  wait_sys(20);
+  phase_after = ns_of(tb_time) - $realtime;
+  load_edge = 0.0;
+  foreach (ref_edge_times[i]) if (ref_edge_times[i] <= load_cycle - 2.0 * SYS_PERIOD_NS) load_edge = ref_edge_times[i];
+  shift = phase_after - phase_before;
+  reset_ns = reset_end - reset_start;
+  trim_ns = real'(int'(signed'(trim))) / 4294967296.0;
+  $display("sys reset, %s: cross-check offsets of 16 pairs before it from %.3f to %.3f ns, trim %0d", what, lowest,
+           highest, int'(signed'(trim)));
+  $display("sys reset, %s: last snapshot %.3f ns before the reset, reset %.3f ns, load tick %.3f ns after the release, load observed %.3f ns after its edge, tb_valid %.3f ns after the load",
+           what, reset_start - last_snapshot, reset_end - reset_start, load_edge - reset_end, load_cycle - load_edge,
+           valid_delay);
+  // the load puts the primary where the secondary stood, that is the mean offset behind it
+  $display("sys reset, %s: output phase %.3f ns before the reset, %.3f ns after, moved by %.3f ns, %.3f ns from the mean offset",
+           what, phase_before, phase_after, shift, shift + mean);
+endtask
+
+// V-5: a clk_sys reset during a reference blame resumes at the time before the reset. A reset
+// with the clocks calm follows, as the reference for the load itself.
 task automatic test_net_v5_sys_reset();
   cfg_write_t extra[$];
   longint waited;
-  real phase_before;
-  real phase_after;
+  real shift;
+  real reset_ns;
+  real trim_ns;
+  real deviation;
+  real span_ns;
   real bound;
-  realtime reset_start;
   logic [31:0] status;
   extra.push_back(cw(A_DET_WIN, 32'h0C0C));
   leak_config(extra);
@@ -695,26 +779,16 @@ task automatic test_net_v5_sys_reset();
   // the secondary would fall 2 us behind in these slots without the reseed
   wait_slots(20);
   check(!tb_status[0], "on the primary");
-  wait_ticks($urandom_range(0, 200));
-  // both phases are read at a clk_sys edge, so the sampling adds no increment to the bound
-  @(posedge clk_sys);
-  phase_before = ns_of(tb_time) - $realtime;
-  reset_start = $realtime;
-  rst_sys_n = 1'b0;
-  model.sys_reset_event();
-  slot_disturbed = 1'b1;
-  #100;
-  @(negedge clk_sys);
-  rst_sys_n = 1'b1;
-  wait (tb_valid === 1'b1);
-  wait_sys(20);
-  phase_after = ns_of(tb_time) - $realtime;
-  // one pair interval of the crystal's deviation, two increments, and the drift over the reset
-  bound = 1.6 + 2.0 * SYS_PERIOD_NS + 0.005 * ($realtime - reset_start);
-  $display("sys reset: output phase %.3f ns before the reset, %.3f ns after, bound %.3f ns", phase_before,
-           phase_after, bound);
-  check(phase_after - phase_before < bound && phase_before - phase_after < bound,
-        "output resumes at the time before the clk_sys reset");
+  sys_reset_measured("reference blamed", shift, reset_ns, trim_ns);
+  // The bound of the specification: the secondary's rate error from the edge of the last rebased
+  // snapshot tick (one of the last two) to the first tick after the reset, and one clk_sys period
+  // for the two observations
+  deviation = (REF_PERIOD_NS + trim_ns) / u_osc_ref.current_period_ns() - 1.0;
+  span_ns = 33.0 * u_osc_ref.current_period_ns() + reset_ns + 2.0 * SYS_PERIOD_NS;
+  bound = (deviation < 0.0 ? -deviation : deviation) * span_ns + SYS_PERIOD_NS;
+  $display("sys reset: secondary rate error %.0f ppm over at most %.3f ns, bound %.3f ns", deviation * 1.0e6, span_ns,
+           bound);
+  check(shift < bound && -shift < bound, "output resumes at the time before the clk_sys reset");
   check(!tb_status[0], "on the primary after the clk_sys reset");
   wait_slots(2);
   rd(A_FAULT_STATUS_LO, status);
@@ -724,6 +798,8 @@ task automatic test_net_v5_sys_reset();
   net_setup(extra, 0);
   u_osc_ref.set_ppm(0.0);
   wait_episodes_closed(20, "after the reference fault");
+  wait_slots(40);
+  sys_reset_measured("clocks calm", shift, reset_ns, trim_ns);
 endtask
 
 // V-6: clk_net at both ends of its range with clk_ref 3% fast and slow
