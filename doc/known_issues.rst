@@ -40,7 +40,7 @@ CI.
        by itself.
    * - top_net_v5_sys_reset
      - After a clk_sys reset during a reference blame (clk_ref 0.5% slow) the output resumes
-       7.2 to 12.2 ns behind the time before the reset in nine seeds, against the bound of 6.5
+       7.2 to 12.2 ns behind the time before the reset in eight seeds, against the bound of 6.5
        ns that the specification gives for this run (see Resets under Network time input and
        vote). The test also measures a reset with the clocks calm and the secondary trusted,
        where the load rule of Primary timer puts the output back within one clk_sys period of
