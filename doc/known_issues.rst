@@ -64,11 +64,6 @@ CI.
        the test's own checks pass. The time model allows only lockout and ready after
        holdover, so it reports the move from holdover to the primary as illegal. The model
        has to learn the failback from a distrusted secondary.
-   * - top_commit_random_net_long (outside CI)
-     - 0 false faults in 1,000 commits with the NET fields, but 2 NET_STATUS reads showed
-       admitted where the model expected qualify, at a load that made the slow window smaller.
-       That run was on a tree before the vote kept the set of before a load for the load-slot
-       evaluation, which is the likely cause. It was not run again on the final tree.
    * - servo_hold_fast
      - The test asks for more than the specification promises. The 0.5% fault comes at slot 100 of
        a loop that started at -30 ppm, and the slow check makes holdover restore the integrator of
@@ -167,9 +162,10 @@ Targets not yet measured
 
 Every target of the requirements has a figure from a make target, listed in the verification
 plan. The targets of the vote were measured by ``make vote-stats`` and the network top-level
-tests. The longer commit run with the NET fields (``make top_commit_random_net_long``) was not run
-on the final tree. The runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
-``make top_commit_random_long``, ``make top-holdover-rate`` and ``make detector-phase-low``)
+tests. The longer commit run with the NET fields (``make top_commit_random_net_long``) passed on
+the tree with the band rule of design review row N-2 and the CS_BAD_REACT rule. The runs outside
+CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_random_long``,
+``make top-holdover-rate`` and ``make detector-phase-low``)
 and ``make test-servo_hold_fast_settled`` were run again on this release tree, which holds
 every design change of the design review, RR-26 to RR-28 included. Every one of them passed,
 and each figure meets its target. The holdover rate has no target in the requirements.

@@ -2016,7 +2016,7 @@ Targets of the vote
      - 3 clk_ref edges in every stop of the unit runs at 100 and 125 MHz, fault 28 within 3 clk_ref cycles at the top level
    * - At most one false fault per 1,000 random commits with the NET fields
      - ``make top_commit_random_net_long`` (outside CI)
-     - 0 false faults in 1,000 commits, but the run fails on 2 NET_STATUS reads on a tree before the last changes of the vote (see the known issues); the CI run of 200 commits passes with 0 false faults
+     - 0 false faults in 1,000 commits, all accepted, with 897 reads of the NET registers judged by the network model and none off (149 s of processor time); the CI run of 200 commits passes with 0 false faults
 
 The statistics figures come from one run of ``make vote-stats`` (seed 6, 2,000 steps, about
 16 minutes of processor time) on the tree with every change of the detector-episode rule. The
