@@ -10,4 +10,3 @@ KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes 10.5 ns behind the time
 KNOWN_FAIL += top_rollback_missed  # the design rolls the too-tight set back, but the reference model no longer predicts the fast confirmation that asks for it
 KNOWN_FAIL += top_cov_vote_reset_lost  # NET_STATUS shows clk_net lost while a running clk_net is held in reset, the network model expects it clear
 KNOWN_FAIL += top_cov_vote_failback  # the time model takes the immediate failback from a distrusted secondary in holdover for an illegal controller move
-KNOWN_FAIL += fo_ctrl_nested  # proof: a clk_ref outage inside the hold of the last one holds the live distrust, which the vote has forgotten after a clk_ref reset, so a pending request selects the distrusted secondary

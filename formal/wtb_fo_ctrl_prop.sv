@@ -4,7 +4,6 @@
 module wtb_fo_ctrl_prop
   import wtb_pkg::*;
 #(
-    parameter bit NESTED_OUTAGES = 1'b1,
     localparam int unsigned SLOW_WIN_W = $bits(cfg_reset().det_slow_win),
     localparam int unsigned SWITCH_LIMIT = 11,
     localparam int unsigned TICK_SWITCH_LIMIT = 10
@@ -99,7 +98,6 @@ module wtb_fo_ctrl_prop
 
   // Distrust, live or held over a clk_ref outage
   logic distrust;
-  logic nested;
 
   wtb_prop_distrust u_distrust (
       .clk           (clk),
@@ -110,14 +108,8 @@ module wtb_fo_ctrl_prop
       .ref_down      (ref_down),
       .sec_distrusted(sec_distrusted),
       .slow_win      (slow_win),
-      .distrust      (distrust),
-      .nested        (nested)
+      .distrust      (distrust)
   );
-
-  // Without NESTED_OUTAGES a new outage starts only after the hold of the last one has passed
-  always_comb begin
-    if (!NESTED_OUTAGES && rst_n) assume (!nested);
-  end
 
   // The cycle before
   logic       distrust_q;

@@ -14,8 +14,7 @@ module wtb_prop_distrust
     input  logic                  ref_down,
     input  logic                  sec_distrusted,
     input  logic [SLOW_WIN_W-1:0] slow_win,
-    output logic                  distrust,
-    output logic                  nested
+    output logic                  distrust
 );
 
   // Hold length after an outage in observed slot ticks with a valid bundle, 2^(W-10) + 2 with
@@ -32,15 +31,14 @@ module wtb_prop_distrust
   end
 
   // An outage holds the level of the cycle in which it is first seen, and the live level adds
-  // to it until the hold has passed. An outage inside the hold of the last one (nested) keeps
-  // what that hold stood for, because clk_ref has not voted again in between.
+  // to it until the hold has passed. An outage inside the hold of the last one keeps what that
+  // hold stood for, because clk_ref has not voted again in between.
   logic              down_q;
   logic              held_q;
   logic [HOLD_W-1:0] hold_left_q;
   logic              hold_before;
   logic              held;
 
-  assign nested      = ref_down && !down_q && (hold_left_q != '0);
   assign hold_before = (hold_left_q != '0) && held_q;
   assign held        = (ref_down && !down_q) ? (sec_distrusted || hold_before) : held_q;
   assign distrust    = sec_distrusted || ((ref_down || hold_left_q != '0) && held);

@@ -149,6 +149,7 @@ module wtb_fo_ctrl
   // same way, because the vote forgets its episodes in a ref reset.
   logic hold_active;
   logic hold_start;
+  logic hold_running;
   logic held_any;
   logic held_other;
   logic held_distrusted;
@@ -158,19 +159,30 @@ module wtb_fo_ctrl
   logic distrusted;
   logic blamed;
 
-  // The held pair still belongs to the previous outage in the first cycle of a new one, so
-  // that cycle takes the live request instead.
-  assign hold_active     = ref_down || (state.hold_count != '0);
-  assign hold_start      = ref_down && !state.ref_down;
-  assign held_any        = hold_start ? failover_req : state.held_any;
-  assign held_other      = hold_start ? failover_req_other : state.held_other;
-  assign request_any     = (failover_req && !ref_down) || (hold_active && held_any);
-  assign request_other   = (failover_req_other && !ref_down) || (hold_active && held_other);
+  // An outage takes the levels of its first cycle. One that starts inside the hold of the
+  // last outage adds them to what is held, because clk_ref has not sent a fresh request or
+  // voted again in between, and after a ref reset the live levels have forgotten it.
+  assign hold_running = state.hold_count != '0;
+  assign hold_active  = ref_down || hold_running;
+  assign hold_start   = ref_down && !state.ref_down;
 
-  assign held_distrusted = hold_start ? sec_distrusted : state.held_distrusted;
-  assign held_blamed     = hold_start ? pri_blamed : state.held_blamed;
-  assign distrusted      = sec_distrusted || (hold_active && held_distrusted);
-  assign blamed          = pri_blamed || (hold_active && held_blamed);
+  always_comb begin
+    held_any        = state.held_any;
+    held_other      = state.held_other;
+    held_distrusted = state.held_distrusted;
+    held_blamed     = state.held_blamed;
+    if (hold_start) begin
+      held_any        = failover_req || (hold_running && state.held_any);
+      held_other      = failover_req_other || (hold_running && state.held_other);
+      held_distrusted = sec_distrusted || (hold_running && state.held_distrusted);
+      held_blamed     = pri_blamed || (hold_running && state.held_blamed);
+    end
+  end
+
+  assign request_any   = (failover_req && !ref_down) || (hold_active && held_any);
+  assign request_other = (failover_req_other && !ref_down) || (hold_active && held_other);
+  assign distrusted    = sec_distrusted || (hold_active && held_distrusted);
+  assign blamed        = pri_blamed || (hold_active && held_blamed);
 
   // Requests that block the re-phase: anything but the band fault
   logic blocking;

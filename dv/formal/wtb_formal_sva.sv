@@ -44,8 +44,7 @@ module wtb_fo_ctrl_sva
       .ref_down      (ref_down),
       .sec_distrusted(sec_distrusted),
       .slow_win      (slow_win),
-      .distrust      (distrust),
-      .nested        ()
+      .distrust      (distrust)
   );
 
   a_one_hot :
