@@ -503,7 +503,8 @@ module tb_failover;
 
   // Model of the vote levels as the controller must see them. While clk_ref is lost or in
   // reset, and for 2^(W-10) + 2 observed slot ticks with a valid bundle after it returns,
-  // the levels and the request of the first outage cycle are kept. From these the model
+  // the levels and the request of the first outage cycle are kept, together with those of a
+  // hold still running when the outage began. From these the model
   // expects both_bad, and checks that the select never moves onto a distrusted
   // secondary, that no re-phase happens while it is distrusted, and that a distrusted
   // secondary with a sound primary is left within FALL_BACK_LIMIT cycles.
@@ -555,10 +556,11 @@ module tb_failover;
       m_sys_failover <= 1'b0;
       bad_hist[cycle%HIST] = 1'b0;
     end else begin
+      // an outage inside the hold of the last one keeps what that hold stood for
       if (ref_down && !m_down_prev) begin
-        m_held_distrust = tick_if.sec_distrusted_kept;
-        m_held_blame    = tick_if.pri_blamed_kept;
-        m_held_request  = tick_if.bundle.failover_req;
+        m_held_distrust = tick_if.sec_distrusted_kept || (m_hold_left > 0 && m_held_distrust);
+        m_held_blame    = tick_if.pri_blamed_kept || (m_hold_left > 0 && m_held_blame);
+        m_held_request  = tick_if.bundle.failover_req || (m_hold_left > 0 && m_held_request);
       end
       active = ref_down || m_hold_left > 0;
       m_distrusted = tick_if.sec_distrusted_kept || (active && m_held_distrust);
@@ -2219,17 +2221,52 @@ module tb_failover;
           slot_ticks_expected));
   endtask
 
-  task automatic run_distrust_refreset();
-    int expected;
+  task automatic set_slow_win(input logic [4:0] slow_win);
     @(negedge clk_sys);
-    cfg.det_slow_win = 5'd10;
+    cfg.det_slow_win = slow_win;
     cfg_if.active = cfg;
-    expected = hold_slots_of(5'd10);
+  endtask
+
+  // Stays on the secondary for the given valid slot ticks, counting the cycles with both_bad
+  task automatic secondary_for_slots(input int slot_ticks, input string why, output int bad,
+                                     output int cycles);
+    int slots;
+    slots  = 0;
+    bad    = 0;
+    cycles = 0;
+    while (slots < slot_ticks) begin
+      @(posedge clk_sys);
+      #1ps;
+      check(on_secondary, why);
+      if (tb_status.both_bad) bad++;
+      cycles++;
+      if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+    end
+  endtask
+
+  // Both distrusted on the secondary when a ref-only reset begins, and the vote comes back
+  // without either
+  task automatic both_distrusted_over_ref_reset();
+    reset_dut();
+    distrust_both_in_holdover();
+    ref_reset_reseed(400.0);
+    set_distrust(1'b0, 1'b0);
+  endtask
+
+  // Distrusted when a ref-only reset begins, and the vote comes back without it
+  task automatic distrust_over_ref_reset();
     wait_ticks(40);
     set_distrust(1'b1, 1'b0);
     wait_ticks(40);
     ref_reset_reseed(400.0);
     set_distrust(1'b0, 1'b0);
+  endtask
+
+  task automatic run_distrust_refreset();
+    int expected;
+    set_slow_win(5'd10);
+    expected = hold_slots_of(5'd10);
+    distrust_over_ref_reset();
     @(negedge clk_sys);
     fo_req_drv <= 1'b1;
     hold_then_switch("ref-only reset", expected);
@@ -2248,32 +2285,157 @@ module tb_failover;
     hold_then_switch("lost clk_ref", expected);
 
     // on the secondary with both distrusted, the primary blame is kept as well
-    reset_dut();
-    distrust_both_in_holdover();
-    ref_reset_reseed(400.0);
-    set_distrust(1'b0, 1'b0);
+    both_distrusted_over_ref_reset();
     begin
-      int slots;
       int bad;
+      int cycles;
       bit seen;
       longint unsigned at;
-      slots = 0;
-      bad = 0;
-      while (slots < expected) begin
-        @(posedge clk_sys);
-        #1ps;
-        check(on_secondary, "kept on the secondary while both blames are held");
-        if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
-        if (tb_status.both_bad) bad++;
-      end
+      secondary_for_slots(expected, "kept on the secondary while both blames are held", bad,
+                          cycles);
       $display("both held over a ref-only reset: both_bad %0d cycles", bad);
       check(bad > 1000, "both_bad while both blames are held");
       expect_reload(3 * 1024, seen, at);
       check(seen, "re-phase once the hold has ended");
     end
+    set_slow_win(cfg_reset().det_slow_win);
+  endtask
+
+  // Second outage inside the hold of the first: what the first hold kept stays held, and the
+  // hold restarts when the second outage ends
+  task automatic lost_ref_outage();
     @(negedge clk_sys);
-    cfg.det_slow_win = cfg_reset().det_slow_win;
-    cfg_if.active = cfg;
+    lost_ref = 1'b1;
+    wait_sys(300);
+    @(negedge clk_sys);
+    lost_ref = 1'b0;
+  endtask
+
+  task automatic primary_for_slots(input int slot_ticks, input string why);
+    int slots;
+    slots = 0;
+    while (slots < slot_ticks) begin
+      @(posedge clk_sys);
+      #1ps;
+      check(!on_secondary && !tb_status.on_secondary, why);
+      if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+    end
+  endtask
+
+  task automatic run_nested_distrust();
+    int expected;
+    int low;
+    int bad;
+    int cycles;
+    bit seen;
+    longint unsigned at;
+    set_slow_win(5'd10);
+    expected = hold_slots_of(5'd10);
+
+    // a manual switch after a ref-only reset, then a lost clk_ref
+    distrust_over_ref_reset();
+    manual_switch(1'b1);
+    primary_for_slots(1, "manual switch held in the first hold");
+    fork
+      lost_ref_outage();
+      stay_on_primary(302, "manual switch held in the second outage", low);
+    join
+    hold_then_switch("manual switch, second outage lost clk_ref", expected);
+
+    // a bundle request after a lost clk_ref, then a ref-only reset
+    reset_dut();
+    set_distrust(1'b1, 1'b0);
+    wait_ticks(40);
+    lost_ref_outage();
+    set_distrust(1'b0, 1'b0);
+    @(negedge clk_sys);
+    fo_req_drv <= 1'b1;
+    primary_for_slots(1, "bundle request held in the first hold");
+    ref_reset_reseed(400.0);
+    check(!on_secondary, "bundle request held in the second outage");
+    hold_then_switch("bundle request, second outage ref-only reset", expected);
+
+    // on the secondary with both distrusted, the blame is kept through both holds as well, so
+    // there is no fall back and both_bad stays high until the second hold has passed
+    both_distrusted_over_ref_reset();
+    secondary_for_slots(1, "kept on the secondary in the first hold", bad, cycles);
+    lost_ref_outage();
+    secondary_for_slots(expected, "kept on the secondary while both blames are held", bad, cycles);
+    $display("both held over a second outage: both_bad %0d of %0d cycles", bad, cycles);
+    check(bad == cycles, "both_bad for the whole hold after the second outage");
+    expect_reload(3 * 1024, seen, at);
+    check(seen, "re-phase once the second hold has ended");
+    set_slow_win(cfg_reset().det_slow_win);
+  endtask
+
+  // A held request still counts at the slot tick that ends the hold, and the holdover waits
+  // for this many low slot ticks after it
+  localparam int unsigned LOW_SLOT_TICKS = 2;
+
+  task automatic run_nested_request();
+    int expected;
+    int slots;
+    int bad;
+    bit seen;
+    set_slow_win(5'd10);
+    expected = hold_slots_of(5'd10);
+
+    // on the secondary the held request without the band fault blocks the re-phase until two
+    // low slot ticks follow the hold of the second outage
+    set_requests(1'b1, 1'b1);
+    wait_ticks(200);
+    check(on_secondary, "request failed over");
+    lost_ref_outage();
+    set_requests(1'b0, 1'b0);
+    slots = 0;
+    while (slots < 1) begin
+      @(posedge clk_sys);
+      #1ps;
+      check(!reload_req, "no re-phase in the first hold");
+      if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+    end
+    ref_reset_reseed(400.0);
+    slots = 0;
+    seen  = 1'b0;
+    while (!seen && slots < expected + LOW_SLOT_TICKS + 2) begin
+      @(posedge clk_sys);
+      #1ps;
+      if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+      if (reload_req) seen = 1'b1;
+    end
+    $display("held request over a second outage: re-phase after %0d valid slot ticks", slots);
+    check(seen && slots == expected + LOW_SLOT_TICKS, $sformatf(
+          "re-phase after %0d valid slot ticks, expected %0d", slots, expected + LOW_SLOT_TICKS));
+
+    // on the primary the held request meets the held distrust: both_bad for the whole hold
+    // after the second outage, and no switch when both end together
+    reset_dut();
+    set_distrust(1'b1, 1'b0);
+    @(negedge clk_sys);
+    fo_req_drv <= 1'b1;
+    wait_ticks(40);
+    check(both_bad && !on_secondary, "request against a distrusted secondary");
+    ref_reset_reseed(400.0);
+    set_distrust(1'b0, 1'b0);
+    @(negedge clk_sys);
+    fo_req_drv <= 1'b0;
+    primary_for_slots(1, "held request against the held distrust");
+    lost_ref_outage();
+    slots = 0;
+    bad   = 0;
+    while (slots < expected) begin
+      @(posedge clk_sys);
+      #1ps;
+      check(!on_secondary, "held request kept on the primary");
+      if (both_bad) bad++;
+      if (tick_if.tick && tick_if.bundle.valid && tick_if.bundle.slot) slots++;
+    end
+    wait_sys(4);
+    $display("held request and distrust after a second outage: both_bad %0d cycles", bad);
+    check(!both_bad && !on_secondary, "both held levels end together on the primary");
+    wait_ticks(64);
+    check(!on_secondary, "no switch after the hold");
+    set_slow_win(cfg_reset().det_slow_win);
   endtask
 
   initial begin
@@ -2313,6 +2475,8 @@ module tb_failover;
       "distrust_failback": run_distrust_failback();
       "distrust_both": run_distrust_both();
       "distrust_refreset": run_distrust_refreset();
+      "nested_distrust": run_nested_distrust();
+      "nested_request": run_nested_request();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
