@@ -13,7 +13,8 @@ RTL and that were fixed in the design before they had a row. RR-26 was found by
 reading the landed RTL, and its test was written before the fix. RR-27 was listed
 among the known issues before it was fixed. RR-28 was found by a
 proof and fixed before it had a row. RR-29 was listed among the known issues before
-it was fixed, and RR-30 was raised by a review of the released RTL.
+it was fixed, and RR-30 was raised by a review of the released RTL. RR-31 was found by a
+proof and listed among the known issues before it was fixed.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -624,6 +625,22 @@ Every datapath width holds its largest value, and every array stores fewer than
        before the fix), top_sys_stall_wrap (stalls of 1,023 to 2,049 clk_ref cycles ending
        inside a clk_ref reset, where tb_valid stayed high before the fix at 1,024, 1,025,
        2,048 and 2,049 cycles with the output 20.5 us and 41 us behind the crystal)
+   * - RR-31
+     - A clk_ref outage that began inside the hold of the last one made the failover
+       controller hold the live distrust of its first cycle, and after a clk_ref reset the
+       vote has forgotten its episodes, so that level was low. A request for the secondary
+       that the held distrust had blocked then moved the select onto the distrusted
+       secondary, or re-phased the primary from it. The held failover requests and the
+       held blame were replaced the same way, so a held request could stop blocking the
+       re-phase before the fault unit had judged a slow window.
+     - High
+     - An outage that begins while a hold runs adds the requests and vote levels of its
+       first cycle to those held, and the hold restarts when it ends. The specification
+       now names the first cycle of the outage, not the last cycle before it, because a
+       vote level that arrives with a tick in that cycle would otherwise be lost.
+     - proof fo_ctrl_nested (pdr, failed before the fix, now folded into fo_ctrl),
+       failover_nested_distrust and failover_nested_request (unit: a stall inside the
+       hold of a clk_ref reset and the reverse, which failed before the fix)
 
 Third timebase input and vote
 ======================

@@ -619,12 +619,28 @@ kept through a clk_ref reset. A clk_ref reset clears the fault unit, so without
 this hold the output could fail back onto a primary that is still bad.
 
 The held requests take the place of the live ones in every rule of the
-controller. The requests held are those of the last cycle before the outage is
-seen in clk_sys (the lost declaration or the synchronized reset). The slot tick
-at which the hold ends still counts with the held value, so a high held request
-needs two more low slot ticks after it before the holdover ends. An outage with
-low held requests does not break a low slot, and the slot ticks on both sides of
-it count toward the same whole low slot.
+controller. The requests and vote levels held are those of the first cycle in
+which the outage is seen in clk_sys (the lost declaration or the synchronized reset). The vote
+levels kept in clk_sys change only with a bundle that carries the vote, and
+clk_ref sends none from a reset or stall until its vote has reloaded. That cycle
+therefore shows every level the vote had, also one that came with a tick
+observed in the same cycle, which the cycle before the outage would miss.
+The slot tick at which the hold ends still counts with the held value, so a high
+held request needs two more low slot ticks after it before the holdover ends. An
+outage with low held requests does not break a low slot, and the slot ticks on
+both sides of it count toward the same whole low slot.
+
+An outage that begins while the hold of the last one runs adds the requests and
+vote levels of its first cycle to those already held, and the hold starts again
+when it ends.
+clk_ref has not judged a slow window in between, and after a clk_ref reset the
+live requests and vote levels no longer show what the first outage held. For
+example, with W at 10 (a hold of 3 slot ticks), a secondary distrusted when a
+clk_ref reset begins stays distrusted through a clk_ref stall that begins one
+slot tick into the hold, although the vote has forgotten its episode by then. A
+request for the secondary made after the reset switches only after the third
+observed slot tick with a valid bundle after the stall (``make
+test-failover_nested_distrust``).
 
 An outage alone does not move the controller. In lockout the count of observed
 slot ticks (which need a valid bundle) resumes when clk_ref returns, and in
@@ -1580,9 +1596,10 @@ sample, so a lost clk_net is no network event until two evaluations have passed
 after the reload, and neither is a boundary sample missing at those two
 evaluations. The episodes that open afterwards are voted as before. The failover controller holds
 the secondary-distrusted and the primary-blamed levels across a clk_ref reset or
-stall for the same slow window for which it holds the failover request, so that
-it neither selects a blamed secondary nor falls back onto a blamed primary while
-clk_ref has not voted again. A clk_sys reset alone clears the kept
+stall for the same slow window for which it holds the failover request, and
+through any further outage that begins inside that window (see `clk_ref
+outages`_), so that it neither selects a blamed secondary nor falls back onto a
+blamed primary while clk_ref has not voted again. A clk_sys reset alone clears the kept
 copy until the next bundle.
 
 Status and counts

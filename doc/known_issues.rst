@@ -26,17 +26,6 @@ CI.
 
    * - Test
      - Reason
-   * - fo_ctrl_nested (proof)
-     - The failover controller holds the secondary-distrusted level over a clk_ref outage and
-       its hold of 2^(W-10) + 2 slots, but a second outage that begins inside that hold takes
-       the live level of its first cycle instead. After a clk_ref reset the vote has forgotten
-       its episodes, so the live level is low by then. pdr shows it in five cycles: the
-       secondary is distrusted as an outage begins, the live level falls during the hold,
-       software asks for the secondary, a second outage begins, and the select moves onto the
-       distrusted secondary in the next cycle. A re-phase from the distrusted secondary follows
-       the same way. Reading the code, the held failover requests are replaced by the live ones
-       at a second outage in the same way, which no proof shows.
-       The fix belongs in the controller, which should keep the held level while the hold runs.
    * - top_net_v4_holdover_ref, top_net_step_failback
      - clk_ref goes 0.5% fast while the output is on the secondary in lockout. The detector now
        confirms through the re-phases (design review row N-1), the vote blames the reference,
@@ -543,15 +532,17 @@ These behaviours are known and are not covered by a failing test.
        follow the specification (low for 3 clk_ref cycles). Their credit check
        reads the crossing's own in-flight and waiting flags at a clk_ref reset, because the
        specification allows the event in flight to be sent again unless its acknowledge had
-       reached clk_sys, which no port shows. The distrust rules of fo_ctrl assume that a new
-       clk_ref outage does not begin inside the hold of the last one. Without that assumption
-       (fo_ctrl_nested) the proof fails, because the controller then holds the live distrust,
-       which the vote has forgotten after a clk_ref reset, so a pending request selects the
-       distrusted secondary or re-phases the primary from it. fo_ctrl_nested is listed as known
-       failing. The specification holds the requests of the last cycle before the outage is
-       seen in clk_sys. The harness, like the controller, holds the distrust of the first cycle
-       in which it is seen, because the stricter reading fails only where the vote ends the
-       distrust in that very cycle. The vote proof does not show
+       reached clk_sys, which no port shows. The distrust rules of fo_ctrl take the held
+       distrust alone, so the held failover requests and the held primary blame, and how they
+       add up over an outage inside the hold of the last one, are covered only by the unit
+       tests failover_nested_distrust and failover_nested_request. The controller holds the
+       request of the first cycle in which a clk_ref outage is seen. The vote levels cannot
+       change in that cycle except by a bundle that carries the vote, but the failover request
+       can. Where the clk_sys synchronizer of the clk_ref reset pin resolves one cycle late, the
+       empty bundle of the reset, whose count the tick synchronizer passes on at the earliest
+       one cycle after the pin is seen, can arrive in that very cycle, and the request held is
+       then low. No test or proof covers that case, because the simulated synchronizers never
+       resolve late. The vote proof does not show
        that an evaluation comes in every slot, so its bound on a band decision counts
        evaluations, not cycles, and it does not judge an episode cut by a clk_ref reset. The
        network sample proof counts a clk_net reset as seen in clk_ref from the third clk_ref

@@ -1543,23 +1543,17 @@ within a few minutes, bounded model checking where none does.
        specification in wtb_prop_distrust: the live level, or during a clk_ref
        outage and for 2^(W-10) + 2 observed slot ticks with a valid bundle
        after it (W the slow window, 16 when out of range) the level of the
-       cycle in which the outage is first seen. The harness assumes that a new
-       outage does not begin inside the hold of the last one. On copies of the
-       RTL, a re-phase without its distrust gate, a switch from the primary
-       without it and a held distrust tied low each made the proof fail.
-   * - fo_ctrl_nested
-     - Failover controller
-     - pdr, fails (known failing)
-     - The same harness without that assumption. An outage inside the hold of
-       the last one keeps the distrust that hold stood for, because clk_ref has
-       not voted again in between. pdr finds a run of five cycles: the
-       secondary is distrusted as a clk_ref outage begins, the live level falls
-       during the hold (as it does once the vote has reloaded after a clk_ref
-       reset and forgotten its episodes), software asks for the secondary, and
-       a second outage begins inside the hold. The controller then holds the
-       live level, which is low, and the select moves onto the secondary in the
-       next cycle. With the select assertion left out, a re-phase from the
-       distrusted secondary follows the same way.
+       cycle in which the outage is first seen. An outage that begins inside
+       the hold of the last one adds that level to the one held, and the hold
+       restarts. On copies of the RTL, a re-phase without its distrust gate, a
+       switch from the primary without it and a held distrust tied low each
+       made the proof fail. So did the controller that took the live level
+       alone at an outage inside the hold: pdr found a run of five cycles in
+       which the secondary is distrusted as a clk_ref outage begins, the live
+       level falls during the hold, software asks for the secondary, a second
+       outage begins, and the select moves onto the secondary in the next
+       cycle. The held failover requests and the held blame are not part of
+       the proof (see failover_nested_distrust and failover_nested_request).
    * - vote
      - Vote, with its admission unit
      - pdr, full
@@ -1774,7 +1768,9 @@ them, event_resets took 189 s and event_resets_free 78 s.
 
 The proofs of the distrusted secondary and of the network input came later, on
 a machine at a load of about 20. ``make build/results/<proof>.proof`` took 6 s
-for fo_ctrl, 6 s for fo_ctrl_nested (to its counterexample) and 9 s for vote.
+for fo_ctrl and 9 s for vote. With outages inside the hold of the last one,
+which an earlier harness left out, fo_ctrl took 4 s on a machine at a load of
+about 7.
 net_resets took 785 s of wall time and 781 s of processor time, so it
 starts first among the long proofs. pdr proves its data check last, and with
 the full 78 bits of network time it had not decided it after 30 minutes.
@@ -2057,6 +2053,14 @@ Unit tests
        tb_valid low with fault 13, manual switch and commit held, immediate
        failback with the offset slew, no re-phase from the secondary, both
        blames held over a clk_ref reset, and the lockstep copy in step.
+   * - failover_nested_distrust, failover_nested_request
+     - A second clk_ref outage (stall or reset) one slot tick into the hold of
+       the first, with W at 10. A distrust held from the first outage keeps a
+       manual switch and a bundle request on the primary until the third
+       valid slot tick after the second outage. A held request other than the
+       band fault delays the re-phase on the secondary to the fifth such slot
+       tick, and on the primary a held request and a held distrust keep
+       both_bad high for the whole hold and end together without a switch.
    * - servo_distrust_hold, timers_sec_follow, selftest_net, regs_net,
        regs_net_minimal
      - The servo hold, the secondary following the output time without
