@@ -16,6 +16,34 @@ package wtb_model_net_pkg;
     BLAME_REFERENCE
   } blame_e;
 
+  // The vote's noise floor for the rate change and the phase of a series, in ns
+  localparam int BAND_FLOOR_NS = 12;
+
+  // Values of one evaluation for the band decision: fast, slow and phase of NR and PN
+  typedef struct {
+    int  nr[3];
+    int  pn[3];
+    bit  admitted_before;
+    bit  admitted_after;
+  } band_values_t;
+
+  // One way a band episode may be decided: the blame and the ticks in which its fault rises
+  typedef struct {
+    blame_e blame;
+    longint first;
+    longint last;
+    string  how;
+  } band_outcome_t;
+
+  // A band episode, from the pair that raised the band level to the pair that cleared it
+  typedef struct {
+    longint        rise_pair;
+    longint        fall_pair;
+    band_outcome_t outcomes[$];
+    bit            waiting;
+    bit            waiting_sure;
+  } band_episode_t;
+
   localparam int NET_DEV_LIMIT = (1 << 24) - 1;
   // faults 26 (reference outlier), 27 (network outlier) and 28 (network lost)
   localparam int VOTE_FAULT_FIRST = 26;
@@ -156,11 +184,17 @@ package wtb_model_net_pkg;
     longint     eval_unsure_until;
     longint     episode_unsure_until;
 
-    // output select, clk_sys. The testbench does not tell the detector model which slots a
-    // re-phase takes out, so after the first failover the detector levels are not judged.
+    // output select, clk_sys
     bit         select_before;
-    bit         detector_unreliable;
     int         select_moves_while_distrusted;
+
+    // band episodes, fed by the testbench from its polls of the band level at every pair
+    bit            band_level;
+    band_episode_t band_episodes[$];
+    band_values_t  eval_values[longint];
+    real           net_period_ns;
+    real           net_period_before_ns;
+    longint        net_period_tick;
 
     longint     last_tick;
     real        tolerance_ns;
@@ -177,10 +211,13 @@ package wtb_model_net_pkg;
       pn = new();
       trace = $test$plusargs("net_trace");
       tolerance_ns = 0.0;
+      net_period_ns = 0.0;
+      net_period_before_ns = 0.0;
+      net_period_tick = 0;
+      band_level = 1'b0;
       checks = 0;
       errors = 0;
       select_before = 1'b0;
-      detector_unreliable = 1'b0;
       select_moves_while_distrusted = 0;
       pin_valid = 1'b1;
       pin_running = 1'b1;
@@ -215,6 +252,9 @@ package wtb_model_net_pkg;
     // One sample period of noise at each end of a window, and the phase sum takes a few of them
     // The windows still hold samples of a longer period, so the tolerance never shrinks
     function void set_clk_net_period(real period_ns);
+      net_period_before_ns = (net_period_ns > net_period_before_ns) ? net_period_ns : net_period_before_ns;
+      net_period_ns = period_ns;
+      net_period_tick = model.tick;
       if (2.0 * period_ns + 3.0 > tolerance_ns) tolerance_ns = 2.0 * period_ns + 3.0;
     endfunction
 
@@ -477,7 +517,7 @@ package wtb_model_net_pkg;
 
     function bit level_unsure(int index);
       if (model.tick < state_unsure_until || state_lost) return 1'b1;
-      if (index == 0) return model.tick < episode_unsure_until || !blames_sure() || detector_unreliable;
+      if (index == 0) return model.tick < episode_unsure_until || !blames_sure();
       return model.tick < eval_unsure_until && index == 2;
     endfunction
 
@@ -546,6 +586,7 @@ package wtb_model_net_pkg;
         pn.evaluate_ns(pn_excluded ? 0 : int'(pn_dev), slot_number, tolerance());
         if (values_unsure_evaluations > 0) values_unsure_evaluations--;
         first_slot = 1'b0;
+        keep_band_values(state_before);
         note($sformatf("slot %0d%s nr %0d pn %0d, fast %0d/%0d slow %0d/%0d phase %0d/%0d, conf nr %b%b%b pn %b%b%b",
                        slot_number, excluded ? " excluded" : "", nr_dev, pn_dev, nr.fast_value, pn.fast_value,
                        nr.slow_value, pn.slow_value, nr.phase_value(), pn.phase_value(), nr.phase_fault,
@@ -606,6 +647,7 @@ package wtb_model_net_pkg;
       if (state != state_before) begin
         state_unsure_until = max_tick(state_unsure_until, model.tick + EVAL_SETTLE_TICKS);
       end
+      if (eval_values.exists(model.tick)) eval_values[model.tick].admitted_after = state == ADM_ADMITTED;
       publish();
     endfunction
 
@@ -624,7 +666,7 @@ package wtb_model_net_pkg;
       pn_mag = abs_of(pn.value(kind));
       off = nr.off_threshold(kind);
       reference = state_at_rise == ADM_ADMITTED && nr_mag > pn_mag;
-      sure = model.tick >= state_unsure_until && !checks_unsure() && !state_lost && !detector_unreliable;
+      sure = model.tick >= state_unsure_until && !checks_unsure() && !state_lost;
       if (state_at_rise == ADM_ADMITTED && abs_of(nr_mag - pn_mag) <= 2 * tolerance())
         sure = 1'b0;
       episode_open[kind] = 1'b1;
@@ -689,7 +731,7 @@ package wtb_model_net_pkg;
         data[12+k] = episode_open[k] && blame[k] == BLAME_REFERENCE;
         // An episode is judged while its check is still over or long closed. The fall by
         // hysteresis of the detector model is left out, because it differed from the design.
-        if (eval_settled && model.tick >= episode_unsure_until && level_age[k] >= 3 && !detector_unreliable &&
+        if (eval_settled && model.tick >= episode_unsure_until && level_age[k] >= 3 &&
             (!episode_open[k] || model.det.last_over[k])) begin
           care[8+k] = 1'b1;
           care[12+k] = blame_sure[k];
@@ -813,10 +855,6 @@ package wtb_model_net_pkg;
         if (valid) fail("tb_valid high on the primary while a failover request meets a distrusted secondary");
       end
       select_before = on_secondary;
-      if (on_secondary && !detector_unreliable) begin
-        note("failover seen, detector levels no longer judged");
-        detector_unreliable = 1'b1;
-      end
     endfunction
 
     // Band episodes are not modelled, so any state but off may distrust the secondary
@@ -841,6 +879,177 @@ package wtb_model_net_pkg;
             model.fault_cfg(3 + k)[0] && model.fault_cfg(3 + k)[5])
           return 1'b1;
       return 1'b0;
+    endfunction
+
+    // Band decision
+
+    function void keep_band_values(admission_e state_at_evaluation);
+      band_values_t v;
+      for (int k = 0; k < 3; k++) begin
+        v.nr[k] = nr.value(k);
+        v.pn[k] = pn.value(k);
+      end
+      v.admitted_before = state_at_evaluation == ADM_ADMITTED;
+      v.admitted_after = v.admitted_before;
+      eval_values[model.tick] = v;
+      if (eval_values.size() > 8) begin
+        longint oldest;
+        void'(eval_values.first(oldest));
+        eval_values.delete(oldest);
+      end
+    endfunction
+
+    // A sample differs from the model's by up to two clk_net periods, and a difference of two
+    // by the same
+    function int band_tolerance();
+      real period;
+      period = net_period_ns;
+      if (model.tick < net_period_tick + (longint'(SLOT_TICKS) << (nr.slow_window - 10)) + 2 * SLOT_TICKS &&
+          net_period_before_ns > period)
+        period = net_period_before_ns;
+      return int'(2.0 * period) + 1;
+    endfunction
+
+    static function bit near(int value, int threshold, int tolerance);
+      int magnitude;
+      magnitude = abs_of(value);
+      return magnitude >= threshold - tolerance && magnitude <= threshold + tolerance;
+    endfunction
+
+    // Rate change, phase and slow value of one series against the floor. marginal is set when a
+    // value lies within the tolerance of its threshold, so the design may decide either way.
+    function bit shows_deviation(int values[3], output bit marginal);
+      int shift;
+      int rate;
+      int tolerance;
+      shift = nr.slow_window - nr.fast_window;
+      if (shift < 0) shift = 0;
+      rate = values[0] - (values[1] >>> shift);
+      tolerance = band_tolerance();
+      marginal = near(rate, BAND_FLOOR_NS, tolerance) || near(values[2], BAND_FLOOR_NS, tolerance) ||
+          near(values[1], nr.slow_off, tolerance);
+      return abs_of(rate) > BAND_FLOOR_NS || abs_of(values[2]) > BAND_FLOOR_NS || abs_of(values[1]) > nr.slow_off;
+    endfunction
+
+    // Both readings of each series that its margins allow
+    function void readings(band_values_t v, output bit nr_can[2], output bit pn_can[2]);
+      bit marginal;
+      bit shown;
+      shown = shows_deviation(v.nr, marginal);
+      nr_can[shown] = 1'b1;
+      nr_can[!shown] = marginal;
+      shown = shows_deviation(v.pn, marginal);
+      pn_can[shown] = 1'b1;
+      pn_can[!shown] = marginal;
+    endfunction
+
+    // Evaluation boundaries: the pair of a boundary tick is judged before that boundary's
+    // evaluation at position 12, so the last evaluation before a pair is that of the boundary
+    // before it and the next one that of the boundary at or after it
+    static function longint boundary_before(longint pair_tick);
+      return (pair_tick - 1) / SLOT_TICKS * SLOT_TICKS;
+    endfunction
+
+    static function longint boundary_from(longint pair_tick);
+      return (pair_tick + SLOT_TICKS - 1) / SLOT_TICKS * SLOT_TICKS;
+    endfunction
+
+    function void add_outcome(ref band_episode_t episode, input blame_e blame, input longint first, input longint last,
+                              input string how);
+      band_outcome_t outcome;
+      foreach (episode.outcomes[i])
+        if (episode.outcomes[i].blame == blame && episode.outcomes[i].first == first) return;
+      outcome.blame = blame;
+      outcome.first = first;
+      outcome.last = last;
+      outcome.how = how;
+      episode.outcomes.push_back(outcome);
+      note($sformatf("band episode of pair %0d may blame the %s in ticks %0d to %0d (%s)", episode.rise_pair,
+                     blame == BLAME_REFERENCE ? "reference" : "primary", first, last, how));
+    endfunction
+
+    // The rule of the next evaluation and of the fall: the reference when NR shows a deviation
+    // and PN does not
+    function void decide_pending(ref band_episode_t episode, input band_values_t v, input longint first,
+                                 input longint last, input string how);
+      bit nr_can[2];
+      bit pn_can[2];
+      if (!v.admitted_before) begin
+        add_outcome(episode, BLAME_PRIMARY, first, last, {how, ", not admitted"});
+        return;
+      end
+      readings(v, nr_can, pn_can);
+      for (int a = 0; a < 2; a++)
+        for (int b = 0; b < 2; b++)
+          if (nr_can[a] && pn_can[b])
+            add_outcome(episode, (a == 1 && b == 0) ? BLAME_REFERENCE : BLAME_PRIMARY, first, last, how);
+    endfunction
+
+    // The band level as the testbench saw it after the pair of pair_tick
+    function void band_pair(longint pair_tick, bit level);
+      if (!en_net) return;
+      if (band_episodes.size() > 0 && band_episodes[$].waiting) begin
+        longint deciding;
+        deciding = boundary_from(band_episodes[$].rise_pair);
+        if (pair_tick > deciding && eval_values.exists(deciding)) begin
+          decide_pending(band_episodes[$], eval_values[deciding], deciding + 12, deciding + 20, "next evaluation");
+          band_episodes[$].waiting = 1'b0;
+        end
+      end
+      if (level && !band_level) band_rise(pair_tick);
+      if (!level && band_level) band_fall(pair_tick);
+      band_level = level;
+    endfunction
+
+    function void band_rise(longint pair_tick);
+      band_episode_t episode;
+      longint last_evaluation;
+      bit nr_can[2];
+      bit pn_can[2];
+      episode.rise_pair = pair_tick;
+      episode.fall_pair = -1;
+      episode.waiting = 1'b0;
+      last_evaluation = boundary_before(pair_tick);
+      if (!eval_values.exists(last_evaluation) || !eval_values[last_evaluation].admitted_after) begin
+        add_outcome(episode, BLAME_PRIMARY, pair_tick, pair_tick + 16, "rise without an admitted source");
+        band_episodes.push_back(episode);
+        return;
+      end
+      readings(eval_values[last_evaluation], nr_can, pn_can);
+      for (int a = 0; a < 2; a++)
+        for (int b = 0; b < 2; b++) begin
+          if (!nr_can[a] || !pn_can[b]) continue;
+          if (a != b) add_outcome(episode, a ? BLAME_REFERENCE : BLAME_PRIMARY, pair_tick, pair_tick + 16, "rise");
+          else episode.waiting = 1'b1;
+        end
+      band_episodes.push_back(episode);
+    endfunction
+
+    function void band_fall(longint pair_tick);
+      band_episodes[$].fall_pair = pair_tick;
+      if (!band_episodes[$].waiting) return;
+      // the next evaluation has not come, so the fall decides
+      if (eval_values.exists(boundary_before(pair_tick)))
+        decide_pending(band_episodes[$], eval_values[boundary_before(pair_tick)], pair_tick, pair_tick + 16, "fall");
+      else add_outcome(band_episodes[$], BLAME_PRIMARY, pair_tick, pair_tick + 16, "fall without values");
+      band_episodes[$].waiting = 1'b0;
+    endfunction
+
+    // Does a fault rise at the tick with the blame fit the episode
+    function bit band_fits(band_episode_t episode, blame_e blame, longint rise_tick);
+      foreach (episode.outcomes[i])
+        if (episode.outcomes[i].blame == blame && rise_tick >= episode.outcomes[i].first &&
+            rise_tick <= episode.outcomes[i].last)
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit band_blame_sure(band_episode_t episode, output blame_e blame);
+      blame = BLAME_NONE;
+      if (episode.waiting || episode.outcomes.size() == 0) return 1'b0;
+      blame = episode.outcomes[0].blame;
+      foreach (episode.outcomes[i]) if (episode.outcomes[i].blame != blame) return 1'b0;
+      return 1'b1;
     endfunction
 
     function void report();
