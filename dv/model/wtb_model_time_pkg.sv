@@ -867,6 +867,16 @@ package wtb_model_time_pkg;
       end
     endfunction
 
+    // A jump of the primary that the testbench forces itself, within the given clk_sys cycles,
+    // followed like a software step
+    function void expect_jump(logic [95:0] amount, int cycles);
+      step_pending = 1'b1;
+      step_optional = 1'b0;
+      step_amount = amount;
+      step_deadline = cycle + cycles;
+      interval.open = 1'b0;
+    endfunction
+
     // Deadlines of the pending events. An operation accepted while clk_ref is stopped waits for it.
     function void expire();
       if (model.ref_stopped) begin
