@@ -19,3 +19,8 @@ $(eval $(call top_test,net_step_failback,317,4000000))
 $(eval $(call top_test,net_reset_stop,318,3000000))
 $(eval $(call top_test,net_failover,319,4000000))
 $(eval $(call top_test,net_minimal,320,3000000,$$(TOP_MINIMAL_VFLAGS)))
+# The phase fault forces the primary's time, so it has a build of its own and stays out of coverage
+$(eval $(call top_test,net_phase_fault,321,2000000,$$(TOP_VFLAGS) +define+PRIMARY_TIME_FORCE))
+$(eval $(call top_test,net_band_short,322,2500000))
+$(eval $(call top_test,net_band_first_ref,323,6000000))
+$(eval $(call top_test,net_band_first_sys,324,6000000))

@@ -673,6 +673,7 @@ module tb_top;
   `include "tb_top_sys_fault_tests.svh"
   `include "tb_top_decay_window_tests.svh"
   `include "tb_top_net_tests.svh"
+  `include "tb_top_vote_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -753,6 +754,7 @@ module tb_top;
         bit known;
         run_optv_test(test_name, known);
         if (!known) run_net_test(test_name, known);
+        if (!known) run_vote_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

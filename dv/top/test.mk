@@ -106,6 +106,7 @@ $(eval $(call top_test,minimal_discontinuity,143,2000000,$$(TOP_MINIMAL_VFLAGS),
 $(eval $(call top_test,minimal_holdover,144,5000000,$$(TOP_MINIMAL_VFLAGS),holdover))
 $(eval $(call top_test,minimal_random,145,20000000,$$(TOP_MINIMAL_VFLAGS),random))
 $(eval $(call top_test,minimal_rollback,146,1500000,$$(TOP_MINIMAL_VFLAGS),rollback))
+$(eval $(call top_test,lockout_ref_fast,229,1500000,$$(TOP_MINIMAL_VFLAGS)))
 
 $(eval $(call top_test,fresh_limits,201,400000))
 $(eval $(call top_test,fresh_heartbeat,202,400000))
@@ -191,7 +192,7 @@ COV_UNIT_TESTS ?= $(filter fresh_% lockstep_% selftest bridges_events failover_%
 	$(filter-out regs_map_minimal regs_integrity regs_refwin_reset,$(filter regs_% detector_% \
 	lost_ref servo_%,$(TESTS))) \
 	$(filter-out vote_stats_%,$(filter net_bridge_% net_check_% vote_%,$(TESTS)))
-COV_TESTS      ?= $(filter-out top_formal_sva_%,$(filter top_%,$(TESTS))) $(COV_UNIT_TESTS)
+COV_TESTS      ?= $(filter-out top_formal_sva_% top_net_phase_fault,$(filter top_%,$(TESTS))) $(COV_UNIT_TESTS)
 COV_SECTIONS   := FILES LINE BRANCH COVER MISSED
 COV_PARTIAL    ?= 0
 
