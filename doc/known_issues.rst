@@ -132,11 +132,17 @@ Checks not run
        with one start state drawn from the test's seed. The other top-level tests run there only
        in ``make sim-alt-all``, outside CI. In the last whole run of all of them, on 8 cores,
        they took about 70 of the 75 minutes that the runs of that step added up to.
-   * - clk_sys register integrity at the top level
+   * - clk_sys register integrity and primary time at the top level
      - No port can corrupt a stored register, so top_sys_fault_events and top_sys_fault_switch
        force the register unit's integrity line at the top for one clk_sys cycle. The force acts
        behind the register unit, so SYS_FAULT bit 2 is not set and not checked there, and the
-       complement check itself runs only in regs_integrity.
+       complement check itself runs only in regs_integrity. No port can move the primary's time
+       alone either, so top_net_phase_fault forces the primary's low nanosecond register
+       (u_primary.lo_q) to its own value with one clear bit set, from bit 9 up, in the second
+       half of one clk_sys cycle and releases it before the next rising edge, so the register
+       counts on from the forced value and the output jumps forward by 2^k ns once. The time
+       model is told of the jump as of a step. The test has a build of its own with the force
+       (PRIMARY_TIME_FORCE) and stays out of the coverage run.
    * - Detection at the top level
      - No top-level test measures the detection latency, the share of injected faults flagged or
        the false-alarm rate. These figures come from detector_targets (``make detector-targets``),
@@ -229,7 +235,12 @@ These behaviours are known and are not covered by a failing test.
        clk_net edges. A load in the same clk_ref cycle as a detector rise cannot be placed at
        the top level, because loads come at slot boundaries and detector levels rise at
        position 16, so top_net_commit_vote places the load at the boundary of the confirming
-       evaluation and the same-cycle rule is tested at unit level (vote_load_cycle).
+       evaluation and the same-cycle rule is tested at unit level (vote_load_cycle). The
+       model has no cross-check, so it decides band episodes only in the tests that hand it
+       the band level read from XC_STATUS at every pair (top_net_phase_fault,
+       top_net_band_short and the top_net_band_first tests). The band level itself is
+       therefore taken from the design there, and its timing is checked only through the
+       tick of the decision.
    * - Timing at 360 MHz
      - Both layouts of this release meet timing at both corners with the 10% setup uncertainty
        of the constraints still applied (figures in README.md). With ideal clocks ``make

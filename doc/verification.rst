@@ -895,6 +895,8 @@ build except top_minimal.
      - 24 slots, each with a random APB burst (gaps, ref-window accesses, wrong PSTRB and PPROT, unlocks) and one event: a fault_in pulse or level on one of 8 inputs with random severity and reactions, a step or slew (also refused ones), a manual switch, a reset of either domain in mid-traffic followed by a second reset with an access right after it, or a stop of either clock for 0.2 to 2 us at a random phase. Clock offset in tolerance or a ramp. Checked by the scoreboard, the reaction and switch checks of the checker, and the reset values after each reset
    * - top_minimal_sys_reset, top_minimal_ref_reset, top_minimal_commit, top_minimal_discontinuity, top_minimal_holdover, top_minimal_random, top_minimal_rollback
      - The core tests of the same names on the minimal build
+   * - top_lockout_ref_fast
+     - Design review row N-1 on the minimal build: fault_in[0] with the failover reaction fails the output over, and in the lockout clk_ref goes 0.5% fast. Every band excursion then re-phases the primary, and fault 3 must still be confirmed and logged within 164 us of the onset (TARGET line), at the tick the detector model predicts, with the output on the secondary. Failback after clk_ref is nominal again
 
    * - top_fresh_limits
      - Freshness channel 0 at one output step each side of FRESH_MIN and FRESH_MAX, the late alarm while no event comes, sequence +1 and +2, crc_limit and crc_limit + 1 repeats, two causes at once, FRESH_STATUS, FRESH_LAST and fault 16 in the log against the channel model
@@ -1906,7 +1908,18 @@ The top-level tests of the network input are registered in
 slow window of 2^12 or 2^13 ticks at the start, so that qualify and a slow
 confirmation take a few slots instead of 64. That keeps each run under about a
 minute, and it means the detection times they print are not the targets. The
-targets are measured by the statistics bench.
+targets are measured by the statistics bench. The band tests keep the
+requirement's windows, because the band rule compares the fast value with the
+slow value scaled to the fast window, and they wait 64 slots for admission.
+
+The model does not contain the cross-check. In the band tests the testbench
+reads XC_STATUS at position 10 of every pair's 16 ticks and hands the band level
+with the pair's tick to the network model, which then decides each band episode
+by the rule of the specification from its own NR and PN values. Where a value
+lies within the model's tolerance of its threshold, the model keeps both
+outcomes, and the design must show one of them. The tolerance is two clk_net
+periods plus 1 ns, and these tests run clk_net at 250 MHz to keep it below the
+12 ns floor.
 
 .. list-table::
    :header-rows: 1
@@ -1939,6 +1952,24 @@ targets are measured by the statistics bench.
        meets a distrusted secondary, a manual switch held until trust returns
    * - top_net_minimal
      - The minimal build: NET registers read zero, faults 26 to 28 never rise
+   * - top_net_phase_fault
+     - Design review row N-2: a phase fault of the primary without a rate change while
+       admitted, made by forcing one clear bit (from bit 9 up) of the primary's low
+       nanosecond register for part of one clk_sys cycle, against a band of 100 ns. Fault 6
+       and not fault 26, at the tick the model decides, failover within 32 clk_sys cycles
+       of the confirmation, and one log entry for the episode
+   * - top_net_band_short
+     - Band excursions shorter than a slot while admitted, clk_sys and then clk_ref 2% fast
+       and 2% slow for 200 ticks each against a band of 25 ns: the episode decided at its
+       fall, the fault at the tick the model decides and exactly one entry of fault 6 or 26
+       in the log
+   * - top_net_band_first_ref, top_net_band_first_sys
+     - clk_ref or clk_sys at 0.5% and 300 ppm of each sign, with the servo off and then on,
+       with the requirement's windows and a band of 25 ns, so that the band fires before
+       the detector. Each case starts from a calm cross-check. The first band episode
+       blames the source the model decides (the reference with fault 26 and no switch, or
+       the primary with fault 6 and failover within 32 clk_sys cycles), at the tick the
+       model allows, within one slot and 16 cycles of the pair that raised the band
    * - top_net_random
      - Random commits with the NET fields, clk_net resets, net_valid flaps and
        guarded PTP steps, checked against the model
