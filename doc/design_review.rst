@@ -1,7 +1,5 @@
-=============
-Design review
-=============
-
+======Design review
+======
 The architecture plan was reviewed before any design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
@@ -593,8 +591,7 @@ Every datapath width holds its largest value, and every array stores fewer than
        specification states (top_ref_window_setup_stall).
 
 Third timebase input and vote
-=============================
-
+======================
 The plan of the network input and the vote was reviewed in the same way by a
 reviewer who had only the requirements and the plan. Each finding was fixed in
 the plan before the design (V-1 to V-9). The reviewer recomputed and found to
@@ -707,8 +704,7 @@ onto the bad secondary (row V-1b).
      - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
 
 Review of the network input as first built
-==========================================
-
+===================================
 The first landed RTL of the network input and the vote was read against the
 plan, and the plan was corrected where it was the cause.
 
@@ -739,3 +735,23 @@ plan, and the plan was corrected where it was the cause.
        top_net_flapping_primary, top_lockout_ref_fast (minimal build),
        detector_rephase (unit: re-phases in mid-deviation confirm in the
        same slot as without them)
+   * - N-2
+     - A band episode while the network source is admitted waited for a
+       network value above its OFF threshold, up to one slow window (64
+       slots, 1.3 ms at the reset window), and one whose level fell first
+       ended with neither fault 6 nor fault 26. A corrupted primary timer
+       value, which moves the phase and no clock rate, was failed over
+       1.3 ms late or never.
+     - High
+     - A band episode is decided at its rise if the last evaluation already
+       points at one side, and otherwise at the next evaluation, at most one
+       slot and 16 cycles later. The rule weighs the rate change (the fast
+       value less the scaled slow value), the phase and the slow value of NR
+       and PN against a 12 ns noise floor, and blames the reference only
+       where NR shows a deviation and PN does not. An episode that falls
+       first is decided at the fall, and its fault is raised for that cycle
+       and logged.
+     - vote_band (unit: each decision path, the bound and the fall), vote_random
+       and vote_random_2 (unit: exactly one fault per band episode), ``make
+       vote-band-stats`` (outside CI), top_net_phase_fault,
+       top_net_band_short, top_net_band_first
