@@ -658,6 +658,9 @@ package wtb_model_time_pkg;
     // clk_ref surely away or surely running, set by the testbench from the failover model
     bit          ref_away;
     bit          ref_back;
+    // the vote may distrust the secondary, which returns the controller to the primary from
+    // holdover and lockout as well
+    bit          vote_distrust_possible;
     int          still_cycles;
     int          running_distrusts;
 
@@ -1198,8 +1201,8 @@ package wtb_model_time_pkg;
       if (next == fo_state) return;
       case (fo_state)
         FO_PRIMARY: legal = next == FO_HOLDOVER;
-        FO_HOLDOVER: legal = next == FO_LOCKOUT || next == FO_READY;
-        FO_LOCKOUT: legal = next == FO_READY || next == FO_HOLDOVER;
+        FO_HOLDOVER: legal = next == FO_LOCKOUT || next == FO_READY || (next == FO_PRIMARY && vote_distrust_possible);
+        FO_LOCKOUT: legal = next == FO_READY || next == FO_HOLDOVER || (next == FO_PRIMARY && vote_distrust_possible);
         FO_READY: legal = next == FO_PRIMARY || next == FO_HOLDOVER;
         default: legal = 1'b0;
       endcase

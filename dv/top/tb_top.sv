@@ -264,6 +264,7 @@ module tb_top;
       if (sys_edge_time > 0.0 && $realtime - sys_edge_time > 4.0 * SYS_PERIOD_NS) tsb.sys_restart();
       tsb.ref_away = fo != null && fo.ref_away_sure();
       tsb.ref_back = fo != null && fo.ref_back_sure();
+      tsb.vote_distrust_possible = net != null && net.distrust_possible();
       tsb.sys_edge(tb_time, tb_valid, tb_status, crystal_ns(),
                    crystal_edges > 0 && $realtime - crystal_edge_time < 1.5 * u_osc_ref.current_period_ns());
       if (sec != null) sec.sys_edge(tsb.cycle, tb_time, tb_valid, tb_status, tsb.interp);
