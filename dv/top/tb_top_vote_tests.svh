@@ -106,8 +106,10 @@ task automatic test_lockout_ref_fast();
   check(logged, "fault 3 logged");
   check(tb_status[0] === 1'b1, "output still on the secondary");
 
+  // four slots at 0.5% also confirm the slow check, which stays over until the deviation has
+  // left its window of 64 slots, and the lockout of 16 slots follows the re-phase after that
   u_osc_ref.set_ppm(0.0);
-  wait_status(0, 1'b0, 48);
+  wait_status(0, 1'b0, 110);
   check(tb_status[0] === 1'b0, "failback once clk_ref is nominal again and the lockout has run");
 endtask
 

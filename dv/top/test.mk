@@ -106,7 +106,7 @@ $(eval $(call top_test,minimal_discontinuity,143,2000000,$$(TOP_MINIMAL_VFLAGS),
 $(eval $(call top_test,minimal_holdover,144,5000000,$$(TOP_MINIMAL_VFLAGS),holdover))
 $(eval $(call top_test,minimal_random,145,20000000,$$(TOP_MINIMAL_VFLAGS),random))
 $(eval $(call top_test,minimal_rollback,146,1500000,$$(TOP_MINIMAL_VFLAGS),rollback))
-$(eval $(call top_test,lockout_ref_fast,229,1500000,$$(TOP_MINIMAL_VFLAGS)))
+$(eval $(call top_test,lockout_ref_fast,229,2500000,$$(TOP_MINIMAL_VFLAGS)))
 
 $(eval $(call top_test,fresh_limits,201,400000))
 $(eval $(call top_test,fresh_heartbeat,202,400000))
