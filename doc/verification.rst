@@ -1974,8 +1974,8 @@ periods plus 1 ns, and these tests run clk_net at 250 MHz to keep it below the
        in the log
    * - top_net_band_first_ref, top_net_band_first_sys
      - clk_ref or clk_sys at 0.5% and 300 ppm of each sign, with the servo off and then on,
-       with the requirement's windows and a band of 25 ns, so that the band fires before
-       the detector. Each case starts from a calm cross-check. The first band episode
+       with the requirement's windows and a band of 25 ns (50 ns with the servo on), so that
+       the band fires before the detector. Each case starts from a calm cross-check. The first band episode
        blames the source the model decides (the reference with fault 26 and no switch, or
        the primary with fault 6 and failover within 32 clk_sys cycles), at the tick the
        model allows, within one slot and 16 cycles of the pair that raised the band

@@ -268,11 +268,14 @@ task automatic band_setup(input logic [31:0] band, input bit servo_on);
   net_setup(extra, 72);
 endtask
 
+// After a reference blame the servo resumes from the trim it held, which moves the offset for a
+// few slots, so the band is widened to 50 ns with the servo on
 task automatic band_servo(input bit servo_on, input logic [31:0] kp, input logic [31:0] ki);
   cfg_write_t writes[$];
   longint boundary;
   writes.push_back(cw(A_SERVO_KP, servo_on ? kp : 32'h0));
   writes.push_back(cw(A_SERVO_KI, servo_on ? ki : 32'h0));
+  writes.push_back(cw(A_XC_BAND, servo_on ? 32'h0032_0000 : 32'h0019_0000));
   net_commit(writes, servo_on ? "servo on" : "servo off", boundary);
   wait_slots(2);
 endtask
