@@ -26,18 +26,6 @@ CI.
 
    * - Test
      - Reason
-   * - top_net_v4_holdover_ref, top_net_step_failback, top_net_flapping_primary
-     - After a failover every band excursion in lockout returns the controller to holdover and
-       re-phases the primary, and the detector leaves out the slot of each re-phase and the two
-       after it. A clk_ref deviation that starts on the secondary in lockout (design review row
-       V-4) or a clk_sys that flaps again after the first failover is therefore not confirmed
-       by the detector (DET_FAST_VAL reads -36 where the model expects -148), no episode opens,
-       and the vote has nothing to blame. NR does confirm, because the network checks count
-       those slots for NR, but the vote blames only episodes of the primary-reference checks.
-       So the output stays on the fast secondary until the lockout ends. Two ways out are open:
-       stop leaving out re-phase slots in the detector (a re-phase does not touch the clk_sys
-       cycle count), or let a confirmed NR check with a calm PN check distrust the secondary
-       by itself.
    * - top_net_v1_band_ref
      - The clk_ref 0.5% and +300 ppm cases pass. In the -300 ppm case the band episode ends
        blamed on the primary (fault 6 only) and the select moves to the secondary. The servo is

@@ -3,9 +3,6 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += top_net_v4_holdover_ref  # in lockout every band excursion re-phases the primary, and each re-phase hides three slots from the detector, so no episode opens to be blamed on clk_ref
-KNOWN_FAIL += top_net_step_failback  # the same re-phase blindness of the detector in lockout as top_net_v4_holdover_ref
-KNOWN_FAIL += top_net_flapping_primary  # the same re-phase blindness: the later flaps of clk_sys are not confirmed, 1 of 4 fault 3 entries logged
 KNOWN_FAIL += top_net_v1_band_ref  # the -300 ppm case ends with fault 6 from a band episode blamed on the primary, cause not found
 KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes 10.5 ns behind the time before the clk_sys reset, against the test's own bound of 8.9 ns
 KNOWN_FAIL += top_rollback_missed  # the design rolls the too-tight set back, but the reference model no longer predicts the fast confirmation that asks for it

@@ -239,15 +239,18 @@ task automatic band_calm(input string label, input int slots);
   logic [31:0] live;
   logic [31:0] xc_status;
   longint limit;
+  int polls;
   limit = model.tick + longint'(slots) * SLOT_TICKS;
+  polls = 0;
   forever begin
     band_poll();
-    if (model.tick % 64 == 10) begin
+    polls++;
+    if (polls % 4 == 0) begin
       rd(A_FAULT_LIVE_LO, live);
       rd(A_XC_STATUS, xc_status);
       if ((live & 32'h0400_0078) == 0 && !xc_status[0] && tb_status[0] === 1'b0 && tb_status[3] === 1'b0) break;
     end
-    if (model.tick > limit) break;
+    if (model.tick > limit && polls >= 4) break;
   end
   check((live & 32'h0400_0078) == 0 && !xc_status[0] && tb_status[0] === 1'b0 && tb_status[3] === 1'b0,
         $sformatf("%s: calm again within %0d slots, FAULT_LIVE_LO %h XC_STATUS %h tb_status %h", label, slots, live,
