@@ -16,8 +16,12 @@ package wtb_model_net_pkg;
     BLAME_REFERENCE
   } blame_e;
 
-  // The vote's noise floor for the rate change and the phase of a series, in ns
-  localparam int BAND_FLOOR_NS = 12;
+  // Floors of the band evidence in ns: the rate change and the phase of a series, and the
+  // common rate change of both
+  localparam int BAND_FLOOR_NS = 14;
+  localparam int BAND_COMMON_NS = 16;
+  // clk_sys count quantization and rounding in the common rate change
+  localparam int BAND_COMMON_SLACK_NS = 6;
 
   // Values of one evaluation for the band decision: fast, slow and phase of NR and PN
   typedef struct {
@@ -899,15 +903,15 @@ package wtb_model_net_pkg;
       end
     endfunction
 
-    // A sample differs from the model's by up to two clk_net periods, and a difference of two
-    // by the same
+    // A sample differs from the model's by up to two clk_net periods, a difference of two by the
+    // same, and PN also by a clk_sys period
     function int band_tolerance();
       real period;
       period = net_period_ns;
       if (model.tick < net_period_tick + (longint'(SLOT_TICKS) << (nr.slow_window - 10)) + 2 * SLOT_TICKS &&
           net_period_before_ns > period)
         period = net_period_before_ns;
-      return int'(2.0 * period) + 1;
+      return int'(2.0 * period) + 4;
     endfunction
 
     static function bit near(int value, int threshold, int tolerance);
@@ -916,29 +920,48 @@ package wtb_model_net_pkg;
       return magnitude >= threshold - tolerance && magnitude <= threshold + tolerance;
     endfunction
 
-    // Rate change, phase and slow value of one series against the floor. marginal is set when a
-    // value lies within the tolerance of its threshold, so the design may decide either way.
-    function bit shows_deviation(int values[3], output bit marginal);
-      int shift;
+    function int band_shift();
+      return (nr.slow_window > nr.fast_window) ? nr.slow_window - nr.fast_window : 0;
+    endfunction
+
+    function int rate_change(int values[3]);
+      return values[0] - (values[1] >>> band_shift());
+    endfunction
+
+    // Rate change, common rate change, phase and slow value of one series against their floors.
+    // marginal is set when a value lies within the tolerance of its threshold, or the two rate
+    // changes are too close to tell the larger, so the design may decide either way.
+    function bit shows_deviation(int values[3], int other[3], output bit marginal);
+      int h;
       int rate;
+      int other_rate;
+      int common;
       int tolerance;
-      shift = nr.slow_window - nr.fast_window;
-      if (shift < 0) shift = 0;
-      rate = values[0] - (values[1] >>> shift);
+      bit common_over;
+      bit larger;
+      h = band_shift();
+      rate = rate_change(values);
+      other_rate = rate_change(other);
+      common = rate + other_rate;
       tolerance = band_tolerance();
-      marginal = near(rate, BAND_FLOOR_NS, tolerance) || near(values[2], BAND_FLOOR_NS, tolerance) ||
-          near(values[1], nr.slow_off, tolerance);
-      return abs_of(rate) > BAND_FLOOR_NS || abs_of(values[2]) > BAND_FLOOR_NS || abs_of(values[1]) > nr.slow_off;
+      common_over = abs_of(common) > BAND_COMMON_NS + (BAND_COMMON_NS >> h);
+      larger = abs_of(rate) > abs_of(other_rate);
+      marginal = near(rate, BAND_FLOOR_NS + (BAND_FLOOR_NS >> h), tolerance) ||
+          near(values[2], BAND_FLOOR_NS, tolerance) || near(values[1], nr.slow_off, tolerance) ||
+          near(common, BAND_COMMON_NS + (BAND_COMMON_NS >> h), BAND_COMMON_SLACK_NS) ||
+          (common_over && abs_of(abs_of(rate) - abs_of(other_rate)) <= 2 * tolerance);
+      return abs_of(rate) > BAND_FLOOR_NS + (BAND_FLOOR_NS >> h) || (common_over && larger) ||
+          abs_of(values[2]) > BAND_FLOOR_NS || abs_of(values[1]) > nr.slow_off;
     endfunction
 
     // Both readings of each series that its margins allow
     function void readings(band_values_t v, output bit nr_can[2], output bit pn_can[2]);
       bit marginal;
       bit shown;
-      shown = shows_deviation(v.nr, marginal);
+      shown = shows_deviation(v.nr, v.pn, marginal);
       nr_can[shown] = 1'b1;
       nr_can[!shown] = marginal;
-      shown = shows_deviation(v.pn, marginal);
+      shown = shows_deviation(v.pn, v.nr, marginal);
       pn_can[shown] = 1'b1;
       pn_can[!shown] = marginal;
     endfunction
