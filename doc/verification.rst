@@ -1927,8 +1927,8 @@ with the pair's tick to the network model, which then decides each band episode
 by the rule of the specification from its own NR and PN values. Where a value
 lies within the model's tolerance of its threshold, the model keeps both
 outcomes, and the design must show one of them. The tolerance is two clk_net
-periods plus 1 ns, and these tests run clk_net at 250 MHz to keep it below the
-12 ns floor.
+periods plus 4 ns, and these tests run clk_net at 250 MHz to keep it below the
+14 ns floor.
 
 .. list-table::
    :header-rows: 1
