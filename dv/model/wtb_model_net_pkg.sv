@@ -966,6 +966,17 @@ package wtb_model_net_pkg;
       pn_can[!shown] = marginal;
     endfunction
 
+    // Neither series can show a deviation at the last evaluation
+    function bit band_evidence_calm();
+      longint last;
+      bit nr_can[2];
+      bit pn_can[2];
+      if (eval_values.size() == 0) return 1'b1;
+      void'(eval_values.last(last));
+      readings(eval_values[last], nr_can, pn_can);
+      return !nr_can[1] && !pn_can[1];
+    endfunction
+
     // Evaluation boundaries: the pair of a boundary tick is judged before that boundary's
     // evaluation at position 12, so the last evaluation before a pair is that of the boundary
     // before it and the next one that of the boundary at or after it

@@ -22,5 +22,5 @@ $(eval $(call top_test,net_minimal,320,3000000,$$(TOP_MINIMAL_VFLAGS)))
 # The phase fault forces the primary's time, so it has a build of its own and stays out of coverage
 $(eval $(call top_test,net_phase_fault,321,2000000,$$(TOP_VFLAGS) +define+PRIMARY_TIME_FORCE))
 $(eval $(call top_test,net_band_short,322,2500000))
-$(eval $(call top_test,net_band_first_ref,323,6000000))
-$(eval $(call top_test,net_band_first_sys,324,6000000))
+$(eval $(call top_test,net_band_first_ref,323,9000000))
+$(eval $(call top_test,net_band_first_sys,324,9000000))

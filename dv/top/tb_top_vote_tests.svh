@@ -234,7 +234,8 @@ task automatic band_judge(input string label, input int episode, output blame_e 
   blame = seen;
 endtask
 
-// Back to a calm start: on the primary, offset decay over, band low and no episode open
+// Back to a calm start: on the primary, offset decay over, band low, no episode open and no
+// evidence left in the network values of the case before
 task automatic band_calm(input string label, input int slots);
   logic [31:0] live;
   logic [31:0] xc_status;
@@ -248,13 +249,16 @@ task automatic band_calm(input string label, input int slots);
     if (polls % 4 == 0) begin
       rd(A_FAULT_LIVE_LO, live);
       rd(A_XC_STATUS, xc_status);
-      if ((live & 32'h0400_0078) == 0 && !xc_status[0] && tb_status[0] === 1'b0 && tb_status[3] === 1'b0) break;
+      if ((live & 32'h0400_0078) == 0 && !xc_status[0] && tb_status[0] === 1'b0 && tb_status[3] === 1'b0 &&
+          net.band_evidence_calm())
+        break;
     end
     if (model.tick > limit && polls >= 4) break;
   end
-  check((live & 32'h0400_0078) == 0 && !xc_status[0] && tb_status[0] === 1'b0 && tb_status[3] === 1'b0,
-        $sformatf("%s: calm again within %0d slots, FAULT_LIVE_LO %h XC_STATUS %h tb_status %h", label, slots, live,
-                  xc_status, tb_status));
+  check((live & 32'h0400_0078) == 0 && !xc_status[0] && tb_status[0] === 1'b0 && tb_status[3] === 1'b0 &&
+        net.band_evidence_calm(),
+        $sformatf("%s: calm again within %0d slots, FAULT_LIVE_LO %h XC_STATUS %h tb_status %h, evidence calm %0d",
+                  label, slots, live, xc_status, tb_status, net.band_evidence_calm()));
 endtask
 
 // Network admitted with the requirement's windows, a 250 MHz clk_net and the given band
@@ -291,7 +295,7 @@ task automatic band_first_case(input int source, input real ppm, input bit servo
   blame_e blame;
   logic [31:0] status;
   label = $sformatf("%s %.0f ppm, servo %s", source_name(source), ppm, servo_on ? "on" : "off");
-  band_calm(label, 80);
+  band_calm(label, 100);
   clear_fault_status();
   wait_ticks(20);
   drain_log();
