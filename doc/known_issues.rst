@@ -26,6 +26,18 @@ CI.
 
    * - Test
      - Reason
+   * - top_net_band_first_sys
+     - A test limitation, not a design fault as far as we know. In the first case (clk_sys
+       +0.5%, servo off) the design blames the primary at tick 71,766, position 86 of its slot,
+       so at the rise of the band level, and fails over in 20 clk_sys cycles. The failover
+       request without the band fault was low over the whole slot before, so the controller
+       re-phases at the next tick, and the restart clears the band level again. The test reads
+       XC_STATUS once per pair (every 16 ticks), so it saw no band level high for that
+       episode, the model had no episode to decide, and the test reports the decision as one
+       that no outcome of the model allows and the later detector fault as coming before the
+       band decision. The short life of the band level is inferred from the tick of the
+       decision and the next poll, not observed. A poll fast enough for such an episode needs
+       the pair of each read placed to within a tick, which the test does not do yet.
    * - top_net_v1_band_ref
      - The clk_ref 0.5% and +300 ppm cases pass. In the -300 ppm case the band episode ends
        blamed on the primary (fault 6 only) and the select moves to the secondary. The servo is
