@@ -659,6 +659,9 @@ package wtb_model_time_pkg;
     // clk_ref surely away or surely running, set by the testbench from the failover model
     bit          ref_away;
     bit          ref_back;
+    // the vote may distrust the secondary, which returns the controller to the primary from
+    // holdover and lockout as well
+    bit          vote_distrust_possible;
     int          still_cycles;
     int          running_distrusts;
 
@@ -867,6 +870,16 @@ package wtb_model_time_pkg;
           slew_deadline = cycle + OP_WINDOW;
         end
       end
+    endfunction
+
+    // A jump of the primary that the testbench forces itself, within the given clk_sys cycles,
+    // followed like a software step
+    function void expect_jump(logic [95:0] amount, int cycles);
+      step_pending = 1'b1;
+      step_optional = 1'b0;
+      step_amount = amount;
+      step_deadline = cycle + cycles;
+      interval.open = 1'b0;
     endfunction
 
     // Deadlines of the pending events. An operation accepted while clk_ref is stopped waits for it.
@@ -1195,8 +1208,8 @@ package wtb_model_time_pkg;
       if (next == fo_state) return;
       case (fo_state)
         FO_PRIMARY: legal = next == FO_HOLDOVER;
-        FO_HOLDOVER: legal = next == FO_LOCKOUT || next == FO_READY;
-        FO_LOCKOUT: legal = next == FO_READY || next == FO_HOLDOVER;
+        FO_HOLDOVER: legal = next == FO_LOCKOUT || next == FO_READY || (next == FO_PRIMARY && vote_distrust_possible);
+        FO_LOCKOUT: legal = next == FO_READY || next == FO_HOLDOVER || (next == FO_PRIMARY && vote_distrust_possible);
         FO_READY: legal = next == FO_PRIMARY || next == FO_HOLDOVER;
         default: legal = 1'b0;
       endcase

@@ -24,3 +24,8 @@ $(eval $(call top_test,cov_vote_events,322,2000000))
 $(eval $(call top_test,cov_vote_reset_lost,323,1000000))
 $(eval $(call top_test,cov_vote_phase,324,2000000))
 $(eval $(call top_test,cov_vote_failback,325,1500000))
+# The phase fault forces the primary's time, so it has a build of its own and stays out of coverage
+$(eval $(call top_test,net_phase_fault,326,2000000,$$(TOP_VFLAGS) +define+PRIMARY_TIME_FORCE))
+$(eval $(call top_test,net_band_short,327,2500000))
+$(eval $(call top_test,net_band_first_ref,328,9000000))
+$(eval $(call top_test,net_band_first_sys,329,9000000))

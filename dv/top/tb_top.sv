@@ -268,6 +268,7 @@ module tb_top;
       if (sys_edge_time > 0.0 && $realtime - sys_edge_time > 4.0 * SYS_PERIOD_NS) tsb.sys_restart();
       tsb.ref_away = fo != null && fo.ref_away_sure();
       tsb.ref_back = fo != null && fo.ref_back_sure();
+      tsb.vote_distrust_possible = net != null && net.distrust_possible();
       tsb.sys_edge(tb_time, tb_valid, tb_status, crystal_ns(),
                    crystal_edges > 0 && $realtime - crystal_edge_time < 1.5 * u_osc_ref.current_period_ns());
       if (sec != null) sec.sys_edge(tsb.cycle, tb_time, tb_valid, tb_status, tsb.interp);
@@ -682,6 +683,7 @@ module tb_top;
   `include "tb_top_decay_window_tests.svh"
   `include "tb_top_net_tests.svh"
   `include "tb_top_cov_vote_tests.svh"
+  `include "tb_top_vote_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -765,6 +767,7 @@ module tb_top;
         run_optv_test(test_name, known);
         if (!known) run_net_test(test_name, known);
         if (!known) run_cov_vote_test(test_name, known);
+        if (!known) run_vote_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
