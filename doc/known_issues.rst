@@ -203,6 +203,22 @@ These behaviours are known and are not covered by a failing test.
 
    * - Area
      - Weakness
+   * - Short band excursions of the reference
+     - A band episode that ends before any network evaluation has seen the deviation is decided
+       at its fall from the last evaluation, which holds too little of it, so the rule blames
+       the primary. A clk_ref excursion shorter than a slot therefore raises fault 6 for one
+       cycle and fails the output over onto the secondary that caused it (top_net_band_short
+       shows this as the specification asks). The detector or the next band episode blames the
+       reference later, and the controller then fails back at once.
+   * - Cross-check pairs near a re-phase
+     - The pair captured across a re-phase reaches clk_ref no earlier than the restart, so the
+       restart alone leaves it out. No assertion guards that order, so a register added on the
+       restart path would break it unseen. An over-band pair captured 3 to 7 ticks before a
+       re-phase is judged before the restart arrives and returns the controller to holdover
+       once more. The usual re-phase paths produce no such pair. Found by reasoning.
+   * - clk_sys stall right after a restart
+     - If clk_sys stops again between the second and the third edge after a restart, the stall
+       pulse of the first stop comes only after the next restart. Found by reasoning, no test.
    * - Band episode without a rate deviation
      - While the network source is admitted, a band episode waits for network evidence, one
        slow window at most (64 slots, 1.3 ms at the reset window), before it blames the
@@ -263,15 +279,16 @@ These behaviours are known and are not covered by a failing test.
        therefore taken from the design there, and its timing is checked only through the
        tick of the decision.
    * - Timing at 360 MHz
-     - Both layouts of this release meet timing at both corners with the 10% setup uncertainty
-       of the constraints still applied (figures in README.md). With ideal clocks ``make
-       synth-default`` leaves only 91 ps (3.3%) of the clk_sys period, because the new freeze
-       flag of the interpolator (value_plus_q) drives all 32 bits of plus_high_q and ideal
-       clocks charge that fan-out before any buffer is placed. The layout estimate of synthesis
-       keeps the 10% rule (323 ps, 11.6%), and the layout leaves 365.6 ps beyond the
-       uncertainty. Synthesis spends any slack it is given on area, so these figures move from
-       run to run. The fast-corner delays of a few XOR, XNOR and half adder arcs, whose fast and
-       slow library descriptions differ, were not examined.
+     - The layouts of release 1.0 met timing at both corners with the 10% setup uncertainty of
+       the constraints still applied. With ideal clocks ``make synth-default`` left 107 ps (3.9%)
+       of the clk_sys period there, because the freeze flag of the interpolator (value_plus_q)
+       drives all 32 bits of plus_high_q and ideal clocks charge that fan-out before any buffer
+       is placed. The layout estimate of synthesis kept the 10% rule (311 ps, 11.2%), and the
+       layout left 334.7 ps beyond the uncertainty. These are the figures of README.md, from
+       the release 1.0 RTL. The RTL of the network input and of the later fixes has not been
+       synthesized or laid out yet. Synthesis spends any slack it is given on area, so these
+       figures move from run to run. The fast-corner delays of a few XOR, XNOR and half adder
+       arcs, whose fast and slow library descriptions differ, were not examined.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
        removed_by_register.txt. The list of the first synthesis run was checked by register name
