@@ -13,7 +13,8 @@ RTL and that were fixed in the design before they had a row. RR-26 was found by
 reading the landed RTL, and its test was written before the fix. RR-27 was listed
 among the known issues before it was fixed. RR-28 was found by a
 proof and fixed before it had a row. RR-29 was listed among the known issues before
-it was fixed, and RR-30 was raised by a review of the released RTL.
+it was fixed, and RR-30 was raised by a review of the released RTL. RR-31 was found
+by a failing top-level test and listed among the known issues before it was fixed.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -624,6 +625,24 @@ Every datapath width holds its largest value, and every array stores fewer than
        before the fix), top_sys_stall_wrap (stalls of 1,023 to 2,049 clk_ref cycles ending
        inside a clk_ref reset, where tb_valid stayed high before the fix at 1,024, 1,025,
        2,048 and 2,049 cycles with the output 20.5 us and 41 us behind the crystal)
+   * - RR-31
+     - After a clk_sys reset the output resumed about 8 ns behind the true time, calm
+       clocks included. The primary took its first load at the first tick that clk_sys
+       observed after the reset. That count was already waiting when the tick
+       synchronizer left reset, so it was seen up to a whole tick after its edge, while
+       lat compensates an observation 2 to 3 cycles after it. The same case showed a
+       second fault. The next tick can follow the stale one by a single cycle, and the
+       primary read the low and high ns segments of the secondary time from the bundle
+       one and two cycles after the load tick, so they could come from the next tick.
+     - Medium
+     - The first tick observed after a clk_sys reset never loads the primary, and the
+       first load takes the next tick. The primary keeps its own copy of the secondary
+       time of the load tick for the three cycles over which the segments are loaded.
+     - timers_sys_reset (unit: 24 clk_sys resets at random tick phases through the tick
+       bridge, primary against the true time, which failed before the fix by -12.5 to
+       +6.0 ns), timers_pri_reset_load (unit: first tick after a reset with and without a
+       reload request, and loads followed at once by the next tick, which failed before
+       each part of the fix), top_net_v5_sys_reset
 
 Third timebase input and vote
 ======================

@@ -212,6 +212,16 @@ because the register unit no longer holds that operation. Until its first load
 after a clk_sys reset the primary holds zero, so tb_time is zero and tb_valid is
 low.
 
+The first tick that clk_sys observes after its reset never loads the primary,
+in any of the cases above. Its count was already waiting when the tick
+synchronizer left reset, so it can be observed up to a whole tick after its
+edge, while lat stands for an observation 2 to 3 cycles after the edge. The
+load then takes the next observed tick that meets the first case. For example,
+when clk_sys leaves reset 12 ns after a tick edge, that tick is observed about
+12 ns later than lat assumes, and a load there would leave the primary about
+12 ns behind. The load at the next tick lands within half a clk_sys period of
+the true time (``make test-timers_sys_reset``).
+
 A load behaves as if the primary were set to ``sec_time + lat`` in the cycle T
 that observes the tick and counted on from there with PRI_INC. The loaded value
 appears in cycle T + 4, so the primary time is ``sec_time + lat + 4 * PRI_INC``
@@ -1600,8 +1610,10 @@ The output therefore resumes within::
 of the time before the reset plus the time elapsed, with t_j and t_k the times
 of the two edges. Tick j is one of the last two snapshot ticks before the reset
 begins, because the pair of a snapshot taken just before the reset may not
-reach clk_ref. Tick k is the first tick after clk_sys leaves reset, which is at
-most two cycles after the pin rises. For example, with clk_ref 0.5% slow (ticks
+reach clk_ref. Tick k is the first tick whose edge follows the first clk_sys
+edge out of reset, because the tick observed before it never loads (see
+`Primary timer`_), and clk_sys leaves reset at most two cycles after the pin
+rises. For example, with clk_ref 0.5% slow (ticks
 of 20.1 ns), the trim held at zero and a reset of 100 ns, t_k - t_j is at most
 32 ticks (643.2 ns) plus the reset, two cycles (5.6 ns) and one tick (20.1 ns),
 768.9 ns in all, and the output resumes within 3.8 + 2.8 = 6.6 ns

@@ -604,6 +604,8 @@ timers_pri_inc           Primary increment changes
 timers_pri_slew          Primary slew steps and exact remainder
 timers_pri_step          Primary step at the apply tick
 timers_pri_random        Random increments, slews and steps against the model
+timers_pri_reset_load    First tick after a reset not loaded, with and without a reload
+                         request, and loads followed at once by the next tick (RR-31)
 timers_sec_basic         Secondary recurrence, rebase and increment changes
 timers_sec_ops           Secondary step and slew at the apply tick
 timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stall
@@ -612,6 +614,9 @@ timers_sec_corr          Holdover base corrections of both signs and at their ex
                          before and right after the seed, back to back, with steps and
                          slews, and at slot boundaries with and without a trim change
 timers_align             Both timers aligned at the apply tick across steps and slews
+timers_sys_reset         24 clk_sys resets at random tick phases through the tick bridge,
+                         primary off the true time by lat less 2 to 3 clk_sys cycles
+                         in every cycle after each load (RR-31)
 xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
                          missing pairs, a pair in the cycle of a restart and the pair
                          after it left out, all with self-test injections in the free

@@ -278,6 +278,7 @@ module wtb_primary_timer
   // sec_time + lat + 4 * pri_inc. The lead lat + 4 * pri_inc is built from the set in
   // force in cycle T, with the ns half one cycle behind the fraction half.
   logic           load_now;
+  logic           tick_seen_q;
   logic           loaded_q;
   logic           load_q1;
   logic           load_q2;
@@ -291,7 +292,10 @@ module wtb_primary_timer
   logic           reload_done_q;
   logic           valid_q;
 
-  assign load_now = ticks.tick && ticks.bundle.valid &&
+  // The first tick after a clk_sys reset is never loaded. Its count was already waiting when
+  // the bridge synchronizer left reset, so it may be seen up to a tick late, while lat stands
+  // for a count caught 2 to 3 cycles after its edge.
+  assign load_now = ticks.tick && tick_seen_q && ticks.bundle.valid &&
       (reload_req || (!loaded_q && !ticks.bundle.op_apply));
 
   assign lead_frac_sum = {1'b0, cfg.active.xc_latency[LAT_SHIFT-1:0], LAT_SHIFT'(0)} +
@@ -315,6 +319,7 @@ module wtb_primary_timer
 
   always_ff @(posedge clk_sys) begin
     if (!rst_n) begin
+      tick_seen_q   <= 1'b0;
       loaded_q      <= 1'b0;
       load_q1       <= 1'b0;
       load_q2       <= 1'b0;
@@ -322,6 +327,7 @@ module wtb_primary_timer
       reload_done_q <= 1'b0;
       valid_q       <= 1'b0;
     end else begin
+      tick_seen_q   <= tick_seen_q || ticks.tick;
       load_q1       <= load_now;
       load_q2       <= load_q1;
       load_q3       <= load_q2;
@@ -337,6 +343,18 @@ module wtb_primary_timer
 
   assign time_valid  = valid_q;
   assign reload_done = reload_done_q;
+
+  // The segments take the secondary time over three cycles, and the bridge can deliver the
+  // next tick as soon as one cycle after a stale count, so the load keeps its own copy.
+  time_t load_sec_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_n) begin
+      load_sec_q <= '0;
+    end else if (load_now) begin
+      load_sec_q <= ticks.bundle.sec_time;
+    end
+  end
 
   // Accumulator segments, held at zero until the first load after reset
   logic [SEG_W:0] frac_sum;
@@ -357,10 +375,10 @@ module wtb_primary_timer
   assign lo_sum = {1'b0, lo_q} + {1'b0, delta_lo_q} + (SEG_W + 1)'(frac_carry_q);
   assign hi_sum = hi_q + delta_hi_q + seg_t'(lo_carry_q);
 
-  assign frac_load_sum = {1'b0, ticks.bundle.sec_time[SEG_W-1:0]} + {1'b0, lead_frac_q};
-  assign lo_load_sum   = {1'b0, ticks.bundle.sec_time[2*SEG_W-1:SEG_W]} + {1'b0, lead_ns_q} +
+  assign frac_load_sum = {1'b0, load_sec_q[SEG_W-1:0]} + {1'b0, lead_frac_q};
+  assign lo_load_sum   = {1'b0, load_sec_q[2*SEG_W-1:SEG_W]} + {1'b0, lead_ns_q} +
       (SEG_W + 1)'(load_frac_carry_q);
-  assign hi_load_sum = ticks.bundle.sec_time[3*SEG_W-1:2*SEG_W] + seg_t'(load_lo_carry_q);
+  assign hi_load_sum = load_sec_q[3*SEG_W-1:2*SEG_W] + seg_t'(load_lo_carry_q);
 
   always_ff @(posedge clk_sys) begin
     if (!rst_n) begin

@@ -64,12 +64,13 @@ module tb_primary_timer;
   //
   // P(t+1) = P(t) + inc(t-3) + step(t) + slew(t) for the output P, where step(t) and
   // slew(t) are the operation terms of the advance from t to t+1. A load observed in
-  // cycle T sets P(T+4) = sec_time + lat + 4 * inc(T). A slew observed in cycle T adds
-  // its terms from the advance T+4 on, the term of advance t is min(remainder, s(t-3)),
-  // and slew_busy covers the cycles t-3 of its terms, slew_done the cycle t-2 of the
-  // last one.
+  // cycle T sets P(T+4) = sec_time + lat + 4 * inc(T), and the first tick after a reset
+  // never loads. A slew observed in cycle T adds its terms from the advance T+4 on, the
+  // term of advance t is min(remainder, s(t-3)), and slew_busy covers the cycles t-3 of
+  // its terms, slew_done the cycle t-2 of the last one.
   wide_t           model_time;
   bit              model_started;
+  bit              model_tick_seen;
   bit              model_loaded;
   bit              model_valid;
   wide_t           inc_hist        [HIST];
@@ -106,14 +107,15 @@ module tb_primary_timer;
 
   always @(posedge clk_sys) begin
     if (!rst_n) begin
-      model_started  = 1'b0;
-      model_loaded   = 1'b0;
-      model_valid    = 1'b0;
-      slew_on        = 1'b0;
-      cancel_set     = 1'b0;
-      step_change_at = cycle + STEP_LAG;
-      step_pending   = slew_step_of(cfg.active.pri_inc, cfg.active.slew_rate);
-      step_now       = '0;
+      model_started   = 1'b0;
+      model_tick_seen = 1'b0;
+      model_loaded    = 1'b0;
+      model_valid     = 1'b0;
+      slew_on         = 1'b0;
+      cancel_set      = 1'b0;
+      step_change_at  = cycle + STEP_LAG;
+      step_pending    = slew_step_of(cfg.active.pri_inc, cfg.active.slew_rate);
+      step_now        = '0;
       for (int i = 0; i < HIST; i++) begin
         step_adv[i]  = '0;
         load_at[i]   = 1'b0;
@@ -159,8 +161,10 @@ module tb_primary_timer;
 
       // tick decode
       lat = wide_t'(cfg.active.xc_latency) << 16;
-      load_now_m = ticks.tick && ticks.bundle.valid &&
+      // the first tick after a reset is never loaded
+      load_now_m = ticks.tick && model_tick_seen && ticks.bundle.valid &&
           (reload_req || (!model_loaded && !ticks.bundle.op_apply));
+      if (ticks.tick) model_tick_seen = 1'b1;
       if (load_now_m) begin
         load_at[slot(cycle+LOAD_LAG)]    = 1'b1;
         load_value[slot(cycle+LOAD_LAG)] = wide_t'(ticks.bundle.sec_time) + lat + 4 * inc_hist[t];
@@ -239,10 +243,12 @@ module tb_primary_timer;
   endtask
 
   // One tick, then the gap to the next one. An optional configuration load follows in
-  // the next cycle, as it does when clk_sys sees a load at this tick.
+  // the next cycle, as it does when clk_sys sees a load at this tick. Without a gap the
+  // next tick comes two cycles after this one.
   task automatic tick(input bit valid = 1'b1, input wide_t sec = '0, input bit op_apply = 1'b0,
                       input bit sys_reload = 1'b0, input bit reload = 1'b0,
-                      input bit do_load = 1'b0, input cfg_t load_cfg = cfg_reset());
+                      input bit do_load = 1'b0, input cfg_t load_cfg = cfg_reset(),
+                      input bit no_gap = 1'b0);
     tick_bundle_t bundle;
     int unsigned gap;
     bundle            = '0;
@@ -270,6 +276,7 @@ module tb_primary_timer;
     end else begin
       gap = 5 + $urandom_range(0, 2);
     end
+    if (no_gap) gap = 0;
     wait_cycles(gap);
   endtask
 
@@ -461,7 +468,9 @@ module tb_primary_timer;
 
   task automatic scenario_step();
     cfg_t c;
-    // the first tick after reset carries op_apply: the first load waits for the next
+    // the first tick after reset never loads, and the next carries op_apply, so the first
+    // load waits for the third
+    tick(.sec(rand96()));
     set_op(OP_STEP, 100);
     tick(.sec(rand96()), .op_apply(1'b1));
     tick(.sec(rand96()));
@@ -484,6 +493,20 @@ module tb_primary_timer;
     ticks_plain(5);
     // kind none with op_apply does nothing
     operation(OP_NONE, 99);
+  endtask
+
+  // Loads after a reset, each followed at once by the next tick. The first tick after a
+  // reset, with or without a reload request, must not load.
+  task automatic scenario_reset_load();
+    for (int i = 0; i < 8; i++) begin
+      do_reset();
+      wait_cycles($urandom_range(0, 3));
+      tick(.sec(rand96()), .reload(i % 2 == 1), .no_gap(1'b1));
+      tick(.sec(rand96()), .reload(i % 4 == 3), .no_gap(1'b1));
+      ticks_plain(4);
+      tick(.sec(rand96()), .sys_reload(1'b1), .reload(1'b1), .no_gap(1'b1));
+      ticks_plain(4);
+    end
   endtask
 
   task automatic scenario_random();
@@ -541,6 +564,7 @@ module tb_primary_timer;
       "slew": scenario_slew();
       "step": scenario_step();
       "random": scenario_random();
+      "reset_load": scenario_reset_load();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");

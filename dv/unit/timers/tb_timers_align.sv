@@ -1,4 +1,5 @@
-// Both timers through the tick bridge: a step or slew must reach both at the same tick
+// Both timers through the tick bridge: a step or slew must reach both at the same tick, and
+// the primary resumes on the true time after a clk_sys reset
 module tb_timers_align;
   import wtb_pkg::*;
 
@@ -8,6 +9,9 @@ module tb_timers_align;
   // Offsets between the primary at the observation of tick j and secondary(j) may move
   // by the observation jitter of one clk_sys cycle and the slew rounding of both timers.
   localparam longint OFFSET_BOUND = longint'(8) << 32;
+  localparam real SYS_PERIOD_NS = 2.778;
+  localparam real REF_PERIOD_NS = 20.0;
+  localparam int unsigned SYS_RESETS = 24;
 
   typedef logic signed [95:0] swide_t;
 
@@ -33,13 +37,13 @@ module tb_timers_align;
 
   initial begin
     clk_sys = 1'b0;
-    forever #1.3888889 clk_sys = !clk_sys;
+    forever #(SYS_PERIOD_NS / 2.0) clk_sys = !clk_sys;
   end
 
   initial begin
     clk_ref = 1'b0;
     #0.7;
-    forever #10 clk_ref = !clk_ref;
+    forever #(REF_PERIOD_NS / 2.0) clk_ref = !clk_ref;
   end
 
   wtb_secondary_timer u_secondary (
@@ -127,6 +131,102 @@ module tb_timers_align;
     end
   end
 
+  // True time. Every clk_ref edge writes secondary(k) for the time of that edge, and the
+  // secondary counts exactly 20 ns per tick, so the true time at t is the last secondary
+  // time plus the time since its edge.
+  realtime last_edge_time;
+  time_t   last_edge_sec;
+  realtime prev_edge_time;
+  time_t   prev_edge_sec;
+
+  always @(posedge clk_ref) begin
+    if (rst_ref_n) begin
+      prev_edge_time = last_edge_time;
+      prev_edge_sec  = last_edge_sec;
+      last_edge_time = $realtime;
+      last_edge_sec  = bundle_next.sec_time;
+    end
+  end
+
+  // Error of the primary against the true time at the start of each clk_sys cycle. A tick
+  // edge is seen 2 to 3 cycles later at the start of the cycle that observes it, and the
+  // load adds lat in its place, so a load leaves the primary lat - 3 to lat - 2 cycles off.
+  bit              reset_check;
+  real             lat_ns;
+  real             error_low;
+  real             error_high;
+  real             error_min;
+  real             error_max;
+  longint unsigned true_checks;
+  longint unsigned true_errors;
+  longint unsigned landings;
+  logic            pri_valid_q;
+
+  always @(posedge clk_sys) begin
+    if (reset_check && rst_sys_n && pri_valid) begin
+      realtime cycle_start;
+      realtime edge_time;
+      time_t   edge_sec;
+      real     error_ns;
+      cycle_start = $realtime - SYS_PERIOD_NS;
+      edge_time   = last_edge_time;
+      edge_sec    = last_edge_sec;
+      if (edge_time > cycle_start) begin
+        edge_time = prev_edge_time;
+        edge_sec  = prev_edge_sec;
+      end
+      error_ns = real'(longint'(swide_t'(pri_time - edge_sec) >>> 16)) / 65536.0 -
+          (cycle_start - edge_time);
+      true_checks++;
+      if (error_ns < error_min) error_min = error_ns;
+      if (error_ns > error_max) error_max = error_ns;
+      if (error_ns < error_low || error_ns > error_high) begin
+        true_errors++;
+        if (true_errors < 10) begin
+          $display("TEST FAILED: primary %.3f ns off the true time at %.3f ns", error_ns, $realtime);
+        end
+      end
+    end
+    if (!rst_sys_n) begin
+      pri_valid_q = 1'b0;
+    end else begin
+      if (reset_check && pri_valid && !pri_valid_q) landings++;
+      pri_valid_q = pri_valid;
+    end
+  end
+
+  // clk_sys resets of about 100 ns at random tick phases, with clk_ref running on
+  task automatic sys_resets();
+    lat_ns = real'(sys_cfg.active.xc_latency) / 65536.0;
+    error_low = lat_ns - 3.0 * SYS_PERIOD_NS - 0.01;
+    error_high = lat_ns - 2.0 * SYS_PERIOD_NS + 0.01;
+    error_min = 1.0e9;
+    error_max = -1.0e9;
+    true_checks = 0;
+    true_errors = 0;
+    landings = 0;
+    pri_valid_q = 1'b0;
+    reset_check = 1'b1;
+    repeat (200) @(negedge clk_sys);
+    for (int i = 0; i < SYS_RESETS; i++) begin
+      #($urandom_range(0, 20000) * 1ps);
+      @(negedge clk_sys);
+      rst_sys_n = 1'b0;
+      #($urandom_range(100000, 120000) * 1ps);
+      @(negedge clk_sys);
+      rst_sys_n = 1'b1;
+      repeat (300) @(negedge clk_sys);
+    end
+    $display("sys reset: %0d loads, error %.3f to %.3f ns, allowed %.3f to %.3f ns", landings, error_min,
+             error_max, error_low, error_high);
+    if (true_errors == 0 && landings == SYS_RESETS + 1 && true_checks > 1000) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks, %0d loads", true_errors, true_checks, landings);
+    end
+    $finish;
+  endtask
+
   // Operations as the register unit sends them: op held, toggle, op kept until applied
   task automatic operation(input op_kind_e kind, input longint amount);
     @(negedge clk_sys);
@@ -143,16 +243,21 @@ module tb_timers_align;
 
   initial begin
     int unsigned seed;
+    string scenario;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "align";
     process::self().srandom(seed);
     checks = 0;
     errors = 0;
     observed = 0;
     cycle = 0;
     have_reference = 1'b0;
+    reset_check = 1'b0;
     rst_sys_n = 1'b0;
     rst_ref_n = 1'b0;
     sys_cfg.active = cfg_reset();
+    // PRI_INC of the bench's clk_sys period, so the true time needs no rate term
+    sys_cfg.active.pri_inc = inc_t'(longint'(SYS_PERIOD_NS * 4294967296.0 + 0.5));
     sys_cfg.load = 1'b0;
     ref_cfg.active = cfg_reset();
     ref_cfg.load = 1'b0;
@@ -175,6 +280,7 @@ module tb_timers_align;
     @(negedge clk_ref);
     snaps.snap_valid = 1'b0;
     repeat (400) @(negedge clk_sys);
+    if (scenario == "sys_reset") sys_resets();
     for (int i = 0; i < 6; i++) begin
       operation(OP_STEP, longint'($urandom_range(1, 1000000)));
       operation(OP_SLEW, longint'($urandom_range(0, 40)) - 20);

@@ -2,7 +2,7 @@
 TIMERS_PRI_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_primary_timer.sv \
 	rtl/chk/wtb_primary_timer_chk.sv
 TIMERS_PRI_TESTS := timers_pri_carry timers_pri_inc timers_pri_slew timers_pri_step \
-	timers_pri_random
+	timers_pri_random timers_pri_reset_load
 
 TESTS += $(TIMERS_PRI_TESTS)
 
@@ -16,6 +16,7 @@ timers_pri_inc_ARGS    := +seed=12 +scenario=inc
 timers_pri_slew_ARGS   := +seed=13 +scenario=slew
 timers_pri_step_ARGS   := +seed=14 +scenario=step
 timers_pri_random_ARGS := +seed=15 +scenario=random
+timers_pri_reset_load_ARGS := +seed=16 +scenario=reset_load
 
 TIMERS_SEC_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_secondary_timer_chk.sv
@@ -46,3 +47,10 @@ timers_align_RTL    := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/w
 	rtl/chk/wtb_secondary_timer_chk.sv
 timers_align_ARGS   := +seed=31
 timers_align_VFLAGS := --timescale 1ns/1ps
+
+TESTS += timers_sys_reset
+timers_sys_reset_TOP    := tb_timers_align
+timers_sys_reset_SRCS   := $(timers_align_SRCS)
+timers_sys_reset_RTL    := $(timers_align_RTL)
+timers_sys_reset_ARGS   := +seed=32 +scenario=sys_reset
+timers_sys_reset_VFLAGS := $(timers_align_VFLAGS)
