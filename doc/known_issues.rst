@@ -45,17 +45,6 @@ CI.
        of legal controller moves has no move from lockout (or holdover) to primary, so it
        reports that move as its only error. Every other check of both tests passes. The model
        has to learn the return to the primary from every state.
-   * - top_net_v5_sys_reset
-     - After a clk_sys reset during a reference blame (clk_ref 0.5% slow) the output resumes
-       7.2 to 12.2 ns behind the time before the reset in eight seeds, against the bound of 6.5
-       ns that the specification gives for this run (see Resets under Network time input and
-       vote). The test also measures a reset with the clocks calm and the secondary trusted,
-       where the load rule of Primary timer puts the output back within one clk_sys period of
-       the time before the reset less the mean cross-check offset. That reset resumes 7.1 to
-       9.5 ns behind as well (seven seeds), 8.9 ns behind the mean offset in the last run,
-       while the load of a sys_reload after a clk_sys stall is within 1.5 ns
-       (top_rollback_missed). The vote's rebase adds only its drift, so about 8 ns (three
-       PRI_INC) come from the design's load of the primary after a clk_sys reset.
    * - top_cov_vote_reset_lost
      - With clk_net running at 125 MHz and rst_net_n held low, NET_STATUS reads 0x9D
        (in reset and lost) 3 ticks and 40 ticks into the reset, where the network model and
@@ -233,6 +222,17 @@ These behaviours are known and are not covered by a failing test.
        flip-flop goes metastable, which simulation does not model. A sample captured just
        before a clk_net reset can be presented up to one clk_ref cycle before the reset is
        seen in clk_ref.
+   * - Reload after a clk_sys stall
+     - The first count that clk_sys samples after a stall was written at the last tick edge
+       before the restart, so it can be observed up to a tick late, as after a clk_sys
+       reset (RR-31). A reload at that tick lands behind by the time from that edge to the
+       restart. A probe of the timers bench stopped clk_sys 24 times for 100 to 300 ns and
+       requested a reload at the first tick after each restart. 19 loads landed between
+       0.8 ns ahead of and 15.8 ns behind the true time and fit that rule, and five landed
+       124 to 300 ns behind, which was not analysed and may come from the probe. The probe
+       had no lost-clk_sys declaration from clk_ref, so it does not show which tick the
+       failover controller picks. top_rollback_missed lands within 1.5 ns at its one restart
+       phase.
    * - Silence level of the tick bridge
      - The tick count and the silence level cross into clk_sys in synchronizers of their
        own, and each tick bank carries the level that clk_sys is to see beside its count.
