@@ -385,9 +385,9 @@ module tb_vote_stats;
     pn_expected = window_ns * clocks.relative_ppm(SRC_SYS, SRC_NET) * 1.0e-6;
     nr_seen = real'($signed(check.nr_val[KIND_FAST]));
     pn_seen = real'($signed(check.pn_val[KIND_FAST]));
-    check_that(magnitude(nr_seen - nr_expected) <= 3.0 * NET_PERIOD_NS, $sformatf(
+    check_that(magnitude(nr_seen - nr_expected) <= 3.0 * clocks.net_period_ns, $sformatf(
                "fast NR %0.1f ns, clocks give %0.1f ns", nr_seen, nr_expected));
-    check_that(magnitude(pn_seen - pn_expected) <= 3.0 * NET_PERIOD_NS, $sformatf(
+    check_that(magnitude(pn_seen - pn_expected) <= 3.0 * clocks.net_period_ns, $sformatf(
                "fast PN %0.1f ns, clocks give %0.1f ns", pn_seen, pn_expected));
   endtask
 
@@ -632,8 +632,8 @@ module tb_vote_stats;
     int total_right;
     int total_first;
     $display(
-        "RESULT band: healthy sources within +-%0.0f ppm of nominal, half of them at a corner; the faulty one steps to +-0.5%% (band %0.0f ns) or +-300 ppm (band %0.0f ns) from nominal at a random slot position",
-        HEALTHY_HALF_SPAN_PPM, band_fast_ns, band_slow_ns);
+        "RESULT band: healthy sources within +-%0.0f ppm of nominal, half of them at a corner; the faulty one steps to +-0.5%% (band %0.0f ns) or +-300 ppm (band %0.0f ns) from nominal at a random slot position; clk_net %0.0f MHz",
+        HEALTHY_HALF_SPAN_PPM, band_fast_ns, band_slow_ns, 1000.0 / clocks.net_period_ns);
     total_right = 0;
     total_first = 0;
     foreach (sources[s]) begin
@@ -705,6 +705,7 @@ module tb_vote_stats;
     int band_runs_per_case;
     real band_fast_ns;
     real band_slow_ns;
+    real net_mhz;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "targets";
@@ -714,9 +715,11 @@ module tb_vote_stats;
     if (!$value$plusargs("band_runs=%d", band_runs_per_case)) band_runs_per_case = 20;
     if (!$value$plusargs("band_fast_ns=%f", band_fast_ns)) band_fast_ns = 50.0;
     if (!$value$plusargs("band_slow_ns=%f", band_slow_ns)) band_slow_ns = 20.0;
+    if (!$value$plusargs("net_mhz=%f", net_mhz)) net_mhz = 125.0;
 
     rng = new(seed);
     clocks = new();
+    clocks.net_period_ns = 1000.0 / net_mhz;
     band = new();
     band_enabled = 0;
     k = 0;
@@ -751,7 +754,7 @@ module tb_vote_stats;
     net.in_reset = 1'b0;
     rst_n = 1'b0;
     clear_watch();
-    $display("vote statistics %s seed %0d", test_name, seed);
+    $display("vote statistics %s seed %0d, clk_net %0.0f MHz", test_name, seed, net_mhz);
 
     case (test_name)
       "targets": begin

@@ -29,9 +29,11 @@ vote-stats:
 	  vote_stats_targets_ARGS="+seed=6 +test=targets +injections=2000 +windows=100000 +max_cycles=2000000000" \
 	  vote-stats-targets
 
-# Band-first runs with the band model, 20 runs per source, size, sign and servo mode, not part of
-# make test. They reuse the build and result file of vote_stats_targets, as vote-stats does.
-VOTE_BAND_ARGS ?= +seed=7 +band_runs=20
+# Band-first runs with the band model, not part of make test: seed 8, 100 runs per source, size,
+# sign and servo mode, a band of 40 ns at 300 ppm and 50 ns at 0.5%, clk_net at 125 MHz. Other
+# bands and clk_net rates go in VOTE_BAND_ARGS (+band_slow_ns, +band_fast_ns, +net_mhz). The runs
+# reuse the build and result file of vote_stats_targets, as vote-stats does.
+VOTE_BAND_ARGS ?= +seed=8 +band_runs=100 +band_slow_ns=40 +band_fast_ns=50 +net_mhz=125
 vote-band-stats:
 	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TIMEOUT) \
 	  vote_stats_targets_ARGS="+test=band +max_cycles=2000000000 $(VOTE_BAND_ARGS)" \

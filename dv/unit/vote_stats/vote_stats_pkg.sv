@@ -13,9 +13,8 @@ package vote_stats_pkg;
   localparam int SOURCES = 3;
   localparam int FAULT_KINDS = 2;
 
-  // clk_ref 50 MHz, clk_net 125 MHz
+  // clk_ref 50 MHz
   localparam real TICK_NS = 20.0;
-  localparam real NET_PERIOD_NS = 8.0;
   localparam longint NS_PER_SEC = 64'd1_000_000_000;
 
   function automatic string source_name(source_e source);
@@ -48,12 +47,14 @@ package vote_stats_pkg;
     real ramp[SOURCES];
     real target[SOURCES];
     det_osc_pair pair;
+    real net_period_ns;
     longint net_epoch_ns;
     real net_elapsed_ns;
 
     function new();
       pair = new();
       pair.jitter = 0.05;
+      net_period_ns = 8.0;
       for (int i = 0; i < SOURCES; i++) set_ppm(source_e'(i), 0.0);
       net_epoch_ns   = 0;
       net_elapsed_ns = 0.0;
@@ -110,11 +111,11 @@ package vote_stats_pkg;
       real phase;
       longint whole;
       net_time_t sample;
-      phase = rng.uniform() * NET_PERIOD_NS;
+      phase = rng.uniform() * net_period_ns;
       whole = longint'($floor(
           $ceil(
-              (net_elapsed_ns + 2.0 * NET_PERIOD_NS + phase) / NET_PERIOD_NS
-          ) * NET_PERIOD_NS - phase
+              (net_elapsed_ns + 2.0 * net_period_ns + phase) / net_period_ns
+          ) * net_period_ns - phase
       ));
       whole += net_epoch_ns;
       sample.sec  = NET_SEC_W'(whole / NS_PER_SEC);
