@@ -569,6 +569,7 @@ module tb_vote_stats;
     longint decided_at;
     bit on_reference;
     bit band_prev;
+    real before_ppm;
     at_fall = 0;
     for (int i = 0; i < SOURCES; i++) begin
       clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
@@ -587,6 +588,7 @@ module tb_vote_stats;
     wait_until_tick(onset);
     check_that(!xc_band && !det_fast && !det_slow && !det_phase,
                "no band or detector level before the onset");
+    before_ppm = clocks.ppm[source];
     clocks.set_ppm(source, fault_ppm);
 
     rise_at = -1;
@@ -616,9 +618,9 @@ module tb_vote_stats;
     outcome = (on_reference == (source == SRC_REF)) ? 1 : 0;
     if (outcome == 0) begin
       $display(
-          "INFO band %s %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset at slot position %0d, blamed the %s %0d cycles after the rise%s in state %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
-          source_name(source), fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS], clocks.ppm[SRC_REF],
-          clocks.ppm[SRC_NET], rise_after, onset % SLOT, on_reference ? "reference" : "primary",
+          "INFO band %s from %0.1f to %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset at slot position %0d, blamed the %s %0d cycles after the rise%s in state %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
+          source_name(source), before_ppm, fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS],
+          clocks.ppm[SRC_REF], clocks.ppm[SRC_NET], rise_after, onset % SLOT, on_reference ? "reference" : "primary",
           delay, at_fall ? " at its fall" : "", net_state.name(), $signed(check.nr_val[KIND_FAST]),
           $signed(check.nr_val[KIND_SLOW]), $signed(check.nr_val[KIND_PHASE]),
           $signed(check.pn_val[KIND_FAST]), $signed(check.pn_val[KIND_SLOW]),
