@@ -1417,6 +1417,34 @@ corrupted timer value moves the phase and no clock rate. C stays within the
 quantization, neither series shows a deviation, and the episode blames the
 primary at the next evaluation.
 
+A band-first episode of a clk_sys deviation is blamed right in any case, because
+an episode without evidence blames the primary. One of a clk_ref deviation is
+blamed right only if the values it is decided on carry the deviation. At 0.5%
+they do from the first evaluation after the onset, and the offset leaves the
+band by 1.6 ns per pair, more than the 1.4 ns of pair noise, so the level stays
+high until the next evaluation. A 300 ppm step moves the offset by only 0.1 ns
+per pair. At the band edge the level can then rise and fall again within a few
+pairs, and the episode is decided on the evaluation before the rise.
+
+R and C carry a 300 ppm step only once it has run for about 4 slots (the fast
+window at the reset DET_WIN). A step from a healthy +50 ppm to +300 ppm is only
+250 ppm, for which C reaches about 20 ns against its 17 ns floor. From about 10
+slots on the step fades into the slow window, while P and S pass their limits
+only some 15 to 50 slots after the onset. The band must therefore not rise
+before the deviation has run for about 4 slots, counted to the evaluation
+before the rise. With the servo off the offset grows by 6.1 ns per slot at 300
+ppm, which asks for a band of at least 30 ns. Where the band rises later, R, C
+and P of a 250 ppm step stay close to their floors until P or S passes its
+limit, so the sample noise can still hide it. With the servo on, the servo
+takes up to 200 ppm of the step, and the band rises later (7 to 19 slots after
+the onset at 30 ns, 10 to 29 slots at 40 ns).
+
+At the reset band of 500 ns (XC_BAND) a 0.5% step reaches the band about 5
+slots after the onset, and a 300 ppm step with the servo off some 80 slots
+after it. The detector confirms both first, so such a deviation opens a
+detector episode, and a band episode that follows it is decided on values far
+above their floors.
+
 =========  ===============================================================
 Blamed     Effect while the episode lasts
 =========  ===============================================================

@@ -2,8 +2,8 @@
 Known issues
 ============
 
-This list holds every feature not built yet, every test that still fails, every target not yet
-measured and every weakness we know of. Work may land with entries here, but a release has all its
+This list holds every feature not built yet, every test that still fails, every target missed or
+not yet measured and every weakness we know of. Work may land with entries here, but a release has all its
 features and no known data corruption or hang.
 
 Features not built
@@ -173,13 +173,41 @@ Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. The targets of the vote were measured by ``make vote-stats`` and the network top-level
+plan. The targets of the vote were measured by ``make vote-stats``, ``make vote-band-stats`` and the network top-level
 tests. The longer commit run with the NET fields (``make top_commit_random_net_long``) was not run
 on the final tree. The runs outside CI (``make detector-stats``, ``make top-failover-seeds``,
 ``make top_commit_random_long``, ``make top-holdover-rate`` and ``make detector-phase-low``)
 and ``make test-servo_hold_fast_settled`` were run again on this release tree, which holds
 every design change of the design review, RR-26 to RR-28 included. Every one of them passed,
 and each figure meets its target. The holdover rate has no target in the requirements.
+
+Targets missed
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Miss
+   * - Blame of a band-first 300 ppm episode of clk_ref, at least 99% right
+     - The band-first runs with the band model (Band-first episodes in the
+       verification plan) miss the target in at least one clk_ref 300 ppm case at every band
+       from 20 to 60 ns, at clk_net 100 and 125 MHz, and at 100 ns with clk_net at 125 MHz. Below a band of about 30 ns
+       with the servo off the band rises 3 to 4 slots after the onset, before R and C of NR show
+       the step. A slow step crosses the band edge by only 0.1 ns per pair, so the level often
+       falls again before the next evaluation, and the episode is decided at the fall on an
+       evaluation without evidence and blames the primary. ``make vote-band-stats
+       VOTE_BAND_ARGS="+seed=8 +band_runs=100 +band_slow_ns=20"`` gives 88 of 100 at +300 ppm
+       and 98 of 100 at -300 ppm with the servo off, 1,585 of 1,600 band-first episodes in all.
+       With ``+net_mhz=100`` added it gives 80 and 88 of 100, 1,563 of 1,600. From 30 to 100 ns
+       single cases still lose 1 to 3 episodes in 100, also at the defaults of the make target
+       (40 ns, clk_ref +300 ppm with the servo on, 98 of 100). In most of these misses clk_net
+       sits at the corner on the side of the step, so NR carries only 250 ppm and its P passes
+       the leak by only about 1 ns per slot. R, C and P then stay within a few ns of their floors
+       until P or S passes its limit, and the clk_net sample noise can hide the step.
+       Every clk_sys and every 0.5% episode was blamed right. The rule of the vote was not
+       changed for this.
 
 Mutants
 =======
@@ -203,12 +231,6 @@ These behaviours are known and are not covered by a failing test.
 
    * - Area
      - Weakness
-   * - Band episode without a rate deviation
-     - While the network source is admitted, a band episode waits for network evidence, one
-       slow window at most (64 slots, 1.3 ms at the reset window), before it blames the
-       primary. A corrupted primary timer value, which moves the phase but no clock rate, is
-       therefore failed over up to one slow window late, and not at all if the band check clears
-       before the decision. Found by reasoning while the specification was written.
    * - Secondary after a reference blame
      - While the secondary is distrusted and the output is on the primary, it follows the
        output time at every pair. The first follow after a blame takes back all the drift that

@@ -1936,7 +1936,8 @@ Unit tests
        _exclusion, _load_cycle, _reload, _counts, _excursion, _random,
        _random_2
      - Every blame and admission rule against a cycle model: the rise of a
-       detector episode, the pending band episode and each way it ends, blame
+       detector episode, a band episode decided at its rise, at the next
+       evaluation or at its fall, blame
        held through exclusion, disable, network resets and loads, each network
        event, exclusion and re-arm, the set before a load at the load slot,
        reload after a clk_ref reset or stall, counts and their saturation, band
@@ -2023,6 +2024,11 @@ Targets of the vote
        10,000 windows, all sources in tolerance with jitter
      - ``make vote-stats``
      - 0 reference blames and 0 network blames in 100,007 windows (``make vote-stats``)
+   * - Blame of a band-first episode of clk_sys or clk_ref, 0.5% within
+       164 us and 300 ppm within 2.62 ms, at least 99% right for every
+       size, sign and servo mode
+     - ``make vote-band-stats`` (outside CI)
+     - MISSED: 1,598 of 1,600 at a band of 40 ns (300 ppm) and 50 ns (0.5%) with clk_net at 125 MHz, clk_ref +300 ppm with the servo on 98 of 100 and every other case 100 of 100, see `Band-first episodes`_ (``make vote-band-stats``)
    * - Failover on a primary blame within 32 clk_sys cycles, never onto a
        distrusted secondary
      - ``make test-top_net_failover``
@@ -2035,17 +2041,133 @@ Targets of the vote
      - 0 false faults in 1,000 commits, but the run fails on 2 NET_STATUS reads on a tree before the last changes of the vote (see the known issues); the CI run of 200 commits passes with 0 false faults
 
 The statistics figures come from one run of ``make vote-stats`` (seed 6, 2,000 steps, about
-16 minutes of processor time) on the tree with every change of the detector-episode rule. The
-later changes of the vote touch only the band episode, which the bench does not drive, and the
-NR slots that the detector leaves out, which the bench never has. The failover and lost figures
-come from the TARGET lines of the named tests in the last runs before the final changes of the
-vote.
+11 minutes of processor time) on the tree with the band rule of the specification (Episodes and
+blame). It gave the same figures as the run before that rule. The bench never has NR slots that
+the detector leaves out. The failover and lost figures come from the TARGET lines of the named
+tests in the last runs before the final changes of the vote.
 
 The statistics bench draws the healthy sources within +-50 ppm of nominal, so
 every two are within 100 ppm of each other, and steps one source to +-0.5% or
 +-300 ppm of nominal at a random position in a slot. Each network sample carries
-up to one clk_net period of noise at 125 MHz. Band episodes are not part of it,
-because the cross-check is not in the bench.
+up to one clk_net period of noise, at 125 MHz unless a run sets ``+net_mhz``.
+
+Band-first episodes
+-------------------
+
+``make vote-band-stats`` runs the same bench with band-first episodes. The
+cross-check is not in the bench, so a band model stands in for it: the offset of
+the primary against the secondary, a pair every 16 ticks with 1.4 ns of noise,
+the band fault set at 2 of the last 3 pairs outside the band and cleared at 3
+inside, and with the servo on a PI step per slot clamped at 200 ppm, as the servo
+does. With the servo off the trim holds the healthy offset of before the onset.
+Each run steps clk_sys or clk_ref and counts only when the band rises before any
+detector level. Its first band episode must blame the faulty source within one
+slot and 16 cycles of its rise. The target is the one of the blame rows above,
+at least 99% right for every source, size, sign and servo mode.
+
+The defaults of the make target are seed 8, 100 runs per source, size, sign and
+servo mode, a band of 40 ns at 300 ppm and 50 ns at 0.5%, and clk_net at 125 MHz.
+The other rows below come from the same seed with the band and clk_net set in
+VOTE_BAND_ARGS, for example ``make vote-band-stats VOTE_BAND_ARGS="+seed=8
++band_runs=100 +band_slow_ns=20 +net_mhz=100"``. Every clk_sys episode and every
+0.5% episode (band 50 ns) was blamed right in every row, so the table gives only
+the clk_ref 300 ppm cases. Each cell counts the episodes blamed right among the
+band-first ones of 100 runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 13 13 13 13 24
+
+   * - Band at 300 ppm
+     - clk_net
+     - +300 ppm, servo off
+     - +300 ppm, servo on
+     - -300 ppm, servo off
+     - -300 ppm, servo on
+     - All band-first episodes
+   * - 20 ns
+     - 100 MHz
+     - 80 of 100
+     - 96 of 100
+     - 88 of 100
+     - 99 of 100
+     - 1,563 of 1,600
+   * - 20 ns
+     - 125 MHz
+     - 88 of 100
+     - 99 of 100
+     - 98 of 100
+     - 100 of 100
+     - 1,585 of 1,600
+   * - 30 ns
+     - 100 MHz
+     - 100 of 100
+     - 98 of 100
+     - 99 of 100
+     - 99 of 100
+     - 1,596 of 1,600
+   * - 30 ns
+     - 125 MHz
+     - 99 of 100
+     - 97 of 100
+     - 100 of 100
+     - 100 of 100
+     - 1,596 of 1,600
+   * - 40 ns
+     - 100 MHz
+     - 98 of 100
+     - 99 of 100
+     - 99 of 100
+     - 98 of 100
+     - 1,594 of 1,600
+   * - 40 ns
+     - 125 MHz
+     - 100 of 100
+     - 98 of 100
+     - 100 of 100
+     - 100 of 100
+     - 1,598 of 1,600
+   * - 60 ns
+     - 100 MHz
+     - 97 of 100
+     - 100 of 100
+     - 98 of 100
+     - 100 of 100
+     - 1,595 of 1,600
+   * - 60 ns
+     - 125 MHz
+     - 98 of 100
+     - 100 of 100
+     - 98 of 100
+     - 99 of 100
+     - 1,595 of 1,600
+   * - 100 ns
+     - 100 MHz
+     - 100 of 100
+     - 33 of 33
+     - 99 of 100
+     - 40 of 40
+     - 1,340 of 1,341
+   * - 100 ns
+     - 125 MHz
+     - 100 of 100
+     - 29 of 29
+     - 97 of 100
+     - 31 of 31
+     - 1,324 of 1,327
+
+The share falls below 99% in at least one case at every band but 100 ns with clk_net at
+100 MHz, which met it with 1,340 of 1,341. Below 30 ns with the
+servo off the band rises before the step shows in the network values, so most
+misses are episodes that fall before the next evaluation (Episodes and blame in
+the specification). From 30 to 100 ns 1 to 3 episodes in 100 are still lost in
+single cases. The runs of 40 ns with seed 9 gave 1,599 of 1,600 at 125 MHz, where
+every case met the target, and 1,594 of 1,600 at 100 MHz, with 96 of 100 for
+-300 ppm and the servo on. At 100 ns with the servo on the band
+rose before the detector in only about a third of the runs. At the reset band of
+500 ns (``+band_slow_ns=500 +band_fast_ns=500``) none of the 1,600 runs was
+band-first, because a detector level rose first or the band did not rise within
+the bound.
 
 Not yet built
 =============
