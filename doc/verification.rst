@@ -2067,6 +2067,8 @@ at least 99% right for every source, size, sign and servo mode.
 
 The defaults of the make target are seed 8, 100 runs per source, size, sign and
 servo mode, a band of 40 ns at 300 ppm and 50 ns at 0.5%, and clk_net at 125 MHz.
+The run takes about 4 minutes of processor time and fails, because one case
+misses the target (see the known issues).
 The other rows below come from the same seed with the band and clk_net set in
 VOTE_BAND_ARGS, for example ``make vote-band-stats VOTE_BAND_ARGS="+seed=8
 +band_runs=100 +band_slow_ns=20 +net_mhz=100"``. Every clk_sys episode and every
