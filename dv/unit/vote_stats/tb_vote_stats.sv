@@ -385,9 +385,9 @@ module tb_vote_stats;
     pn_expected = window_ns * clocks.relative_ppm(SRC_SYS, SRC_NET) * 1.0e-6;
     nr_seen = real'($signed(check.nr_val[KIND_FAST]));
     pn_seen = real'($signed(check.pn_val[KIND_FAST]));
-    check_that(magnitude(nr_seen - nr_expected) <= 3.0 * NET_PERIOD_NS, $sformatf(
+    check_that(magnitude(nr_seen - nr_expected) <= 3.0 * clocks.net_period_ns, $sformatf(
                "fast NR %0.1f ns, clocks give %0.1f ns", nr_seen, nr_expected));
-    check_that(magnitude(pn_seen - pn_expected) <= 3.0 * NET_PERIOD_NS, $sformatf(
+    check_that(magnitude(pn_seen - pn_expected) <= 3.0 * clocks.net_period_ns, $sformatf(
                "fast PN %0.1f ns, clocks give %0.1f ns", pn_seen, pn_expected));
   endtask
 
@@ -569,6 +569,7 @@ module tb_vote_stats;
     longint decided_at;
     bit on_reference;
     bit band_prev;
+    real before_ppm;
     at_fall = 0;
     for (int i = 0; i < SOURCES; i++) begin
       clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
@@ -587,6 +588,7 @@ module tb_vote_stats;
     wait_until_tick(onset);
     check_that(!xc_band && !det_fast && !det_slow && !det_phase,
                "no band or detector level before the onset");
+    before_ppm = clocks.ppm[source];
     clocks.set_ppm(source, fault_ppm);
 
     rise_at = -1;
@@ -616,9 +618,9 @@ module tb_vote_stats;
     outcome = (on_reference == (source == SRC_REF)) ? 1 : 0;
     if (outcome == 0) begin
       $display(
-          "INFO band %s %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset at slot position %0d, blamed the %s %0d cycles after the rise%s in state %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
-          source_name(source), fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS], clocks.ppm[SRC_REF],
-          clocks.ppm[SRC_NET], rise_after, onset % SLOT, on_reference ? "reference" : "primary",
+          "INFO band %s from %0.1f to %0.0f ppm servo %0d band %0.0f ns (sys %0.1f, ref %0.1f, net %0.1f ppm): rise %0d ticks after the onset at slot position %0d, blamed the %s %0d cycles after the rise%s in state %s; NR fast %0d slow %0d phase %0d, PN fast %0d slow %0d phase %0d",
+          source_name(source), before_ppm, fault_ppm, servo, band_ns, clocks.ppm[SRC_SYS],
+          clocks.ppm[SRC_REF], clocks.ppm[SRC_NET], rise_after, onset % SLOT, on_reference ? "reference" : "primary",
           delay, at_fall ? " at its fall" : "", net_state.name(), $signed(check.nr_val[KIND_FAST]),
           $signed(check.nr_val[KIND_SLOW]), $signed(check.nr_val[KIND_PHASE]),
           $signed(check.pn_val[KIND_FAST]), $signed(check.pn_val[KIND_SLOW]),
@@ -632,8 +634,8 @@ module tb_vote_stats;
     int total_right;
     int total_first;
     $display(
-        "RESULT band: healthy sources within +-%0.0f ppm of nominal, half of them at a corner; the faulty one steps to +-0.5%% (band %0.0f ns) or +-300 ppm (band %0.0f ns) from nominal at a random slot position",
-        HEALTHY_HALF_SPAN_PPM, band_fast_ns, band_slow_ns);
+        "RESULT band: healthy sources within +-%0.0f ppm of nominal, half of them at a corner; the faulty one steps to +-0.5%% (band %0.0f ns) or +-300 ppm (band %0.0f ns) from nominal at a random slot position; clk_net %0.0f MHz",
+        HEALTHY_HALF_SPAN_PPM, band_fast_ns, band_slow_ns, 1000.0 / clocks.net_period_ns);
     total_right = 0;
     total_first = 0;
     foreach (sources[s]) begin
@@ -705,6 +707,7 @@ module tb_vote_stats;
     int band_runs_per_case;
     real band_fast_ns;
     real band_slow_ns;
+    real net_mhz;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "targets";
@@ -714,9 +717,11 @@ module tb_vote_stats;
     if (!$value$plusargs("band_runs=%d", band_runs_per_case)) band_runs_per_case = 20;
     if (!$value$plusargs("band_fast_ns=%f", band_fast_ns)) band_fast_ns = 50.0;
     if (!$value$plusargs("band_slow_ns=%f", band_slow_ns)) band_slow_ns = 20.0;
+    if (!$value$plusargs("net_mhz=%f", net_mhz)) net_mhz = 125.0;
 
     rng = new(seed);
     clocks = new();
+    clocks.net_period_ns = 1000.0 / net_mhz;
     band = new();
     band_enabled = 0;
     k = 0;
@@ -751,7 +756,7 @@ module tb_vote_stats;
     net.in_reset = 1'b0;
     rst_n = 1'b0;
     clear_watch();
-    $display("vote statistics %s seed %0d", test_name, seed);
+    $display("vote statistics %s seed %0d, clk_net %0.0f MHz", test_name, seed, net_mhz);
 
     case (test_name)
       "targets": begin
