@@ -165,10 +165,10 @@ plan. The targets of the vote were measured by ``make vote-stats``, ``make vote-
 tests. The longer commit run with the NET fields (``make top_commit_random_net_long``) passed on
 the tree with the band rule of design review row N-2 and the CS_BAD_REACT rule. The runs outside
 CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_random_long``,
-``make top-holdover-rate`` and ``make detector-phase-low``)
-and ``make test-servo_hold_fast_settled`` were run again on this release tree, which holds
-every design change of the design review, RR-26 to RR-28 included. Every one of them passed,
-and each figure meets its target. The holdover rate has no target in the requirements.
+``make top-holdover-rate`` and ``make detector-phase-low``) and ``make
+test-servo_hold_fast_settled`` were last run on the release 1.0 tree, where every one of them
+passed and each figure met its target. They were not run again after the changes of design
+review rows N-1, N-2 and RR-29 to RR-32. The holdover rate has no target in the requirements.
 
 Targets missed
 ==============
