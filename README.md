@@ -31,12 +31,14 @@ of them is at fault, so a drifting crystal no longer makes the output fail over 
                                                         |                      vote levels into the tick bundle
 ```
 
-This tree holds release 1.0 and the network time input with the vote, which is not yet closed
-as a release. Both shipped builds (the default build with the four optional units and the
-minimal build without them) are linted, elaborated and tested on this tree. The synthesis,
-layout, equivalence and gate-level figures below are those of the release 1.0 RTL, before the
-network input was added, and have not been measured again. What the tree does not meet, the
-tests that still fail and the weaknesses we know of are listed in doc/known_issues.rst.
+This tree holds release 1.0 and the network time input with the vote, with the fixes of design
+review rows N-1 and N-2 (a re-phase no longer hides slots from the detector, and a band episode
+is decided within one slot and 16 clk_ref cycles), which is not yet closed as a release. Both
+shipped builds (the default build with the four optional units and the minimal build without
+them) are linted, elaborated and tested on this tree. The synthesis, layout, equivalence and
+gate-level figures below are those of the release 1.0 RTL, before the network input was added,
+and have not been measured again. What the tree does not meet, the tests that still fail and
+the weaknesses we know of are listed in doc/known_issues.rst.
 
 The specification of everything seen at the ports and registers is doc/interface.rst. The plan
 review and the cases it raised are in doc/design_review.rst, the test plan and results in
@@ -142,17 +144,22 @@ each step, with their versions, are listed in tools/README.rst.
 | Active set changes only whole, at a commit or rollback | 81 words read without pause over four commits and one rollback, never a mix | `make test-top_commit_whole` |
 | Blame of a 0.5% deviation of clk_sys, clk_ref or the network within 164 us, at least 99% right | 1,001 of 1,001 steps right, worst 83.90 us | `make vote-stats` |
 | Blame of a 300 ppm deviation within 2.62 ms, at least 99% right | 996 of 999 steps right (clk_sys 99.40%, clk_ref 99.70%, network 100%), worst 1,174.64 us | `make vote-stats` |
+| Blame of band-first episodes (band 50 ns at 0.5%, 40 ns at 300 ppm), at least 99% right in each case of 100 runs per source, size, sign and servo mode | 1,598 of 1,600 right, every clk_sys and 0.5% case 100%, clk_ref +300 ppm with the servo on 98 of 100 (missed, see doc/known_issues.rst) | `make vote-band-stats` |
 | False reference blame, network blame or exclusion at most 1 per 10,000 windows | 0 in 100,007 windows, sources within 100 ppm of each other with jitter | `make vote-stats` |
 | Failover on a primary blame within 32 clk_sys cycles | 20 cycles | `make test-top_net_failover` |
+| Failover on a band episode without a rate deviation (forced primary time), within 32 clk_sys cycles of the decision | fault 6 at the next evaluation, failover 21 cycles after it | `make test-top_net_phase_fault` |
+| clk_ref 0.5% fast on the secondary in lockout, confirmed within 164 us (minimal build) | 81.3 us | `make test-top_lockout_ref_fast` |
 | Network lost within 4 clk_ref cycles of clk_net stopping | 3 clk_ref edges in every stop | `make test-net_bridge_stop_125`, `make test-top_net_reset_stop` |
-| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, but 2 status reads against the model on an earlier tree (known issues) | `make top_commit_random_net_long` |
+| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 897 NET register reads against the model | `make top_commit_random_net_long` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 
 The detector figures are unit-level, the servo figures come from both levels and the failover
-figures from the top-level testbench. Every figure in the table comes from this release tree,
-the longer runs outside CI (`make detector-stats`, `make top-failover-seeds`,
-`make top_commit_random_long` and `make top-holdover-rate`) included, and those were run after
-the last design change of the design review. After a clk_sys stall, tb_valid fell at the second clk_sys edge
+figures from the top-level testbench. The rows of the vote, the lockout row and the commit run
+with the NET fields were measured on this tree. The other figures were measured on the release
+1.0 tree. The tests behind them run in `make test` and pass on this tree, but their printed
+figures were not collected again, and the longer runs outside CI (`make detector-stats`,
+`make top-failover-seeds`, `make top_commit_random_long` and `make top-holdover-rate`) were not
+repeated after the changes of design review rows N-1, N-2 and RR-29 to RR-32. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
