@@ -49,14 +49,6 @@ CI.
        while the load of a sys_reload after a clk_sys stall is within 1.5 ns
        (top_rollback_missed). The vote's rebase adds only its drift, so about 8 ns (three
        PRI_INC) come from the design's load of the primary after a clk_sys reset.
-   * - top_cov_vote_reset_lost
-     - With clk_net running at 125 MHz and rst_net_n held low, NET_STATUS reads 0x9D
-       (in reset and lost) 3 ticks and 40 ticks into the reset, where the network model and
-       the test expect 0x95 (in reset, not lost). The specification says that a running
-       clk_net from 100 to 250 MHz is never declared lost and does not say that the activity
-       code stops in the clk_net reset, so the test follows the model. Either the design or
-       the specification has to change. The reset is a network event in both readings, so
-       fault 28 and the state are the same.
    * - top_cov_vote_failback
      - The output is in holdover on the secondary with the failover request of fault_in[0]
        high when clk_ref goes 0.5% fast. The design fails back to the primary as the reference

@@ -1228,7 +1228,11 @@ meets the secondary that was distrusted before the reset, and the output is
 still on the primary with both_bad set 64 clk_ref cycles after the release.
 top_cov_vote_held drives the blames held through events, top_cov_vote_events
 each network event, top_cov_vote_phase a phase episode of either blame, and
-top_cov_vote_failback the failback from holdover. The two failback bins are
+top_cov_vote_failback the failback from holdover. top_cov_vote_reset_lost holds a
+running clk_net in reset for 40 ticks and expects NET_STATUS to show it in reset
+and lost with fault 28 (the reset holds the activity code), and neither flag 40
+ticks after the release. The network model shows a clk_net in reset as lost
+too. The two failback bins are
 still open, with their reasons in ``dv/top/cov_known_missed.tsv``.
 
 Line and branch points that do not count

@@ -724,8 +724,9 @@ package wtb_model_net_pkg;
       data[1:0] = 2'(state);
       if (model.tick >= state_unsure_until && eval_settled && !state_lost) care[1:0] = 2'b11;
       data[2] = pin_valid;
-      data[3] = !pin_running;
+      // a clk_net reset holds the activity code, so it reads as lost too
       data[4] = pin_reset || net_side_reset;
+      data[3] = !pin_running || data[4];
       if (pins_settled) care[4:2] = 3'b111;
       data[5] = ref_outlier();
       // a band episode the model cannot see may raise it, so only a predicted distrust is checked

@@ -169,7 +169,7 @@ task automatic test_cov_vote_events();
   wait_net_state(NET_STATE_ADMITTED, admit_slots, "admitted after net_valid rose");
 
   // The read starts 3 ticks into a reset of 8, so it sees the synchronized pin. The lost flag
-  // is left alone here (see top_cov_vote_reset_lost).
+  // that the reset raises may still be on its way, so top_cov_vote_reset_lost checks it.
   @(negedge clk_ref);
   rst_net_n = 1'b0;
   wait_ticks(3);
@@ -216,7 +216,7 @@ task automatic test_cov_vote_events();
   net_read(A_FAULT_STATUS_LO, status);
 endtask
 
-// A running clk_net is never declared lost, also while it is held in reset
+// A running clk_net held in reset reads as lost and in reset, and as neither once released
 task automatic test_cov_vote_reset_lost();
   cfg_write_t extra[$];
   logic [31:0] status;
@@ -225,10 +225,12 @@ task automatic test_cov_vote_reset_lost();
   @(negedge clk_ref);
   rst_net_n = 1'b0;
   cov_vote_status("clk_net held in reset for 40 ticks", status);
-  check(status[1:0] == 2'(NET_STATE_QUALIFY) && status[4:2] == 3'b101 && status[7],
-        $sformatf("clk_net in reset and not lost, NET_STATUS %h", status));
+  check(status[1:0] == 2'(NET_STATE_QUALIFY) && status[4:2] == 3'b111 && status[7],
+        $sformatf("clk_net in reset and lost, NET_STATUS %h", status));
   @(negedge clk_ref);
   rst_net_n = 1'b1;
+  cov_vote_status("40 ticks after the clk_net reset", status);
+  check(status[4:2] == 3'b001, $sformatf("clk_net out of reset and running, NET_STATUS %h", status));
   wait_net_state(NET_STATE_ADMITTED, slow_window_slots() + 6, "admitted after the clk_net reset");
 endtask
 
