@@ -49,13 +49,6 @@ CI.
        while the load of a sys_reload after a clk_sys stall is within 1.5 ns
        (top_rollback_missed). The vote's rebase adds only its drift, so about 8 ns (three
        PRI_INC) come from the design's load of the primary after a clk_sys reset.
-   * - top_cov_vote_failback
-     - The output is in holdover on the secondary with the failover request of fault_in[0]
-       high when clk_ref goes 0.5% fast. The design fails back to the primary as the reference
-       blame opens and then drops tb_valid with both_bad set, as the specification asks, and
-       the test's own checks pass. The time model allows only lockout and ready after
-       holdover, so it reports the move from holdover to the primary as illegal. The model
-       has to learn the failback from a distrusted secondary.
    * - servo_hold_fast
      - The test asks for more than the specification promises. The 0.5% fault comes at slot 100 of
        a loop that started at -30 ppm, and the slow check makes holdover restore the integrator of
