@@ -1232,8 +1232,8 @@ top_cov_vote_failback the failback from holdover. top_cov_vote_reset_lost holds 
 running clk_net in reset for 40 ticks and expects NET_STATUS to show it in reset
 and lost with fault 28 (the reset holds the activity code), and neither flag 40
 ticks after the release. The network model shows a clk_net in reset as lost
-too. The two failback bins are
-still open, with their reasons in ``dv/top/cov_known_missed.tsv``.
+too. The bin of the failback from lockout is still open, with its reason in
+``dv/top/cov_known_missed.tsv``.
 
 Line and branch points that do not count
 ----------------------------------------
