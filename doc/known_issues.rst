@@ -26,18 +26,6 @@ CI.
 
    * - Test
      - Reason
-   * - top_net_band_first_sys
-     - A test limitation, not a design fault as far as we know. In the first case (clk_sys
-       +0.5%, servo off) the design blames the primary at tick 71,766, position 86 of its slot,
-       so at the rise of the band level, and fails over in 20 clk_sys cycles. The failover
-       request without the band fault was low over the whole slot before, so the controller
-       re-phases at the next tick, and the restart clears the band level again. The test reads
-       XC_STATUS once per pair (every 16 ticks), so it saw no band level high for that
-       episode, the model had no episode to decide, and the test reports the decision as one
-       that no outcome of the model allows and the later detector fault as coming before the
-       band decision. The short life of the band level is inferred from the tick of the
-       decision and the next poll, not observed. A poll fast enough for such an episode needs
-       the pair of each read placed to within a tick, which the test does not do yet.
    * - top_net_v5_sys_reset
      - After a clk_sys reset during a reference blame (clk_ref 0.5% slow) the output resumes
        7.2 to 12.2 ns behind the time before the reset in eight seeds, against the bound of 6.5
@@ -246,7 +234,12 @@ These behaviours are known and are not covered by a failing test.
        the band level read from XC_STATUS at every pair (top_net_phase_fault,
        top_net_band_short and the top_net_band_first tests). The band level itself is
        therefore taken from the design there, and its timing is checked only through the
-       tick of the decision.
+       tick of the decision. An episode decided at its rise and failed over is cleared by
+       the re-phase before the read of its pair, and the tests then take it from the rise
+       of fault 6 or 26, with the pair before the fault as its rise. For such an episode
+       the tick check only places the fault within 16 ticks of a pair chosen from the fault
+       itself, and only the blame is the model's own. This was the case for six of the eight
+       episodes of ``make test-top_net_band_first_sys``.
    * - Timing at 360 MHz
      - Both layouts of this release meet timing at both corners with the 10% setup uncertainty
        of the constraints still applied (figures in README.md). With ideal clocks ``make

@@ -2144,7 +2144,11 @@ periods plus 4 ns, and these tests run clk_net at 250 MHz to keep it below the
        the band fires before the detector. Each case starts from a calm cross-check. The first band episode
        blames the source the model decides (the reference with fault 26 and no switch, or
        the primary with fault 6 and failover within 32 clk_sys cycles), at the tick the
-       model allows, within one slot and 16 cycles of the pair that raised the band
+       model allows, within one slot and 16 cycles of the pair that raised the band. The
+       band level is read once per pair, at position 10. A clk_sys episode decided at its
+       rise fails over and is cleared by the re-phase at the next tick, before that read,
+       so when fault 6 or 26 has risen and no read saw the band, the test hands the model an
+       episode raised by the pair before the fault and cleared by the next one
    * - top_net_random
      - Random commits with the NET fields, clk_net resets, net_valid flaps and
        guarded PTP steps, checked against the model

@@ -4,4 +4,3 @@
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
 KNOWN_FAIL += top_net_v5_sys_reset  # the output resumes about 8 ns behind after every clk_sys reset, calm clocks included, beyond the bound of 6.5 ns of the specification
-KNOWN_FAIL += top_net_band_first_sys  # a band episode decided at its rise and cleared by the re-phase that follows at once lasts under the 16 ticks between the test's band polls, so the model never sees it

@@ -163,6 +163,23 @@ task automatic band_poll();
   end
 endtask
 
+// A band episode that the polls missed, taken from its fault. An episode decided at its rise
+// and failed over is cleared by the re-phase at the next tick, before the poll of its pair, so
+// only fault 6 or 26 shows it. The fault rises 1 to 16 ticks after the pair that raised the band,
+// and the restart clears the band before the next pair.
+task automatic band_from_fault(input int first);
+  logic [31:0] status;
+  longint rise_pair;
+  if (net.band_episodes.size() > first || vote_irq_ticks.size() == 0 || model.tick <= vote_irq_ticks[0] + 20) return;
+  rd(A_FAULT_STATUS_LO, status);
+  if (!status[6] && !status[FAULT_REF_OUTLIER]) return;
+  rise_pair = (vote_irq_ticks[0] - 1) / 16 * 16;
+  $display("band: episode of pair %0d taken from the fault at tick %0d, FAULT_STATUS_LO %h", rise_pair,
+           vote_irq_ticks[0], status);
+  net.band_pair(rise_pair, 1'b1);
+  net.band_pair(rise_pair + 16, 1'b0);
+endtask
+
 // Polls the band at every pair until the first band episode from index first is decided and
 // its fault has been seen, or the time-out. Returns the index of that episode or -1.
 task automatic band_follow(input int first, input int slots, output int episode);
@@ -171,6 +188,7 @@ task automatic band_follow(input int first, input int slots, output int episode)
   episode = -1;
   while (model.tick < limit) begin
     band_poll();
+    band_from_fault(first);
     if (net.band_episodes.size() > first && !net.band_episodes[first].waiting &&
         vote_irq_ticks.size() > 0 && model.tick > vote_irq_ticks[0] + 20) begin
       episode = first;
