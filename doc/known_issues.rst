@@ -26,33 +26,6 @@ CI.
 
    * - Test
      - Reason
-   * - top_net_band_first_sys
-     - A test limitation, not a design fault as far as we know. In the first case (clk_sys
-       +0.5%, servo off) the design blames the primary at tick 71,766, position 86 of its slot,
-       so at the rise of the band level, and fails over in 20 clk_sys cycles. The failover
-       request without the band fault was low over the whole slot before, so the controller
-       re-phases at the next tick, and the restart clears the band level again. The test reads
-       XC_STATUS once per pair (every 16 ticks), so it saw no band level high for that
-       episode, the model had no episode to decide, and the test reports the decision as one
-       that no outcome of the model allows and the later detector fault as coming before the
-       band decision. The short life of the band level is inferred from the tick of the
-       decision and the next poll, not observed. A poll fast enough for such an episode needs
-       the pair of each read placed to within a tick, which the test does not do yet.
-   * - top_cov_vote_reset_lost
-     - With clk_net running at 125 MHz and rst_net_n held low, NET_STATUS reads 0x9D
-       (in reset and lost) 3 ticks and 40 ticks into the reset, where the network model and
-       the test expect 0x95 (in reset, not lost). The specification says that a running
-       clk_net from 100 to 250 MHz is never declared lost and does not say that the activity
-       code stops in the clk_net reset, so the test follows the model. Either the design or
-       the specification has to change. The reset is a network event in both readings, so
-       fault 28 and the state are the same.
-   * - top_cov_vote_failback
-     - The output is in holdover on the secondary with the failover request of fault_in[0]
-       high when clk_ref goes 0.5% fast. The design fails back to the primary as the reference
-       blame opens and then drops tb_valid with both_bad set, as the specification asks, and
-       the test's own checks pass. The time model allows only lockout and ready after
-       holdover, so it reports the move from holdover to the primary as illegal. The model
-       has to learn the failback from a distrusted secondary.
    * - servo_hold_fast
      - The test asks for more than the specification promises. The 0.5% fault comes at slot 100 of
        a loop that started at -30 ppm, and the slow check makes holdover restore the integrator of
@@ -299,7 +272,12 @@ These behaviours are known and are not covered by a failing test.
        the band level read from XC_STATUS at every pair (top_net_phase_fault,
        top_net_band_short and the top_net_band_first tests). The band level itself is
        therefore taken from the design there, and its timing is checked only through the
-       tick of the decision.
+       tick of the decision. An episode decided at its rise and failed over is cleared by
+       the re-phase before the read of its pair, and the tests then take it from the rise
+       of fault 6 or 26, with the pair before the fault as its rise. For such an episode
+       the tick check only places the fault within 16 ticks of a pair chosen from the fault
+       itself, and only the blame is the model's own. This was the case for six of the eight
+       episodes of ``make test-top_net_band_first_sys``.
    * - Timing at 360 MHz
      - The layouts of release 1.0 met timing at both corners with the 10% setup uncertainty of
        the constraints still applied. With ideal clocks ``make synth-default`` left 107 ps (3.9%)

@@ -1233,8 +1233,12 @@ meets the secondary that was distrusted before the reset, and the output is
 still on the primary with both_bad set 64 clk_ref cycles after the release.
 top_cov_vote_held drives the blames held through events, top_cov_vote_events
 each network event, top_cov_vote_phase a phase episode of either blame, and
-top_cov_vote_failback the failback from holdover. The two failback bins are
-still open, with their reasons in ``dv/top/cov_known_missed.tsv``.
+top_cov_vote_failback the failback from holdover. top_cov_vote_reset_lost holds a
+running clk_net in reset for 40 ticks and expects NET_STATUS to show it in reset
+and lost with fault 28 (the reset holds the activity code), and neither flag 40
+ticks after the release. The network model shows a clk_net in reset as lost
+too. The bin of the failback from lockout is still open, with its reason in
+``dv/top/cov_known_missed.tsv``.
 
 Line and branch points that do not count
 ----------------------------------------
@@ -2146,7 +2150,11 @@ periods plus 4 ns, and these tests run clk_net at 250 MHz to keep it below the
        the band fires before the detector. Each case starts from a calm cross-check. The first band episode
        blames the source the model decides (the reference with fault 26 and no switch, or
        the primary with fault 6 and failover within 32 clk_sys cycles), at the tick the
-       model allows, within one slot and 16 cycles of the pair that raised the band
+       model allows, within one slot and 16 cycles of the pair that raised the band. The
+       band level is read once per pair, at position 10. A clk_sys episode decided at its
+       rise fails over and is cleared by the re-phase at the next tick, before that read,
+       so when fault 6 or 26 has risen and no read saw the band, the test hands the model an
+       episode raised by the pair before the fault and cleared by the next one
    * - top_net_random
      - Random commits with the NET fields, clk_net resets, net_valid flaps and
        guarded PTP steps, checked against the model
