@@ -852,6 +852,8 @@ build except top_minimal.
      - Eight clk_sys stalls on the primary that end inside a clk_ref reset, 100 ns, 10 us and six draws between them on a logarithmic scale, with the reset starting before the stall or inside it in turn, then one stall of 2 us on the secondary inside a clk_ref reset. After each, the time model judges the output's phase against the crystal and where tb_valid falls and rises
    * - top_sys_stall_wrap
      - RR-30: six clk_sys stalls on the primary of 1,023, 1,024, 1,025, 2,047, 2,048 and 2,049 clk_ref cycles, each ending inside a clk_ref reset that began 200 ns before it, judged by the time model as in top_sys_stall_ref_reset
+   * - top_sys_stall_land
+     - 48 clk_sys stalls on the primary of 5 ns to 3 us at random phases. After a gap over 60 ns between clk_sys edges the reloaded primary must lie within 1.5 PRI_INC of its time before the stall plus the time elapsed less its lead over the secondary, which the bench takes from the secondary time of the last tick. After a gap under 40 ns it must have advanced exactly PRI_INC per edge, and in between it must fit one of the two. At least 24 reloads and 6 stops must be seen
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset

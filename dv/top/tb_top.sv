@@ -716,6 +716,7 @@ module tb_top;
       "sys_stall_valid": test_sys_stall_valid();
       "sys_stall_ref_reset": test_sys_stall_ref_reset();
       "sys_stall_wrap": test_sys_stall_wrap();
+      "sys_stall_land": test_sys_stall_land();
       "sys_fault_events": test_sys_fault_events();
       "sys_reset": test_sys_reset();
       "ref_reset": test_ref_reset();

@@ -507,3 +507,112 @@ task automatic test_cov_decay();
   wait_slots(1);
   check(tsb.slew_in_decay_checks > 0, "a rate interval with the slew inside the decay was judged");
 endtask
+
+// Primary time after a clk_sys stall at a random phase and length, against its time before the
+// stall plus the time elapsed. The gap runs from the last clk_sys edge before the stop to the
+// first one after it. clk_ref sends sys_reload only after two still samples of the activity code,
+// which take three clk_ref edges inside the gap, so it always does for a gap over 3 clk_ref cycles
+// and never for one under 2. A declared stall reloads the primary from the secondary, which ran on, so the
+// primary advances by the elapsed time less its lead over the secondary. A stall that is not
+// declared only stops the primary, which then advances PRI_INC per clk_sys edge. The lead is
+// taken by the bench from the secondary time of the last tick and the time since its edge.
+localparam int SSL_ROUNDS = 48;
+localparam real SSL_DECLARED_NS = 60.0;
+localparam real SSL_UNDECLARED_NS = 40.0;
+
+task automatic test_sys_stall_land();
+  int sys_edges;
+  realtime last_rise;
+  realtime last_tick;
+  int reloaded;
+  int stopped;
+  real worst_ns;
+  reseed_from_plusarg();
+  agent.unlock();
+  wait_slots(3);
+  clear_fault_status();
+  reloaded = 0;
+  stopped = 0;
+  worst_ns = 0.0;
+  fork
+    forever begin
+      @(posedge clk_sys);
+      sys_edges++;
+      last_rise = $realtime;
+    end
+    forever begin
+      @(posedge clk_ref);
+      last_tick = $realtime;
+    end
+  join_none
+
+  // strata from a few clk_sys cycles to many ticks
+  for (int round = 0; round < SSL_ROUNDS; round++) begin
+    string what;
+    real stall_ns;
+    real lead_ns;
+    real inc_ns;
+    real gap_ns;
+    real seen_ns;
+    real reload_ns;
+    real run_ns;
+    realtime stop_time;
+    realtime stop_edge;
+    logic [95:0] time_before;
+    int edges_before;
+    bit reload_fits;
+    bit run_fits;
+    case (round % 4)
+      0: stall_ns = real'($urandom_range(5_000, 55_000)) / 1000.0;
+      1: stall_ns = real'($urandom_range(55_000, 100_000)) / 1000.0;
+      2: stall_ns = real'($urandom_range(100_000, 400_000)) / 1000.0;
+      default: stall_ns = real'($urandom_range(400_000, 3_000_000)) / 1000.0;
+    endcase
+    wait_ticks($urandom_range(60, 120));
+    inc_ns = ns_of(96'(model.pri_inc()));
+    #(real'($urandom_range(0, 19_999)) / 1000.0);
+    @(negedge clk_sys);
+    time_before = dut.u_primary.time_out;
+    lead_ns = (ns_of(time_before) - ns_of(dut.u_secondary.sec_time)) - ($realtime - last_tick);
+    edges_before = sys_edges;
+    stop_time = $realtime;
+    stop_edge = last_rise;
+    u_osc_sys.stop();
+    model.sys_stop_event();
+    #(stall_ns);
+    u_osc_sys.start();
+    model.sys_start_event();
+    @(posedge clk_sys);
+    gap_ns = last_rise - stop_edge;
+    wait_ticks(20);
+    wait (dut.u_primary.time_valid === 1'b1);
+    @(negedge clk_sys);
+
+    // A load lands within half a clk_sys period of the true time. The primary is sampled half a
+    // period after its edge, which adds up to one period more.
+    seen_ns = ns_of(dut.u_primary.time_out - time_before);
+    reload_ns = ($realtime - stop_time) - lead_ns;
+    run_ns = real'(sys_edges - edges_before) * inc_ns;
+    reload_fits = seen_ns - reload_ns <= 1.5 * inc_ns && reload_ns - seen_ns <= 1.5 * inc_ns;
+    run_fits = seen_ns - run_ns <= 0.001 && run_ns - seen_ns <= 0.001;
+    what = $sformatf("round %0d, gap %.3f ns", round, gap_ns);
+    $display("sys stall land: %s, advanced %.3f ns, %.3f ns from the reload, %.3f ns from the stop", what, seen_ns,
+             seen_ns - reload_ns, seen_ns - run_ns);
+    if (gap_ns > SSL_DECLARED_NS) begin
+      check(reload_fits, $sformatf("%s: reloaded, %.3f ns from the true time", what, seen_ns - reload_ns));
+    end else if (gap_ns < SSL_UNDECLARED_NS) begin
+      check(run_fits, $sformatf("%s: not reloaded, %.3f ns from PRI_INC per edge", what, seen_ns - run_ns));
+    end else begin
+      check(reload_fits || run_fits, $sformatf("%s: neither reloaded nor stopped", what));
+    end
+    if (reload_fits && !run_fits) begin
+      reloaded++;
+      if ((seen_ns - reload_ns) > worst_ns || (reload_ns - seen_ns) > worst_ns)
+        worst_ns = (seen_ns > reload_ns) ? seen_ns - reload_ns : reload_ns - seen_ns;
+    end
+    if (run_fits) stopped++;
+  end
+  $display("sys stall land: %0d reloads, worst %.3f ns from the true time, %0d stalls not declared", reloaded,
+           worst_ns, stopped);
+  check(reloaded >= SSL_ROUNDS / 2 && stopped >= SSL_ROUNDS / 8, "both kinds of stall seen");
+endtask
