@@ -206,10 +206,13 @@ reports a valid secondary, in these cases:
 * after a clk_sys stall that ended while clk_ref was in reset, at the first
   observed tick whose bundle reports a valid secondary (see `clk_sys stall`_).
 
-Later ticks of the same sys_reload episode do not load the primary again. The
-first load after a clk_sys reset skips a tick whose bundle carries op_apply,
-because the register unit no longer holds that operation. Until its first load
-after a clk_sys reset the primary holds zero, so tb_time is zero and tb_valid is
+clk_ref writes sys_reload only after it has seen the activity code of clk_sys
+move again, so after a single stall the first tick with sys_reload is written
+after the restart and is observed 2 to 3 cycles after its edge. Later ticks of
+the same sys_reload episode do not load the primary again. The first load after
+a clk_sys reset skips a tick whose bundle carries op_apply, because the register
+unit no longer holds that operation. Until its first load after a clk_sys reset
+the primary holds zero, so tb_time is zero and tb_valid is
 low.
 
 The first tick that clk_sys observes after its reset never loads the primary,
@@ -370,11 +373,14 @@ The guard compares the first valid value after an invalid interval with the
 value held from before it. A clk_sys stall on the primary shows when a hold
 comes about. The output holds the primary time at the stop, and the primary
 runs on from there after the restart unless it is reloaded. It is reloaded only
-when the stall is longer than 3 clk_ref cycles (60 ns), because only then does
-clk_ref declare clk_sys lost and send sys_reload (see `clk_sys stall`_). The
-load takes the secondary, which ran on through the stall, so a primary that led
-the secondary by more than the stall comes back below the held value by the
-lead less the stall. The reloaded primary is not valid until 4 cycles after the
+when clk_ref declares clk_sys lost for two still samples and sends sys_reload
+(see `clk_sys stall`_). Three clk_ref edges must then fall between two clk_sys
+edges, so a gap between clk_sys edges longer than 3 clk_ref cycles (60 ns) is
+always reloaded, one shorter than 2 cycles (40 ns) never, and one in between
+only at some phases (``make test-top_sys_stall_land``). The load takes the
+secondary, which ran on through the stall, so a primary that led the secondary
+by more than the stall comes back below the held value by the lead less the
+stall. The reloaded primary is not valid until 4 cycles after the
 load, which comes at the first observed tick with sys_reload, and it runs on in
 that time. The first valid value is therefore below tb_time only when the lead
 exceeds the stall by more than the time from the restart until the reloaded

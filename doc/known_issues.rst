@@ -237,17 +237,21 @@ These behaviours are known and are not covered by a failing test.
        flip-flop goes metastable, which simulation does not model. A sample captured just
        before a clk_net reset can be presented up to one clk_ref cycle before the reset is
        seen in clk_ref.
-   * - Reload after a clk_sys stall
-     - The first count that clk_sys samples after a stall was written at the last tick edge
-       before the restart, so it can be observed up to a tick late, as after a clk_sys
-       reset (RR-32). A reload at that tick lands behind by the time from that edge to the
-       restart. A probe of the timers bench stopped clk_sys 24 times for 100 to 300 ns and
-       requested a reload at the first tick after each restart. 19 loads landed between
-       0.8 ns ahead of and 15.8 ns behind the true time and fit that rule, and five landed
-       124 to 300 ns behind, which was not analysed and may come from the probe. The probe
-       had no lost-clk_sys declaration from clk_ref, so it does not show which tick the
-       failover controller picks. top_rollback_missed lands within 1.5 ns at its one restart
-       phase.
+   * - Reload after a second clk_sys stall
+     - A single clk_sys stall reloads the primary at the first observed tick with sys_reload,
+       which clk_ref writes only after it has seen the activity code move again. That tick is
+       written after the restart and observed 2 to 3 cycles after its edge, unlike the first tick
+       after the restart, so the load follows the rule of the primary timer. top_sys_stall_land
+       checks the landing within 1.5 PRI_INC at random phases and stall lengths. An earlier probe
+       that requested a reload at the first tick after each restart, without the failover
+       controller, saw loads up to 300 ns behind, and neither they nor its loads a tick late come
+       about with the controller in the loop. A second stall that ends while the ticks of the
+       first episode still carry sys_reload is different. The first tick after its restart is
+       stale, is skipped and carries sys_reload, so it reloads the primary, which lands behind by
+       the time from that tick's edge to the restart, less lat. A probe with second stalls of 9 to
+       148 ns that began up to 150 ns after a first restart saw this once in 24 rounds, about 10
+       ns behind after a second gap of 40 ns, where no reload would have left the primary about 37
+       ns behind. No test checks it, and the specification still asks for that load.
    * - Silence level of the tick bridge
      - The tick count and the silence level cross into clk_sys in synchronizers of their
        own, and each tick bank carries the level that clk_sys is to see beside its count.
