@@ -193,6 +193,12 @@ These behaviours are known and are not covered by a failing test.
 
    * - Area
      - Weakness
+   * - Failover model after a load of sel_secondary
+     - A variant of top_fo_predict with one commit of sel_secondary from the primary before its
+       random events (a probe, not committed) failed once: the design moved from lockout to
+       ready in clk_sys cycle 125,363 while the failover model was still in lockout. Whether
+       the design or the model places that move wrongly was not analysed. The bin of that load
+       is listed as missed in dv/top/cov_known_missed.tsv.
    * - Short band excursions of the reference
      - A band episode that ends before any network evaluation has seen the deviation is decided
        at its fall from the last evaluation, which holds too little of it, so the rule blames
@@ -515,15 +521,18 @@ These behaviours are known and are not covered by a failing test.
        fault whose level stays high, kept it, so the commit clears cfg_sensitive of faults 3 to 6.
        Why the detector model confirms late at large offsets was not analysed.
    * - Coverage
-     - The coverage step of this release's CI run (``make ci`` on a clean clone) gave 99.2% of
-       the lines (1,460 of 1,472) and 98.4% of the branches (722 of 734) of rtl/, without
-       rtl/chk, and 397 of 397 cover bins, with no bin missed. One unit is below 90% on its own:
-       in wtb_regfile (3 of 4 branches) no read outside the array can happen, because three
+     - The coverage step of a CI run of this tree before its last test changes (``make ci`` on a
+       clean clone) gave 98.9% of the lines (1,711 of 1,730) and 98.4% of the branches (899 of
+       914) of rtl/, without rtl/chk, and 449 of 450 cover bins. The bin it missed is listed in
+       dv/top/cov_known_missed.tsv with its reason. Two units are below 90% on their own. In
+       wtb_regfile (3 of 4 branches) no read outside the array can happen, because three
        instances have a power-of-two depth and the servo clips the read of the 84-deep history
-       to its fill count. The tests that force signals inside the design are not merged, and a
-       known failing test is run but not merged. Branch points are Verilator's own, one per arm
-       of an if or a case, and an arm that ends in a return gets no counter (listed in the
-       verification plan).
+       to its fill count. In wtb_cfg_ref (46 of 53 lines) the seven lines missed are a function
+       that is only evaluated at elaboration, for the mask of the network fields in the minimal
+       build, so it never runs in simulation. The tests that force signals inside the design are
+       not merged, and a known failing test is run but not merged. Branch points are
+       Verilator's own, one per arm of an if or a case, and an arm that ends in a return gets no
+       counter (listed in the verification plan).
    * - Detector statistics
      - The false-alarm figure counts one fast and one slow evaluation per slot, so its windows
        overlap. The 99% figure rests on 200 injections in CI. ``make detector-stats`` (2,000
