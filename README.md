@@ -150,7 +150,7 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover on a band episode without a rate deviation (forced primary time), within 32 clk_sys cycles of the decision | fault 6 at the next evaluation, failover 21 cycles after it | `make test-top_net_phase_fault` |
 | clk_ref 0.5% fast on the secondary in lockout, confirmed within 164 us (minimal build) | 81.3 us | `make test-top_lockout_ref_fast` |
 | Network lost within 4 clk_ref cycles of clk_net stopping | 3 clk_ref edges in every stop | `make test-net_bridge_stop_125`, `make test-top_net_reset_stop` |
-| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 897 NET register reads against the model | `make top_commit_random_net_long` |
+| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 902 NET register reads against the model, on the final tree | `make top_commit_random_net_long` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 
 The detector figures are unit-level, the servo figures come from both levels and the failover
