@@ -176,7 +176,7 @@ Mutants
 
 Rows m047 to m054 are the share of the network bridge, the network checks and the vote, drawn by
 the draw script, and each is killed by its test. Rows m028 and m037 name the lines where their
-statements stand now, after lines were added above them. Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
+statements stand now, after lines were added above them. Row m005 (the reset value of loaded_q in the primary timer) names timers_pri_reset_load now. Since the first tick after a clk_sys reset no longer loads the primary, timers_pri_random no longer catches it (why that test passes with the first load missing was not analysed), and the new test, which checks the first load after a reset, kills it. Row m026 of the mutant table is waived as equivalent: it changes the expression of a lint sink
 (``unused_inputs``) that drives nothing, so no output or state can differ. No proof tool was run
 on it. Rows m016 and m018 left the table because their lines are gone. Row m046 takes the place
 of m018 on the new line of the output stage that flags a changed slew step. Every other row must
@@ -521,9 +521,9 @@ These behaviours are known and are not covered by a failing test.
        fault whose level stays high, kept it, so the commit clears cfg_sensitive of faults 3 to 6.
        Why the detector model confirms late at large offsets was not analysed.
    * - Coverage
-     - The coverage step of a CI run of this tree before its last test changes (``make ci`` on a
-       clean clone) gave 98.9% of the lines (1,711 of 1,730) and 98.4% of the branches (899 of
-       914) of rtl/, without rtl/chk, and 449 of 450 cover bins. The bin it missed is listed in
+     - The coverage step of a CI run of this tree (``make ci`` on a clean clone) gave 98.9% of
+       the lines (1,714 of 1,733) and 98.4% of the branches (901 of 916) of rtl/, without
+       rtl/chk, and 449 of 450 cover bins. The bin it missed is listed in
        dv/top/cov_known_missed.tsv with its reason. Two units are below 90% on their own. In
        wtb_regfile (3 of 4 branches) no read outside the array can happen, because three
        instances have a power-of-two depth and the servo clips the read of the 84-deep history
