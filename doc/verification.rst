@@ -1360,7 +1360,14 @@ and servo_hold_fast known failing. On the tree with the network input, ``bash .c
 on a clean clone with all eight cores of a machine that ran nothing else took 16.4
 minutes of wall time and 110 minutes of processor time (lint 0.2, elab 0.0, formal
 2.1, test 10.0, coverage 0.1, mutants 3.8 and sim-alt 0.2 minutes), with 260 tests
-passing and seven known failing. That tree was not run on two cores.
+passing and seven known failing. That tree was not run on two cores. On the tree with the
+fixes of design review rows N-1 and N-2, the same run on eight cores that ran nothing else
+took 31.8 minutes of wall time and 145 minutes of processor time (lint 0.1, elab 0.1, formal
+15.3, test 12.2, coverage 0.1, mutants 3.7 and sim-alt 0.3 minutes), with 289 tests passing,
+servo_hold_fast known failing and 16 of 16 proofs. The formal step is now the longest, because
+net_resets alone takes about 13 minutes on one core. In that run row m005 survived its old test,
+and it was then run alone against timers_pri_reset_load, which kills it. This tree was not run
+on two cores either, and its processor time puts a two-core run at 73 minutes at the least.
 
 .. list-table::
    :header-rows: 1
