@@ -11,7 +11,7 @@ Features not built
 
 Every unit of the specification is built, the three optional units and the network input
 with the vote included. The closure of the network input as a release (synthesis, layout,
-equivalence and gate-level runs with clk_net, the cover points of the vote) is not done yet,
+equivalence and gate-level runs with clk_net, and the CI time on two cores) is not done yet,
 see `Checks not run`_.
 
 Known failing tests
@@ -122,9 +122,11 @@ Checks not run
        those of the release 1.0 RTL, without wtb_net_bridge, wtb_net_check and wtb_vote and
        without clk_net. ``make elab`` and ``make lint`` pass on both builds. The vote and the
        network sample bridge have proofs (vote, net_resets), and the network checks have none.
-       The coverage step has no cover points of the vote yet. Line and
-       branch coverage of the new units is counted by the coverage step like every file of
-       rtl/.
+       The cover points of the vote are in the coverage step, and line and branch coverage of
+       the new units is counted there like every file of rtl/. The layout reports of the
+       activity-code paths that syn/wtb.sdc now bounds have not been produced, because no
+       layout was run. The constraints and the report script were only tried with the static
+       timing tool on small netlists of the two bridges.
    * - Second simulator
      - Apart from the four scenarios that run the proofs' assertions (top_formal_sva_net,
        top_formal_sva_net_ref_reset, top_formal_sva_net_clock and top_formal_sva_net_reset), the
