@@ -571,8 +571,9 @@ Switch to the secondary
 When the controller leaves the primary state, the select moves to the secondary
 and the offset is loaded as described above. tb_status.on_secondary rises 10
 clk_sys cycles after the cycle in which clk_sys observes the first tick whose
-bundle carries the failover request, and 11 cycles after a clk_sys fault level
-or a manual switch. For a fault judged in clk_ref the whole path from the
+bundle carries the failover request, and 11 cycles after a clk_sys fault level.
+For a manual switch it rises from the 11th clk_sys edge after the edge that
+completes the CTRL write. For a fault judged in clk_ref the whole path from the
 confirmation is within 32 clk_sys cycles.
 
 A switch never takes up a gap against a source that has not been loaded since
@@ -1204,8 +1205,9 @@ Confirmation, status and reactions
 ----------------------------------
 
 A confirmation is a rising edge of an enabled fault input (input AND enable)
-between two clk_ref cycles. Enabling a fault whose input is high therefore
-confirms it. A confirmation sets the fault's sticky status bit in FAULT_STATUS
+between two clk_ref cycles. A confirmation belongs to the clk_ref cycle that
+begins at the edge that sets its status bit. Enabling a fault whose input is high
+therefore confirms it. A confirmation sets the fault's sticky status bit in FAULT_STATUS
 and writes the log, even when the status bit is already set, so a flapping fault
 is logged at every confirmation.
 
@@ -1702,7 +1704,9 @@ VOTE_NET     15:0     Network blames
 
 Without EN_NET the network ports are ignored, faults 26 to 28 are tied low, the
 NET words of the three sets and the network window registers read as zero, and
-every episode blames the primary at once.
+every episode blames the primary at once. A write to the NET words is ignored
+without an error, and a locked or unprivileged write to them ends with PSLVERR
+and raises fault 11, as for every shadow register.
 
 
 Register interface
@@ -1715,9 +1719,11 @@ ends with PSLVERR like an unmapped one.
 Wait states
 -----------
 
-Registers in clk_sys complete with no wait state. The one exception is a write
-of CTRL.commit right after a write of PRI_INC_LO, PRI_INC_HI or SLEW_RATE, which
-takes one wait state (see `Configuration commit`_). Registers in the ref window
+Registers in clk_sys complete with no wait state. A read of a clk_sys register
+returns the value that the register holds in the setup cycle of the transfer.
+The one exception to the rule of no wait state is a write of CTRL.commit right
+after a write of PRI_INC_LO, PRI_INC_HI or SLEW_RATE, which takes one wait state
+(see `Configuration commit`_). Registers in the ref window
 (0xA00 to 0xAFC) are served by clk_ref through a request and acknowledge
 crossing. PREADY stays low until the answer returns, which normally takes about
 20 to 30 clk_sys cycles at nominal clocks. The access ends with PSLVERR and a
@@ -1792,7 +1798,8 @@ the unit stays unlocked across protected writes until a write of any other value
 to LOCK or an accepted commit, which both relock it. An accepted commit executes
 and then relocks. A refused commit (by validation or CS_BUSY) leaves the lock as
 it was. A LOCK write with a partial PSTRB ends with PSLVERR and still relocks,
-the one erroneous write with a side effect. Reads do not affect the lock.
+and any write between the two keys breaks the sequence, erroneous or not. Reads
+do not affect the lock.
 
 Every write is protected except writes to LOCK, SYS_FAULT and HEARTBEAT. The
 protected writes include every shadow register, CTRL, OP_AMOUNT_LO and _HI,
@@ -1825,8 +1832,12 @@ without raising fault 11.
    * - Protected write while locked
      - Fault 11 (SYS_FAULT bit 1)
    * - Write with PSTRB other than 0xF to a command register (CTRL, OP_CTRL,
-       HEARTBEAT), SYS_FAULT, LOCK or a ref-window register
+       HEARTBEAT), SYS_FAULT or a ref-window register
      - \-
+   * - Write with PSTRB other than 0xF to LOCK
+     - Relocks the unit
+   * - Any erroneous write between the two keys of the unlock sequence
+     - Breaks the sequence and relocks the unit
    * - Shadow write while a commit is pending
      - \-
    * - Commit refused by validation, or written while another is pending
@@ -2337,6 +2348,10 @@ that fails another rule as well reads the code of that rule.
 Fields without a rule are taken as written. Within the PRI_INC and SEC_INC
 ranges no slew step can be zero. A refused commit also sets SYS_FAULT
 bit 4.
+
+An accepted commit crosses to clk_ref before it loads. A commit whose CTRL write
+completes at least 3 clk_ref cycles before a slot boundary loads at that
+boundary. A later one may load at the next boundary.
 
 The slew step rule needs the product of PRI_INC and SLEW_RATE, which takes one
 clk_sys cycle more than the other rules. A CTRL write with the commit bit set
@@ -2909,9 +2924,11 @@ Freshness monitors in the minimal build
 
 Without EN_FRESH the freshness configuration words are not stored in any of
 the three sets. They read as zero, writes to them are ignored without an
-error, and the commit rule CS_BAD_FRESH is not checked. FRESH_STATUS and
-FRESH_LAST read zero, HEARTBEAT writes are accepted and ignored, faults 16 to 23
-are tied low and the event inputs are unused.
+error, and the commit rule CS_BAD_FRESH is not checked. A locked or
+unprivileged write to them ends with PSLVERR and raises fault 11, as for every
+shadow register. FRESH_STATUS and FRESH_LAST read zero, HEARTBEAT writes are
+accepted and ignored, faults 16 to 23 are tied low and the event inputs are
+unused.
 
 Self-test
 ---------
@@ -3071,7 +3088,9 @@ Self-test in the minimal build
 
 With EN_SELFTEST clear, SELFTEST_CTRL reads as zero in the shadow, active and
 LKG sets, a write to it completes without error and is not stored, and it is not
-validated. SELFTEST_STATUS reads as zero, and faults 14 and 15 are tied low.
+validated. A locked or unprivileged write to it ends with PSLVERR and raises
+fault 11, as for every shadow register. SELFTEST_STATUS reads as zero, and
+faults 14 and 15 are tied low.
 
 Lockstep
 --------
