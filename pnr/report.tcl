@@ -132,6 +132,32 @@ foreach corner {WC BC} {
   puts "setup slack $corner: [format %.1f [sta::worst_slack -scene $corner -max]]"
   puts "hold slack $corner: [format %.1f [sta::worst_slack -scene $corner -min]]"
 }
+
+# Timing per clock, from the path group of each clock. A clock without registers in this build
+# has no path and reports none.
+proc worst_slack_of {args} {
+  set ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $ends 0] slack]]
+}
+
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_property $clock name]
+}
+puts "clocks: [join [lsort $clock_names]]"
+foreach name [lsort $clock_names] {
+  set period [format %.1f [get_property [get_clocks $name] period]]
+  puts "clock $name: period $period, registers [llength [all_registers -clock $name]]"
+  foreach corner {WC BC} {
+    foreach {kind delay} {setup max hold min} {
+      puts "$kind slack $name $corner: [worst_slack_of -path_group $name -path_delay $delay \
+        -scenes $corner]"
+    }
+  }
+}
 foreach corner {WC BC} {
   foreach kind {max min} {
     puts "== worst $kind path, corner $corner"
@@ -140,11 +166,22 @@ foreach corner {WC BC} {
 }
 
 # Activity codes, each bit against the bound of its own clock (act_code_paths of the constraints)
+# Every bit needs its own bounded path, so fewer paths than bits stop the report.
 if {![info exists act_code_paths] || [llength $act_code_paths] == 0} {
   fail "the constraints list no activity code paths"
 }
 foreach corner {WC BC} {
   foreach {bound from to bits} $act_code_paths {
+    set ends [find_timing_paths -path_delay max -scenes $corner -from [get_cells $from] \
+      -to [get_cells $to] -group_path_count $bits -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] != $bits} {
+      fail "activity code $from has [llength $ends] timed paths instead of $bits at $corner"
+    }
+    set worst [lindex $ends 0]
+    set source [get_property [get_property $worst startpoint_clock] name]
+    set sink [get_property [get_property $worst endpoint_clock] name]
+    puts "activity code $source to $sink $corner: slack [format %.1f [get_property $worst slack]],\
+      bound $bound, bits $bits"
     puts "== activity code $from to $to, bound $bound, corner $corner"
     report_checks -path_delay max -scenes $corner -from [get_cells $from] -to [get_cells $to] \
       -group_path_count $bits -endpoint_path_count 1 -format end -digits 1

@@ -2,7 +2,9 @@
 
 set sys_period 2778
 set ref_period 20000
-set net_period 8000
+
+# clk_net may run anywhere from 100 to 250 MHz, so it is timed at 250 MHz
+set net_period 4000
 
 # Clocks
 create_clock -name clk_sys -period $sys_period [get_ports clk_sys]
@@ -15,7 +17,7 @@ create_clock -name clk_net -period $net_period [get_ports clk_net]
 # as setup uncertainty until a layout shows what it really needs.
 set sys_margin 278
 set ref_margin 2000
-set net_margin 800
+set net_margin 400
 set_clock_uncertainty -setup $sys_margin [get_clocks clk_sys]
 set_clock_uncertainty -setup $ref_margin [get_clocks clk_ref]
 set_clock_uncertainty -setup $net_margin [get_clocks clk_net]
@@ -46,12 +48,11 @@ set_false_path -hold -from [get_clocks clk_ref] -to [get_clocks clk_net]
 # clock, and clk_ref samples them on the fly instead of waiting for a held value. Under the bound
 # of one clk_ref period their bits could arrive several steps apart, and a sample would mix an old
 # and a new code. With clk_net at 100 MHz and clk_ref 3% fast a running clk_net could then read as
-# stopped. Each bit therefore has to reach the first synchronizer stage within the shortest period
-# of its own clock, 2,778 ps for clk_sys and 4,000 ps for clk_net at 250 MHz.
+# stopped. Each bit therefore has to reach the first synchronizer stage within one period of its
+# own clock, which is the shortest one it may run at.
 # A pattern that does not find exactly one register per bit is an error, which stops the layout,
 # so that a renamed or merged register cannot fall back to the loose bound. The network bridge is
 # present when registers run on clk_net. The layout report lists the paths of act_code_paths.
-set net_period_min 4000
 
 proc wtb_code_registers {pattern bits} {
   set cells [get_cells $pattern]
@@ -63,7 +64,7 @@ proc wtb_code_registers {pattern bits} {
 
 set act_code_paths [list $sys_period u_snap_bridge.act_gray_q* u_snap_bridge.u_act_sync.meta_q* 5]
 if {[llength [all_registers -clock clk_net]] > 0} {
-  lappend act_code_paths $net_period_min g_net.u_net_bridge.act_gray_q* \
+  lappend act_code_paths $net_period g_net.u_net_bridge.act_gray_q* \
     g_net.u_net_bridge.u_act_sync.u_sync.meta_q* 4
 }
 foreach {bound from to bits} $act_code_paths {
