@@ -1,6 +1,7 @@
 # Synthesis of one build of the design with gatesyn
 #
-# gatesyn tools/synth.tcl top=T files=LIST sdc=SDC out=DIR threads=N libs='..' dont_use='..' params='N=V ..' [stages=DIR]
+# gatesyn tools/synth.tcl top=T files=LIST sdc=SDC out=DIR threads=N libs='..' dont_use='..' params='N=V ..'
+#   resets='PORT ..' clocks='NAME ..' [stages=DIR]
 # writes DIR/netlist.v, DIR/removed.txt, DIR/estimate.txt, DIR/slack_<clock>.txt, DIR/endpoints.txt and DIR/cells.txt
 
 foreach word $argv {
@@ -10,7 +11,7 @@ foreach word $argv {
   }
   set arg([string range $word 0 [expr {$eq - 1}]]) [string range $word [expr {$eq + 1}] end]
 }
-foreach name {top files sdc out threads libs dont_use params clocks} {
+foreach name {top files sdc out threads libs dont_use params resets clocks} {
   if {![info exists arg($name)]} {
     error "argument $name= is missing"
   }
@@ -39,8 +40,10 @@ read_rtl {*}$read_options {*}$sources
 
 # Registers store the value of the source, never its complement, so that names in the netlist
 # carry the values of the RTL. The redundant copies are held by their attributes in the source.
+# Every reset pin of the design is named, because only the named ones count as resets once the
+# list is given.
 set_design_rules -same_polarity
-set_reset_inputs {rst_sys_n rst_ref_n}
+set_reset_inputs $arg(resets)
 
 read_sdc $arg(sdc)
 set synth_options [list -removed $arg(out)/removed.txt]

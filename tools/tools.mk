@@ -42,6 +42,8 @@ SYNTH_REDUNDANT  ?= syn/redundant.txt
 SYNTH_OUT        ?= $(BUILD_DIR)/synth
 SYNTH_MIN_SLACK  ?= 0.10
 SYNTH_CLOCKS     := $(shell sed -n 's/^create_clock -name \([A-Za-z0-9_]*\) .*/\1/p' $(SYNTH_SDC))
+# Reset pins, one for each clock domain, for synthesis and the equivalence check
+RESET_PINS       ?= rst_sys_n rst_ref_n rst_net_n
 
 synth-%: rtl-check
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set, the cell libraries cannot be found" >&2; exit 1; }
@@ -50,7 +52,8 @@ synth-%: rtl-check
 	@echo "synthesis of the $* build (log in $(SYNTH_OUT)/$*/log.txt)"
 	@$(GATESYN) tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(SYNTH_SDC) out=$(SYNTH_OUT)/$* \
 	  threads=$(SYNTH_THREADS) 'libs=$(SYNTH_LIBS)' 'dont_use=$(SYNTH_DONT_USE)' \
-	  'params=$(patsubst -G%,%,$(PARAMS_$*))' 'clocks=$(SYNTH_CLOCKS)' stages=$(SYNTH_OUT)/$*/stages \
+	  'params=$(patsubst -G%,%,$(PARAMS_$*))' 'resets=$(RESET_PINS)' 'clocks=$(SYNTH_CLOCKS)' \
+	  stages=$(SYNTH_OUT)/$*/stages \
 	  > $(SYNTH_OUT)/$*/log.txt 2>&1 || { tail -n 40 $(SYNTH_OUT)/$*/log.txt; exit 1; }
 	@python3 tools/synth_report.py --dir $(SYNTH_OUT)/$* --build $* --sdc $(SYNTH_SDC) \
 	  --clocks $(SYNTH_CLOCKS) --redundant $(SYNTH_REDUNDANT) --min-slack $(SYNTH_MIN_SLACK)
@@ -98,7 +101,7 @@ pnr-%: rtl-check
 	  PNR_SDC=$(abspath $(SYNTH_SDC)) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	  $(LAYPNR) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
 	  || { tail -n 40 $(PNR_OUT)/$*/report.txt; exit 1; }
-	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $*
+	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $* --clocks $(SYNTH_CLOCKS)
 
 .PHONY: pnr
 pnr:
@@ -114,15 +117,16 @@ pnr:
 # make eq-synth-<build> checks $(SYNTH_OUT)/<build>/netlist.v and make eq-pnr-<build> the routed
 # netlist of pnr-<build>, both guided by the stages of the synthesis. Each check runs in
 # $(EQ_OUT)/<kind>-<build> with its inputs in the folder in/ below, and passes on exit 0 alone.
-# Both clocks are listed and the pulse rule is off, because the two clock domains meet in the
+# Every clock is listed and the pulse rule is off, because the clock domains meet in the
 # synchronizers and the check cannot time a crossing.
 EQCHECK    ?= eqcheck
 EQ_OUT     ?= $(BUILD_DIR)/eq
 EQ_THREADS ?= 3
 EQ_WALL    ?= 3600
-# Both resets low for this many ticks before the comparison starts; empty compares from every
+# Every reset pin low for this many ticks before the comparison starts; empty compares from every
 # power-up state, which did not finish on the default build within EQ_WALL
 EQ_RESET_CYCLES ?= 8
+EQ_RESET_MAP     = $(subst :,: 0,$(subst $(space),$(comma) ,$(addsuffix :,$(strip $(RESET_PINS)))))
 EQ_NETLIST_synth = $(SYNTH_OUT)/$(1)/netlist.v
 EQ_NETLIST_pnr   = $(PNR_OUT)/$(1)/results/asap7/wtb_top_$(1)/base/6_final.v
 
@@ -150,7 +154,7 @@ eq-$(1)-%: rtl-check
 	   echo "coarse_cells: true"; \
 	   echo "clock: [$$(subst $$(space),$$(comma) ,$$(strip $$(SYNTH_CLOCKS)))]"; \
 	   echo "control_rule: off"; \
-	   $(if $(EQ_RESET_CYCLES),echo "reset: {rst_sys_n: 0$(comma) rst_ref_n: 0}"; echo "reset_cycles: $(EQ_RESET_CYCLES)";) \
+	   $(if $(EQ_RESET_CYCLES),echo "reset: {$(EQ_RESET_MAP)}"; echo "reset_cycles: $(EQ_RESET_CYCLES)";) \
 	   echo "hints: ['in/stages']"; \
 	   echo "threads: $$(EQ_THREADS)"; \
 	   echo "budget_wall_s: $$(EQ_WALL)"; \
