@@ -6,6 +6,10 @@ module tb_gate;
   localparam real SYS_HALF = 1.389;
   localparam real REF_HALF = 10.0;
 
+  // clk_net at 250 MHz, with its edges between those of clk_ref
+  localparam real NET_HALF = 2.0;
+  localparam real NET_PHASE = 0.37;
+
   // Register offsets and values of the specification
   localparam [11:0] R_ID = 12'h000;
   localparam [11:0] R_BUILD = 12'h004;
@@ -18,8 +22,11 @@ module tb_gate;
   localparam [11:0] R_FAULT_STATUS_LO = 12'hA00;
   localparam [11:0] R_FAULT_STATUS_HI = 12'hA04;
   localparam [11:0] R_REF_SCRATCH = 12'hAF0;
+  localparam [11:0] R_NET_CTRL = 12'h15C;
+  localparam [11:0] R_NET_STATUS = 12'hAA0;
+  localparam [11:0] R_VOTE_NET = 12'hAC0;
   localparam [31:0] ID_VALUE = 32'h5754_4231;
-  localparam [31:0] BUILD_DEFAULT = 32'h0007_0100;
+  localparam [31:0] BUILD_DEFAULT = 32'h000F_0100;
   localparam [31:0] BUILD_MINIMAL = 32'h0000_0100;
   localparam [31:0] KEY1 = 32'hA5C3_0F96;
   localparam [31:0] KEY2 = 32'h5A3C_F069;
@@ -27,6 +34,20 @@ module tb_gate;
   localparam [31:0] STATUS_CODE = 32'hF;
   localparam [31:0] SYS_IRQ_EN_RESET = 32'h1;
   localparam [95:0] PRI_INC = 96'h02_C71C_71C7;
+  localparam [31:0] NET_CTRL_RESET = 32'h0014_0000;
+  localparam [31:0] NET_CTRL_ENABLE = 32'h0014_0001;
+  localparam integer SLOT_TICKS = 1024;
+
+  // NET_STATUS of a running network input: off or qualify, net_valid high, and in reset with
+  // clk_net lost and fault 28 while rst_net_n is low
+  localparam [31:0] NET_STATUS_OFF = 32'h04;
+  localparam [31:0] NET_STATUS_QUALIFY = 32'h05;
+  localparam [31:0] NET_STATUS_RESET = 32'h9D;
+  localparam [1:0] NET_QUALIFY = 2'd1;
+  localparam integer FAULT_NET_LOST = 28;
+
+  // PTP time at the start, 30 us before a second boundary
+  localparam [63:0] NET_EPOCH_NS = 64'd1_700_000_000_999_970_000;
 
   // fault_in[0] is fault 32: enabled, severity 0, reaction reset_req only
   localparam [31:0] FAULT_CFG_RESET_REQ = 32'h0000_0041;
@@ -41,6 +62,10 @@ module tb_gate;
   localparam integer REF_TIMEOUT_RESET = 64;
   localparam integer REF_RESET_SEEN_CYCLES = 8;
   localparam integer ERROR_LINES = 20;
+  localparam integer NET_RESET_REF_CYCLES = 32;
+  localparam integer NET_RESET_SEEN_CYCLES = 8;
+  localparam integer NET_RECOVER_POLLS = 24;
+  localparam integer NET_POLL_REF_CYCLES = 128;
 
   // Values written before a reset, told apart from the reset values
   localparam [31:0] SYS_IRQ_EN_TEST = 32'h7E;
@@ -49,8 +74,13 @@ module tb_gate;
 
   reg clk_sys = 1'b0;
   reg clk_ref = 1'b0;
+  reg clk_net = 1'b0;
   reg rst_sys_n = 1'b0;
   reg rst_ref_n = 1'b0;
+  reg rst_net_n = 1'b0;
+  reg [47:0] net_sec = 48'h0;
+  reg [29:0] net_nsec = 30'h0;
+  reg net_valid = 1'b1;
   reg [11:0] paddr = 12'h0;
   reg psel = 1'b0;
   reg penable = 1'b0;
@@ -77,15 +107,36 @@ module tb_gate;
   // Build of the netlist, from +build=default or +build=minimal
   reg [8*8-1:0] build_name;
   reg [31:0] build_value;
+  reg has_net;
 
   always #(SYS_HALF) clk_sys = ~clk_sys;
   always #(REF_HALF) clk_ref = ~clk_ref;
+
+  initial begin
+    #(NET_PHASE);
+    forever #(NET_HALF) clk_net = ~clk_net;
+  end
+
+  // PTP time: the simulation time in ns from the epoch, changed half a ns after each clk_net edge
+  reg [63:0] net_time;
+
+  always @(posedge clk_net) begin
+    #0.5;
+    net_time = NET_EPOCH_NS + $rtoi($realtime);
+    net_sec  = net_time / 64'd1_000_000_000;
+    net_nsec = net_time % 64'd1_000_000_000;
+  end
 
   wtb_top dut (
       .clk_sys(clk_sys),
       .rst_sys_n(rst_sys_n),
       .clk_ref(clk_ref),
       .rst_ref_n(rst_ref_n),
+      .clk_net(clk_net),
+      .rst_net_n(rst_net_n),
+      .net_sec(net_sec),
+      .net_nsec(net_nsec),
+      .net_valid(net_valid),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -237,6 +288,15 @@ module tb_gate;
     end
   end
 
+  // clk_net has no output, so its edges only mark the traffic
+  integer net_release_edges = 0;
+
+  always @(posedge clk_net) begin
+    if (!rst_net_n) net_release_edges = 0;
+    else if (net_release_edges < 2) net_release_edges = net_release_edges + 1;
+    if (net_release_edges < 2) saw_reset = 1'b1;
+  end
+
   // Output monitor: never decreases while valid, PRI_INC per cycle on the primary
   reg [95:0] last_time;
   reg last_valid = 1'b0;
@@ -317,6 +377,17 @@ module tb_gate;
     else ref_low_cycles = ref_low_cycles + 1;
   end
 
+  // clk_ref edges in all and since rst_net_n fell
+  integer ref_cycles = 0;
+  integer net_low_cycles = 0;
+  reg net_seen_low;
+
+  always @(posedge clk_ref) begin
+    ref_cycles = ref_cycles + 1;
+    if (rst_net_n) net_low_cycles = 0;
+    else net_low_cycles = net_low_cycles + 1;
+  end
+
   task traffic_read(input [11:0] address);
     begin
       saw_reset = 1'b0;
@@ -373,12 +444,125 @@ module tb_gate;
     end
   endtask
 
+  // clk_net in reset: every read ends OKAY with the value in force, and NET_STATUS shows the
+  // reset once clk_ref has had time to see the pin and the held activity code
+  integer net_reset_reads;
+
+  task net_reset_traffic;
+    begin
+      while (traffic_on) begin
+        net_seen_low = net_low_cycles >= NET_RESET_SEEN_CYCLES;
+        traffic_read(R_NET_STATUS);
+        if (error !== 1'b0) fail("NET_STATUS read ended with PSLVERR in the clk_net reset");
+        if (net_seen_low) begin
+          net_reset_reads = net_reset_reads + 1;
+          if (data !== (has_net ? NET_STATUS_RESET : 32'h0)) begin
+            $display("NET_STATUS %h in the clk_net reset", data);
+            fail("NET_STATUS does not show the clk_net reset");
+          end
+        end
+        traffic_expect(R_REF_SCRATCH, SCRATCH_BEFORE);
+        traffic_expect(R_SYS_IRQ_EN, SYS_IRQ_EN_TEST);
+      end
+    end
+  endtask
+
+  // rst_ref_n or rst_net_n low from a point between two clk_ref edges, and the traffic ends
+  // while it is still low
+  task reset_in_traffic(input net, input real delay, input integer cycles);
+    begin
+      repeat (10) @(posedge clk_ref);
+      #(delay);
+      if (net) rst_net_n = 1'b0;
+      else rst_ref_n = 1'b0;
+      repeat (cycles) @(posedge clk_ref);
+      traffic_on = 1'b0;
+    end
+  endtask
+
   task start_traffic;
     begin
       reads_in_reset = 0;
       errors_in_reset = 0;
       held_waits = 0;
       traffic_on = 1'b1;
+    end
+  endtask
+
+  // Network input
+  //
+  // The commit enables the vote, which then qualifies the network source. One slot after the
+  // load the network checks have evaluated in qualify with the boundary sample of clk_net. The
+  // minimal build stores no NET word and reads zero in all of them.
+  integer commit_ref_cycle;
+
+  task net_expect(input [11:0] address, input [31:0] expected, input [8*72-1:0] what);
+    begin
+      read_ok(address, data);
+      if (data !== (has_net ? expected : 32'h0)) begin
+        $display("read of %h gave %h", address, data);
+        fail(what);
+      end
+    end
+  endtask
+
+  task net_after_evaluation;
+    begin
+      while (ref_cycles - commit_ref_cycle < SLOT_TICKS + 48) @(posedge clk_ref);
+      net_expect(R_NET_STATUS, NET_STATUS_QUALIFY, "NET_STATUS not in qualify after an evaluation");
+      net_expect(R_VOTE_NET, 32'h0, "VOTE_NET counts a loss or blame of a running network");
+      read_ok(R_FAULT_STATUS_LO, data);
+      if (data[FAULT_NET_LOST] !== 1'b0) fail("fault 28 set with a running network input");
+      $display("network input in qualify %0d clk_ref cycles after the load", ref_cycles -
+               commit_ref_cycle);
+    end
+  endtask
+
+  // clk_net reset alone, in mid-traffic, and the first access after it. A boundary sample
+  // missing after the release can raise fault 28 again, so one or two losses are counted.
+  task net_reset;
+    begin
+      read_ok(R_FAULT_STATUS_LO, data);
+      if (data !== 32'h0) fail("a fault status bit of 31:0 set before the clk_net reset");
+      start_traffic;
+      net_reset_reads = 0;
+      fork
+        net_reset_traffic;
+        reset_in_traffic(1'b1, 4.1, NET_RESET_REF_CYCLES);
+      join
+      $display("clk_net reset: %0d reads met it, %0d NET_STATUS reads after clk_ref saw it",
+               reads_in_reset, net_reset_reads);
+      if (net_reset_reads == 0) fail("no NET_STATUS read came after clk_ref saw the clk_net reset");
+      @(negedge clk_net);
+      rst_net_n = 1'b1;
+
+      apb(1'b0, R_NET_STATUS, 32'h0, data, error);
+      if (error !== 1'b0) fail("first NET_STATUS read after the clk_net reset ended with PSLVERR");
+      if (has_net ? data[1:0] !== NET_QUALIFY : data !== 32'h0)
+        fail("network source not in qualify after the clk_net reset");
+
+      count = 0;
+      while (data !== (has_net ? NET_STATUS_QUALIFY : 32'h0) && count < NET_RECOVER_POLLS) begin
+        repeat (NET_POLL_REF_CYCLES) @(posedge clk_ref);
+        read_ok(R_NET_STATUS, data);
+        count = count + 1;
+      end
+      if (data !== (has_net ? NET_STATUS_QUALIFY : 32'h0)) begin
+        $display("NET_STATUS %h after the clk_net reset", data);
+        fail("NET_STATUS not back in qualify without fault 28 after the clk_net reset");
+      end
+      $display("NET_STATUS back to %h after %0d polls of %0d clk_ref cycles", data, count,
+               NET_POLL_REF_CYCLES);
+
+      read_ok(R_VOTE_NET, data);
+      if (has_net ? data[31:16] < 1 || data[31:16] > 2 || data[15:0] != 0 : data !== 32'h0) begin
+        $display("VOTE_NET %h after the clk_net reset", data);
+        fail("VOTE_NET does not count the clk_net reset as a network loss");
+      end
+      read_ok(R_FAULT_STATUS_LO, data);
+      if (data !== (has_net ? 32'h1 << FAULT_NET_LOST : 32'h0))
+        fail("FAULT_STATUS_LO does not hold fault 28 alone after the clk_net reset");
+      if (irq !== has_net) fail("irq does not follow the status of fault 28");
     end
   endtask
 
@@ -401,19 +585,14 @@ module tb_gate;
       write_ok(R_SYS_IRQ_EN, SYS_IRQ_EN_TEST);
       write_ok(R_REF_SCRATCH, SCRATCH_BEFORE);
       fault_pulse;
+      net_reset;
 
       // clk_ref reset alone
       ref_reset_edges = 0;
       start_traffic;
       fork
         ref_reset_traffic;
-        begin
-          repeat (10) @(posedge clk_ref);
-          #7.3;
-          rst_ref_n = 1'b0;
-          repeat (RESET_REF_CYCLES) @(posedge clk_ref);
-          traffic_on = 1'b0;
-        end
+        reset_in_traffic(1'b0, 7.3, RESET_REF_CYCLES);
       join
       $display("clk_ref reset: %0d reads met it, %0d ended with PSLVERR", reads_in_reset,
                errors_in_reset);
@@ -507,6 +686,7 @@ module tb_gate;
   initial begin
     $timeformat(-9, 1, " ns", 0);
     if (!$value$plusargs("build=%s", build_name)) build_name = "";
+    has_net = build_name == "default";
     if (build_name == "default") build_value = BUILD_DEFAULT;
     else if (build_name == "minimal") build_value = BUILD_MINIMAL;
     else begin
@@ -517,15 +697,20 @@ module tb_gate;
       $display(
           "gate-level test: each domain reset alone in mid-traffic, first accesses after them"
       );
-    else $display("gate-level test: reset, unlock, commit, timebase and fault_in reaction");
+    else
+      $display(
+          "gate-level test: reset, unlock, commit, timebase, fault_in reaction, network input"
+      );
 
-    // Both domains in reset for five clk_ref cycles
+    // All three domains in reset for five clk_ref cycles
     #80;
     check_known("in reset");
     #20.3;
     rst_ref_n = 1'b1;
     #3.1;
     rst_sys_n = 1'b1;
+    #1.7;
+    rst_net_n = 1'b1;
     repeat (3) @(posedge clk_ref);
     repeat (3) @(posedge clk_sys);
     #0.5;
@@ -544,10 +729,13 @@ module tb_gate;
     wait_valid;
     repeat (16) @(posedge clk_sys);
     rate_check = 1'b1;
+    net_expect(R_NET_STATUS, NET_STATUS_OFF, "NET_STATUS not off with net_valid after reset");
+    net_expect(R_NET_CTRL, NET_CTRL_RESET, "NET_CTRL does not read its reset value");
 
-    // Unlock, enable fault 32 with reset_req, commit
+    // Unlock, enable fault 32 with reset_req and the vote, commit
     unlock;
     write_ok(R_FAULT_CFG_32, FAULT_CFG_RESET_REQ);
+    write_ok(R_NET_CTRL, NET_CTRL_ENABLE);
     write_ok(R_CTRL, 32'h1);
     count = 0;
     data  = STATUS_PENDING;
@@ -561,9 +749,17 @@ module tb_gate;
     read_ok(R_FAULT_CFG_32 + ACTIVE_OFS, data);
     if (data !== FAULT_CFG_RESET_REQ) fail("active FAULT_CFG[32] does not hold the commit");
     $display("commit applied after %0d polls", count);
+    commit_ref_cycle = ref_cycles;
+    net_expect(R_NET_CTRL + ACTIVE_OFS, NET_CTRL_ENABLE,
+               "active NET_CTRL does not hold the commit");
+    net_expect(R_NET_STATUS, NET_STATUS_QUALIFY,
+               "network source not in qualify after the commit");
 
     if ($test$plusargs("resets")) resets_scenario;
-    else fault_scenario;
+    else begin
+      fault_scenario;
+      net_after_evaluation;
+    end
     check_known("at the end");
 
     if (errors == 0) $display("TEST PASSED");
