@@ -53,7 +53,7 @@ Clocks and resets
 
 clk_sys runs at 360 MHz (2.778 ns) and clk_ref at 50 MHz (20 ns). clk_net, the
 clock of the PTP hardware clock, runs at any frequency from 100 to 250 MHz
-(125 MHz in the constraints). The three are asynchronous to each other. The APB port and the timebase output run on clk_sys.
+(timed at 250 MHz in the constraints). The three are asynchronous to each other. The APB port and the timebase output run on clk_sys.
 The fault reaction outputs run on clk_ref.
 
 Each domain has its own active-low reset pin (rst_sys_n, rst_ref_n, rst_net_n). The pin asserts the domain's reset
