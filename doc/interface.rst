@@ -2505,9 +2505,13 @@ slew that was running is cancelled in both timers, because clk_ref stops the
 secondary's slew when it sees the reset.
 
 clk_ref raises fault 2 while it sees the reset, keeps the secondary running, and
-excludes the slots and pairs that span the reset. While it sees the reset it
-loads the clk_sys active set (now the reset values), so that both domains run
-the same set again. The reset must last at least 3 clk_ref cycles for this.
+excludes the slots and pairs that span the reset. In the first cycle in which
+it sees the reset, it loads the clk_sys active set, which holds the reset values
+by then, so that both domains run the same set again. The copy in clk_ref
+changes at the third clk_ref edge after rst_sys_n is asserted (the fourth if the
+synchronizer resolves late), wherever that falls in the slot. The reset must
+last at least 3 clk_ref cycles for this. clk_ref announces no load while it sees
+the reset, because the reset clears the pending commit and ends the grace period.
 
 clk_ref reset alone
 -------------------
@@ -3048,7 +3052,7 @@ The comparators, their thresholds and the self-test all run on clk_ref, so
 nothing on clk_sys changes a round.
 
 * While clk_sys is lost, stalled or in reset, rounds go on as usual. The reload
-  of the active set that follows a clk_sys reset is a load like any other.
+  of the active set at a clk_sys reset is a load like any other.
 * A clk_ref stall stops the self-test with its clock, and it continues where it
   was, with the same count, when clk_ref runs again. The deadline counts clk_ref
   cycles, so a stall in a round does not fail it.
@@ -3056,12 +3060,12 @@ nothing on clk_sys changes a round.
   levels. The active set reloaded at tick 1 is used from then on.
 * Holdover, failover and re-phase do not affect the rounds, and a round does not
   affect them.
-* Commit and rollback loads and the reload after a clk_sys reset happen at
-  position 0, never during a round. Their new period and enable are used from
-  position 512 of the same slot, and their thresholds as described above. The
-  reload after a clk_ref stall comes a few ticks after a snapshot tick and can
-  fall in a round. Each injection is then formed from the thresholds in force in
-  its own cycle, so every answer stays correct.
+* Commit and rollback loads happen at position 0, never during a round. Their
+  new period and enable are used from position 512 of the same slot, and their
+  thresholds as described above. The reload at a clk_sys reset comes at any
+  position, and the one after a clk_ref stall a few ticks after a snapshot tick,
+  so both can fall in a round. Each injection is then formed from the thresholds
+  in force in its own cycle, so every answer stays correct.
 
 A commit is refused with CS_BAD_THRESH when SELFTEST_CTRL has the enable set and
 a period of zero (see `Configuration commit`_).

@@ -4,9 +4,9 @@
 // boundary, announced in that tick's bundle with a load generation that clk_sys returns once it
 // has copied its own sets. A commit starts a grace period of grace_slots slots that ends in an
 // LKG update or, on a confirmed cfg_sensitive fault, in a rollback at the next boundary. The
-// active bus is reloaded on the first edge out of reset and when the first snapshot after a
-// clk_ref stall arrives, so clk_ref never judges a pair or a slot with a set that clk_sys no
-// longer holds.
+// active bus is reloaded on the first edge out of reset, when the first snapshot after a clk_ref
+// stall arrives, and in the first cycle that sees a clk_sys reset and at the boundary after it,
+// so clk_ref never judges a pair or a slot with a set that clk_sys no longer holds.
 module wtb_cfg_ref
   import wtb_pkg::*;
 #(
@@ -65,7 +65,7 @@ module wtb_cfg_ref
 
   assign commit_due = commit_sync != commit_seen_q && !snap.sys_in_reset;
 
-  // Load generation returned by clk_sys
+  // Load generation returned by clk_sys. Nothing is announced while clk_ref sees its reset.
   logic       load_ack_sync;
   logic       load_gen_q;
   load_kind_t load_kind_q;
@@ -80,7 +80,7 @@ module wtb_cfg_ref
       .q    (load_ack_sync)
   );
 
-  assign load_free = load_ack_sync == load_gen_q;
+  assign load_free = load_ack_sync == load_gen_q && !snap.sys_in_reset;
 
   // Grace and rollback
   logic                     grace_active_q;
@@ -100,8 +100,8 @@ module wtb_cfg_ref
   // A confirmation in the first cycle of a new set was judged by the old one
   assign counted_confirm = grace_active_q && !load_q && |(fault_confirm & sensitive);
 
-  // Decisions at the next slot boundary. A commit or rollback there also stands in for a reload due
-  // at the same edge, because clk_sys takes the same set at that tick.
+  // Decisions at the next slot boundary. A commit or rollback there also stands in for a reload at
+  // the same edge, because clk_sys takes the same set at that tick.
   logic do_rollback;
   logic do_commit;
   logic do_reload;
@@ -132,13 +132,22 @@ module wtb_cfg_ref
   // third clk_ref edge that takes the bus, and at the latest in the cycle that captures the first
   // snapshot after a stall, which reaches clk_ref two edges later.
   logic reset_reload_q;
+  logic sys_reset_q;
+  logic sys_reset_start;
   logic reload_due_q;
   logic refresh;
 
   // No load is presented while the copy is held in reset, so none is seen at the release edge
   assign refresh = (reset_reload_q && rst_n) || (snap.snap_valid && snap.snap.ref_lost);
 
-  assign do_reload = (refresh || (slot_next && reload_due_q)) && !do_commit && !do_rollback;
+  // The clk_sys sets take their reset values at the first clk_sys edge of the reset, well over a
+  // clk_ref cycle before the edge that ends the first cycle seeing it, so we reload then. This is
+  // no clk_ref restart and raises no set_reload. The reload at the next boundary catches a clk_sys
+  // that was stopped when the reset began, whose sets reset only once it runs.
+  assign sys_reset_start = snap.sys_in_reset && !sys_reset_q;
+
+  assign do_reload = (refresh || sys_reset_start || (slot_next && reload_due_q)) && !do_commit &&
+      !do_rollback;
   assign load_we = do_rollback || do_commit || do_reload;
 
   // The copy
@@ -185,11 +194,13 @@ module wtb_cfg_ref
     if (!rst_n) begin
       commit_seen_q  <= 1'b0;
       reset_reload_q <= 1'b1;
+      sys_reset_q    <= 1'b0;
       reload_due_q   <= 1'b0;
       load_q         <= 1'b0;
       set_reload_q   <= 1'b0;
     end else begin
       reset_reload_q <= 1'b0;
+      sys_reset_q    <= snap.sys_in_reset;
       load_q         <= load_we;
       set_reload_q   <= do_reload && refresh;
 

@@ -14,6 +14,8 @@ module wtb_cfg_ref_chk
     input logic do_rollback,
     input logic do_reload,
     input logic refresh,
+    input logic sys_reset_start,
+    input logic sys_in_reset,
     input logic slot_next,
     input logic cfg_load,
     input logic lkg_load,
@@ -25,7 +27,7 @@ module wtb_cfg_ref_chk
 );
 
   // The copy changes only whole, from one source, at a slot boundary or by a reload after a clk_ref
-  // reset or stall
+  // reset or stall or at a clk_sys reset
   property copy_only_on_load;
     @(posedge clk) disable iff (!rst_n) !load_we |=> $stable(
         copy
@@ -33,11 +35,15 @@ module wtb_cfg_ref_chk
   endproperty
 
   property load_at_boundary;
-    @(posedge clk) disable iff (!rst_n) load_we && !refresh |-> slot_next;
+    @(posedge clk) disable iff (!rst_n) load_we && !refresh && !sys_reset_start |-> slot_next;
   endproperty
 
   property refresh_loads;
     @(posedge clk) disable iff (!rst_n) refresh |-> load_we;
+  endproperty
+
+  property sys_reset_loads;
+    @(posedge clk) disable iff (!rst_n) sys_reset_start |-> do_reload;
   endproperty
 
   property commit_from_shadow;
@@ -76,12 +82,18 @@ module wtb_cfg_ref_chk
     @(posedge clk) disable iff (!rst_n) lkg_load |-> !cfg_load && !lkg_update;
   endproperty
 
+  property quiet_in_sys_reset;
+    @(posedge clk) disable iff (!rst_n) sys_in_reset |-> !cfg_load && !lkg_load && !lkg_update;
+  endproperty
+
   assert property (copy_only_on_load)
   else $error("ASSERTION FAILED: ref configuration copy changed without a load");
   assert property (load_at_boundary)
   else $error("ASSERTION FAILED: ref configuration copy loaded off a slot boundary");
   assert property (refresh_loads)
   else $error("ASSERTION FAILED: ref configuration copy not reloaded after a reset or stall");
+  assert property (sys_reset_loads)
+  else $error("ASSERTION FAILED: ref configuration copy not reloaded at a clk_sys reset");
   assert property (commit_from_shadow)
   else $error("ASSERTION FAILED: ref copy differs from the shadow bus after a commit");
   assert property (rollback_from_lkg)
@@ -96,6 +108,8 @@ module wtb_cfg_ref_chk
   else $error("ASSERTION FAILED: bundle load flag off a slot boundary");
   assert property (rollback_alone)
   else $error("ASSERTION FAILED: rollback presented together with a commit or LKG update");
+  assert property (quiet_in_sys_reset)
+  else $error("ASSERTION FAILED: bundle load flag while clk_ref sees the clk_sys reset");
 
   // Window answers move only for a taken request
   property ack_only_when_due;
@@ -124,24 +138,26 @@ module wtb_cfg_ref_chk
 endmodule
 
 bind wtb_cfg_ref wtb_cfg_ref_chk u_cfg_ref_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .copy       (cfg.active),
-    .copy_load  (cfg.load),
-    .shadow     (xfer.shadow),
-    .active     (xfer.active),
-    .lkg        (xfer.lkg),
-    .load_we    (load_we),
-    .do_commit  (do_commit),
-    .do_rollback(do_rollback),
-    .do_reload  (do_reload),
-    .refresh    (refresh),
-    .slot_next  (slot_next),
-    .cfg_load   (cfg_load),
-    .lkg_load   (lkg_load),
-    .lkg_update (lkg_update),
-    .req_due    (u_window.take),
-    .ack_code   ({xfer.reg_ack_tgl, xfer.reg_ack_live}),
-    .ack_rdata  (xfer.reg_rdata),
-    .ack_err    (xfer.reg_err)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .copy           (cfg.active),
+    .copy_load      (cfg.load),
+    .shadow         (xfer.shadow),
+    .active         (xfer.active),
+    .lkg            (xfer.lkg),
+    .load_we        (load_we),
+    .do_commit      (do_commit),
+    .do_rollback    (do_rollback),
+    .do_reload      (do_reload),
+    .refresh        (refresh),
+    .sys_reset_start(sys_reset_start),
+    .sys_in_reset   (snap.sys_in_reset),
+    .slot_next      (slot_next),
+    .cfg_load       (cfg_load),
+    .lkg_load       (lkg_load),
+    .lkg_update     (lkg_update),
+    .req_due        (u_window.take),
+    .ack_code       ({xfer.reg_ack_tgl, xfer.reg_ack_live}),
+    .ack_rdata      (xfer.reg_rdata),
+    .ack_err        (xfer.reg_err)
 );
