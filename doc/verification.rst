@@ -764,6 +764,12 @@ regs_lost_clear          Two clk_ref losses. During each stall, writes of 1 to S
                          bit 0 (each with a read right behind) leave the lost flag set in
                          SYS_FAULT bit 0, STATUS bit 7 and sys_irq. After the restart it is
                          still set, and one write clears it in both (RR-26)
+regs_sys_reset_reload    clk_sys resets alone of 3, 10 and 54 to 95 clk_ref cycles after a
+                         commit, one seen at the boundary that ends a grace period, at and
+                         after the boundary of a pending commit, and at that of a rollback:
+                         the copy holds the reset set from the third clk_ref edge after the
+                         pin falls, no load is announced while clk_ref sees the reset and
+                         clk_sys takes none after it, in both builds
 servo_lock               Phase error after 64 slots at +50 ppm
 servo_lock_neg           The same at -50 ppm
 servo_track              Phase error under a ramp from -50 to +30 ppm with jitter

@@ -691,6 +691,7 @@ module tb_regs #(
       "ref_reload": test_ref_reload();
       "lost_clear": test_lost_clear();
       "net": test_net();
+      "sys_reset_reload": test_sys_reset_reload();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

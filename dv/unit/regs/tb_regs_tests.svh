@@ -2282,3 +2282,132 @@ task automatic test_net();
   wr_expect(R_NET_STATUS, 32'h1, 1'b1, "locked window write");
   rd_expect(R_SYS_FAULT, 32'h0, "locked read-only window write is no access violation", 32'h2);
 endtask
+
+// clk_sys reset alone, with the pin low for `cycles` clk_ref cycles from tick position `position`
+// of a slot. Pending: 0 nothing, 1 a grace period that ends at the next boundary, 2 a commit,
+// 3 a rollback request.
+task automatic sys_reset_case(input int unsigned position, input int unsigned cycles,
+                              input int unsigned pending, input int unsigned salt,
+                              input string what);
+  cfg_t set_first;
+  cfg_t set_a;
+  words_t reset_words;
+  int unsigned cfg_loads;
+  int unsigned lkg_loads;
+  int unsigned lkg_updates;
+  int unsigned announced;
+  int unsigned reloads;
+  int unsigned stale_cycles;
+  int unsigned first_stale;
+  int unsigned seen_cycles;
+  longint unsigned end_tick;
+  logic [31:0] data;
+  bit err;
+
+  // A committed set that differs from the reset set. Before a grace end or rollback, a first
+  // commit leaves an even load generation, which the clk_sys reset does not hold back.
+  set_a = test_set(salt);
+  set_a.err_period = 16'd40;
+  set_a.grace_slots = pending == 3 ? 16'd4 : 16'd1;
+  clear_sys_faults();
+  if (pending == 1 || pending == 3) begin
+    set_first = test_set(salt + 1);
+    set_first.grace_slots = 16'd4;
+    commit_and_wait(set_first, {what, ": first commit"});
+  end
+  commit_and_wait(set_a, what);
+  check(same_words(cfg_ref_if.active, model_active), {what, ": ref copy holds the committed set"});
+  if (pending == 0 || pending == 2) begin
+    wait_slots(1);
+    model_lkg = model_active;
+    check_set_reads(model_lkg, LKG_OFS, {what, ": LKG updated"});
+  end
+  if (pending == 2) begin
+    unlock();
+    write_set(test_set(salt + 1));
+    commit_expect(1'b0, {what, ": commit left pending"});
+    expect_commit_code(CS_PENDING, 1'b1, {what, ": commit pending before the reset"});
+  end
+  if (pending == 3) begin
+    wait_sys(500);
+    confirm_fault(F_FAST);
+  end
+
+  cfg_loads = sys_cfg_loads;
+  lkg_loads = sys_lkg_loads;
+  lkg_updates = sys_lkg_updates;
+  announced = 0;
+  reloads = 0;
+  seen_cycles = 0;
+  do begin
+    @(posedge clk_ref);
+    #1ns;
+  end while (k_q % SLOT_TICKS != position);
+  rst_sys_pin_n = 1'b0;
+
+  // Pin low for the given cycles. From the third clk_ref edge after the pin falls to two
+  // boundaries after clk_ref stops seeing the reset, the copy must hold the reset set.
+  reset_words = cfg_words(cfg_reset());
+  for (int unsigned i = 0; i < CFG_WORDS; i++) reset_words[i] &= stored_mask(i);
+  stale_cycles = 0;
+  first_stale = 0;
+  end_tick = '1;
+  fork
+    begin
+      repeat (cycles) @(posedge clk_ref);
+      #1ns;
+      rst_sys_pin_n = 1'b1;
+    end
+    for (int unsigned edges = 1; k_q < end_tick; edges++) begin
+      @(posedge clk_ref);
+      #1ps;
+      if (snap_if.sys_in_reset) begin
+        seen_cycles++;
+        if (cfg_load_next || lkg_load_next || lkg_update_next) announced++;
+      end else if (seen_cycles != 0 && end_tick == '1) begin
+        end_tick = (k_q / SLOT_TICKS + 2) * SLOT_TICKS + 20;
+      end
+      if (ref_set_reload) reloads++;
+      if (edges >= 3 && !same_words(cfg_ref_if.active, reset_words)) begin
+        if (stale_cycles == 0) first_stale = edges;
+        stale_cycles++;
+      end
+    end
+  join
+
+  check(seen_cycles >= 2, $sformatf("%s: clk_ref saw the reset for %0d cycles", what,
+                                    seen_cycles));
+  check(stale_cycles == 0, $sformatf(
+        "%s: ref copy off the reset set in %0d cycles, from edge %0d after the pin fell", what,
+        stale_cycles, first_stale));
+  check(announced == 0, $sformatf("%s: %0d loads announced while clk_ref saw the reset", what,
+                                  announced));
+  check(reloads == 0, $sformatf("%s: %0d clk_ref reload pulses for a clk_sys reset", what,
+                                reloads));
+  wait_sys(20);
+  check(sys_cfg_loads == cfg_loads && sys_lkg_loads == lkg_loads &&
+        sys_lkg_updates == lkg_updates, $sformatf(
+        "%s: clk_sys took %0d commits, %0d rollbacks and %0d LKG updates after the reset", what,
+        sys_cfg_loads - cfg_loads, sys_lkg_loads - lkg_loads, sys_lkg_updates - lkg_updates));
+  model_shadow = reset_words;
+  model_active = reset_words;
+  model_lkg = reset_words;
+  check_set_reads(model_active, ACTIVE_OFS, {what, ": active reset"});
+  check_set_reads(model_lkg, LKG_OFS, {what, ": LKG reset"});
+  rd(R_STATUS, data, err);
+  check(!err && data[4] == 1'b0 && data[3:0] != CS_ROLLED_BACK, $sformatf(
+        "%s: STATUS 0x%03h after the reset", what, data));
+  rd_expect(R_SYS_FAULT, 32'h0, {what, ": no rollback in SYS_FAULT"}, 32'h80);
+endtask
+
+// The copy takes the reset set while clk_ref sees a clk_sys reset, not at the next boundary, also
+// where the reset meets a boundary with a load due
+task automatic test_sys_reset_reload();
+  sys_reset_case(100, 10, 0, 40, "10 cycles at position 100");
+  sys_reset_case(100, 3, 0, 41, "3 cycles at position 100");
+  sys_reset_case($urandom_range(50, 900), $urandom_range(54, 95), 0, 42, "long reset");
+  sys_reset_case(SLOT_TICKS - 3, 10, 1, 43, "seen at the boundary that ends the grace period");
+  sys_reset_case(SLOT_TICKS - 3, 10, 2, 44, "seen at the boundary of a pending commit");
+  sys_reset_case(SLOT_TICKS - 2, 10, 2, 46, "seen after the boundary of a pending commit");
+  sys_reset_case(SLOT_TICKS - 3, 10, 3, 48, "seen at the boundary of a rollback");
+endtask

@@ -13,7 +13,7 @@ REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
 	regs_missed_load regs_refwin_reset regs_refwin_stall regs_commit_wait \
 	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload regs_lost_clear \
-	regs_net regs_net_minimal
+	regs_net regs_net_minimal regs_sys_reset_reload regs_sys_reset_reload_minimal
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -23,6 +23,7 @@ $(foreach t,$(REGS_TESTS),$(eval $(t)_VFLAGS := -Idv/unit/regs))
 
 regs_map_minimal_VFLAGS := -Idv/unit/regs -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0 -GEN_NET=0
 regs_net_minimal_VFLAGS := $(regs_map_minimal_VFLAGS)
+regs_sys_reset_reload_minimal_VFLAGS := $(regs_map_minimal_VFLAGS)
 
 regs_map_ARGS         := +seed=11 +test=map
 regs_map_minimal_ARGS := +seed=12 +test=map
@@ -48,6 +49,8 @@ regs_ref_reload_ARGS   := +seed=31 +test=ref_reload
 regs_lost_clear_ARGS   := +seed=32 +test=lost_clear
 regs_net_ARGS          := +seed=33 +test=net
 regs_net_minimal_ARGS  := +seed=34 +test=net
+regs_sys_reset_reload_ARGS := +seed=35 +test=sys_reset_reload
+regs_sys_reset_reload_minimal_ARGS := +seed=36 +test=sys_reset_reload
 
 # Commit sequencing alone, driven cycle by cycle
 TESTS += regs_commit_ctrl
