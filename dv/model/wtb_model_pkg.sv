@@ -1099,6 +1099,8 @@ package wtb_model_pkg;
     // Events from the testbench
     function void sys_reset_event();
       reset_sys();
+      // clk_ref loads the reset set while it sees the reset
+      load_serial++;
     endfunction
 
     function void ref_reset_event();
