@@ -2439,7 +2439,9 @@ synchronizer, and clk_ref makes no further announced load until it has seen it,
 which takes about 3 clk_ref cycles after the tick. Because announced loads are a
 slot apart, this changes nothing in normal operation. A commit load, rollback or
 LKG update that falls due while clk_sys has not yet taken the previous load (it
-is stopped or in reset) waits for a later slot boundary. A grace period whose
+is stopped, or in reset before clk_ref sees the reset) waits for a later slot
+boundary. One that falls due while clk_ref sees a clk_sys reset is not announced
+at all, because both domains then return to the reset set. A grace period whose
 end waits this way stays open, and a confirmation in the extra slots requests a
 rollback as within the grace period.
 
