@@ -175,8 +175,15 @@ reset). A re-phase also loads the primary but does not set the span flag,
 because the cycle count runs free through it. The ref_lost flag is set
 when clk_ref was declared lost. The src_valid flag is set when the selected
 source is valid, that is, the primary has been loaded or the interpolator is
-running. clk_ref reads the snapshot and pairs it with the secondary time of the
-same tick. The pair is held for 16 ticks, so one pair arrives every 16 ticks.
+running. The src_stale flag is set when the selected source may still hold its
+value from before a clk_sys restart. That is the case from a skipped tick, or
+from the cycle in which clk_sys sees that it missed clk_ref edges, until the
+primary load of the following sys_reload episode is done or eight more ticks
+without sys_reload have been observed, after a stall that ended while clk_ref
+was in reset until 4 cycles after the primary load that follows it, and while a
+switch to the secondary waits for the interpolator's first load. clk_ref reads the snapshot and pairs it with the secondary time of
+the same tick. The pair is held for 16 ticks, so one pair arrives every 16
+ticks.
 
 The observation delay is 2.5 clk_sys cycles on average. The register XC_LATENCY
 (reset 6.944 ns, 0x0006_F1C7) compensates it wherever the two timers are
@@ -245,11 +252,9 @@ the trim seen in clk_ref cycle x first applies to ``secondary(x+4)``. The trim
 comes from the servo (see `Discipline servo and holdover`_).
 
 The secondary is unseeded after a clk_ref reset. It is seeded from the first
-snapshot that arrives after the reset, and after a clk_ref stall from the first
-snapshot that carries the ref_lost flag (clk_ref was declared lost in clk_sys
-since the previous snapshot). Other causes of a span never reseed it. The seed
-depends on the snapshot's src_valid flag, which is set while the selected source
-(the loaded primary or the running interpolator) is valid:
+snapshot that arrives after the reset, whatever its source. The seed depends on
+the snapshot's src_valid flag, which is set while the selected source (the
+loaded primary or the running interpolator) is valid:
 
 * with src_valid set, ``secondary(j) = max(src_time - lat, 0)``, where j is the
   snapshot tick and src_time the snapshot's selected source time. The secondary
@@ -258,18 +263,40 @@ depends on the snapshot's src_valid flag, which is set while the selected source
 * with src_valid clear (both domains were reset together), the secondary starts
   from zero at once.
 
+A seeded secondary is reseeded after a clk_ref stall, when a snapshot arrives
+that carries the ref_lost flag (clk_ref was declared lost in clk_sys since the
+previous snapshot). The reseed takes the first snapshot, starting with that one,
+whose source is usable, which means src_valid set and src_stale clear, and it
+sets ``secondary(j) = max(src_time - lat, 0)`` as above. A snapshot taken after
+a clk_sys restart but before the load that the restart waits for (the primary
+load of a sys_reload episode, or the next interpolator load) holds a source that
+lags by the clk_sys stall, and it is skipped, as is one taken before the primary
+was first loaded after a clk_sys reset. Until the reseed the secondary runs on
+from where it stopped, and its bundles stay valid, so the interpolator and the
+primary load of a sys_reload episode go on from it. Its snapshot ticks count as
+not valid for the cross-check, so every pair up to and including the one that
+reseeds is left out, as the pair with the ref_lost flag is. Other causes of a
+span never reseed the secondary.
+
+For example, take a clk_sys stall of 122 ns on the primary and a clk_ref stall
+of 58 ns that starts just after clk_sys restarts. The first snapshot tick after
+the clk_ref restart comes before the first tick with sys_reload, so its
+snapshot carries the ref_lost flag and src_stale. The next tick reloads the
+primary from the secondary, and the snapshot 16 ticks later reseeds the
+secondary from that primary, which moves it by less than one increment.
+
 The secondary is never seeded from the primary time, because the primary may be
-the distrusted source. With the snapshot arriving in clk_ref cycle c, the first
-valid value is secondary(c + 4), and the bundle reports the secondary as valid
-from tick c + 4 on.
+the distrusted source. With the seeding snapshot arriving in clk_ref cycle c,
+the first valid value is secondary(c + 4), and the bundle reports the secondary
+as valid from tick c + 4 on.
 
 At power-on the secondary therefore starts from zero, and the primary is then
 loaded from it. Software sets the absolute time with a step.
 
 A clk_ref stall stops the secondary with its tick count, and it runs on from where
 it stopped, so on the secondary the interpolator resumes from its frozen clamp at the
-first tick after the restart. The reseed takes the pair with the ref_lost flag, which
-belongs to the first snapshot tick j after the restart, and sets
+first tick after the restart. The reseed usually takes the pair with the ref_lost
+flag, which belongs to the first snapshot tick j after the restart, and sets
 ``secondary(j) = src_time - lat``. On the secondary, src_time is the interpolator in
 the clk_sys cycle that observes tick j. That is ``secondary(j-1) + lat`` plus the
 PRI_INC steps taken since, clamped at ``secondary(j) + lat`` of the running
@@ -277,6 +304,11 @@ secondary, so the reseed leaves the secondary where it was or sets it back by le
 than one increment. For example, with clk_sys 3% fast and clk_ref stopped after tick
 104,650, src_time stood 7 steps past ``secondary(104,655) + lat``, and the reseed set
 secondary(104,656) back by 0.56 ns (``make test-top_holdover_model_fast``).
+When clk_sys also stalls after the clk_ref restart and before tick j, the
+interpolator of the cycle that observes j still holds its clamp from before the
+clk_sys stall, so the snapshot carries src_stale. The reseed then takes the next
+snapshot, after the interpolator has loaded again, and again moves the secondary
+by less than one increment.
 
 
 Timebase output
@@ -727,7 +759,8 @@ A pair is not usable, enters no history and does not feed the servo when:
   clk_sys reset
 * it arrives in the clk_ref cycle in which a restart from the failover
   controller is seen, or it is the first pair after that cycle
-* the secondary was not valid at its tick.
+* the secondary was not valid at its tick, or was waiting for a reseed (see
+  `Secondary timer`_).
 
 A restart clears the history and the band fault in the clk_ref cycle in which it
 is seen. The restart toggles in the cycle after the re-phase tick is observed,
@@ -1601,8 +1634,10 @@ source stops, as in `Both sources distrusted`_.
 
 While the secondary is distrusted the servo holds its trim and integrator. While
 it is distrusted and the output is on the primary, the secondary is rebased onto
-the output time of every snapshot pair with a valid source, with the arithmetic
-of a seed, but its valid stays high and a running slew goes on. A pair is
+the output time of every snapshot pair with a usable source (src_valid set and
+src_stale clear), with the arithmetic of a seed, but its valid stays high and a
+running slew goes on. A pair that reseeds the secondary does not rebase it as
+well. A pair is
 skipped if its tick is not at least three ticks later than the tick at which a
 step lands on the secondary, because its output time may not contain the step
 yet. The secondary therefore never strays from the output by more than one pair
@@ -2544,7 +2579,8 @@ clk_ref stall
 A clk_ref stall longer than LOST_REF clk_sys cycles is declared in clk_sys. It
 is handled like a clk_ref reset as far as the secondary, the detector and the
 cross-check are concerned. The slot and the pairs that span it are excluded, and
-the secondary is reseeded from the first snapshot with the ref_lost flag.
+the secondary is reseeded from the first snapshot with a usable source, from the
+one with the ref_lost flag on (see `Secondary timer`_).
 SYS_FAULT bit 0 and the clk_ref lost flag are set, and fault 1 reaches the fault
 unit when clk_ref runs again. Ref-window accesses keep failing until software
 clears SYS_FAULT bit 0.
@@ -2643,7 +2679,10 @@ With clk_ref running, the sys_reload episode follows every stall across which
 clk_ref takes two or more still samples of the activity code, which is every
 stall that spans three clk_ref edges and so every stall longer than 3 clk_ref
 cycles. Its load takes the primary from the secondary, which ran on through the
-stall, so the output wins back the stall and any lag from before it. A stall that spans two clk_ref edges is
+stall, so the output wins back the stall and any lag from before it. Snapshots
+taken between the restart and that load carry src_stale, so neither a reseed
+after a clk_ref stall nor the rebase of a distrusted secondary takes the primary
+from before the load (see `Secondary timer`_). A stall that spans two clk_ref edges is
 seen through the missed edges and the skipped tick, and fault 0 pulses for one
 cycle, but no reload follows, so the primary, and with it tb_time on the
 primary, stays behind the crystal by the time that clk_sys lost (under 60 ns).
