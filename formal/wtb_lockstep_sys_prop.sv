@@ -67,6 +67,7 @@ module wtb_lockstep_sys_prop
       .tb_valid           (),
       .tb_status          (),
       .src_time           (),
+      .src_stale          (),
       .on_secondary       (on_secondary),
       .span               (),
       .reload_req         (),

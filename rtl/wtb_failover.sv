@@ -21,6 +21,7 @@ module wtb_failover
     output logic            tb_valid,
     output tb_status_t      tb_status,
     output time_t           src_time,
+    output logic            src_stale,
     output logic            on_secondary,
     output logic            span,
     output logic            reload_req,
@@ -223,6 +224,7 @@ module wtb_failover
 
   assign on_secondary = select[SEL_SECONDARY];
   assign src_time     = on_secondary ? int_time : pri_time;
+  assign src_stale    = stale;
 
   // Output
   logic source_valid;

@@ -72,6 +72,7 @@ module tb_failover;
   logic       tb_valid;
   tb_status_t tb_status;
   time_t      src_time;
+  logic       src_stale;
   logic       on_secondary;
   logic       span;
   logic       reload_req;
@@ -100,6 +101,7 @@ module tb_failover;
       .tb_valid           (tb_valid),
       .tb_status          (tb_status),
       .src_time           (src_time),
+      .src_stale          (src_stale),
       .on_secondary       (on_secondary),
       .span               (span),
       .reload_req         (reload_req),
@@ -425,6 +427,8 @@ module tb_failover;
   int              rule_reloads = 0;
   int              dut_reloads = 0;
   int              skipped_ticks = 0;
+  int              stale_flag_high = 0;
+  int              stale_flag_low = 0;
 
   always @(posedge clk_sys) begin
     bit first;
@@ -456,6 +460,19 @@ module tb_failover;
       rule_valid_hist[cycle%HIST] = !stale && !busy;
       rule_stale_hist[cycle%HIST] = stale;
       rule_known_hist[cycle%HIST] = rule_since_reset > 2;
+
+      // Snapshot flag of a stale source. Before the interpolator's first load a switch to the
+      // secondary may also hold it, so we check it clear only after that load.
+      if (rule_since_reset > 2) begin
+        time_t unused_value;
+        if (stale) begin
+          check(src_stale, "src_stale low while the source is stale");
+          stale_flag_high++;
+        end else if (interp_model(cycle, unused_value)) begin
+          check(!src_stale, "src_stale high while the source is fresh");
+          stale_flag_low++;
+        end
+      end
       // nonblocking, because the tb_valid check below reads it at the same edge
       rule_since_reset <= rule_since_reset + 1;
 
@@ -2484,6 +2501,10 @@ module tb_failover;
     endcase
     check(mismatch_cycles == 0, $sformatf(
           "lockstep copy of the controller mismatched in %0d cycles", mismatch_cycles));
+    $display("src_stale checked in %0d stale and %0d fresh cycles", stale_flag_high, stale_flag_low);
+    if (test_name == "skipped" || test_name == "stall_reset") begin
+      check(stale_flag_high > 100, "src_stale seen high");
+    end
     $display("%0d checks, %0d errors", checks, errors);
     if (checks == 0 || errors != 0) begin
       $display("TEST FAILED: %s", test_name);
