@@ -291,6 +291,7 @@ package wtb_pkg;
     logic span;
     logic ref_lost;
     logic src_valid;
+    logic src_stale;
     logic on_secondary;
     logic [SYS_CNT_W-1:0] sys_count;
     time_t pri_time;

@@ -20,6 +20,7 @@ module wtb_snap_bridge
     input logic              span,
     input logic              ref_lost,
     input logic              src_valid,
+    input logic              src_stale,
     input fault_vec_t        sys_faults,
           wtb_snap_if.bridge snap_out
 );
@@ -94,6 +95,7 @@ module wtb_snap_bridge
       hold_q.span         <= span || span_q;
       hold_q.ref_lost     <= ref_lost || ref_lost_q;
       hold_q.src_valid    <= src_valid;
+      hold_q.src_stale    <= src_stale;
       hold_q.on_secondary <= on_secondary;
       hold_q.sys_count    <= sys_count_q;
       hold_q.pri_time     <= pri_time;

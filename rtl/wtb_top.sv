@@ -582,6 +582,7 @@ module wtb_top
   time_t      pri_time;
   logic       pri_valid;
   time_t      src_time;
+  logic       src_stale;
   logic       on_secondary;
   logic       span;
   logic       ref_stalled;
@@ -600,6 +601,7 @@ module wtb_top
       .span         (span),
       .ref_lost     (ref_stalled),
       .src_valid    (on_secondary || pri_valid),
+      .src_stale    (src_stale),
       .sys_faults   (sys_faults),
       .snap_out     (snap_if)
   );
@@ -758,6 +760,7 @@ module wtb_top
       .tb_valid           (tb_valid),
       .tb_status          (tb_status_q),
       .src_time           (src_time),
+      .src_stale          (src_stale),
       .on_secondary       (on_secondary),
       .span               (span),
       .reload_req         (reload_req),

@@ -59,6 +59,7 @@ module tb_bridges;
   logic         model_load_now;
   logic         span_model;
   logic         src_valid;
+  logic         src_stale;
   tick_num_t    last_tick_num;
   logic         last_tick_known;
   fault_vec_t   sys_faults;
@@ -94,6 +95,7 @@ module tb_bridges;
       .span         (span),
       .ref_lost     (ref_lost),
       .src_valid    (src_valid),
+      .src_stale    (src_stale),
       .sys_faults   (sys_faults),
       .snap_out     (snap_if)
   );
@@ -398,6 +400,7 @@ module tb_bridges;
         entry.value.ref_lost     = ref_lost || ref_lost_model;
         model_load_now           = 1'b1;
         entry.value.src_valid    = src_valid;
+        entry.value.src_stale    = src_stale;
         entry.value.on_secondary = on_secondary;
         entry.value.sys_count    = count_model[SYS_CNT_W-1:0];
         entry.value.pri_time     = pri_time;
@@ -451,6 +454,7 @@ module tb_bridges;
     span         <= rand64(sys_rng) % 2 == 0;
     ref_lost     <= rand64(sys_rng) % 2 == 0;
     src_valid    <= rand64(sys_rng) % 2 == 0;
+    src_stale    <= rand64(sys_rng) % 2 == 0;
     if (random_faults && rand64(sys_rng) % 64 == 0) begin
       sys_faults <= sys_faults ^ (64'd1 << (rand64(sys_rng) % 64));
     end
@@ -871,6 +875,7 @@ module tb_bridges;
     ref_lost_model    = 1'b0;
     span_model        = 1'b1;
     src_valid         = 1'b0;
+    src_stale         = 1'b0;
     last_tick_known   = 1'b0;
     last_tick_num     = '0;
     sys_faults        = '0;

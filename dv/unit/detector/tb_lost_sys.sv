@@ -162,6 +162,7 @@ module tb_lost_sys;
       .span         (1'b0),
       .ref_lost     (ref_stalled),
       .src_valid    (1'b1),
+      .src_stale    (1'b0),
       .sys_faults   ('0),
       .snap_out     (snap_if)
   );

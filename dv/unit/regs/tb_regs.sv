@@ -254,6 +254,7 @@ module tb_regs #(
       .span         (1'b0),
       .ref_lost     (ref_stalled),
       .src_valid    (tb_valid),
+      .src_stale    (1'b0),
       .sys_faults   (sys_faults),
       .snap_out     (snap_if)
   );
