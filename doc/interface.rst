@@ -283,7 +283,9 @@ of 58 ns that starts just after clk_sys restarts. The first snapshot tick after
 the clk_ref restart comes before the first tick with sys_reload, so its
 snapshot carries the ref_lost flag and src_stale. The next tick reloads the
 primary from the secondary, and the snapshot 16 ticks later reseeds the
-secondary from that primary, which moves it by less than one increment.
+secondary from that primary, which moves it by less than one increment. The
+reload wins back the clk_sys stall, but the secondary stopped with clk_ref, so
+the output then lags the crystal by the 58 ns of the clk_ref stall.
 
 The secondary is never seeded from the primary time, because the primary may be
 the distrusted source. With the seeding snapshot arriving in clk_ref cycle c,
