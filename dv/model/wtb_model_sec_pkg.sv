@@ -59,6 +59,11 @@ package wtb_model_sec_pkg;
     localparam longint KEEP_TICKS = 8 * SLOT_TICKS;
     // fewest clk_sys cycles between two loaded ticks
     localparam int MIN_STEPS = 5;
+    // The first tick observed after a clk_sys restart is a skipped tick, and clk_ref sees the
+    // activity 2 to 3 of its cycles after the restart, so the primary load of the sys_reload
+    // episode is done by about the fifth tick after the restart
+    localparam int STALE_SURE_TICKS = 1;
+    localparam int STALE_LAST_TICKS = 5;
 
     logic [95:0] times[RING];
     bit          primary_usable[RING];
@@ -125,40 +130,65 @@ package wtb_model_sec_pkg;
       seeds++;
     endfunction
 
-    // Reseed after a clk_ref stall on the secondary, with the output offset zero. The snapshot with
-    // the ref_lost flag is the one of the first snapshot tick j after the stop, and it sets
-    // secondary(j) to the interpolator of the cycle that observes j, less lat. That value is
-    // secondary(j-1) plus the PRI_INC steps taken since tick j-1, at least 5 because a tick closer
-    // than 5 cycles is not loaded, and clamped at secondary(j). When j-1 is the last tick before the
-    // stop, the interpolator has stood at that clamp through the stall. The testbench reads the tick
-    // count at the last edge before or after the model counts it, so the stop tick is the one given
-    // or the next.
-    function void reseed_after_stall(longint stop_tick);
+    // Reseed after a clk_ref stall on the secondary, with the output offset zero. The reseed is due
+    // at the first snapshot tick j after the stop, and it sets secondary(j) to the interpolator of
+    // the cycle that observes j, less lat. That value is secondary(j-1) plus the PRI_INC steps
+    // taken since tick j-1, at least 5 because a tick closer than 5 cycles is not loaded, and
+    // clamped at secondary(j). When j-1 is the last tick before the stop, the interpolator has
+    // stood at that clamp through the stall. The testbench reads the tick count at the last edge
+    // before or after the model counts it, so the stop tick is the one given or the next.
+    //
+    // A clk_sys stall from tick sys_stop to tick sys_start (-1 for none) leaves the interpolator
+    // stale from the first tick observed after the restart until the primary load of the
+    // sys_reload episode is done. A snapshot in that window carries src_stale, and the reseed
+    // takes the next one instead. Where the window edge is known only to a few ticks both
+    // snapshots are readings.
+    function void reseed_after_stall(longint stop_tick, longint sys_stop = -1, longint sys_start = -1);
       sec_reading_t fresh[$];
       logic [95:0]  pri_inc;
       pri_inc = 96'(model.pri_inc());
       foreach (readings[i])
         for (longint last = stop_tick; last <= stop_tick + 1; last++) begin
-          longint      j;
-          logic [95:0] clamp;
-          sec_reading_t r;
-          j = (last / SNAP_TICKS + 1) * SNAP_TICKS;
-          clamp = value_of(readings[i], j);
-          r.tick = j;
-          if (j - 1 > last)
-            for (int steps = MIN_STEPS; value_of(readings[i], j - 1) + 96'(steps) * pri_inc < clamp; steps++) begin
-              r.value = value_of(readings[i], j - 1) + 96'(steps) * pri_inc;
-              r.origin = $sformatf("%s, reseeded at tick %0d, %0d steps past tick %0d", readings[i].origin, j, steps,
-                                   j - 1);
-              if (!has_reading(fresh, r)) fresh.push_back(r);
-            end
-          r.value = clamp;
-          r.origin = $sformatf("%s, reseeded at tick %0d at the clamp", readings[i].origin, j);
-          if (!has_reading(fresh, r)) fresh.push_back(r);
+          longint due;
+          longint seeds_at[$];
+          due = (last / SNAP_TICKS + 1) * SNAP_TICKS;
+          if (sys_stop < 0 || !stale_may(due, sys_stop, sys_start)) seeds_at.push_back(due);
+          else if (stale_sure(due, sys_stop, sys_start)) seeds_at.push_back(due + SNAP_TICKS);
+          else begin
+            seeds_at.push_back(due);
+            seeds_at.push_back(due + SNAP_TICKS);
+          end
+          foreach (seeds_at[n]) reseed_at(readings[i], seeds_at[n], last, pri_inc, fresh);
         end
       readings = fresh;
       sec_inc = model.sec_inc();
       seeds++;
+    endfunction
+
+    static function bit stale_may(longint tick, longint sys_stop, longint sys_start);
+      return tick >= sys_stop && tick <= sys_start + STALE_LAST_TICKS;
+    endfunction
+
+    static function bit stale_sure(longint tick, longint sys_stop, longint sys_start);
+      return tick > sys_stop && tick <= sys_start + STALE_SURE_TICKS;
+    endfunction
+
+    // Readings of a reseed at snapshot tick j of one reading, last being the tick before the stop
+    function void reseed_at(sec_reading_t reading, longint j, longint last, logic [95:0] pri_inc,
+                            ref sec_reading_t fresh[$]);
+      logic [95:0]  clamp;
+      sec_reading_t r;
+      clamp = value_of(reading, j);
+      r.tick = j;
+      if (j - 1 > last)
+        for (int steps = MIN_STEPS; value_of(reading, j - 1) + 96'(steps) * pri_inc < clamp; steps++) begin
+          r.value = value_of(reading, j - 1) + 96'(steps) * pri_inc;
+          r.origin = $sformatf("%s, reseeded at tick %0d, %0d steps past tick %0d", reading.origin, j, steps, j - 1);
+          if (!has_reading(fresh, r)) fresh.push_back(r);
+        end
+      r.value = clamp;
+      r.origin = $sformatf("%s, reseeded at tick %0d at the clamp", reading.origin, j);
+      if (!has_reading(fresh, r)) fresh.push_back(r);
     endfunction
 
     function bit has_reading(sec_reading_t list[$], sec_reading_t r);
