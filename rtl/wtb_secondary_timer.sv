@@ -168,8 +168,13 @@ module wtb_secondary_timer
   //
   // A pair belongs to tick j = snap.tick, and the pipeline input of this cycle is
   // tick count + LEAD, so the seed sets base = src_time - lat at tick j and
-  // n = count - j + LEAD. A reseed request comes with the pair that says clk_ref was
-  // lost, and we seed from that same pair. The values already in the pipeline belong
+  // n = count - j + LEAD. An unseeded secondary seeds from the first pair it gets. A
+  // reseed request comes with the pair that says clk_ref was lost, and we reseed from
+  // that pair or, if its source is stale or missing, from the next pair whose source is
+  // neither. A stale source lags by a clk_sys stall that its pending load would win back.
+  // Until then we keep counting with valid bundles, so the interpolator and that load can
+  // use us, but we report our value as not valid to the cross-check, which would see the
+  // clk_ref stall as an offset. The values already in the pipeline at the reseed belong
   // to the old seed and are dropped.
   //
   // A follow request loads the base and n the same way but keeps valid and any slew, so
@@ -180,6 +185,10 @@ module wtb_secondary_timer
   // slew is over. A step cannot be lost like that, so we skip a follow whose pair is not
   // clearly younger than the last step, and a pair without a usable source as well.
   logic                   seeded_q;
+  logic                   reseed_due_q;
+  logic                   reseed_due;
+  logic                   reseed_now;
+  logic                   src_fresh;
   logic                   seed_now;
   logic                   follow_now;
   logic                   base_load;
@@ -192,14 +201,17 @@ module wtb_secondary_timer
   logic  [TICK_CNT_W-1:0] seed_age;
 
   assign latency = time_t'(cfg.active.xc_latency) << LAT_SHIFT;
-  assign seed_now = snap_in.snap_valid && (!seeded_q || reseed_req);
+  assign src_fresh = snap_in.snap.src_valid && !snap_in.snap.src_stale;
+  assign reseed_due = reseed_req || reseed_due_q;
+  assign seed_now = snap_in.snap_valid && (!seeded_q || (reseed_due && src_fresh));
+  assign reseed_now = seed_now && seeded_q;
   assign seed_age = count_q[TICK_CNT_W-1:0] - snap_in.snap.tick;
   assign seed_n = N_W'(seed_age) + N_W'(LEAD);
 
   assign src_usable = snap_in.snap.src_valid && (snap_in.snap.src_time >= latency);
   assign step_fresh = {1'b0, step_age_q} <= ({1'b0, seed_age} + (TICK_CNT_W + 1)'(LEAD));
-  assign follow_now = snap_in.snap_valid && follow_req && seeded_q && !reseed_req &&
-      src_usable && !step_fresh;
+  assign follow_now = snap_in.snap_valid && follow_req && seeded_q && !reseed_due &&
+      src_usable && !snap_in.snap.src_stale && !step_fresh;
   assign base_load = seed_now || follow_now;
 
   // A pair without a valid source (both domains just reset) starts the timebase at zero,
@@ -216,11 +228,11 @@ module wtb_secondary_timer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seeded_q <= 1'b0;
-    end else if (seed_now) begin
-      seeded_q <= 1'b1;
-    end else if (reseed_req) begin
-      seeded_q <= 1'b0;
+      seeded_q     <= 1'b0;
+      reseed_due_q <= 1'b0;
+    end else begin
+      seeded_q     <= seeded_q || seed_now;
+      reseed_due_q <= reseed_due && !seed_now;
     end
   end
 
@@ -273,7 +285,7 @@ module wtb_secondary_timer
       inc_q     <= increment;
       part_lo_q <= PART_W'(n_next[N_HALF_W-1:0]) * PART_W'(increment);
       part_hi_q <= PART_W'(n_next[N_W-1:N_HALF_W]) * PART_W'(increment);
-      valid1_q  <= seed_now || (seeded_q && !reseed_req);
+      valid1_q  <= seed_now || seeded_q;
     end
   end
 
@@ -327,14 +339,14 @@ module wtb_secondary_timer
       time2_q      <= result;
       time1_q      <= time2_q;
       time0_q      <= time1_q;
-      valid2_q     <= valid1_q && !reseed_req;
-      valid1_out_q <= valid2_q && !reseed_req;
-      valid0_q     <= valid1_out_q && !reseed_req;
+      valid2_q     <= valid1_q && !reseed_now;
+      valid1_out_q <= valid2_q && !reseed_now;
+      valid0_q     <= valid1_out_q && !reseed_now;
     end
   end
 
   assign sec_time      = time0_q;
-  assign sec_valid     = valid0_q;
+  assign sec_valid     = valid0_q && !reseed_due_q;
   assign stat.sec_time = time0_q;
 
   // Bundle fields of the next tick, the other units fill in the rest

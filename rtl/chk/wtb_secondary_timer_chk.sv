@@ -17,6 +17,9 @@ module wtb_secondary_timer_chk
     input logic         step_take,
     input time_t        corr_adjust,
     input logic         follow_now,
+    input logic         reseed_now,
+    input logic         reseed_due_q,
+    input snap_t        snap,
     input logic         valid1_q,
     input logic         valid1_out_q,
     input logic         sec_valid
@@ -86,6 +89,21 @@ module wtb_secondary_timer_chk
   assert property (follow_keeps_valid)
   else $error("ASSERTION FAILED: secondary follow dropped valid");
 
+  // A reseed takes only a source that is valid and up to date, and the cross-check sees
+  // no secondary value while the reseed waits for one
+  property reseed_from_fresh_source;
+    @(posedge clk_ref) disable iff (!rst_n) reseed_now |-> snap.src_valid && !snap.src_stale;
+  endproperty
+
+  property no_value_while_due;
+    @(posedge clk_ref) disable iff (!rst_n) reseed_due_q |-> !sec_valid;
+  endproperty
+
+  assert property (reseed_from_fresh_source)
+  else $error("ASSERTION FAILED: secondary reseeded from a stale or missing source");
+  assert property (no_value_while_due)
+  else $error("ASSERTION FAILED: secondary value valid while a reseed is due");
+
   // One apply tick per request, and none while a slew runs
   property apply_one_tick;
     @(posedge clk_ref) disable iff (!rst_n) next_op_apply |=> !next_op_apply;
@@ -125,6 +143,9 @@ bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
     .step_take    (step_take),
     .corr_adjust  (corr_adjust),
     .follow_now   (follow_now),
+    .reseed_now   (reseed_now),
+    .reseed_due_q (reseed_due_q),
+    .snap         (snap_in.snap),
     .valid1_q     (valid1_q),
     .valid1_out_q (valid1_out_q),
     .sec_valid    (sec_valid)

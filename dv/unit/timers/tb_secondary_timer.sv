@@ -98,10 +98,14 @@ module tb_secondary_timer;
   // secondary(c+2) is valid then. A pair that arrives in cycle c for tick j seeds
   // secondary(c+3) = src - lat + (c+3-j) * inc(c).
   //
+  // A reseed request makes a reseed due. It takes the first pair, from the request's own on,
+  // whose source is valid and not stale, and until then the secondary runs on with valid
+  // bundles but with sec_valid low. An unseeded secondary seeds from any pair.
+  //
   // A follow pair in cycle c rebases the same way from tick c+4 on and keeps valid and a
   // running slew, while secondary(c+3) still comes from the old base. It is skipped for a
-  // source that is invalid or below the latency, and while the cycles since the last step
-  // (saturating at 255) are no more than the pair's age plus 4.
+  // source that is invalid, stale or below the latency, while a reseed is due, and while the
+  // cycles since the last step (saturating at 255) are no more than the pair's age plus 4.
   wide_t           inc_vis             [HIST];
   wide_t           step_vis            [HIST];
   wide_t           value               [HIST];
@@ -110,6 +114,13 @@ module tb_secondary_timer;
   wide_t           corr_at             [HIST];
   bit              corr_flag           [HIST];
   bit              model_seeded;
+  bit              model_due;
+  longint unsigned due_cycles;
+  longint unsigned reseeds;
+  longint unsigned reseeds_waited;
+  longint unsigned stale_seeds;
+  longint unsigned due_bundle_valid;
+  int unsigned     stale_one_in;
   bit              tgl_meta;
   bit              tgl_sync;
   bit              tgl_seen;
@@ -143,6 +154,7 @@ module tb_secondary_timer;
     if (!rst_n) begin
       model_k         = 0;
       model_seeded    = 1'b0;
+      model_due       = 1'b0;
       tgl_meta        = 1'b0;
       tgl_sync        = 1'b0;
       tgl_seen        = 1'b0;
@@ -165,6 +177,9 @@ module tb_secondary_timer;
       automatic bit request;
       automatic bit take;
       automatic bit seed;
+      automatic bit due = reseed_req || model_due;
+      automatic bit fresh = snaps.snap.src_valid && !snaps.snap.src_stale;
+      automatic bit reseed_now;
       automatic bit follow_take = 1'b0;
       automatic bit slew_cancel;
       automatic wide_t term = '0;
@@ -180,7 +195,7 @@ module tb_secondary_timer;
       check(tick_num_next == tick_num_t'(k + 1), "tick_num_next");
 
       // values presented in this cycle
-      check(sec_valid == valid[slot(k)], $sformatf("sec_valid %0b", sec_valid));
+      check(sec_valid == (valid[slot(k)] && !model_due), $sformatf("sec_valid %0b", sec_valid));
       check(next_valid == (valid[slot(k+1)] && valid[slot(k+2)]), $sformatf(
             "next_valid %0b", next_valid));
       if (sec_valid && valid[slot(k)]) begin
@@ -216,12 +231,18 @@ module tb_secondary_timer;
       step_vis[slot(k)] = (wide_t'(cfg.active.sec_inc) * wide_t'(cfg.active.slew_rate)) >> 20;
       request = tgl_sync != tgl_seen;
       take = request && op.kind != OP_NONE && !snaps.sys_in_reset;
-      seed = snaps.snap_valid && (!model_seeded || reseed_req);
-      if (snaps.snap_valid && follow_req && model_seeded && !reseed_req) begin
+      seed = snaps.snap_valid && (!model_seeded || (due && fresh));
+      reseed_now = seed && seeded_before;
+      if (model_due) due_cycles++;
+      if (model_due && next_valid) due_bundle_valid++;
+      if (reseed_now) reseeds++;
+      if (reseed_now && !reseed_req) reseeds_waited++;
+      if (seed && !seeded_before && snaps.snap.src_stale) stale_seeds++;
+      if (snaps.snap_valid && follow_req && model_seeded && !due) begin
         automatic longint unsigned step_age = step_seen ? (k - step_cycle - 1) : 255;
         automatic tick_num_t pair_age = tick_num_t'(k) - snaps.snap.tick;
         if (step_age > 255) step_age = 255;
-        if (!snaps.snap.src_valid || wide_t'(snaps.snap.src_time) < lat) begin
+        if (!fresh || wide_t'(snaps.snap.src_time) < lat) begin
           follow_skips_source++;
         end else if (step_age <= longint'(pair_age) + LEAD) begin
           follow_skips_step++;
@@ -290,13 +311,13 @@ module tb_secondary_timer;
       end
       corr_at[slot(m)] = corr_amount;
       corr_flag[slot(m)] = corr;
-      valid[slot(m)] = seeded_before && !reseed_req;
-      if (reseed_req) begin
-        model_seeded = seed;
+      valid[slot(m)] = seeded_before && !reseed_now;
+      if (reseed_now) begin
         valid[slot(m-1)] = 1'b0;
         valid[slot(m-2)] = 1'b0;
         valid[slot(k+1)] = 1'b0;
       end
+      model_due = due && !seed;
 
       // toggle synchronizer
       tgl_seen = tgl_sync;
@@ -356,16 +377,34 @@ module tb_secondary_timer;
     // one pair in eight has no valid source, one in eight a source below the latency
     snaps.snap.src_valid = ($urandom % 8) != 0;
     if (($urandom % 8) == 0) snaps.snap.src_time = time_t'($urandom % 4) << 32;
+    snaps.snap.src_stale = (stale_one_in != 0) && (($urandom % stale_one_in) == 0);
     @(negedge clk_ref);
     snaps.snap_valid = 1'b0;
   endtask
 
-  // A pair with a follow request, from a negedge
-  task automatic pulse_follow(input int unsigned age, input wide_t src, input bit src_valid);
+  // A pair with all source flags given, and with a reseed request if ref_lost is set
+  task automatic flagged_pair(input int unsigned age, input wide_t src, input bit src_valid,
+                              input bit src_stale, input bit ref_lost);
+    @(negedge clk_ref);
     snaps.snap_valid     = 1'b1;
     snaps.snap.tick      = tick_num_t'(tick_count) - tick_num_t'(age);
     snaps.snap.src_time  = src;
     snaps.snap.src_valid = src_valid;
+    snaps.snap.src_stale = src_stale;
+    reseed_req           = ref_lost;
+    @(negedge clk_ref);
+    snaps.snap_valid = 1'b0;
+    reseed_req       = 1'b0;
+  endtask
+
+  // A pair with a follow request, from a negedge
+  task automatic pulse_follow(input int unsigned age, input wide_t src, input bit src_valid,
+                              input bit src_stale = 1'b0);
+    snaps.snap_valid     = 1'b1;
+    snaps.snap.tick      = tick_num_t'(tick_count) - tick_num_t'(age);
+    snaps.snap.src_time  = src;
+    snaps.snap.src_valid = src_valid;
+    snaps.snap.src_stale = src_stale;
     follow_req           = 1'b1;
     @(negedge clk_ref);
     snaps.snap_valid = 1'b0;
@@ -386,6 +425,14 @@ module tb_secondary_timer;
   function automatic longint pair_deviation();
     return (longint'($urandom_range(0, 3200)) - 1600) * (64'sd1 <<< 32) / 1000;
   endfunction
+
+  task automatic ref_reset();
+    @(negedge clk_ref);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(20);
+  endtask
 
   task automatic reseed();
     @(negedge clk_ref);
@@ -548,11 +595,7 @@ module tb_secondary_timer;
     wait_cycles(10);
     pair(255, {32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_0000});
     wait_cycles(40);
-    @(negedge clk_ref);
-    rst_n = 1'b0;
-    wait_cycles(3);
-    rst_n = 1'b1;
-    wait_cycles(20);
+    ref_reset();
     // request seen in the seed cycle: toggle two cycles before the pair
     reseed();
     @(negedge clk_ref);
@@ -748,6 +791,82 @@ module tb_secondary_timer;
     wait_cycles(20);
   endtask
 
+  // Source time of the tick age ticks back, as the output would show it, shifted by
+  // shift_ns. A source that lags by a clk_sys stall has a negative shift.
+  function automatic wide_t source_of(input int unsigned age, input longint shift_ns);
+    return value[slot(tick_count-age)] + (wide_t'(cfg.active.xc_latency) << 16) +
+        wide_t'(shift_ns <<< 32);
+  endfunction
+
+  task automatic scenario_stale();
+    // an unseeded secondary seeds from a stale source
+    flagged_pair(2, rand96(), 1'b1, 1'b1, 1'b0);
+    wait_cycles(30);
+
+    // reseeds whose ref_lost pair has a stale source or none wait for a usable pair, over
+    // further unusable pairs and a follow request
+    for (int i = 0; i < 12; i++) begin
+      automatic bit src_valid = (i % 3) == 0;
+      automatic bit src_stale = (i % 3) != 1;
+      wait_cycles($urandom_range(15, 40));
+      flagged_pair($urandom_range(0, 24), source_of(0, -longint'($urandom_range(60, 3000))),
+                   src_valid, src_stale, 1'b1);
+      for (int j = 0; j < i % 3; j++) begin
+        wait_cycles(15);
+        flagged_pair($urandom_range(0, 24), source_of(0, -longint'($urandom_range(60, 3000))),
+                     1'b1, 1'b1, 1'b0);
+      end
+      if (i % 4 == 0) begin
+        wait_cycles(15);
+        @(negedge clk_ref);
+        pulse_follow(3, source_of(3, 2), 1'b1);
+      end
+      wait_cycles(15);
+      begin
+        automatic int unsigned age = $urandom_range(0, 24);
+        flagged_pair(age, source_of(age, longint'($urandom_range(0, 4)) - 2), 1'b1, 1'b0, 1'b0);
+      end
+      wait_cycles(20);
+    end
+
+    // a usable ref_lost pair reseeds at once
+    flagged_pair(3, source_of(3, 1), 1'b1, 1'b0, 1'b1);
+    wait_cycles(30);
+
+    // a follow skips a stale source
+    @(negedge clk_ref);
+    pulse_follow(3, source_of(3, -500), 1'b1, 1'b1);
+    wait_cycles(30);
+
+    // a clk_ref reset ends a due reseed, and the seed after it takes a stale source
+    flagged_pair(2, source_of(2, -400), 1'b1, 1'b1, 1'b1);
+    wait_cycles(5);
+    ref_reset();
+    flagged_pair(2, rand96(), 1'b1, 1'b1, 1'b0);
+    wait_cycles(30);
+
+    // random source flags under reseed requests, steps and slews
+    stale_one_in = 3;
+    for (int i = 0; i < 30; i++) begin
+      case ($urandom_range(0, 3))
+        0: operation(OP_STEP, longint'($urandom_range(0, 5000)));
+        1: begin
+          operation(OP_SLEW, longint'($urandom_range(0, 4)) - 2);
+          wait_ops();
+        end
+        default: begin
+          reseed();
+          wait_cycles($urandom_range(0, 5));
+          pair($urandom_range(0, 40), rand96());
+          wait_cycles($urandom_range(5, 40));
+          pair($urandom_range(0, 40), rand96());
+        end
+      endcase
+      wait_cycles($urandom_range(5, 60));
+    end
+    wait_cycles(20);
+  endtask
+
   task automatic scenario_random();
     bit done = 1'b0;
     pair(1, rand96());
@@ -807,6 +926,12 @@ module tb_secondary_timer;
     follow_skips_source = 0;
     watch_valid = 1'b0;
     valid_drops = 0;
+    due_cycles = 0;
+    due_bundle_valid = 0;
+    reseeds = 0;
+    reseeds_waited = 0;
+    stale_seeds = 0;
+    stale_one_in = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     process::self().srandom(seed);
@@ -837,6 +962,7 @@ module tb_secondary_timer;
       "random": scenario_random();
       "corr": scenario_corr();
       "follow": scenario_follow();
+      "stale": scenario_stale();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");
@@ -866,6 +992,17 @@ module tb_secondary_timer;
             follow_skips_source == 2)) begin
         errors++;
         $display("TEST FAILED: follow cases not reached");
+      end
+    end
+    if (scenario == "stale") begin
+      $display("reseeds: %0d taken, %0d after waiting, %0d cycles due, %0d of them with a valid bundle",
+               reseeds, reseeds_waited, due_cycles, due_bundle_valid);
+      $display("seeds from a stale source when unseeded: %0d, follows skipped for the source: %0d",
+               stale_seeds, follow_skips_source);
+      if (!(reseeds_waited >= 12 && due_bundle_valid > 300 && stale_seeds >= 2 &&
+            follow_skips_source >= 1)) begin
+        errors++;
+        $display("TEST FAILED: stale source cases not reached");
       end
     end
     if (scenario == "random" && corr_checks < 50) begin

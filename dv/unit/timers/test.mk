@@ -21,7 +21,7 @@ timers_pri_reset_load_ARGS := +seed=16 +scenario=reset_load
 TIMERS_SEC_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_secondary_timer_chk.sv
 TIMERS_SEC_TESTS := timers_sec_basic timers_sec_ops timers_sec_reseed timers_sec_random \
-	timers_sec_corr timers_sec_follow
+	timers_sec_corr timers_sec_follow timers_sec_stale
 
 TESTS += $(TIMERS_SEC_TESTS)
 
@@ -36,6 +36,7 @@ timers_sec_reseed_ARGS := +seed=23 +scenario=reseed
 timers_sec_random_ARGS := +seed=24 +scenario=random
 timers_sec_corr_ARGS   := +seed=25 +scenario=corr
 timers_sec_follow_ARGS := +seed=26 +scenario=follow
+timers_sec_stale_ARGS  := +seed=27 +scenario=stale
 
 # Both timers and the tick bridge
 TESTS += timers_align
