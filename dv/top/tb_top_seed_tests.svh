@@ -208,8 +208,8 @@ endtask
 
 // The output on the secondary in lockout, the servo off so that the secondary runs at exactly
 // SEC_INC from its seed. clk_ref stops long enough to freeze the output, and 0 to 4 ticks after
-// it restarts clk_sys stops for 100 to 150 ns. In an aimed pair the clk_ref restart falls one to
-// four ticks before a snapshot tick, inside the clk_sys stall.
+// it restarts clk_sys stops for 100 to 150 ns. In an aimed pair the first tick after the clk_ref
+// restart comes at most three ticks before a snapshot tick, which the clk_sys stall often covers.
 task automatic seed_ref_sys_pair(input int index, input bit aim);
   real    ref_stall_ns;
   real    sys_stall_ns;
