@@ -884,6 +884,8 @@ build except top_minimal.
      - A clk_ref reset and a stall in the primary, holdover (input high across the outage, and input falling in it), re-phase (a whole low slot after an access violation, timed from the slot tick's clk_ref edge), lockout (also just after the re-phase that follows a manual switch) and ready states, with a ref-window read right after each reset: the held request, the hold of three slot ticks and the moves after it predicted by the failover model, tb_valid high on the primary throughout. With a band of 500 ns, every outage in lockout or ready is followed by the band excursion of the first usable pair, which the model predicts from the length of the outage
    * - top_sys_reset_failover
      - clk_sys resets alone, at random phases and of 64 to 1,500 ns, with the trim held at zero by servo gains of zero, so that the secondary's phase against the crystal is known from the primary it was loaded from. The failover request cleared before the reset (fault_in with the failover reaction, released), a switch to the secondary written in the first cycles after the reset, and a detector failover at 2% whose request stays up, with the first reset of each round ending around the confirmation edge the detector model predicts. After each reset: outputs at their reset values in the reset, tb_valid low through the skipped tick and eight ticks, then within 40 ns of the secondary, never decreasing and with the expected select for 3,000 cycles, a read held across the reset or one placed in the first cycle after it. (RR-22)
+   * - top_sys_reset_cfg, top_minimal_sys_reset_cfg
+     - clk_sys resets alone of 3, 10, 20, 54, 75 and 95 clk_ref cycles at slot positions 20 to 1,015, the last ending just before a boundary and one spanning it, each after a commit with ERR_OUT.period 40 and a grace period of one slot and its LKG update. A read of the active ERR_OUT in the first cycle after the reset gives the reset value without a wait state. From 20 clk_ref cycles after the release to 100 past the next boundary error_out does not toggle, and after the 10-cycle reset at position 100 its next toggle comes exactly 25,000 edges after the previous one. In the runs that also give one fault_in the nmi reaction at severity 0 (status set before the reset), enable another with the reset reaction and clear the servo gains, nmi and reset_req follow the reset set from there, FAULT_REACT and SERVO_STATUS bit 2 agree with the model, and the input that the reset set disables is neither confirmed nor logged. Fault 2 is set and logged once per reset, with a log time within 200 ns of the output time at the assertion
    * - top_commit_fault_same_cycle
      - Commit loads placed at -3 to +3 ticks from a fault_in confirmation: no rollback for a confirmation at the load edge and a rollback from the next edge on, as the model predicts, every active and LKG word against the model, fault 9 logged once per rollback, the fault_in fault once per pulse
    * - top_commit_whole

@@ -679,6 +679,7 @@ module tb_top;
   `include "tb_top_fo_tests.svh"
   `include "tb_top_fresh_late_tests.svh"
   `include "tb_top_sys_reset_fo_tests.svh"
+  `include "tb_top_sys_reset_cfg_tests.svh"
   `include "tb_top_sys_fault_tests.svh"
   `include "tb_top_decay_window_tests.svh"
   `include "tb_top_net_tests.svh"
@@ -759,6 +760,7 @@ module tb_top;
       "fo_both": test_fo_both();
       "fo_refreset": test_fo_refreset();
       "sys_reset_failover": test_sys_reset_failover();
+      "sys_reset_cfg": test_sys_reset_cfg();
       "ref_reset_decay": test_ref_reset_decay();
       "manual_switch_disciplined": test_manual_switch_disciplined();
       "ref_window_stall": test_ref_window_stall();
