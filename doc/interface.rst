@@ -1443,8 +1443,8 @@ The vote decides a band episode as follows:
   that cycle, because the restart of the network checks clears the values.
 
 The next evaluation comes at most one slot and 16 clk_ref cycles after the
-rise, so every band episode is decided within that time, and every episode ends
-with exactly one of its fault and fault 26. Until the decision neither is high.
+rise, so every band episode is decided within that time. Until the decision
+neither its fault nor fault 26 is high.
 A decision between evaluations uses the slow OFF threshold and windows that the
 vote uses at that time (`Configuration`_), so after a load they are those of the
 new set once the evaluation of the load slot has passed.
@@ -1517,12 +1517,66 @@ Reference  Fault 26 is high instead, the secondary is distrusted, and band
            excursions do not reach the failover controller
 =========  ===============================================================
 
-A blame is held for the whole episode, through an exclusion of the network
-source, a commit that disables the vote, a clk_net reset and any load. A
-confirmation in the cycle of a load is voted with the state and thresholds of
-before the load, as it is judged by the old set. While any episode blamed on the
-reference is open, the secondary is distrusted. While any episode blamed on the
-primary is open, the primary is blamed.
+A reference blame can move to the primary while its episode lasts, once and
+in that direction only. It moves at a network evaluation while the network
+source is admitted, if for one of the three kinds (fast, slow, phase) the PN
+check is confirmed and its value is larger than the NR value of the same kind,
+both taken as magnitudes. Every episode that would be blamed on the reference
+in that cycle moves, also one decided in that cycle, so the secondary is
+trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
+then high in place of fault 26, and it is confirmed and logged like any other
+rise, with its reactions.
+
+The evidence must be a confirmed PN check, because PN involves no clk_ref. It
+stays within the healthy offset during a reference fault, and also at its
+tail, when the NR windows drain while the detector's level is still held by
+its hysteresis. A fading NR alone would turn every reference fault into a
+failover onto the secondary at its end. A primary blame never moves, because
+its failover may already have taken place, and a reference blame would then
+fail back onto the blamed primary.
+
+Otherwise a blame is held for the whole episode, through an exclusion of the
+network source, a commit that disables the vote, a clk_net reset and any load.
+No blame moves while the network source is not admitted, as there is then no
+third clock to tell. Note that qualify cannot complete while clk_sys deviates,
+because PN stays above its ON threshold, so a clk_sys deviation inside a
+reference-blamed episode that has lost the network source is failed over only
+when the episode ends. A confirmation in the cycle of a load is voted with the
+state and thresholds of before the load, as it is judged by the old set. While
+any episode blamed on the reference is open, the secondary is distrusted. While
+any episode blamed on the primary is open, the primary is blamed. Every
+episode raises its fault or fault 26 before it ends, and raises both only if
+its blame moved, fault 26 first.
+
+The move bounds the failover of a clk_sys deviation that starts inside a
+reference-blamed episode, once the reference deviation has ended. PN runs on
+the detector's windows, thresholds and N-of-M and sees the same deviation, so
+its check confirms at about the evaluation at which the detector would. The NR
+value of that kind still holds the reference deviation only from the part of
+its window before the onset. With the reset windows and thresholds:
+
+* At 0.5% (102.4 ns per slot) PN fast is above its ON threshold (206 ns) by
+  the fourth evaluation after the onset and again at the fifth, so it is
+  confirmed by the fifth. The fast window then starts after the onset, so NR
+  fast is down to the healthy offset of 8 ns or less. The blame moves within 5
+  slots and 16 clk_ref cycles (102.7 us) of the onset, and the failover follows
+  within 32 clk_sys cycles, inside the 164 us of the requirement.
+* At 300 ppm (6.1 ns per slot) PN slow is confirmed about 45 slots after the
+  onset, as the detector's slow check. The slow window holds the reference
+  deviation in NR for 64 slots after it has ended, and after that NR slow is at
+  most 131 ns, below PN slow. The blame moves within 65 slots (1.33 ms) of the
+  onset, inside 2.62 ms.
+
+For example, clk_ref runs 0.6% fast for 6 slots from a slot boundary, which
+opens a fast episode blamed on the reference. Half a slot after clk_ref is back at its nominal rate,
+clk_sys runs 0.6% slow, so the detector's fast level stays high. At the fourth
+evaluation after the clk_sys onset PN fast is confirmed at about 430 ns and NR
+fast has drained to the healthy offset, so fault 3 rises and fault 26 falls
+there, 72 us after the onset. The secondary has been rebased onto the output
+at every snapshot pair since the rise, so it is within one pair interval of the
+primary's deviation (about 2 ns) of the output, and the failover takes that up
+into the output offset without a step. The servo has held its trim since the
+rise and enters holdover as at any failover.
 
 Admission
 ---------
@@ -1675,9 +1729,10 @@ Status and counts
 
 The ref window shows the network state, the blame of every open episode, the
 last NR and PN values of each check and four counts, each 16 bits, saturating
-and cleared only by the clk_ref reset: primary blames and reference blames
-(decided episodes), network blames (entries to excluded) and network losses
-(rises of fault 28).
+and cleared only by the clk_ref reset: primary blames (episodes decided on the
+primary and blames moved to it), reference blames (episodes decided on the
+reference), network blames (entries to excluded) and network losses (rises of
+fault 28). An episode whose blame moved counts once in each of the first two.
 
 ===========  =======  ================================================================
 Register     Bits     Field
