@@ -1,9 +1,10 @@
 // 2-of-3 vote on the episodes of the primary-reference checks
 // Each episode of the fast, slow and phase checks and of the cross-check band is blamed on the
-// primary or on the reference, and the blame holds until the episode's level falls. A detector
-// episode is decided from the network values of the same slot in the cycle its level rises, so
-// the gated fault rises with the level. A band episode is decided at its rise when the last
-// evaluation already points at one side, and otherwise at the next evaluation or at its fall.
+// primary or on the reference. A detector episode is decided from the network values of the same
+// slot in the cycle its level rises, so the gated fault rises with the level. A band episode is
+// decided at its rise when the last evaluation already points at one side, and otherwise at the
+// next evaluation or at its fall. A reference blame moves to the primary at an evaluation that
+// finds a PN check confirmed and larger than its NR value, and a primary blame never moves.
 module wtb_vote
   import wtb_pkg::*;
 (
@@ -217,16 +218,32 @@ module wtb_vote
   assign admitted = state == NET_ADMITTED;
   assign check.state = state;
 
+  // Evidence against the primary. PN involves no clk_ref, so a reference fault and the drain of
+  // its NR windows never confirm a PN check.
+  logic [NET_KINDS-1:0] pn_larger;
+  logic                 blame_move;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NET_KINDS; k++) begin
+      pn_larger[k] = magnitude(check.pn_val[k]) > magnitude(check.nr_val[k]);
+    end
+  end
+
+  assign blame_move = check.eval && admitted && |(check.pn_conf & pn_larger);
+
   // Detector episodes, decided on the rise
   logic [NET_KINDS-1:0] det_prev_q;
   logic [NET_KINDS-1:0] det_ref_q;
   logic [NET_KINDS-1:0] det_rise;
   logic [NET_KINDS-1:0] det_ref;
+  logic [NET_KINDS-1:0] det_moved;
   logic [NET_KINDS-1:0] det_gated;
   logic [NET_KINDS-1:0] det_ref_open;
 
   assign det_rise = det_level & ~det_prev_q;
-  assign det_ref = (det_rise & (admitted ? nr_larger : '0)) | (~det_rise & det_ref_q);
+  assign det_ref = ((det_rise & (admitted ? nr_larger : '0)) | (~det_rise & det_ref_q)) &
+      ~{NET_KINDS{blame_move}};
+  assign det_moved = det_level & det_ref_q & {NET_KINDS{blame_move}};
   assign det_gated = det_level & ~det_ref;
   assign det_ref_open = det_level & det_ref;
 
@@ -250,6 +267,8 @@ module wtb_vote
   logic band_pending;
   logic band_ref;
   logic band_decide;
+  logic band_kept;
+  logic band_moved;
   logic band_gated;
   logic band_ref_open;
 
@@ -282,8 +301,10 @@ module wtb_vote
     end
   end
 
-  assign band_gated = band_open && !band_pending && !band_ref;
-  assign band_ref_open = band_open && !band_pending && band_ref;
+  assign band_kept = band_ref && !blame_move;
+  assign band_moved = band_open && band_ref_q && blame_move;
+  assign band_gated = band_open && !band_pending && !band_kept;
+  assign band_ref_open = band_open && !band_pending && band_kept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -332,9 +353,10 @@ module wtb_vote
 
   assign excursion_tgl_out = excursion_out_q;
 
-  // Counts
+  // Counts. A moved blame counts as a primary blame as well.
   logic   [EPISODE_KINDS-1:0] decided;
   logic   [EPISODE_KINDS-1:0] decided_ref;
+  logic   [EPISODE_KINDS-1:0] moved;
   logic   [        SUM_W-1:0] pri_decisions;
   logic   [        SUM_W-1:0] ref_decisions;
   logic                       lost_prev_q;
@@ -344,13 +366,14 @@ module wtb_vote
   count_t                     lost_count_q;
 
   assign decided = {band_decide, det_rise};
-  assign decided_ref = decided & {band_ref, det_ref};
+  assign decided_ref = decided & {band_kept, det_ref};
+  assign moved = {band_moved, det_moved};
 
   always_comb begin
     pri_decisions = '0;
     ref_decisions = '0;
     for (int unsigned k = 0; k < EPISODE_KINDS; k++) begin
-      pri_decisions += SUM_W'(decided[k] && !decided_ref[k]);
+      pri_decisions += SUM_W'((decided[k] && !decided_ref[k]) || moved[k]);
       ref_decisions += SUM_W'(decided_ref[k]);
     end
   end

@@ -2,16 +2,20 @@
 module wtb_vote_chk
   import wtb_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic       [    NET_KINDS-1:0] det_level,
-    input logic                           xc_band,
-    input logic                           band_pending,
-    input logic       [EPISODE_KINDS-1:0] gated,
-    input logic       [EPISODE_KINDS-1:0] ref_open,
-    input logic                           sec_distrusted,
-    input logic                           net_outlier,
-    input net_state_e                     state
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          eval,
+    input logic       [    NET_KINDS-1:0][NET_DEV_W-1:0] nr_val,
+    input logic       [    NET_KINDS-1:0][NET_DEV_W-1:0] pn_val,
+    input logic       [    NET_KINDS-1:0]                pn_conf,
+    input logic       [    NET_KINDS-1:0]                det_level,
+    input logic                                          xc_band,
+    input logic                                          band_pending,
+    input logic       [EPISODE_KINDS-1:0]                gated,
+    input logic       [EPISODE_KINDS-1:0]                ref_open,
+    input logic                                          sec_distrusted,
+    input logic                                          net_outlier,
+    input net_state_e                                    state
 );
 
   localparam int unsigned BAND_DECISION_CYCLES = (1 << SLOT_TICKS_LOG2) + 16;
@@ -26,6 +30,23 @@ module wtb_vote_chk
   logic [EPISODE_KINDS-1:0] seen_pri;
   logic [EPISODE_KINDS-1:0] seen_ref;
   logic [EPISODE_KINDS-1:0] ended;
+
+  // Confirmed evidence against the primary at an evaluation in admitted
+  function automatic longint size(logic [NET_DEV_W-1:0] value);
+    longint wide;
+    wide = longint'($signed(value));
+    return (wide < 0) ? -wide : wide;
+  endfunction
+
+  logic move;
+
+  always_comb begin
+    move = 1'b0;
+    for (int k = 0; k < NET_KINDS; k++) begin
+      move |= pn_conf[k] && (size(pn_val[k]) > size(nr_val[k]));
+    end
+    move &= eval && (state == NET_ADMITTED);
+  end
 
   // A band episode that falls while pending stays open for that cycle, its decision cycle
   assign level = {xc_band, det_level};
@@ -65,7 +86,8 @@ module wtb_vote_chk
   end
 
   for (genvar k = 0; k < EPISODE_KINDS; k++) begin : g_episode
-    // One blame per episode, held while the level stays high
+    // A blame holds while the level stays high, except a reference blame that moves to the
+    // primary on the evidence
     a_blame_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         level[k] && (gated[k] || ref_open[k]) |=> !level[k] ||
@@ -73,12 +95,19 @@ module wtb_vote_chk
         gated[k]
     )) && (ref_open[k] == $past(
         ref_open[k]
-    ))))
+    ))) || ($past(
+        ref_open[k]
+    ) && gated[k] && move))
     else $error("ASSERTION FAILED: blame of episode %0d changed while open", k);
 
-    a_one_fault :
-    assert property (@(posedge clk) disable iff (!rst_n) !(seen_pri[k] && seen_ref[k]))
-    else $error("ASSERTION FAILED: episode %0d raised its fault and fault 26", k);
+    a_move_evidence :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gated[k] && seen_ref_q[k] && !start[k] && !seen_pri_q[k] |-> move)
+    else $error("ASSERTION FAILED: episode %0d moved to the primary without evidence", k);
+
+    a_ref_before_pri :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ref_open[k] && seen_pri[k]))
+    else $error("ASSERTION FAILED: episode %0d raised fault 26 after its own fault", k);
 
     a_episode_raised :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,8 +143,13 @@ module wtb_vote_chk
       band_pending |-> pending_cycles_q < BAND_DECISION_CYCLES)
   else $error("ASSERTION FAILED: band decision pending for %0d cycles", pending_cycles_q);
 
+  a_move_all :
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> ref_open == '0)
+  else $error("ASSERTION FAILED: reference blame kept against the evidence");
+
   a_distrust :
-  assert property (@(posedge clk) disable iff (!rst_n) sec_distrusted == |(open & seen_ref))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sec_distrusted == |(open & seen_ref & ~seen_pri))
   else $error("ASSERTION FAILED: sec_distrusted differs from the reference-blamed episodes");
 
   a_excluded :
@@ -127,6 +161,10 @@ endmodule
 bind wtb_vote wtb_vote_chk u_vote_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .eval          (check.eval),
+    .nr_val        (check.nr_val),
+    .pn_val        (check.pn_val),
+    .pn_conf       (check.pn_conf),
     .det_level     (det_level),
     .xc_band       (xc_band),
     .band_pending  (band_pending_q),
