@@ -1,22 +1,27 @@
 // Episodes of the vote per kind: rise and fall of the level, the cycles in which the episode's
-// blame may show, which blame it has shown, and whether an evaluation has come since the rise
-// of the open band episode. A band episode may be decided at its fall and show its blame in
-// that cycle.
+// blame may show, which blame it has shown, whether an evaluation has come since the rise of the
+// open band episode, and the evidence on which a reference blame moves to the primary. A band
+// episode may be decided at its fall and show its blame in that cycle.
 module wtb_prop_episodes
   import wtb_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     eval,
-    input  logic [EPISODE_KINDS-1:0] level,
-    input  logic [EPISODE_KINDS-1:0] own,
-    input  logic [EPISODE_KINDS-1:0] blamed_ref,
-    output logic [EPISODE_KINDS-1:0] rise,
-    output logic [EPISODE_KINDS-1:0] fall,
-    output logic [EPISODE_KINDS-1:0] lasting,
-    output logic [EPISODE_KINDS-1:0] own_seen,
-    output logic [EPISODE_KINDS-1:0] ref_seen,
-    output logic                     band_eval_seen
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     eval,
+    input  logic                                     admitted,
+    input  logic [    NET_KINDS-1:0][NET_DEV_W-1:0] nr_val,
+    input  logic [    NET_KINDS-1:0][NET_DEV_W-1:0] pn_val,
+    input  logic [    NET_KINDS-1:0]                pn_conf,
+    input  logic [EPISODE_KINDS-1:0]                level,
+    input  logic [EPISODE_KINDS-1:0]                own,
+    input  logic [EPISODE_KINDS-1:0]                blamed_ref,
+    output logic [EPISODE_KINDS-1:0]                rise,
+    output logic [EPISODE_KINDS-1:0]                fall,
+    output logic [EPISODE_KINDS-1:0]                lasting,
+    output logic [EPISODE_KINDS-1:0]                own_seen,
+    output logic [EPISODE_KINDS-1:0]                ref_seen,
+    output logic                                     band_eval_seen,
+    output logic                                     move
 );
 
   logic [EPISODE_KINDS-1:0] level_q;
@@ -52,5 +57,20 @@ module wtb_prop_episodes
   assign own_seen = own_seen_q;
   assign ref_seen = ref_seen_q;
   assign band_eval_seen = band_eval_seen_q;
+
+  // Magnitudes one bit wider than the values, so that -2^31 has its own
+  function automatic logic [NET_DEV_W:0] size(logic [NET_DEV_W-1:0] value);
+    logic [NET_DEV_W:0] wide;
+    wide = {value[NET_DEV_W-1], value};
+    return value[NET_DEV_W-1] ? (NET_DEV_W + 1)'(0) - wide : wide;
+  endfunction
+
+  logic [NET_KINDS-1:0] pn_above;
+
+  for (genvar k = 0; k < NET_KINDS; k++) begin : g_evidence
+    assign pn_above[k] = pn_conf[k] && (size(pn_val[k]) > size(nr_val[k]));
+  end
+
+  assign move = eval && admitted && |pn_above;
 
 endmodule

@@ -1,5 +1,6 @@
-// Proof harness of the vote: an episode keeps its blame while it lasts and raises exactly one
-// of its own fault (3 to 6) and fault 26, with every input of the unit free
+// Proof harness of the vote: an episode's blame changes at most once while it lasts, from the
+// reference to the primary and only on a confirmed PN check larger than its NR, with every input
+// of the unit free
 module wtb_vote_prop
   import wtb_pkg::*;
 (
@@ -61,6 +62,7 @@ module wtb_vote_prop
   logic ref_outlier;
   logic sec_distrusted;
   logic pri_blamed;
+  net_state_e net_state;
 
   wtb_vote u_vote (
       .clk              (clk),
@@ -86,7 +88,7 @@ module wtb_vote_prop
       .pri_blamed       (pri_blamed),
       .excursion_tgl_out(),
       .vote_valid       (),
-      .net_state        (),
+      .net_state        (net_state),
       .stat             (stat)
   );
 
@@ -116,11 +118,16 @@ module wtb_vote_prop
   logic [EPISODE_KINDS-1:0] own_seen_q;
   logic [EPISODE_KINDS-1:0] ref_seen_q;
   logic                     band_eval_seen_q;
+  logic                     move;
 
   wtb_prop_episodes u_episodes (
       .clk           (clk),
       .rst_n         (rst_n),
       .eval          (eval),
+      .admitted      (net_state == NET_ADMITTED),
+      .nr_val        (nr_val),
+      .pn_val        (pn_val),
+      .pn_conf       (pn_conf),
       .level         (level),
       .own           (own),
       .blamed_ref    (blamed_ref),
@@ -129,7 +136,8 @@ module wtb_vote_prop
       .lasting       (lasting),
       .own_seen      (own_seen_q),
       .ref_seen      (ref_seen_q),
-      .band_eval_seen(band_eval_seen_q)
+      .band_eval_seen(band_eval_seen_q),
+      .move          (move)
   );
 
   // Properties, each one expression per clock and kind
@@ -140,17 +148,20 @@ module wtb_vote_prop
         assert (!(own[k] && blamed_ref[k]));
         // a blame shows only while its episode lasts
         assert (!(own[k] || blamed_ref[k]) || lasting[k]);
-        // a blame, once shown, never changes and never goes back to pending
-        assert (!(own[k] && ref_seen_q[k]));
+        // a primary blame, once shown, never changes and never goes back to pending
         assert (!(blamed_ref[k] && own_seen_q[k]));
         assert (!(level[k] && own_seen_q[k]) || own[k]);
-        assert (!(level[k] && ref_seen_q[k]) || blamed_ref[k]);
-        // an episode has shown one of them by the end of its last cycle
+        // a reference blame stays or moves to the primary, and only on the evidence
+        assert (!(level[k] && ref_seen_q[k]) || blamed_ref[k] || own[k]);
+        assert (!(own[k] && ref_seen_q[k] && !own_seen_q[k]) || move);
+        // an episode has shown one of them by the end of its last cycle, both only after a move
         assert (!fall[k] || own_seen_q[k] || ref_seen_q[k] || own[k] || blamed_ref[k]);
       end
       // a detector episode is decided in the cycle its level rises
       assert ((rise[KIND_PHASE:KIND_FAST] & ~(own[KIND_PHASE:KIND_FAST] |
           blamed_ref[KIND_PHASE:KIND_FAST])) == '0);
+      // every reference blame moves on the evidence
+      assert (!(move && |blamed_ref));
       // fault 26 and the levels to the failover controller follow the episodes
       assert (ref_outlier == |blamed_ref);
       assert (sec_distrusted == ref_outlier);

@@ -5,16 +5,20 @@
 module wtb_vote_sva
   import wtb_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     eval,
-    input logic [    NET_KINDS-1:0] det_level,
-    input logic                     xc_band,
-    input logic [EPISODE_KINDS-1:0] own,
-    input logic [EPISODE_KINDS-1:0] blamed_ref,
-    input logic                     ref_outlier,
-    input logic                     sec_distrusted,
-    input logic                     pri_blamed
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    eval,
+    input logic                                    admitted,
+    input logic [    NET_KINDS-1:0][NET_DEV_W-1:0] nr_val,
+    input logic [    NET_KINDS-1:0][NET_DEV_W-1:0] pn_val,
+    input logic [    NET_KINDS-1:0]                pn_conf,
+    input logic [    NET_KINDS-1:0]                det_level,
+    input logic                                    xc_band,
+    input logic [EPISODE_KINDS-1:0]                own,
+    input logic [EPISODE_KINDS-1:0]                blamed_ref,
+    input logic                                    ref_outlier,
+    input logic                                    sec_distrusted,
+    input logic                                    pri_blamed
 );
 
   logic [EPISODE_KINDS-1:0] level;
@@ -24,6 +28,7 @@ module wtb_vote_sva
   logic [EPISODE_KINDS-1:0] own_seen;
   logic [EPISODE_KINDS-1:0] ref_seen;
   logic                     band_eval_seen;
+  logic                     move;
 
   assign level = {xc_band, det_level};
 
@@ -31,6 +36,10 @@ module wtb_vote_sva
       .clk           (clk),
       .rst_n         (rst_n),
       .eval          (eval),
+      .admitted      (admitted),
+      .nr_val        (nr_val),
+      .pn_val        (pn_val),
+      .pn_conf       (pn_conf),
       .level         (level),
       .own           (own),
       .blamed_ref    (blamed_ref),
@@ -39,7 +48,8 @@ module wtb_vote_sva
       .lasting       (lasting),
       .own_seen      (own_seen),
       .ref_seen      (ref_seen),
-      .band_eval_seen(band_eval_seen)
+      .band_eval_seen(band_eval_seen),
+      .move          (move)
   );
 
   for (genvar k = 0; k < EPISODE_KINDS; k++) begin : g_kind
@@ -53,9 +63,14 @@ module wtb_vote_sva
 
     a_blame_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(own[k] && ref_seen[k]) && !(blamed_ref[k] && own_seen[k]) &&
-        (!(level[k] && own_seen[k]) || own[k]) && (!(level[k] && ref_seen[k]) || blamed_ref[k]))
+        !(blamed_ref[k] && own_seen[k]) && (!(level[k] && own_seen[k]) || own[k]) &&
+        (!(level[k] && ref_seen[k]) || blamed_ref[k] || own[k]))
     else $error("ASSERTION FAILED: blame of episode %0d changed while it lasted", k);
+
+    a_blame_moved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own[k] && ref_seen[k] && !own_seen[k] |-> move)
+    else $error("ASSERTION FAILED: blame of episode %0d moved without evidence", k);
 
     a_episode_decided :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,6 +88,10 @@ module wtb_vote_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       xc_band && band_eval_seen |-> own[KIND_BAND] || blamed_ref[KIND_BAND])
   else $error("ASSERTION FAILED: band episode not decided by the evaluation after its rise");
+
+  a_move_all :
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> blamed_ref == '0)
+  else $error("ASSERTION FAILED: reference blame kept against the evidence");
 
   a_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,6 +222,10 @@ bind wtb_vote wtb_vote_sva u_vote_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .eval          (check.eval),
+    .admitted      (net_state == NET_ADMITTED),
+    .nr_val        (check.nr_val),
+    .pn_val        (check.pn_val),
+    .pn_conf       (check.pn_conf),
     .det_level     ({det_phase, det_slow, det_fast}),
     .xc_band       (xc_band),
     .own           ({fault_band, fault_phase, fault_slow, fault_fast}),
