@@ -824,6 +824,7 @@ plan, and the plan was corrected where it was the cause.
        first is decided at the fall, and its fault is raised for that cycle
        and logged.
      - vote_band (unit: each decision path, the bound and the fall), vote_random
-       and vote_random_2 (unit: exactly one fault per band episode), ``make
-       vote-band-stats`` (outside CI), top_net_phase_fault,
+       and vote_random_2 (unit: fault 6 or fault 26 for every band episode, both
+       only after a move), ``make vote-band-stats`` (outside CI),
+       top_net_phase_fault,
        top_net_band_short, top_net_band_first

@@ -636,6 +636,134 @@ module tb_vote;
     level(KIND_FAST, 0);
   endtask
 
+  task automatic clear_conf();
+    for (int k = 0; k < NET_KINDS; k++) begin
+      stim.nr_conf[k] = 0;
+      stim.pn_conf[k] = 0;
+    end
+  endtask
+
+  task automatic test_blame_move();
+    logic [31:0] blames_before;
+    cfg_t next;
+    cfg.det_slow_win = 5'd10;
+    admit();
+
+    // A reference fault, then its tail: NR drains and its check clears while the level holds
+    values(-500, 8);
+    stim.nr_conf[KIND_FAST] = 1;
+    level(KIND_FAST, 1);
+    expect_blame(KIND_FAST, 1, "fast episode of a reference fault");
+    evaluate_with(-200, 6);
+    evaluate_with(-60, 5);
+    stim.nr_conf[KIND_FAST] = 0;
+    evaluate_with(-4, 7);
+    evaluate_with(0, 3);
+    expect_blame(KIND_FAST, 1, "reference blame held over the drained tail");
+
+    // Confirmed PN evidence that is not larger, and larger evidence between evaluations
+    stim.pn_conf[KIND_FAST] = 1;
+    evaluate_with(-300, 300);
+    expect_blame(KIND_FAST, 1, "PN confirmed at the size of NR");
+    values(-10, -300);
+    step(5);
+    expect_blame(KIND_FAST, 1, "PN evidence between evaluations");
+
+    // The move, in the cycle of the evaluation
+    blames_before = stat_if.vote_blames;
+    stim.eval = 1;
+    settle_inputs();
+    check(fault_fast && !ref_outlier && !sec_distrusted && pri_blamed &&
+          !stat_if.net_status[12+KIND_FAST], $sformatf(
+          "move at the evaluation: fault 3 %0d, fault 26 %0d, distrusted %0d, blamed %0d",
+          fault_fast, ref_outlier, sec_distrusted, pri_blamed));
+    step();
+    expect_blame(KIND_FAST, 0, "after the move");
+    check(stat_if.vote_blames == blames_before + 32'd1, $sformatf(
+          "VOTE_BLAMES %08h after a move", stat_if.vote_blames));
+
+    // Never back to the reference
+    stim.pn_conf[KIND_FAST] = 0;
+    stim.nr_conf[KIND_FAST] = 1;
+    evaluate_with(-900, 0);
+    step(3);
+    expect_blame(KIND_FAST, 0, "moved blame against later NR evidence");
+    clear_conf();
+    level(KIND_FAST, 0);
+    check(!fault_fast && !ref_outlier && !pri_blamed, "fault after the moved episode fell");
+
+    // A slow and a band episode blamed on the reference move together on evidence of the fast
+    // kind, while PN of the slow kind is still the smaller
+    values(-100, 0, -400, 20);
+    level(KIND_SLOW, 1);
+    expect_blame(KIND_SLOW, 1, "slow episode of a reference fault");
+    band_rise_decided(1, "band episode of a reference fault");
+    blames_before = stat_if.vote_blames;
+    values(-10, 250, -400, 20);
+    stim.pn_conf[KIND_FAST] = 1;
+    stim.eval = 1;
+    settle_inputs();
+    check(fault_slow && fault_band && !ref_outlier && !sec_distrusted &&
+          stat_if.net_status[15:12] == 4'b0000, $sformatf(
+          "slow and band moved together: faults 4 %0d 6 %0d 26 %0d, NET_STATUS %08h",
+          fault_slow, fault_band, ref_outlier, stat_if.net_status));
+    step();
+    check(stat_if.vote_blames == blames_before + 32'd2, $sformatf(
+          "VOTE_BLAMES %08h after two moves", stat_if.vote_blames));
+    stim.band = 0;
+    step();
+    level(KIND_SLOW, 0);
+    check(!pri_blamed && !ref_outlier, "faults after the moved episodes fell");
+
+    // A rise in a cycle with evidence is decided on the primary and counted once
+    blames_before = stat_if.vote_blames;
+    values(0, 300, 0, 0, -500, 10);
+    stim.det[KIND_PHASE] = 1;
+    stim.eval = 1;
+    settle_inputs();
+    check(fault_phase && !ref_outlier, "phase rise with evidence not blamed on the primary");
+    step();
+    check(stat_if.vote_blames == blames_before + 32'd1, $sformatf(
+          "VOTE_BLAMES %08h after a rise with evidence", stat_if.vote_blames));
+    clear_conf();
+    level(KIND_PHASE, 0);
+
+    // No move while the network source is excluded, lost or off
+    values(-600, 0);
+    level(KIND_FAST, 1);
+    expect_blame(KIND_FAST, 1, "fast before the exclusion");
+    stim.nr_conf[KIND_SLOW] = 1;
+    stim.pn_conf[KIND_SLOW] = 1;
+    step();
+    clear_conf();
+    check(net_state == NET_EXCLUDED, "not excluded");
+    stim.pn_conf[KIND_FAST] = 1;
+    evaluate_with(0, 400);
+    expect_blame(KIND_FAST, 1, "reference blame held while excluded");
+    next = cfg;
+    next.net_rearm = 1'b1;
+    load(next);
+    check(net_state == NET_QUALIFY, "re-arm did not qualify");
+    next.net_rearm = 1'b0;
+    load(next);
+    evaluate_with(0, 400);
+    expect_blame(KIND_FAST, 1, "reference blame held in qualify");
+    next.net_enable = 1'b0;
+    load(next);
+    evaluate_with(0, 400);
+    expect_blame(KIND_FAST, 1, "reference blame held while off");
+    clear_conf();
+    next.net_enable = 1'b1;
+    load(next);
+    admit();
+    expect_blame(KIND_FAST, 1, "reference blame after the new admission");
+    stim.pn_conf[KIND_FAST] = 1;
+    evaluate_with(0, 400);
+    expect_blame(KIND_FAST, 0, "move after the new admission");
+    clear_conf();
+    level(KIND_FAST, 0);
+  endtask
+
   task automatic test_admission();
     cfg.det_slow_win = 5'd13;
     evaluate();
@@ -936,7 +1064,9 @@ module tb_vote;
   bit band_level_q = 0;
   bit band_seen_pri = 0;
   bit band_seen_ref = 0;
+  bit band_ref_late = 0;
   bit band_was_open = 0;
+  int unsigned band_moves = 0;
 
   // Values around the noise floor of the band evidence in most evaluations, so that a band
   // episode often waits for the next one, and around the OFF thresholds in the rest
@@ -946,13 +1076,15 @@ module tb_vote;
     return int'($urandom_range(0, 2 * span)) - span;
   endfunction
 
-  // Every band episode raises exactly one of fault 6 and its fault-26 bit, counted from the
-  // outputs alone. The episode is open while its level is high and in the cycle of a fall
-  // while pending, the cycle after which the pending bit clears.
+  // Every band episode raises fault 6 or its fault-26 bit, and both only when the reference
+  // blame came first and moved, counted from the outputs alone. The episode is open while its
+  // level is high and in the cycle of a fall while pending, the cycle after which the pending
+  // bit clears.
   task automatic watch_band_episode(bit level_before, bit pending_before);
     bit open_now;
     open_now = level_before || pending_before;
     if (open_now) begin
+      band_ref_late |= band_seen_pri && stat_if.net_status[12+KIND_BAND];
       band_seen_pri |= fault_band;
       band_seen_ref |= stat_if.net_status[12+KIND_BAND];
     end
@@ -971,6 +1103,7 @@ module tb_vote;
     reload(states[$urandom_range(0, 3)]);
     band_seen_pri = 0;
     band_seen_ref = 0;
+    band_ref_late = 0;
     band_was_open = 0;
     band_level_q  = stim.band;
   endtask
@@ -1036,14 +1169,17 @@ module tb_vote;
         // an episode ends when the previous cycle was open and this one starts afresh or closes
         if (open_before && (!(level_now || pending_now) || (level_now && !band_level_q))) begin
           band_episodes++;
-          check(band_seen_pri != band_seen_ref, $sformatf(
-                "band episode %0d raised fault 6 %0d and fault 26 %0d",
+          band_moves += band_seen_pri && band_seen_ref;
+          check((band_seen_pri || band_seen_ref) && !band_ref_late, $sformatf(
+                "band episode %0d raised fault 6 %0d and fault 26 %0d, fault 26 after fault 6 %0d",
                 band_episodes,
                 band_seen_pri,
-                band_seen_ref
+                band_seen_ref,
+                band_ref_late
                 ));
           band_seen_pri = 0;
           band_seen_ref = 0;
+          band_ref_late = 0;
         end
         watch_band_episode(level_now, pending_now);
         band_level_q = level_now;
@@ -1058,10 +1194,11 @@ module tb_vote;
     $display(
         "random: %0d cycles with a reference blame, %0d with a primary blame, %0d admitted, %0d excluded, %0d band pending",
         seen_ref, seen_pri, seen_admitted, seen_excluded, seen_pending_decided);
-    $display("random: %0d band episodes checked for exactly one fault", band_episodes);
+    $display("random: %0d band episodes checked for their faults, %0d with a moved blame",
+             band_episodes, band_moves);
     check(
         seen_ref > 100 && seen_pri > 100 && seen_admitted > 1000 && seen_excluded > 100 &&
-          seen_pending_decided > 50 && band_episodes > 500,
+          seen_pending_decided > 50 && band_episodes > 500 && band_moves > 10,
         "random traffic did not reach every state");
   endtask
 
@@ -1077,6 +1214,7 @@ module tb_vote;
       "det_blame": test_det_blame();
       "band": test_band();
       "blame_held": test_blame_held();
+      "blame_move": test_blame_move();
       "admission": test_admission();
       "net_events": test_net_events();
       "exclusion": test_exclusion();

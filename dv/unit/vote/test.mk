@@ -2,7 +2,7 @@
 VOTE_RTL  := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_net_if.sv rtl/wtb_vote_if.sv \
 	rtl/wtb_ref_stat_if.sv rtl/wtb_vote_admit.sv rtl/wtb_vote.sv rtl/chk/wtb_vote_chk.sv
 VOTE_SRCS := dv/common/wtb_seed_pkg.sv dv/unit/vote/vote_model_pkg.sv dv/unit/vote/tb_vote.sv
-VOTE_CASES := det_blame band blame_held admission net_events exclusion load_cycle reload counts \
+VOTE_CASES := det_blame band blame_held blame_move admission net_events exclusion load_cycle reload counts \
 	excursion random
 
 define vote_test

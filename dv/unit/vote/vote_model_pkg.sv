@@ -193,6 +193,17 @@ package vote_model_pkg;
                       i.nr[KIND_SLOW]);
     endfunction
 
+    // A reference blame moves to the primary at an evaluation in admitted on a confirmed PN
+    // check larger than the NR value of its kind
+    function bit move_evidence(vote_in_t i);
+      bit found;
+      found = 0;
+      for (int k = 0; k < NET_KINDS; k++) begin
+        found |= i.pn_conf[k] && magnitude(i.pn[k]) > magnitude(i.nr[k]);
+      end
+      return i.eval && state == NET_ADMITTED && found;
+    endfunction
+
     // evaluations after a reload in which a lost clk_net or a missing sample is no event
     int settle;
 
@@ -208,8 +219,10 @@ package vote_model_pkg;
       bit blamed_ref[EPISODE_KINDS];
       bit outlier;
       bit over;
+      bit move;
 
       admitted = state == NET_ADMITTED;
+      move = move_evidence(i);
       for (int k = 0; k < NET_KINDS; k++) level[k] = i.det[k];
       level[KIND_BAND] = i.band;
       pri_now = 0;
@@ -246,6 +259,10 @@ package vote_model_pkg;
             e.pending   = 1;
             decided_now = 0;
           end
+        end
+        if (move && open_now && e.open && !e.pending && e.on_reference) begin
+          e.on_reference = 0;
+          if (!decided_now) pri_now++;
         end
         blamed_pri[k] = open_now && e.open && !e.pending && !e.on_reference;
         blamed_ref[k] = open_now && e.open && !e.pending && e.on_reference;
