@@ -371,6 +371,13 @@ module tb_vote_stats;
                ));
   endtask
 
+  task automatic healthy_start(output bit admitted);
+    for (int i = 0; i < SOURCES; i++) begin
+      clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
+    end
+    start_run(admitted);
+  endtask
+
   // Network values against the clock model. Over the fast window NR is the network time against
   // 1,024 nominal ticks and PN the sys count at the nominal period against the network time,
   // and the window ends carry one clk_net period of sample noise each.
@@ -401,10 +408,7 @@ module tb_vote_stats;
     longint expected_first;
     bit wrong;
     real before_ppm;
-    for (int i = 0; i < SOURCES; i++) begin
-      clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
-    end
-    start_run(admitted);
+    healthy_start(admitted);
     blamed  = 0;
     latency = -1;
     if (!admitted) return;
@@ -503,6 +507,116 @@ module tb_vote_stats;
     end
   endtask
 
+  // Move runs: a clk_ref step opens episodes blamed on the reference, clk_ref goes back to its
+  // healthy rate, and within one slot, while an episode is still blamed on the reference, clk_sys
+  // steps so that its slot deviations have the same sign. The blame must move to the primary
+  // within the bound of the clk_sys step, and the secondary be trusted again by the end of the
+  // watch. A tail run leaves out the clk_sys step, and its episodes must end on the reference.
+  // Outcome 1 right, 0 wrong, -1 no episode blamed on the reference at the clk_sys onset.
+  task automatic move_run(real fault_ppm, longint bound, bit with_sys, output int outcome,
+                          output longint latency);
+    bit admitted;
+    longint onset;
+    longint limit;
+    real ref_healthy;
+    healthy_start(admitted);
+    outcome = -1;
+    latency = -1;
+    if (!admitted) return;
+
+    wait_until_tick((k / SLOT + 1) * SLOT + longint'(rng.range(0, SLOT - 1)));
+    clear_watch();
+    onset = k;
+    ref_healthy = clocks.ppm[SRC_REF];
+    clocks.set_ppm(SRC_REF, fault_ppm);
+    while (first_reference < 0 && k < onset + bound + 4 * SLOT) wait_until_tick(k + SNAP_TICKS);
+    check_that(first_reference >= 0 && first_primary < 0 && first_network < 0, $sformatf(
+               "clk_ref step of %0.0f ppm: reference %0d, primary %0d, network %0d", fault_ppm,
+               since(first_reference, onset), since(first_primary, onset),
+               since(first_network, onset)));
+    wait_until_tick(k + longint'(rng.range(0, 2 * SLOT)));
+    clocks.set_ppm(SRC_REF, ref_healthy);
+    wait_until_tick(k + longint'(rng.range(0, SLOT - 1)));
+    if (!ref_outlier) return;
+
+    clear_watch();
+    onset = k;
+    if (with_sys) begin
+      clocks.set_ppm(SRC_SYS, -fault_ppm);
+      wait_until_tick(onset + bound + 4 * SLOT);
+      if (first_primary >= 0) latency = first_primary - onset;
+      outcome = int'(latency >= 0 && latency <= bound && first_network < 0 && !ref_outlier &&
+                     !sec_distrusted);
+    end else begin
+      limit = onset + 200 * SLOT;
+      while ((ref_outlier || det_fast || det_slow || det_phase) && k < limit) begin
+        wait_until_tick(k + SLOT);
+      end
+      outcome = int'(first_primary < 0 && first_network < 0 && !ref_outlier && !det_fast &&
+                     !det_slow && !det_phase);
+    end
+    if (outcome != 1) begin
+      $display(
+          "INFO move %s from %0.0f ppm (sys %0.1f, ref %0.1f, net %0.1f ppm): primary %0d, reference %0d, network %0d ticks after the clk_ref return, fault 26 %0d, levels %0d%0d%0d",
+          with_sys ? "run" : "tail", fault_ppm, clocks.ppm[SRC_SYS], clocks.ppm[SRC_REF],
+          clocks.ppm[SRC_NET], since(first_primary, onset), since(first_reference, onset),
+          since(first_network, onset), ref_outlier, det_fast, det_slow, det_phase);
+    end
+  endtask
+
+  task automatic move_runs(int runs_per_case);
+    int outcome;
+    longint latency;
+    int tried;
+    int right;
+    int skipped;
+    longint worst_latency;
+    real fault_ppm;
+    bit met;
+    $display(
+        "RESULT move: healthy sources within +-%0.0f ppm of nominal; clk_ref steps to +-0.5%% or +-300 ppm until fault 26, runs on for up to 2 slots and returns, and clk_sys steps the other way within a slot",
+        HEALTHY_HALF_SPAN_PPM);
+    for (int kind = 0; kind < FAULT_KINDS; kind++) begin
+      for (int with_sys = 1; with_sys >= 0; with_sys--) begin
+        tried = 0;
+        right = 0;
+        skipped = 0;
+        worst_latency = 0;
+        for (int i = 0; i < runs_per_case; i++) begin
+          fault_ppm = fault_ppm_of(kind);
+          if (i % 2 != 0) fault_ppm = -fault_ppm;
+          move_run(fault_ppm, bound_ticks_of(kind), bit'(with_sys), outcome, latency);
+          if (outcome < 0) begin
+            skipped++;
+          end else begin
+            tried++;
+            right += outcome;
+            if (outcome == 1 && latency > worst_latency) worst_latency = latency;
+          end
+        end
+        met = tried > 0 && real'(right) >= BLAMED_RATIO_MIN * real'(tried);
+        check_that(met, $sformatf("move %s %s target", fault_name_of(kind),
+                                  with_sys ? "run" : "tail"));
+        check_that(skipped * 2 <= runs_per_case, $sformatf(
+                   "move %s: %0d of %0d runs without a reference blame at the clk_sys onset",
+                   fault_name_of(kind), skipped, runs_per_case));
+        if (with_sys != 0) begin
+          $display(
+              "TARGET move clk_sys %s inside a reference episode: %0d of %0d blamed on the primary within %0d ticks with the secondary trusted (%.2f%%, requirement >= 99%%), worst %0d ticks (%.2f us), %0d runs without a reference blame at the onset %s",
+              fault_name_of(kind), right, tried, bound_ticks_of(kind),
+              (tried > 0) ? 100.0 * real'(right) / real'(tried) : 0.0, worst_latency,
+              real'(worst_latency) * TICK_NS / 1000.0, skipped, met ? "MET" : "MISSED");
+        end else begin
+          $display(
+              "TARGET move tail of clk_ref %s: %0d of %0d episodes ended on the reference with no primary blame (%.2f%%, requirement >= 99%%), %0d runs without a reference blame at the return %s",
+              fault_name_of(kind), right, tried,
+              (tried > 0) ? 100.0 * real'(right) / real'(tried) : 0.0, skipped,
+              met ? "MET" : "MISSED");
+        end
+      end
+    end
+  endtask
+
   // False blame: all three sources healthy, each wandering within +-50 ppm of nominal. Every run
   // starts from a reset, a run that loses the admission starts again, and only windows while
   // admitted count.
@@ -528,10 +642,7 @@ module tb_vote_stats;
     admitted = 0;
     while (admitted_evaluations - windows_start < windows && restarts < 10) begin
       if (restarts == 0 || net_state != NET_ADMITTED) begin
-        for (int i = 0; i < SOURCES; i++) begin
-          clocks.set_ppm(source_e'(i), draw_healthy_ppm(rng, HEALTHY_HALF_SPAN_PPM));
-        end
-        start_run(admitted);
+        healthy_start(admitted);
         restarts++;
       end else begin
         for (int i = 0; i < SOURCES; i++) begin
@@ -705,6 +816,7 @@ module tb_vote_stats;
     longint windows;
     string test_name;
     int band_runs_per_case;
+    int move_runs_per_case;
     real band_fast_ns;
     real band_slow_ns;
     real net_mhz;
@@ -714,6 +826,7 @@ module tb_vote_stats;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200_000_000;
     if (!$value$plusargs("injections=%d", injections)) injections = 24;
     if (!$value$plusargs("windows=%d", windows)) windows = 10000;
+    if (!$value$plusargs("move_runs=%d", move_runs_per_case)) move_runs_per_case = 2;
     if (!$value$plusargs("band_runs=%d", band_runs_per_case)) band_runs_per_case = 20;
     if (!$value$plusargs("band_fast_ns=%f", band_fast_ns)) band_fast_ns = 50.0;
     if (!$value$plusargs("band_slow_ns=%f", band_slow_ns)) band_slow_ns = 20.0;
@@ -761,9 +874,11 @@ module tb_vote_stats;
     case (test_name)
       "targets": begin
         blame_runs(injections);
+        move_runs(move_runs_per_case);
         false_blame_run(windows);
       end
       "blame": blame_runs(injections);
+      "move": move_runs(move_runs_per_case);
       "false_blame": false_blame_run(windows);
       "band": band_runs(band_runs_per_case, band_fast_ns, band_slow_ns);
       default: fail($sformatf("unknown test %s", test_name));

@@ -8,7 +8,8 @@ VOTE_STATS_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_re
 VOTE_STATS_SRCS := dv/unit/detector/det_tb_pkg.sv dv/unit/vote_stats/vote_stats_pkg.sv \
 	dv/unit/vote_stats/tb_vote_stats.sv
 
-# A few steps of each source, size and sign, and 10,000 windows of healthy sources
+# A few steps of each source, size and sign, two clk_sys steps inside a reference episode and
+# two reference tails per size, and 10,000 windows of healthy sources
 TESTS += vote_stats_targets
 vote_stats_targets_TOP    := tb_vote_stats
 vote_stats_targets_SRCS   := $(VOTE_STATS_SRCS)
