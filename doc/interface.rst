@@ -1558,9 +1558,10 @@ its window before the onset. With the reset windows and thresholds:
 * At 0.5% (102.4 ns per slot) PN fast is above its ON threshold (206 ns) by
   the fourth evaluation after the onset and again at the fifth, so it is
   confirmed by the fifth. The fast window then starts after the onset, so NR
-  fast is down to the healthy offset of 8 ns or less. The blame moves within 5
-  slots and 16 clk_ref cycles (102.7 us) of the onset, and the failover follows
-  within 32 clk_sys cycles, inside the 164 us of the requirement.
+  fast holds only the healthy offset and the sample noise, some 20 ns. The
+  blame moves within 5 slots and 16 clk_ref cycles (102.7 us) of the onset,
+  and the failover follows within 32 clk_sys cycles, inside the 164 us of the
+  requirement.
 * At 300 ppm (6.1 ns per slot) PN slow is confirmed about 45 slots after the
   onset, as the detector's slow check. The slow window holds the reference
   deviation in NR for 64 slots after it has ended, and after that NR slow is at
@@ -1568,15 +1569,16 @@ its window before the onset. With the reset windows and thresholds:
   onset, inside 2.62 ms.
 
 For example, clk_ref runs 0.6% fast for 6 slots from a slot boundary, which
-opens a fast episode blamed on the reference. Half a slot after clk_ref is back at its nominal rate,
-clk_sys runs 0.6% slow, so the detector's fast level stays high. At the fourth
-evaluation after the clk_sys onset PN fast is confirmed at about 430 ns and NR
-fast has drained to the healthy offset, so fault 3 rises and fault 26 falls
-there, 72 us after the onset. The secondary has been rebased onto the output
-at every snapshot pair since the rise, so it is within one pair interval of the
-primary's deviation (about 2 ns) of the output, and the failover takes that up
-into the output offset without a step. The servo has held its trim since the
-rise and enters holdover as at any failover.
+opens a fast episode blamed on the reference. Half a slot after clk_ref is
+back at its nominal rate, clk_sys runs 0.6% slow, so the detector's fast level
+stays high. At the fourth evaluation after the clk_sys onset PN fast is
+confirmed at about 430 ns and NR fast has drained to the healthy offset, so
+fault 3 rises and fault 26 falls there, 72 us after the onset. The secondary
+has been rebased onto the output at every snapshot pair since the rise, so it
+is within one pair interval of the primary's deviation (about 2 ns) of the
+output, and the failover takes that up into the output offset without a step.
+The servo has held its trim since the rise and enters holdover as at any
+failover.
 
 Admission
 ---------
