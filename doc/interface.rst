@@ -1521,9 +1521,9 @@ A reference blame can move to the primary while its episode lasts, once and
 in that direction only. It moves at a network evaluation while the network
 source is admitted, if for one of the three kinds (fast, slow, phase) the PN
 check is confirmed and its value is larger than the NR value of the same kind,
-both taken as magnitudes. Every episode that would be blamed on the reference
-in that cycle moves, also one decided in that cycle, so the secondary is
-trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
+both taken as magnitudes. Every episode blamed on the reference moves, and
+an episode decided in that cycle is decided on the primary, so the secondary
+is trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
 then high in place of fault 26, and it is confirmed and logged like any other
 rise, with its reactions.
 
