@@ -4,7 +4,8 @@
 // slot in the cycle its level rises, so the gated fault rises with the level. A band episode is
 // decided at its rise when the last evaluation already points at one side, and otherwise at the
 // next evaluation or at its fall. A reference blame moves to the primary at an evaluation that
-// finds a PN check confirmed and larger than its NR value, and a primary blame never moves.
+// finds a PN check confirmed and larger than its NR value with the NR check of that kind clear,
+// and a primary blame never moves.
 module wtb_vote
   import wtb_pkg::*;
 (
@@ -219,7 +220,8 @@ module wtb_vote
   assign check.state = state;
 
   // Evidence against the primary. PN involves no clk_ref, so a reference fault and the drain of
-  // its NR windows never confirm a PN check.
+  // its NR windows never confirm a PN check. A network fault confirms NR and PN of the same kind
+  // together, so a kind with its NR check confirmed gives no evidence.
   logic [NET_KINDS-1:0] pn_larger;
   logic                 blame_move;
 
@@ -229,7 +231,7 @@ module wtb_vote
     end
   end
 
-  assign blame_move = check.eval && admitted && |(check.pn_conf & pn_larger);
+  assign blame_move = check.eval && admitted && |(check.pn_conf & ~check.nr_conf & pn_larger);
 
   // Detector episodes, decided on the rise
   logic [NET_KINDS-1:0] det_prev_q;

@@ -7,6 +7,7 @@ module wtb_vote_chk
     input logic                                          eval,
     input logic       [    NET_KINDS-1:0][NET_DEV_W-1:0] nr_val,
     input logic       [    NET_KINDS-1:0][NET_DEV_W-1:0] pn_val,
+    input logic       [    NET_KINDS-1:0]                nr_conf,
     input logic       [    NET_KINDS-1:0]                pn_conf,
     input logic       [    NET_KINDS-1:0]                det_level,
     input logic                                          xc_band,
@@ -43,7 +44,7 @@ module wtb_vote_chk
   always_comb begin
     move = 1'b0;
     for (int k = 0; k < NET_KINDS; k++) begin
-      move |= pn_conf[k] && (size(pn_val[k]) > size(nr_val[k]));
+      move |= pn_conf[k] && !nr_conf[k] && (size(pn_val[k]) > size(nr_val[k]));
     end
     move &= eval && (state == NET_ADMITTED);
   end
@@ -164,6 +165,7 @@ bind wtb_vote wtb_vote_chk u_vote_chk (
     .eval          (check.eval),
     .nr_val        (check.nr_val),
     .pn_val        (check.pn_val),
+    .nr_conf       (check.nr_conf),
     .pn_conf       (check.pn_conf),
     .det_level     (det_level),
     .xc_band       (xc_band),
