@@ -11,6 +11,7 @@ module wtb_prop_episodes
     input  logic                                     admitted,
     input  logic [    NET_KINDS-1:0][NET_DEV_W-1:0] nr_val,
     input  logic [    NET_KINDS-1:0][NET_DEV_W-1:0] pn_val,
+    input  logic [    NET_KINDS-1:0]                nr_conf,
     input  logic [    NET_KINDS-1:0]                pn_conf,
     input  logic [EPISODE_KINDS-1:0]                level,
     input  logic [EPISODE_KINDS-1:0]                own,
@@ -68,7 +69,7 @@ module wtb_prop_episodes
   logic [NET_KINDS-1:0] pn_above;
 
   for (genvar k = 0; k < NET_KINDS; k++) begin : g_evidence
-    assign pn_above[k] = pn_conf[k] && (size(pn_val[k]) > size(nr_val[k]));
+    assign pn_above[k] = pn_conf[k] && !nr_conf[k] && (size(pn_val[k]) > size(nr_val[k]));
   end
 
   assign move = eval && admitted && |pn_above;

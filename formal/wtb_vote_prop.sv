@@ -127,6 +127,7 @@ module wtb_vote_prop
       .admitted      (net_state == NET_ADMITTED),
       .nr_val        (nr_val),
       .pn_val        (pn_val),
+      .nr_conf       (nr_conf),
       .pn_conf       (pn_conf),
       .level         (level),
       .own           (own),
