@@ -669,6 +669,12 @@ module tb_vote;
     step(5);
     expect_blame(KIND_FAST, 1, "PN evidence between evaluations");
 
+    // A confirmed NR check of the same kind, as a network fault gives, is no evidence
+    stim.nr_conf[KIND_FAST] = 1;
+    evaluate();
+    expect_blame(KIND_FAST, 1, "PN evidence with the NR check of its kind confirmed");
+    stim.nr_conf[KIND_FAST] = 0;
+
     // The move, in the cycle of the evaluation
     blames_before = stat_if.vote_blames;
     stim.eval = 1;

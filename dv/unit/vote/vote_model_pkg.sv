@@ -194,12 +194,12 @@ package vote_model_pkg;
     endfunction
 
     // A reference blame moves to the primary at an evaluation in admitted on a confirmed PN
-    // check larger than the NR value of its kind
+    // check larger than the NR value of its kind, while the NR check of that kind is clear
     function bit move_evidence(vote_in_t i);
       bit found;
       found = 0;
       for (int k = 0; k < NET_KINDS; k++) begin
-        found |= i.pn_conf[k] && magnitude(i.pn[k]) > magnitude(i.nr[k]);
+        found |= i.pn_conf[k] && !i.nr_conf[k] && magnitude(i.pn[k]) > magnitude(i.nr[k]);
       end
       return i.eval && state == NET_ADMITTED && found;
     endfunction
