@@ -1520,8 +1520,8 @@ Reference  Fault 26 is high instead, the secondary is distrusted, and band
 A reference blame can move to the primary while its episode lasts, once and
 in that direction only. It moves at a network evaluation while the network
 source is admitted, if for one of the three kinds (fast, slow, phase) the PN
-check is confirmed and its value is larger than the NR value of the same kind,
-both taken as magnitudes. Every episode blamed on the reference moves, and
+check is confirmed, the NR check is not, and the PN value is larger than the
+NR value, both taken as magnitudes. Every episode blamed on the reference moves, and
 an episode decided in that cycle is decided on the primary, so the secondary
 is trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
 then high in place of fault 26, and it is confirmed and logged like any other
@@ -1531,7 +1531,9 @@ The evidence must be a confirmed PN check, because PN involves no clk_ref. It
 stays within the healthy offset during a reference fault, and also at its
 tail, when the NR windows drain while the detector's level is still held by
 its hysteresis. A fading NR alone would turn every reference fault into a
-failover onto the secondary at its end. A primary blame never moves, because
+failover onto the secondary at its end. A network fault confirms NR and PN of
+the same kind together, so a kind whose NR check is confirmed gives no
+evidence. A primary blame never moves, because
 its failover may already have taken place, and a reference blame would then
 fail back onto the blamed primary.
 
@@ -1552,28 +1554,31 @@ The move bounds the failover of a clk_sys deviation that starts inside a
 reference-blamed episode, once the reference deviation has ended. PN runs on
 the detector's windows, thresholds and N-of-M and sees the same deviation, so
 its check confirms at about the evaluation at which the detector would. The NR
-value of that kind still holds the reference deviation only from the part of
-its window before the onset. With the reset windows and thresholds:
+window of that kind is free of the reference deviation once it starts after
+the onset, and its check clears M evaluations later. With the reset windows,
+thresholds and N-of-M:
 
 * At 0.5% (102.4 ns per slot) PN fast is above its ON threshold (206 ns) by
   the fourth evaluation after the onset and again at the fifth, so it is
-  confirmed by the fifth. The fast window then starts after the onset, so NR
-  fast holds only the healthy offset and the sample noise, some 20 ns. The
-  blame moves within 5 slots and 16 clk_ref cycles (102.7 us) of the onset,
-  and the failover follows within 32 clk_sys cycles, inside the 164 us of the
-  requirement.
+  confirmed by the fifth. From the fifth on the fast window starts after the
+  onset, so NR fast holds only the healthy offset and the sample noise, some
+  20 ns, and its check is clear by the seventh. The blame moves within 7
+  slots and 16 clk_ref cycles (143.7 us) of the onset, and the failover
+  follows within 32 clk_sys cycles, inside the 164 us of the requirement.
 * At 300 ppm (6.1 ns per slot) PN slow is confirmed about 45 slots after the
-  onset, as the detector's slow check. The slow window holds the reference
-  deviation in NR for 64 slots after it has ended, and after that NR slow is at
-  most 131 ns, below PN slow. The blame moves within 65 slots (1.33 ms) of the
-  onset, inside 2.62 ms.
+  onset, as the detector's slow check. The slow window is free of the
+  reference deviation from the 65th evaluation after the onset, NR slow is then
+  at most 131 ns, below its OFF threshold and below PN slow, and its check is
+  clear by the 67th. The blame moves within 67 slots (1.37 ms) of the onset,
+  inside 2.62 ms.
 
 For example, clk_ref runs 0.6% fast for 6 slots from a slot boundary, which
 opens a fast episode blamed on the reference. Half a slot after clk_ref is
 back at its nominal rate, clk_sys runs 0.6% slow, so the detector's fast level
-stays high. At the fourth evaluation after the clk_sys onset PN fast is
-confirmed at about 430 ns and NR fast has drained to the healthy offset, so
-fault 3 rises and fault 26 falls there, 72 us after the onset. The secondary
+stays high. PN fast is confirmed at the fourth evaluation after the clk_sys
+onset. NR fast drains by 123 ns per slot and is below its OFF threshold from
+that evaluation on, so its check clears at the sixth, where fault 3 rises and
+fault 26 falls, 113 us after the onset. The secondary
 has been rebased onto the output at every snapshot pair since the rise, so it
 is within one pair interval of the primary's deviation (about 2 ns) of the
 output, and the failover takes that up into the output offset without a step.
