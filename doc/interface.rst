@@ -1480,8 +1480,8 @@ The vote decides a band episode as follows:
   that cycle, because the restart of the network checks clears the values.
 
 The next evaluation comes at most one slot and 16 clk_ref cycles after the
-rise, so every band episode is decided within that time, and every episode ends
-with exactly one of its fault and fault 26. Until the decision neither is high.
+rise, so every band episode is decided within that time. Until the decision
+neither its fault nor fault 26 is high.
 A decision between evaluations uses the slow OFF threshold and windows that the
 vote uses at that time (`Configuration`_), so after a load they are those of the
 new set once the evaluation of the load slot has passed.
@@ -1554,12 +1554,73 @@ Reference  Fault 26 is high instead, the secondary is distrusted, and band
            excursions do not reach the failover controller
 =========  ===============================================================
 
-A blame is held for the whole episode, through an exclusion of the network
-source, a commit that disables the vote, a clk_net reset and any load. A
-confirmation in the cycle of a load is voted with the state and thresholds of
-before the load, as it is judged by the old set. While any episode blamed on the
-reference is open, the secondary is distrusted. While any episode blamed on the
-primary is open, the primary is blamed.
+A reference blame can move to the primary while its episode lasts, once and
+in that direction only. It moves at a network evaluation while the network
+source is admitted, if for one of the three kinds (fast, slow, phase) the PN
+check is confirmed, the NR check is not, and the PN value is larger than the
+NR value, both taken as magnitudes. Every episode blamed on the reference moves, and
+an episode decided in that cycle is decided on the primary, so the secondary
+is trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
+then high in place of fault 26, and it is confirmed and logged like any other
+rise, with its reactions.
+
+The evidence must be a confirmed PN check, because PN involves no clk_ref. It
+stays within the healthy offset during a reference fault, and also at its
+tail, when the NR windows drain while the detector's level is still held by
+its hysteresis. A fading NR alone would turn every reference fault into a
+failover onto the secondary at its end. A network fault confirms NR and PN of
+the same kind together, so a kind whose NR check is confirmed gives no
+evidence. A primary blame never moves, because
+its failover may already have taken place, and a reference blame would then
+fail back onto the blamed primary.
+
+Otherwise a blame is held for the whole episode, through an exclusion of the
+network source, a commit that disables the vote, a clk_net reset and any load.
+No blame moves while the network source is not admitted, as there is then no
+third clock to tell. Note that qualify cannot complete while clk_sys deviates,
+because PN stays above its ON threshold, so a clk_sys deviation inside a
+reference-blamed episode that has lost the network source is failed over only
+when the episode ends. A confirmation in the cycle of a load is voted with the
+state and thresholds of before the load, as it is judged by the old set. While
+any episode blamed on the reference is open, the secondary is distrusted. While
+any episode blamed on the primary is open, the primary is blamed. Every
+episode raises its fault or fault 26 before it ends, and raises both only if
+its blame moved, fault 26 first.
+
+The move bounds the failover of a clk_sys deviation that starts inside a
+reference-blamed episode, once the reference deviation has ended. PN runs on
+the detector's windows, thresholds and N-of-M and sees the same deviation, so
+its check confirms at about the evaluation at which the detector would. The NR
+window of that kind is free of the reference deviation once it starts after
+the onset, and its check clears M evaluations later. With the reset windows,
+thresholds and N-of-M:
+
+* At 0.5% (102.4 ns per slot) PN fast is above its ON threshold (206 ns) by
+  the fourth evaluation after the onset and again at the fifth, so it is
+  confirmed by the fifth. From the fifth on the fast window starts after the
+  onset, so NR fast holds only the healthy offset and the sample noise, some
+  20 ns, and its check is clear by the seventh. The blame moves within 7
+  slots and 16 clk_ref cycles (143.7 us) of the onset, and the failover
+  follows within 32 clk_sys cycles, inside the 164 us of the requirement.
+* At 300 ppm (6.1 ns per slot) PN slow is confirmed about 45 slots after the
+  onset, as the detector's slow check. The slow window is free of the
+  reference deviation from the 65th evaluation after the onset, NR slow is then
+  at most 131 ns, below its OFF threshold and below PN slow, and its check is
+  clear by the 67th. The blame moves within 67 slots (1.37 ms) of the onset,
+  inside 2.62 ms.
+
+For example, clk_ref runs 0.6% fast for 6 slots from a slot boundary, which
+opens a fast episode blamed on the reference. Half a slot after clk_ref is
+back at its nominal rate, clk_sys runs 0.6% slow, so the detector's fast level
+stays high. PN fast is confirmed at the fourth evaluation after the clk_sys
+onset. NR fast drains by 123 ns per slot and is below its OFF threshold from
+that evaluation on, so its check clears at the sixth, where fault 3 rises and
+fault 26 falls, 113 us after the onset. The secondary
+has been rebased onto the output at every snapshot pair since the rise, so it
+is within one pair interval of the primary's deviation (about 2 ns) of the
+output, and the failover takes that up into the output offset without a step.
+The servo has held its trim since the rise and enters holdover as at any
+failover.
 
 Admission
 ---------
@@ -1714,9 +1775,10 @@ Status and counts
 
 The ref window shows the network state, the blame of every open episode, the
 last NR and PN values of each check and four counts, each 16 bits, saturating
-and cleared only by the clk_ref reset: primary blames and reference blames
-(decided episodes), network blames (entries to excluded) and network losses
-(rises of fault 28).
+and cleared only by the clk_ref reset: primary blames (episodes decided on the
+primary and blames moved to it), reference blames (episodes decided on the
+reference), network blames (entries to excluded) and network losses (rises of
+fault 28). An episode whose blame moved counts once in each of the first two.
 
 ===========  =======  ================================================================
 Register     Bits     Field
