@@ -16,6 +16,10 @@ BUILDS         := default minimal
 PARAMS_default := -GEN_FRESH=1 -GEN_SELFTEST=1 -GEN_LOCKSTEP=1 -GEN_NET=1
 PARAMS_minimal := -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0 -GEN_NET=0
 
+# Clocks that registers of each build run on (the minimal build leaves the clk_net logic out)
+CLOCKS_default := clk_sys clk_ref clk_net
+CLOCKS_minimal := clk_sys clk_ref
+
 VERILATOR    ?= verilator
 SLANG        ?= slang
 VJOBS        ?= 2

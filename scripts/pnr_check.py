@@ -65,7 +65,7 @@ def read_figures(path):
     return figures
 
 
-def check_clocks(figures, clocks):
+def check_clocks(figures, clocks, register_clocks):
     """Slack of every clock of the constraints at both corners, and of each activity code."""
     failures = []
     lines = []
@@ -87,6 +87,9 @@ def check_clocks(figures, clocks):
         period, registers = figures["clocks"][name]
         if registers:
             with_registers.add(name)
+        if bool(registers) != (name in register_clocks):
+            failures.append(f"clock {name} runs {registers} registers, the build expects "
+                            f"{'some' if name in register_clocks else 'none'}")
         slacks = {}
         for kind in KINDS:
             for corner in CORNERS:
@@ -146,6 +149,8 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--clocks", required=True, nargs="+",
                         help="clocks that the constraints create")
+    parser.add_argument("--register-clocks", required=True, nargs="+",
+                        help="clocks that registers of this build run on")
     args = parser.parse_args()
 
     try:
@@ -171,7 +176,7 @@ def main():
     for name in ("setup slack WC", "hold slack WC", "setup slack BC", "hold slack BC"):
         if figures[name] < 0:
             failures.append(f"{name} is {figures[name]:.1f} ps")
-    clock_failures, clock_lines = check_clocks(figures, args.clocks)
+    clock_failures, clock_lines = check_clocks(figures, args.clocks, args.register_clocks)
     failures.extend(clock_failures)
 
     print(
