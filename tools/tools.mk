@@ -48,15 +48,16 @@ RESET_PINS       ?= rst_sys_n rst_ref_n rst_net_n
 synth-%: rtl-check
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set, the cell libraries cannot be found" >&2; exit 1; }
 	@test -n "$(SYNTH_CLOCKS)" || { echo "ERROR: no clock found in $(SYNTH_SDC)" >&2; exit 1; }
+	@test -n "$(CLOCKS_$*)" || { echo "ERROR: CLOCKS_$* names no clock of the $* build" >&2; exit 1; }
 	@rm -rf $(SYNTH_OUT)/$* && mkdir -p $(SYNTH_OUT)/$*
 	@echo "synthesis of the $* build (log in $(SYNTH_OUT)/$*/log.txt)"
 	@$(GATESYN) tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(SYNTH_SDC) out=$(SYNTH_OUT)/$* \
 	  threads=$(SYNTH_THREADS) 'libs=$(SYNTH_LIBS)' 'dont_use=$(SYNTH_DONT_USE)' \
-	  'params=$(patsubst -G%,%,$(PARAMS_$*))' 'resets=$(RESET_PINS)' 'clocks=$(SYNTH_CLOCKS)' \
+	  'params=$(patsubst -G%,%,$(PARAMS_$*))' 'resets=$(RESET_PINS)' 'clocks=$(CLOCKS_$*)' \
 	  stages=$(SYNTH_OUT)/$*/stages \
 	  > $(SYNTH_OUT)/$*/log.txt 2>&1 || { tail -n 40 $(SYNTH_OUT)/$*/log.txt; exit 1; }
 	@python3 tools/synth_report.py --dir $(SYNTH_OUT)/$* --build $* --sdc $(SYNTH_SDC) \
-	  --clocks $(SYNTH_CLOCKS) --redundant $(SYNTH_REDUNDANT) --min-slack $(SYNTH_MIN_SLACK)
+	  --clocks $(CLOCKS_$*) --redundant $(SYNTH_REDUNDANT) --min-slack $(SYNTH_MIN_SLACK)
 	@python3 scripts/netlist_check.py --netlist $(SYNTH_OUT)/$*/netlist.v --top $(TOP) \
 	  --rules $(SYNTH_REDUNDANT) --build $* $(addprefix --lib ,$(SYNTH_LIBS)) \
 	  > $(SYNTH_OUT)/$*/redundant.txt || { cat $(SYNTH_OUT)/$*/redundant.txt; exit 1; }
@@ -101,7 +102,8 @@ pnr-%: rtl-check
 	  PNR_SDC=$(abspath $(SYNTH_SDC)) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	  $(LAYPNR) -no_init -exit pnr/report.tcl > $(PNR_OUT)/$*/report.txt 2>&1 \
 	  || { tail -n 40 $(PNR_OUT)/$*/report.txt; exit 1; }
-	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $* --clocks $(SYNTH_CLOCKS)
+	@python3 scripts/pnr_check.py --report $(PNR_OUT)/$*/report.txt --build $* --clocks $(SYNTH_CLOCKS) \
+	  --register-clocks $(CLOCKS_$*)
 
 .PHONY: pnr
 pnr:
