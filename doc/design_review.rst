@@ -1,5 +1,7 @@
-======Design review
-======
+=============
+Design review
+=============
+
 The architecture plan was reviewed before any design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it step
 by step and reported only faults they could show with a failing case. The plan
@@ -15,7 +17,8 @@ among the known issues before it was fixed. RR-28 was found by a
 proof and fixed before it had a row. RR-29 was listed among the known issues before
 it was fixed, and RR-30 was raised by a review of the released RTL. RR-31 was found by a
 proof and RR-32 by a failing top-level test, and each was listed among the known issues
-before it was fixed.
+before it was fixed. RR-33 to RR-35 were found at the ports of the tree with the network
+input, and each test was written before its fix.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -660,9 +663,55 @@ Every datapath width holds its largest value, and every array stores fewer than
        +6.0 ns), timers_pri_reset_load (unit: first tick after a reset with and without a
        reload request, and loads followed at once by the next tick, which failed before
        each part of the fix), top_net_v5_sys_reset
+   * - RR-33
+     - After a clk_sys reset alone, clk_ref kept the committed set until the next slot
+       boundary, up to 20.48 us. With ERR_OUT.period 40 committed, error_out went on
+       toggling every 40 clk_ref edges after the reset, and thresholds, band, fault
+       configuration and severities were judged with a set that clk_sys no longer held.
+     - Medium
+     - clk_ref loads the active set in the first cycle in which it sees the clk_sys reset,
+       when the clk_sys sets already hold their reset values, and announces no load while
+       it sees the reset. The reload at the next slot boundary stays for a clk_sys that was
+       stopped when its reset began.
+     - regs_sys_reset_reload and regs_sys_reset_reload_minimal (unit: resets of 3 to 95
+       clk_ref cycles and resets that meet a grace end, a pending commit or a rollback,
+       which failed before the fix), top_sys_reset_cfg and top_minimal_sys_reset_cfg
+   * - RR-34
+     - A clk_sys stall followed within a few cycles of its restart by a declared clk_ref
+       stall. The first snapshot after the clk_ref restart still carried the primary from
+       before its reload, behind by the clk_sys stall, and the reseed took it. The
+       secondary was set back by up to the clk_sys stall, the interpolator stood above its
+       clamp, and a band fault failed the output over onto the set-back secondary. On the
+       secondary, a clk_sys stall just after a clk_ref stall gave a stale interpolator
+       value to the reseed, and the monotonic guard held the output.
+     - High
+     - The snapshot carries a stale-source flag, high while the selected source waits for
+       the load that a clk_sys restart calls for. A reseed after a clk_ref stall takes the
+       first snapshot, from the one with the lost flag on, whose source is valid and not
+       stale, and the secondary's pairs are left out of the cross-check until then. The
+       follow of a distrusted secondary skips stale sources in the same way.
+     - timers_sec_stale (unit, failed before the fix), timers_sec_reseed, top_seed_sys_ref,
+       top_minimal_seed_sys_ref and top_seed_ref_sys (both inputs of the failing case,
+       which tripped the clamp assertion before the fix)
+   * - RR-35
+     - With the vote on, clk_ref 0.6% fast for 6 slots opens a fast episode blamed on the
+       reference. clk_ref recovers, and 512 ticks later clk_sys runs 0.6% slow, which keeps
+       the same episode open. The blame was held for the whole episode, so the clk_sys
+       fault was never failed over and the distrusted secondary followed the slow output.
+     - High
+     - A reference blame moves once to the primary, never back, at a network evaluation
+       in admitted that finds a PN check confirmed and larger than its NR while the NR
+       check of the same kind is clear. The move takes every open reference blame, and
+       the episode's own fault is then confirmed and failed over.
+     - vote_blame_move (unit, failed before the fix), proof vote, the move rows of
+       ``make vote-stats-targets``, top_net_episode_sys_after_ref,
+       top_net_episode_sys_after_ref_reset and top_net_episode_sys_after_ref_slow (failed
+       before the fix), top_net_episode_ref_tail and top_cov_vote_held (the blame must not
+       move)
 
 Third timebase input and vote
-======================
+=============================
+
 The plan of the network input and the vote was reviewed in the same way by a
 reviewer who had only the requirements and the plan. Each finding was fixed in
 the plan before the design (V-1 to V-9). The reviewer recomputed and found to
@@ -775,7 +824,8 @@ onto the bad secondary (row V-1b).
      - top_net_v9_phase, net_check_tolerance (unit, 2,000 slots at +-100 ppm with jitter)
 
 Review of the network input as first built
-===================================
+==========================================
+
 The first landed RTL of the network input and the vote was read against the
 plan, and the plan was corrected where it was the cause.
 
