@@ -29,6 +29,8 @@ package wtb_model_net_pkg;
     int  pn[3];
     bit  admitted_before;
     bit  admitted_after;
+    bit  move;
+    bit  move_unsure;
   } band_values_t;
 
   // One way a band episode may be decided: the blame and the ticks in which its fault rises
@@ -46,6 +48,7 @@ package wtb_model_net_pkg;
     band_outcome_t outcomes[$];
     bit            waiting;
     bit            waiting_sure;
+    longint        moved_tick;
   } band_episode_t;
 
   localparam int NET_DEV_LIMIT = (1 << 24) - 1;
@@ -63,6 +66,11 @@ package wtb_model_net_pkg;
   class wtb_net_check_model extends wtb_det_model;
     // evaluations left in which a confirmation may differ from the design
     int unsure_evaluations;
+    // per kind: evaluations over ON or under OFF by more than the tolerance, and a value near a
+    // threshold since the last evaluation that decided the confirmation for sure
+    bit clear_over[3][$];
+    bit clear_calm[3][$];
+    bit kind_unsure[3];
 
     function void load_net_config(logic [31:0] cfg[CFG_WORDS]);
       load_config(cfg);
@@ -81,6 +89,11 @@ package wtb_model_net_pkg;
       slow_calm.delete();
       phase_calm.delete();
       unsure_evaluations = 0;
+      for (int k = 0; k < 3; k++) begin
+        clear_over[k].delete();
+        clear_calm[k].delete();
+        kind_unsure[k] = 1'b0;
+      end
     endfunction
 
     // A marginal evaluation leaves the confirmation unsure for the depth of the histories
@@ -91,6 +104,61 @@ package wtb_model_net_pkg;
       check_margin(phase_value(), phase_on, phase_off, 2 * tolerance);
       if (marginal != marginal_before) unsure_evaluations = 17;
       else if (unsure_evaluations > 0) unsure_evaluations--;
+      for (int k = 0; k < 3; k++) begin
+        int margin;
+        int magnitude;
+        margin = (k == 2) ? 2 * tolerance : tolerance;
+        magnitude = abs_of(value(k));
+        clear_over[k].push_back(magnitude > on_threshold(k) + margin);
+        clear_calm[k].push_back(magnitude < off_threshold(k) - margin);
+        while (clear_over[k].size() > 16) void'(clear_over[k].pop_front());
+        while (clear_calm[k].size() > 16) void'(clear_calm[k].pop_front());
+        if (abs_of(magnitude - on_threshold(k)) <= margin || abs_of(magnitude - off_threshold(k)) <= margin)
+          kind_unsure[k] = 1'b1;
+        else if (surely_confirmed(k) || surely_clear(k))
+          kind_unsure[k] = 1'b0;
+      end
+    endfunction
+
+    function void n_of_m(int kind, output int n, output int m);
+      case (kind)
+        0: begin n = fast_n; m = fast_m; end
+        1: begin n = slow_n; m = slow_m; end
+        default: begin n = phase_n; m = phase_m; end
+      endcase
+    endfunction
+
+    // Clear evaluations among the last M of a kind. N of them over, or all M calm, decide the
+    // confirmation of the design whatever it held before.
+    function bit surely_decided(int kind, bit over);
+      int n;
+      int m;
+      int count;
+      int depth;
+      n_of_m(kind, n, m);
+      depth = clear_over[kind].size();
+      count = 0;
+      for (int i = 0; i < m && i < depth; i++)
+        count += over ? clear_over[kind][depth-1-i] : clear_calm[kind][depth-1-i];
+      return over ? confirmed(kind) && count >= n : !confirmed(kind) && count >= m;
+    endfunction
+
+    function bit surely_confirmed(int kind);
+      return surely_decided(kind, 1'b1);
+    endfunction
+
+    function bit surely_clear(int kind);
+      return surely_decided(kind, 1'b0);
+    endfunction
+
+    function void make_unsure();
+      unsure_evaluations = 17;
+      for (int k = 0; k < 3; k++) kind_unsure[k] = 1'b1;
+    endfunction
+
+    function bit maybe_confirmed(int kind);
+      if (surely_clear(kind)) return 1'b0;
+      return confirmed(kind) || kind_unsure[kind];
     endfunction
 
     function int phase_value();
@@ -102,6 +170,14 @@ package wtb_model_net_pkg;
         0: return fast_value;
         1: return slow_value;
         default: return phase_value();
+      endcase
+    endfunction
+
+    function int on_threshold(int kind);
+      case (kind)
+        0: return fast_on;
+        1: return slow_on;
+        default: return phase_on;
       endcase
     endfunction
 
@@ -177,6 +253,10 @@ package wtb_model_net_pkg;
     bit         lost_level;
     int         primary_blames;
     int         reference_blames;
+    int         moved_blames;
+    // evaluation tick of the last sure move and the kinds it took to the primary
+    longint     move_tick;
+    logic [2:0] move_kinds;
     int         network_blames;
     int         losses_sure;
     int         losses_possible;
@@ -301,6 +381,9 @@ package wtb_model_net_pkg;
       lost_level = 1'b0;
       primary_blames = 0;
       reference_blames = 0;
+      moved_blames = 0;
+      move_tick = -1;
+      move_kinds = '0;
       network_blames = 0;
       losses_sure = 0;
       losses_possible = 0;
@@ -432,8 +515,8 @@ package wtb_model_net_pkg;
       state = admission_e'(seen);
       qualify_count = 0;
       qualify_ambiguous = 1'b1;
-      nr.unsure_evaluations = 17;
-      pn.unsure_evaluations = 17;
+      nr.make_unsure();
+      pn.make_unsure();
       values_unsure_evaluations = (1 << (nr.slow_window - 10)) + 2;
       state_unsure_until = max_tick(state_unsure_until, model.tick + longint'(SLOT_TICKS) * values_unsure_evaluations);
     endfunction
@@ -542,6 +625,9 @@ package wtb_model_net_pkg;
       bit        rise[3];
       bit        fall[3];
       bit        now_level[3];
+      bit        evaluated;
+      bit        move;
+      bit        move_unsure;
       admission_e state_before;
       if (!en_net) return;
       elapsed = longint'(net_now_ns - boundary_net_ns);
@@ -584,13 +670,17 @@ package wtb_model_net_pkg;
       end
 
       // checks
-      if (state != ADM_OFF && !restart_held) begin
+      evaluated = state != ADM_OFF && !restart_held;
+      move = 1'b0;
+      move_unsure = 1'b0;
+      if (evaluated) begin
         evaluations++;
         nr.evaluate_ns(excluded ? 0 : int'(nr_dev), slot_number, tolerance());
         pn.evaluate_ns(pn_excluded ? 0 : int'(pn_dev), slot_number, tolerance());
         if (values_unsure_evaluations > 0) values_unsure_evaluations--;
         first_slot = 1'b0;
-        keep_band_values(state_before);
+        move_evidence(state_before, move, move_unsure);
+        keep_band_values(state_before, move, move_unsure);
         note($sformatf("slot %0d%s nr %0d pn %0d, fast %0d/%0d slow %0d/%0d phase %0d/%0d, conf nr %b%b%b pn %b%b%b",
                        slot_number, excluded ? " excluded" : "", nr_dev, pn_dev, nr.fast_value, pn.fast_value,
                        nr.slow_value, pn.slow_value, nr.phase_value(), pn.phase_value(), nr.phase_fault,
@@ -602,14 +692,20 @@ package wtb_model_net_pkg;
 
       // detector episodes, decided with the state of before any load
       for (int k = 0; k < 3; k++) begin
-        if (rise[k]) decide_detector_episode(k, state_before);
+        if (rise[k]) decide_detector_episode(k, state_before, move, move_unsure);
         if (fall[k]) begin
+          // the fall and the move meet in the evaluation cycle, so the fault may rise for a cycle
+          if (blame[k] == BLAME_REFERENCE && (move || move_unsure)) begin
+            model.told_causes[3+k] = 1'b1;
+            status_possible[0] = 1'b1;
+          end
           episode_open[k] = 1'b0;
           blame[k] = BLAME_NONE;
           blame_sure[k] = 1'b1;
           episode_unsure_until = max_tick(episode_unsure_until, model.tick + EVAL_SETTLE_TICKS);
         end
       end
+      if (move || move_unsure) move_reference_blames(move);
 
       // blame of the network source
       if (state == ADM_ADMITTED) begin
@@ -626,7 +722,7 @@ package wtb_model_net_pkg;
             break;
           end
         end
-        if (checks_unsure()) begin
+        if (checks_unsure() && network_blame_possible()) begin
           state_unsure_until = max_tick(state_unsure_until, model.tick + 2 * SLOT_TICKS);
           status_possible[1] = 1'b1;
         end
@@ -659,8 +755,81 @@ package wtb_model_net_pkg;
       return nr.unsure_evaluations > 0 || pn.unsure_evaluations > 0 || values_unsure_evaluations > 0;
     endfunction
 
-    // Reference when admitted and |NR| is above |PN|
-    function void decide_detector_episode(int kind, admission_e state_at_rise);
+    // Unsure checks leave the state unsure only where the design may have blamed the network:
+    // both checks of a kind may be confirmed while the detector's level of that kind is low
+    function bit network_blame_possible();
+      if (values_unsure_evaluations > 0) return 1'b1;
+      for (int k = 0; k < 3; k++)
+        if (nr.maybe_confirmed(k) && pn.maybe_confirmed(k) && !det_level[k]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Move of the reference blames: an evaluation in admitted at which some kind has its PN check
+    // confirmed and |PN| above |NR|. unsure is set where the state, a confirmation or the two
+    // magnitudes leave the design free to go either way.
+    function void move_evidence(admission_e state_at_evaluation, output bit move, output bit unsure);
+      bit state_sure;
+      move = 1'b0;
+      unsure = 1'b0;
+      state_sure = model.tick >= state_unsure_until && !state_lost;
+      if (state_at_evaluation != ADM_ADMITTED && state_sure) return;
+      for (int k = 0; k < 3; k++) begin
+        int  nr_mag;
+        int  pn_mag;
+        bit  close;
+        nr_mag = abs_of(nr.value(k));
+        pn_mag = abs_of(pn.value(k));
+        close = abs_of(pn_mag - nr_mag) <= 2 * tolerance();
+        if (pn.surely_confirmed(k) && pn_mag > nr_mag && !close) move = 1'b1;
+        else if (pn.maybe_confirmed(k) && (pn_mag > nr_mag || close)) unsure = 1'b1;
+      end
+      if (values_unsure_evaluations > 0) unsure = 1'b1;
+      if (state_at_evaluation != ADM_ADMITTED || !state_sure || values_unsure_evaluations > 0) begin
+        unsure = unsure || move;
+        move = 1'b0;
+      end
+      if (move) unsure = 1'b0;
+    endfunction
+
+    // Every open reference blame goes to the primary, once. Its own fault rises in the
+    // evaluation cycle and is confirmed at the next edge, like a detector confirmation.
+    // An episode decided in this cycle has taken a sure move in its decision already.
+    function void move_reference_blames(bit sure);
+      for (int k = 0; k < 3; k++) begin
+        if (!episode_open[k] || blame[k] != BLAME_REFERENCE) continue;
+        if (!sure) begin
+          note($sformatf("episode %0d may move to the primary", k));
+          blame_sure[k] = 1'b0;
+          model.told_causes[3+k] = 1'b1;
+          status_possible[0] = 1'b1;
+          continue;
+        end
+        note($sformatf("episode %0d moves to the primary (nr %0d pn %0d)%s", k, nr.value(k), pn.value(k),
+                       blame_sure[k] ? "" : ", unsure"));
+        blame[k] = BLAME_PRIMARY;
+        decided_tick[k] = model.tick;
+        primary_blames++;
+        moved_blames++;
+        if (move_tick != model.tick) move_kinds = '0;
+        move_tick = model.tick;
+        move_kinds[k] = 1'b1;
+        episode_unsure_until = max_tick(episode_unsure_until, model.tick + EVAL_SETTLE_TICKS);
+        if (blame_sure[k]) model.schedule_confirmation(64'h1 << (3 + k), model.tick + 17);
+        else model.told_causes[3+k] = 1'b1;
+      end
+      // band episodes are followed only where a test polls the band
+      if (band_level && band_episodes.size() > 0 && band_episodes[$].fall_pair < 0 && !band_episodes[$].waiting)
+        foreach (band_episodes[$].outcomes[i])
+          if (band_episodes[$].outcomes[i].blame == BLAME_REFERENCE && band_episodes[$].moved_tick < 0) begin
+            band_episodes[$].moved_tick = model.tick;
+            note($sformatf("band episode of pair %0d %s to the primary", band_episodes[$].rise_pair,
+                           sure ? "moves" : "may move"));
+          end
+    endfunction
+
+    // Reference when admitted and |NR| is above |PN|, unless a move in the same cycle takes it to
+    // the primary
+    function void decide_detector_episode(int kind, admission_e state_at_rise, bit move, bit move_unsure);
       int nr_mag;
       int pn_mag;
       int off;
@@ -672,11 +841,14 @@ package wtb_model_net_pkg;
       reference = state_at_rise == ADM_ADMITTED && nr_mag > pn_mag;
       // Outside admitted the values do not take part, so a state known to be off or qualify
       // blames the primary for sure. The values stay unsure in off, where no evaluation counts
-      // their uncertainty down.
+      // their uncertainty down. The confirmations of the network checks do not enter the rule,
+      // and where they could have moved the state, the state is unsure already.
       sure = model.tick >= state_unsure_until && !state_lost &&
-          (state_at_rise != ADM_ADMITTED || !checks_unsure());
+          (state_at_rise != ADM_ADMITTED || values_unsure_evaluations == 0);
       if (state_at_rise == ADM_ADMITTED && abs_of(nr_mag - pn_mag) <= 2 * tolerance())
         sure = 1'b0;
+      if (reference && move) reference = 1'b0;
+      else if (reference && move_unsure) sure = 1'b0;
       episode_open[kind] = 1'b1;
       blame[kind] = reference ? BLAME_REFERENCE : BLAME_PRIMARY;
       blame_sure[kind] = sure;
@@ -892,7 +1064,7 @@ package wtb_model_net_pkg;
 
     // Band decision
 
-    function void keep_band_values(admission_e state_at_evaluation);
+    function void keep_band_values(admission_e state_at_evaluation, bit move, bit move_unsure);
       band_values_t v;
       for (int k = 0; k < 3; k++) begin
         v.nr[k] = nr.value(k);
@@ -900,6 +1072,8 @@ package wtb_model_net_pkg;
       end
       v.admitted_before = state_at_evaluation == ADM_ADMITTED;
       v.admitted_after = v.admitted_before;
+      v.move = move;
+      v.move_unsure = move_unsure;
       eval_values[model.tick] = v;
       if (eval_values.size() > 8) begin
         longint oldest;
@@ -1020,8 +1194,12 @@ package wtb_model_net_pkg;
       readings(v, nr_can, pn_can);
       for (int a = 0; a < 2; a++)
         for (int b = 0; b < 2; b++)
-          if (nr_can[a] && pn_can[b])
-            add_outcome(episode, (a == 1 && b == 0) ? BLAME_REFERENCE : BLAME_PRIMARY, first, last, how);
+          if (nr_can[a] && pn_can[b]) begin
+            if (a == 1 && b == 0 && !v.move) add_outcome(episode, BLAME_REFERENCE, first, last, how);
+            if (a == 1 && b == 0 && (v.move || v.move_unsure)) add_outcome(episode, BLAME_PRIMARY, first, last,
+                                                                             {how, ", moved"});
+            if (a != 1 || b != 0) add_outcome(episode, BLAME_PRIMARY, first, last, how);
+          end
     endfunction
 
     // The band level as the testbench saw it after the pair of pair_tick
@@ -1048,6 +1226,7 @@ package wtb_model_net_pkg;
       episode.rise_pair = pair_tick;
       episode.fall_pair = -1;
       episode.waiting = 1'b0;
+      episode.moved_tick = -1;
       last_evaluation = boundary_before(pair_tick);
       if (!eval_values.exists(last_evaluation) || !eval_values[last_evaluation].admitted_after) begin
         add_outcome(episode, BLAME_PRIMARY, pair_tick, pair_tick + 16, "rise without an admitted source");
@@ -1093,9 +1272,9 @@ package wtb_model_net_pkg;
 
     function void report();
       if (!en_net) return;
-      $display("net model: state %s, evaluations %0d, blames primary %0d reference %0d network %0d, losses %0d to %0d, states taken from reads %0d, checks %0d, errors %0d",
-               state.name(), evaluations, primary_blames, reference_blames, network_blames, losses_sure,
-               losses_possible, resyncs, checks, errors);
+      $display("net model: state %s, evaluations %0d, blames primary %0d reference %0d network %0d, moved %0d, losses %0d to %0d, states taken from reads %0d, checks %0d, errors %0d",
+               state.name(), evaluations, primary_blames, reference_blames, network_blames, moved_blames,
+               losses_sure, losses_possible, resyncs, checks, errors);
     endfunction
   endclass
 
