@@ -29,3 +29,7 @@ $(eval $(call top_test,net_phase_fault,326,2000000,$$(TOP_VFLAGS) +define+PRIMAR
 $(eval $(call top_test,net_band_short,327,2500000))
 $(eval $(call top_test,net_band_first_ref,328,9000000))
 $(eval $(call top_test,net_band_first_sys,329,9000000))
+# A clk_sys deviation inside an episode blamed on the reference, and the tail of a reference fault
+$(eval $(call top_test,net_episode_sys_after_ref,341,600000))
+$(eval $(call top_test,net_episode_sys_after_ref_reset,342,1500000))
+$(eval $(call top_test,net_episode_ref_tail,343,1000000))

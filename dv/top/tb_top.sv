@@ -684,6 +684,7 @@ module tb_top;
   `include "tb_top_net_tests.svh"
   `include "tb_top_cov_vote_tests.svh"
   `include "tb_top_vote_tests.svh"
+  `include "tb_top_vote_episode_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -769,6 +770,7 @@ module tb_top;
         if (!known) run_net_test(test_name, known);
         if (!known) run_cov_vote_test(test_name, known);
         if (!known) run_vote_test(test_name, known);
+        if (!known) run_vote_episode_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase
