@@ -755,6 +755,11 @@ package wtb_model_net_pkg;
       return nr.unsure_evaluations > 0 || pn.unsure_evaluations > 0 || values_unsure_evaluations > 0;
     endfunction
 
+    function bit load_before_evaluation();
+      logic [31:0] loading[CFG_WORDS];
+      return load_at_boundary(loading);
+    endfunction
+
     // Unsure checks leave the state unsure only where the design may have blamed the network:
     // both checks of a kind may be confirmed while the detector's level of that kind is low
     function bit network_blame_possible();
@@ -771,7 +776,7 @@ package wtb_model_net_pkg;
       bit state_sure;
       move = 1'b0;
       unsure = 1'b0;
-      state_sure = model.tick >= state_unsure_until && !state_lost;
+      state_sure = model.tick >= state_unsure_until && !state_lost && !load_before_evaluation();
       if (state_at_evaluation != ADM_ADMITTED && state_sure) return;
       for (int k = 0; k < 3; k++) begin
         int  nr_mag;
@@ -841,10 +846,10 @@ package wtb_model_net_pkg;
       reference = state_at_rise == ADM_ADMITTED && nr_mag > pn_mag;
       // Outside admitted the values do not take part, so a state known to be off or qualify
       // blames the primary for sure. The values stay unsure in off, where no evaluation counts
-      // their uncertainty down. The confirmations of the network checks do not enter the rule,
-      // and where they could have moved the state, the state is unsure already.
-      sure = model.tick >= state_unsure_until && !state_lost &&
-          (state_at_rise != ADM_ADMITTED || values_unsure_evaluations == 0);
+      // their uncertainty down. A load at this boundary lands before the rise, so the state of
+      // the rise is the loaded one.
+      sure = model.tick >= state_unsure_until && !state_lost && !load_before_evaluation() &&
+          (state_at_rise != ADM_ADMITTED || !checks_unsure());
       if (state_at_rise == ADM_ADMITTED && abs_of(nr_mag - pn_mag) <= 2 * tolerance())
         sure = 1'b0;
       if (reference && move) reference = 1'b0;
