@@ -46,18 +46,30 @@ task automatic wait_until_tick(input longint target);
   do @(negedge clk_ref); while (model.tick < target);
 endtask
 
+typedef enum int {
+  EPISODE_CASE_WINDOWS,
+  EPISODE_RESET_WINDOWS,
+  EPISODE_SLOW_CHECK
+} episode_windows_e;
+
 // Vote admitted with the windows of the case. The phase leaks lie above the 0.6% deviation of a
 // slot (44 counts, 123 ns), so only the rate checks rise. Fault 26 loses its irq, so that irq
-// marks the confirmation of a primary fault.
-task automatic episode_setup(input bit reset_windows);
+// marks the confirmation of a primary fault. For the slow check the windows are swapped to a
+// fast one of 2 slots and a slow one of 4, and the fast thresholds are raised out of reach.
+task automatic episode_setup(input episode_windows_e windows);
   cfg_write_t extra[$];
   reseed_from_plusarg();
-  if (!reset_windows) extra.push_back(cw(A_DET_WIN, 32'h0000_0B0C));
+  if (windows == EPISODE_CASE_WINDOWS) extra.push_back(cw(A_DET_WIN, 32'h0000_0B0C));
+  if (windows == EPISODE_SLOW_CHECK) begin
+    extra.push_back(cw(A_DET_WIN, 32'h0000_0C0B));
+    extra.push_back(cw(A_DET_FAST_THR, 32'h0800_1000));
+    extra.push_back(cw(A_NET_FAST_THR, 32'h0800_1000));
+  end
   extra.push_back(cw(A_DET_PHASE_LEAK, 32'h0000_3000));
   extra.push_back(cw(A_NET_PHASE_LEAK, 32'h0000_9000));
   extra.push_back(cw(A_FO_CTRL, 32'd1));
   extra.push_back(cw(A_FAULT_CFG + 12'(4 * FAULT_REF_OUTLIER), 32'h105));
-  net_setup(extra, reset_windows ? 72 : 8);
+  net_setup(extra, windows == EPISODE_RESET_WINDOWS ? 72 : 8);
 endtask
 
 // Log entries since the last drain: those with fault 26 and those with a primary fault 3 to 6
@@ -75,7 +87,7 @@ task automatic episode_log(output int reference, output int primary, output dut_
   log_read.delete();
 endtask
 
-// clk_ref 0.6% off for 6 slots from a random slot position. The fast episode must rise and be
+// clk_ref 0.6% off for 6 slots from a random slot position. A rate episode must rise and be
 // blamed on the reference before clk_ref is back. Returns the tick at which clk_ref is nominal.
 task automatic episode_reference(input string label, input real ppm, output longint back_tick);
   logic [31:0] data;
@@ -85,10 +97,11 @@ task automatic episode_reference(input string label, input real ppm, output long
   u_osc_ref.set_ppm(ppm);
   wait_until_tick(onset_tick + EPISODE_REF_TICKS - 300);
   net_read(A_NET_STATUS, data);
-  check(data[8] && data[12] && data[5],
-        $sformatf("%s: fast episode open and blamed on the reference, NET_STATUS %h", label, data));
-  check(net.episode_open[0] && net.blame[0] == BLAME_REFERENCE,
-        $sformatf("%s: the model blames the fast episode on the reference", label));
+  check(data[9:8] != 2'b00 && data[13:12] == data[9:8] && data[5],
+        $sformatf("%s: rate episode open and blamed on the reference, NET_STATUS %h", label, data));
+  check((net.episode_open[0] && net.blame[0] == BLAME_REFERENCE) ||
+        (net.episode_open[1] && net.blame[1] == BLAME_REFERENCE),
+        $sformatf("%s: the model blames a rate episode on the reference", label));
   net_read(A_FAULT_STATUS_LO, data);
   check(data[FAULT_REF_OUTLIER] && data[6:3] == 4'h0,
         $sformatf("%s: fault 26 and no primary fault, FAULT_STATUS_LO %h", label, data));
@@ -98,9 +111,9 @@ task automatic episode_reference(input string label, input real ppm, output long
   $display("episode: %s, clk_ref %.0f ppm from tick %0d to tick %0d", label, ppm, onset_tick, back_tick);
 endtask
 
-// A clk_sys deviation inside a fast episode blamed on the reference: the blame moves to the
+// A clk_sys deviation inside a rate episode blamed on the reference: the blame moves to the
 // primary, and the output fails over within 164 us of the clk_sys onset.
-task automatic episode_sys_after_ref(input bit reset_windows);
+task automatic episode_sys_after_ref(input episode_windows_e windows);
   string label;
   logic [31:0] blames_before;
   logic [31:0] blames_after;
@@ -114,15 +127,21 @@ task automatic episode_sys_after_ref(input bit reset_windows);
   int primary_entries;
   dut_log_t entry;
   real failover_us;
-  label = reset_windows ? "clk_sys after clk_ref, reset windows" : "clk_sys after clk_ref";
-  episode_setup(reset_windows);
+  case (windows)
+    EPISODE_RESET_WINDOWS: label = "clk_sys after clk_ref, reset windows";
+    EPISODE_SLOW_CHECK: label = "clk_sys after clk_ref, slow check";
+    default: label = "clk_sys after clk_ref";
+  endcase
+  episode_setup(windows);
   rd(A_VOTE_BLAMES, blames_before);
   watch_select(1'b1);
 
   episode_reference(label, EPISODE_PPM, back_tick);
   wait_until_tick(back_tick + EPISODE_GAP_TICKS);
   for (int k = 0; k < 3; k++) open_before[k] = net.episode_open[k] && net.blame[k] == BLAME_REFERENCE;
-  check(open_before[0], $sformatf("%s: the model holds the fast episode on the reference at the clk_sys onset", label));
+  check(windows == EPISODE_SLOW_CHECK ? open_before == 3'b010 : open_before[0],
+        $sformatf("%s: the model holds the %s episode on the reference at the clk_sys onset, %b", label,
+                  windows == EPISODE_SLOW_CHECK ? "slow" : "fast", open_before));
   check(!irq, $sformatf("%s: irq low before the clk_sys onset", label));
   check(!tb_status[0], $sformatf("%s: output on the primary before the clk_sys onset", label));
 
@@ -279,7 +298,7 @@ task automatic episode_ref_tail_case(input real ppm);
 endtask
 
 task automatic test_net_episode_ref_tail();
-  episode_setup(1'b0);
+  episode_setup(EPISODE_CASE_WINDOWS);
   episode_ref_tail_case(EPISODE_PPM);
   wait_slots(4);
   episode_ref_tail_case(-EPISODE_PPM);
@@ -288,8 +307,9 @@ endtask
 task automatic run_vote_episode_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "net_episode_sys_after_ref": episode_sys_after_ref(1'b0);
-    "net_episode_sys_after_ref_reset": episode_sys_after_ref(1'b1);
+    "net_episode_sys_after_ref": episode_sys_after_ref(EPISODE_CASE_WINDOWS);
+    "net_episode_sys_after_ref_reset": episode_sys_after_ref(EPISODE_RESET_WINDOWS);
+    "net_episode_sys_after_ref_slow": episode_sys_after_ref(EPISODE_SLOW_CHECK);
     "net_episode_ref_tail": test_net_episode_ref_tail();
     default: known = 1'b0;
   endcase
