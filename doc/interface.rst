@@ -53,7 +53,7 @@ Clocks and resets
 
 clk_sys runs at 360 MHz (2.778 ns) and clk_ref at 50 MHz (20 ns). clk_net, the
 clock of the PTP hardware clock, runs at any frequency from 100 to 250 MHz
-(125 MHz in the constraints). The three are asynchronous to each other. The APB port and the timebase output run on clk_sys.
+(timed at 250 MHz in the constraints). The three are asynchronous to each other. The APB port and the timebase output run on clk_sys.
 The fault reaction outputs run on clk_ref.
 
 Each domain has its own active-low reset pin (rst_sys_n, rst_ref_n, rst_net_n). The pin asserts the domain's reset
@@ -175,8 +175,15 @@ reset). A re-phase also loads the primary but does not set the span flag,
 because the cycle count runs free through it. The ref_lost flag is set
 when clk_ref was declared lost. The src_valid flag is set when the selected
 source is valid, that is, the primary has been loaded or the interpolator is
-running. clk_ref reads the snapshot and pairs it with the secondary time of the
-same tick. The pair is held for 16 ticks, so one pair arrives every 16 ticks.
+running. The src_stale flag is set when the selected source may still hold its
+value from before a clk_sys restart. That is the case from a skipped tick, or
+from the cycle in which clk_sys sees that it missed clk_ref edges, until the
+primary load of the following sys_reload episode is done or eight more ticks
+without sys_reload have been observed, after a stall that ended while clk_ref
+was in reset until 4 cycles after the primary load that follows it, and while a
+switch to the secondary waits for the interpolator's first load. clk_ref reads the snapshot and pairs it with the secondary time of
+the same tick. The pair is held for 16 ticks, so one pair arrives every 16
+ticks.
 
 The observation delay is 2.5 clk_sys cycles on average. The register XC_LATENCY
 (reset 6.944 ns, 0x0006_F1C7) compensates it wherever the two timers are
@@ -245,11 +252,9 @@ the trim seen in clk_ref cycle x first applies to ``secondary(x+4)``. The trim
 comes from the servo (see `Discipline servo and holdover`_).
 
 The secondary is unseeded after a clk_ref reset. It is seeded from the first
-snapshot that arrives after the reset, and after a clk_ref stall from the first
-snapshot that carries the ref_lost flag (clk_ref was declared lost in clk_sys
-since the previous snapshot). Other causes of a span never reseed it. The seed
-depends on the snapshot's src_valid flag, which is set while the selected source
-(the loaded primary or the running interpolator) is valid:
+snapshot that arrives after the reset, whatever its source. The seed depends on
+the snapshot's src_valid flag, which is set while the selected source (the
+loaded primary or the running interpolator) is valid:
 
 * with src_valid set, ``secondary(j) = max(src_time - lat, 0)``, where j is the
   snapshot tick and src_time the snapshot's selected source time. The secondary
@@ -258,18 +263,42 @@ depends on the snapshot's src_valid flag, which is set while the selected source
 * with src_valid clear (both domains were reset together), the secondary starts
   from zero at once.
 
+A seeded secondary is reseeded after a clk_ref stall, when a snapshot arrives
+that carries the ref_lost flag (clk_ref was declared lost in clk_sys since the
+previous snapshot). The reseed takes the first snapshot, starting with that one,
+whose source is usable, which means src_valid set and src_stale clear, and it
+sets ``secondary(j) = max(src_time - lat, 0)`` as above. A snapshot taken after
+a clk_sys restart but before the load that the restart waits for (the primary
+load of a sys_reload episode, or the next interpolator load) holds a source that
+lags by the clk_sys stall, and it is skipped, as is one taken before the primary
+was first loaded after a clk_sys reset. Until the reseed the secondary runs on
+from where it stopped, and its bundles stay valid, so the interpolator and the
+primary load of a sys_reload episode go on from it. Its snapshot ticks count as
+not valid for the cross-check, so every pair up to and including the one that
+reseeds is left out, as the pair with the ref_lost flag is. Other causes of a
+span never reseed the secondary.
+
+For example, take a clk_sys stall of 122 ns on the primary and a clk_ref stall
+of 58 ns that starts just after clk_sys restarts. The first snapshot tick after
+the clk_ref restart comes before the first tick with sys_reload, so its
+snapshot carries the ref_lost flag and src_stale. The next tick reloads the
+primary from the secondary, and the snapshot 16 ticks later reseeds the
+secondary from that primary, which moves it by less than one increment. The
+reload wins back the clk_sys stall, but the secondary stopped with clk_ref, so
+the output then lags the crystal by the 58 ns of the clk_ref stall.
+
 The secondary is never seeded from the primary time, because the primary may be
-the distrusted source. With the snapshot arriving in clk_ref cycle c, the first
-valid value is secondary(c + 4), and the bundle reports the secondary as valid
-from tick c + 4 on.
+the distrusted source. With the seeding snapshot arriving in clk_ref cycle c,
+the first valid value is secondary(c + 4), and the bundle reports the secondary
+as valid from tick c + 4 on.
 
 At power-on the secondary therefore starts from zero, and the primary is then
 loaded from it. Software sets the absolute time with a step.
 
 A clk_ref stall stops the secondary with its tick count, and it runs on from where
 it stopped, so on the secondary the interpolator resumes from its frozen clamp at the
-first tick after the restart. The reseed takes the pair with the ref_lost flag, which
-belongs to the first snapshot tick j after the restart, and sets
+first tick after the restart. The reseed usually takes the pair with the ref_lost
+flag, which belongs to the first snapshot tick j after the restart, and sets
 ``secondary(j) = src_time - lat``. On the secondary, src_time is the interpolator in
 the clk_sys cycle that observes tick j. That is ``secondary(j-1) + lat`` plus the
 PRI_INC steps taken since, clamped at ``secondary(j) + lat`` of the running
@@ -277,6 +306,11 @@ secondary, so the reseed leaves the secondary where it was or sets it back by le
 than one increment. For example, with clk_sys 3% fast and clk_ref stopped after tick
 104,650, src_time stood 7 steps past ``secondary(104,655) + lat``, and the reseed set
 secondary(104,656) back by 0.56 ns (``make test-top_holdover_model_fast``).
+When clk_sys also stalls after the clk_ref restart and before tick j, the
+interpolator of the cycle that observes j still holds its clamp from before the
+clk_sys stall, so the snapshot carries src_stale. The reseed then takes the next
+snapshot, after the interpolator has loaded again, and again moves the secondary
+by less than one increment.
 
 
 Timebase output
@@ -571,8 +605,9 @@ Switch to the secondary
 When the controller leaves the primary state, the select moves to the secondary
 and the offset is loaded as described above. tb_status.on_secondary rises 10
 clk_sys cycles after the cycle in which clk_sys observes the first tick whose
-bundle carries the failover request, and 11 cycles after a clk_sys fault level
-or a manual switch. For a fault judged in clk_ref the whole path from the
+bundle carries the failover request, and 11 cycles after a clk_sys fault level.
+For a manual switch it rises from the 11th clk_sys edge after the edge that
+completes the CTRL write. For a fault judged in clk_ref the whole path from the
 confirmation is within 32 clk_sys cycles.
 
 A switch never takes up a gap against a source that has not been loaded since
@@ -727,7 +762,8 @@ A pair is not usable, enters no history and does not feed the servo when:
   clk_sys reset
 * it arrives in the clk_ref cycle in which a restart from the failover
   controller is seen, or it is the first pair after that cycle
-* the secondary was not valid at its tick.
+* the secondary was not valid at its tick, or was waiting for a reseed (see
+  `Secondary timer`_).
 
 A restart clears the history and the band fault in the clk_ref cycle in which it
 is seen. The restart toggles in the cycle after the re-phase tick is observed,
@@ -1204,8 +1240,9 @@ Confirmation, status and reactions
 ----------------------------------
 
 A confirmation is a rising edge of an enabled fault input (input AND enable)
-between two clk_ref cycles. Enabling a fault whose input is high therefore
-confirms it. A confirmation sets the fault's sticky status bit in FAULT_STATUS
+between two clk_ref cycles. A confirmation belongs to the clk_ref cycle that
+begins at the edge that sets its status bit. Enabling a fault whose input is high
+therefore confirms it. A confirmation sets the fault's sticky status bit in FAULT_STATUS
 and writes the log, even when the status bit is already set, so a flapping fault
 is logged at every confirmation.
 
@@ -1520,10 +1557,10 @@ Reference  Fault 26 is high instead, the secondary is distrusted, and band
 A reference blame can move to the primary while its episode lasts, once and
 in that direction only. It moves at a network evaluation while the network
 source is admitted, if for one of the three kinds (fast, slow, phase) the PN
-check is confirmed and its value is larger than the NR value of the same kind,
-both taken as magnitudes. Every episode that would be blamed on the reference
-in that cycle moves, also one decided in that cycle, so the secondary is
-trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
+check is confirmed, the NR check is not, and the PN value is larger than the
+NR value, both taken as magnitudes. Every episode blamed on the reference moves, and
+an episode decided in that cycle is decided on the primary, so the secondary
+is trusted again from that cycle on. The episode's own fault (3, 4, 5 or 6) is
 then high in place of fault 26, and it is confirmed and logged like any other
 rise, with its reactions.
 
@@ -1531,7 +1568,9 @@ The evidence must be a confirmed PN check, because PN involves no clk_ref. It
 stays within the healthy offset during a reference fault, and also at its
 tail, when the NR windows drain while the detector's level is still held by
 its hysteresis. A fading NR alone would turn every reference fault into a
-failover onto the secondary at its end. A primary blame never moves, because
+failover onto the secondary at its end. A network fault confirms NR and PN of
+the same kind together, so a kind whose NR check is confirmed gives no
+evidence. A primary blame never moves, because
 its failover may already have taken place, and a reference blame would then
 fail back onto the blamed primary.
 
@@ -1552,28 +1591,31 @@ The move bounds the failover of a clk_sys deviation that starts inside a
 reference-blamed episode, once the reference deviation has ended. PN runs on
 the detector's windows, thresholds and N-of-M and sees the same deviation, so
 its check confirms at about the evaluation at which the detector would. The NR
-value of that kind still holds the reference deviation only from the part of
-its window before the onset. With the reset windows and thresholds:
+window of that kind is free of the reference deviation once it starts after
+the onset, and its check clears M evaluations later. With the reset windows,
+thresholds and N-of-M:
 
 * At 0.5% (102.4 ns per slot) PN fast is above its ON threshold (206 ns) by
   the fourth evaluation after the onset and again at the fifth, so it is
-  confirmed by the fifth. The fast window then starts after the onset, so NR
-  fast holds only the healthy offset and the sample noise, some 20 ns. The
-  blame moves within 5 slots and 16 clk_ref cycles (102.7 us) of the onset,
-  and the failover follows within 32 clk_sys cycles, inside the 164 us of the
-  requirement.
+  confirmed by the fifth. From the fifth on the fast window starts after the
+  onset, so NR fast holds only the healthy offset and the sample noise, some
+  20 ns, and its check is clear by the seventh. The blame moves within 7
+  slots and 16 clk_ref cycles (143.7 us) of the onset, and the failover
+  follows within 32 clk_sys cycles, inside the 164 us of the requirement.
 * At 300 ppm (6.1 ns per slot) PN slow is confirmed about 45 slots after the
-  onset, as the detector's slow check. The slow window holds the reference
-  deviation in NR for 64 slots after it has ended, and after that NR slow is at
-  most 131 ns, below PN slow. The blame moves within 65 slots (1.33 ms) of the
-  onset, inside 2.62 ms.
+  onset, as the detector's slow check. The slow window is free of the
+  reference deviation from the 65th evaluation after the onset, NR slow is then
+  at most 131 ns, below its OFF threshold and below PN slow, and its check is
+  clear by the 67th. The blame moves within 67 slots (1.37 ms) of the onset,
+  inside 2.62 ms.
 
 For example, clk_ref runs 0.6% fast for 6 slots from a slot boundary, which
 opens a fast episode blamed on the reference. Half a slot after clk_ref is
 back at its nominal rate, clk_sys runs 0.6% slow, so the detector's fast level
-stays high. At the fourth evaluation after the clk_sys onset PN fast is
-confirmed at about 430 ns and NR fast has drained to the healthy offset, so
-fault 3 rises and fault 26 falls there, 72 us after the onset. The secondary
+stays high. PN fast is confirmed at the fourth evaluation after the clk_sys
+onset. NR fast drains by 123 ns per slot and is below its OFF threshold from
+that evaluation on, so its check clears at the sixth, where fault 3 rises and
+fault 26 falls, 113 us after the onset. The secondary
 has been rebased onto the output at every snapshot pair since the rise, so it
 is within one pair interval of the primary's deviation (about 2 ns) of the
 output, and the failover takes that up into the output offset without a step.
@@ -1657,8 +1699,10 @@ source stops, as in `Both sources distrusted`_.
 
 While the secondary is distrusted the servo holds its trim and integrator. While
 it is distrusted and the output is on the primary, the secondary is rebased onto
-the output time of every snapshot pair with a valid source, with the arithmetic
-of a seed, but its valid stays high and a running slew goes on. A pair is
+the output time of every snapshot pair with a usable source (src_valid set and
+src_stale clear), with the arithmetic of a seed, but its valid stays high and a
+running slew goes on. A pair that reseeds the secondary does not rebase it as
+well. A pair is
 skipped if its tick is not at least three ticks later than the tick at which a
 step lands on the secondary, because its output time may not contain the step
 yet. The secondary therefore never strays from the output by more than one pair
@@ -1759,7 +1803,9 @@ VOTE_NET     15:0     Network blames
 
 Without EN_NET the network ports are ignored, faults 26 to 28 are tied low, the
 NET words of the three sets and the network window registers read as zero, and
-every episode blames the primary at once.
+every episode blames the primary at once. A write to the NET words is ignored
+without an error, and a locked or unprivileged write to them ends with PSLVERR
+and raises fault 11, as for every shadow register.
 
 
 Register interface
@@ -1772,9 +1818,11 @@ ends with PSLVERR like an unmapped one.
 Wait states
 -----------
 
-Registers in clk_sys complete with no wait state. The one exception is a write
-of CTRL.commit right after a write of PRI_INC_LO, PRI_INC_HI or SLEW_RATE, which
-takes one wait state (see `Configuration commit`_). Registers in the ref window
+Registers in clk_sys complete with no wait state. A read of a clk_sys register
+returns the value that the register holds in the setup cycle of the transfer.
+The one exception to the rule of no wait state is a write of CTRL.commit right
+after a write of PRI_INC_LO, PRI_INC_HI or SLEW_RATE, which takes one wait state
+(see `Configuration commit`_). Registers in the ref window
 (0xA00 to 0xAFC) are served by clk_ref through a request and acknowledge
 crossing. PREADY stays low until the answer returns, which normally takes about
 20 to 30 clk_sys cycles at nominal clocks. The access ends with PSLVERR and a
@@ -1849,7 +1897,8 @@ the unit stays unlocked across protected writes until a write of any other value
 to LOCK or an accepted commit, which both relock it. An accepted commit executes
 and then relocks. A refused commit (by validation or CS_BUSY) leaves the lock as
 it was. A LOCK write with a partial PSTRB ends with PSLVERR and still relocks,
-the one erroneous write with a side effect. Reads do not affect the lock.
+and any write between the two keys breaks the sequence, erroneous or not. Reads
+do not affect the lock.
 
 Every write is protected except writes to LOCK, SYS_FAULT and HEARTBEAT. The
 protected writes include every shadow register, CTRL, OP_AMOUNT_LO and _HI,
@@ -1882,8 +1931,12 @@ without raising fault 11.
    * - Protected write while locked
      - Fault 11 (SYS_FAULT bit 1)
    * - Write with PSTRB other than 0xF to a command register (CTRL, OP_CTRL,
-       HEARTBEAT), SYS_FAULT, LOCK or a ref-window register
+       HEARTBEAT), SYS_FAULT or a ref-window register
      - \-
+   * - Write with PSTRB other than 0xF to LOCK
+     - Relocks the unit
+   * - Any erroneous write between the two keys of the unlock sequence
+     - Breaks the sequence and relocks the unit
    * - Shadow write while a commit is pending
      - \-
    * - Commit refused by validation, or written while another is pending
@@ -2395,6 +2448,10 @@ Fields without a rule are taken as written. Within the PRI_INC and SEC_INC
 ranges no slew step can be zero. A refused commit also sets SYS_FAULT
 bit 4.
 
+An accepted commit crosses to clk_ref before it loads. A commit whose CTRL write
+completes at least 3 clk_ref cycles before a slot boundary loads at that
+boundary. A later one may load at the next boundary.
+
 The slew step rule needs the product of PRI_INC and SLEW_RATE, which takes one
 clk_sys cycle more than the other rules. A CTRL write with the commit bit set
 that directly follows a write to PRI_INC_LO, PRI_INC_HI or SLEW_RATE, with no
@@ -2481,7 +2538,9 @@ synchronizer, and clk_ref makes no further announced load until it has seen it,
 which takes about 3 clk_ref cycles after the tick. Because announced loads are a
 slot apart, this changes nothing in normal operation. A commit load, rollback or
 LKG update that falls due while clk_sys has not yet taken the previous load (it
-is stopped or in reset) waits for a later slot boundary. A grace period whose
+is stopped, or in reset before clk_ref sees the reset) waits for a later slot
+boundary. One that falls due while clk_ref sees a clk_sys reset is not announced
+at all, because both domains then return to the reset set. A grace period whose
 end waits this way stays open, and a confirmation in the extra slots requests a
 rollback as within the grace period.
 
@@ -2562,9 +2621,13 @@ slew that was running is cancelled in both timers, because clk_ref stops the
 secondary's slew when it sees the reset.
 
 clk_ref raises fault 2 while it sees the reset, keeps the secondary running, and
-excludes the slots and pairs that span the reset. While it sees the reset it
-loads the clk_sys active set (now the reset values), so that both domains run
-the same set again. The reset must last at least 3 clk_ref cycles for this.
+excludes the slots and pairs that span the reset. In the first cycle in which
+it sees the reset, it loads the clk_sys active set, which holds the reset values
+by then, so that both domains run the same set again. The copy in clk_ref
+changes at the third clk_ref edge after rst_sys_n is asserted (the fourth if the
+synchronizer resolves late), wherever that falls in the slot. The reset must
+last at least 3 clk_ref cycles for this. clk_ref announces no load while it sees
+the reset, because the reset clears the pending commit and ends the grace period.
 
 clk_ref reset alone
 -------------------
@@ -2601,7 +2664,8 @@ clk_ref stall
 A clk_ref stall longer than LOST_REF clk_sys cycles is declared in clk_sys. It
 is handled like a clk_ref reset as far as the secondary, the detector and the
 cross-check are concerned. The slot and the pairs that span it are excluded, and
-the secondary is reseeded from the first snapshot with the ref_lost flag.
+the secondary is reseeded from the first snapshot with a usable source, from the
+one with the ref_lost flag on (see `Secondary timer`_).
 SYS_FAULT bit 0 and the clk_ref lost flag are set, and fault 1 reaches the fault
 unit when clk_ref runs again. Ref-window accesses keep failing until software
 clears SYS_FAULT bit 0.
@@ -2700,7 +2764,10 @@ With clk_ref running, the sys_reload episode follows every stall across which
 clk_ref takes two or more still samples of the activity code, which is every
 stall that spans three clk_ref edges and so every stall longer than 3 clk_ref
 cycles. Its load takes the primary from the secondary, which ran on through the
-stall, so the output wins back the stall and any lag from before it. A stall that spans two clk_ref edges is
+stall, so the output wins back the stall and any lag from before it. Snapshots
+taken between the restart and that load carry src_stale, so neither a reseed
+after a clk_ref stall nor the rebase of a distrusted secondary takes the primary
+from before the load (see `Secondary timer`_). A stall that spans two clk_ref edges is
 seen through the missed edges and the skipped tick, and fault 0 pulses for one
 cycle, but no reload follows, so the primary, and with it tb_time on the
 primary, stays behind the crystal by the time that clk_sys lost (under 60 ns).
@@ -2966,9 +3033,11 @@ Freshness monitors in the minimal build
 
 Without EN_FRESH the freshness configuration words are not stored in any of
 the three sets. They read as zero, writes to them are ignored without an
-error, and the commit rule CS_BAD_FRESH is not checked. FRESH_STATUS and
-FRESH_LAST read zero, HEARTBEAT writes are accepted and ignored, faults 16 to 23
-are tied low and the event inputs are unused.
+error, and the commit rule CS_BAD_FRESH is not checked. A locked or
+unprivileged write to them ends with PSLVERR and raises fault 11, as for every
+shadow register. FRESH_STATUS and FRESH_LAST read zero, HEARTBEAT writes are
+accepted and ignored, faults 16 to 23 are tied low and the event inputs are
+unused.
 
 Self-test
 ---------
@@ -3105,7 +3174,7 @@ The comparators, their thresholds and the self-test all run on clk_ref, so
 nothing on clk_sys changes a round.
 
 * While clk_sys is lost, stalled or in reset, rounds go on as usual. The reload
-  of the active set that follows a clk_sys reset is a load like any other.
+  of the active set at a clk_sys reset is a load like any other.
 * A clk_ref stall stops the self-test with its clock, and it continues where it
   was, with the same count, when clk_ref runs again. The deadline counts clk_ref
   cycles, so a stall in a round does not fail it.
@@ -3113,12 +3182,12 @@ nothing on clk_sys changes a round.
   levels. The active set reloaded at tick 1 is used from then on.
 * Holdover, failover and re-phase do not affect the rounds, and a round does not
   affect them.
-* Commit and rollback loads and the reload after a clk_sys reset happen at
-  position 0, never during a round. Their new period and enable are used from
-  position 512 of the same slot, and their thresholds as described above. The
-  reload after a clk_ref stall comes a few ticks after a snapshot tick and can
-  fall in a round. Each injection is then formed from the thresholds in force in
-  its own cycle, so every answer stays correct.
+* Commit and rollback loads happen at position 0, never during a round. Their
+  new period and enable are used from position 512 of the same slot, and their
+  thresholds as described above. The reload at a clk_sys reset comes at any
+  position, and the one after a clk_ref stall a few ticks after a snapshot tick,
+  so both can fall in a round. Each injection is then formed from the thresholds
+  in force in its own cycle, so every answer stays correct.
 
 A commit is refused with CS_BAD_THRESH when SELFTEST_CTRL has the enable set and
 a period of zero (see `Configuration commit`_).
@@ -3128,7 +3197,9 @@ Self-test in the minimal build
 
 With EN_SELFTEST clear, SELFTEST_CTRL reads as zero in the shadow, active and
 LKG sets, a write to it completes without error and is not stored, and it is not
-validated. SELFTEST_STATUS reads as zero, and faults 14 and 15 are tied low.
+validated. A locked or unprivileged write to it ends with PSLVERR and raises
+fault 11, as for every shadow register. SELFTEST_STATUS reads as zero, and
+faults 14 and 15 are tied low.
 
 Lockstep
 --------

@@ -679,12 +679,14 @@ module tb_top;
   `include "tb_top_fo_tests.svh"
   `include "tb_top_fresh_late_tests.svh"
   `include "tb_top_sys_reset_fo_tests.svh"
+  `include "tb_top_sys_reset_cfg_tests.svh"
   `include "tb_top_sys_fault_tests.svh"
   `include "tb_top_decay_window_tests.svh"
   `include "tb_top_net_tests.svh"
   `include "tb_top_cov_vote_tests.svh"
   `include "tb_top_vote_tests.svh"
   `include "tb_top_vote_episode_tests.svh"
+  `include "tb_top_seed_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -760,6 +762,7 @@ module tb_top;
       "fo_both": test_fo_both();
       "fo_refreset": test_fo_refreset();
       "sys_reset_failover": test_sys_reset_failover();
+      "sys_reset_cfg": test_sys_reset_cfg();
       "ref_reset_decay": test_ref_reset_decay();
       "manual_switch_disciplined": test_manual_switch_disciplined();
       "ref_window_stall": test_ref_window_stall();
@@ -771,6 +774,7 @@ module tb_top;
         if (!known) run_cov_vote_test(test_name, known);
         if (!known) run_vote_test(test_name, known);
         if (!known) run_vote_episode_test(test_name, known);
+        if (!known) run_seed_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -89,6 +89,7 @@ $(eval $(call top_test,fo_flap,162,3000000))
 $(eval $(call top_test,fo_both,163,2000000))
 $(eval $(call top_test,fo_refreset,164,4000000))
 $(eval $(call top_test,sys_reset_failover,165,1500000))
+$(eval $(call top_test,sys_reset_cfg,234,2000000))
 $(eval $(call top_test,sys_fault_switch,227,1500000))
 $(eval $(call top_test,rollback_missed,228,1000000))
 $(eval $(call top_test,commit_both_bad_failover,229,1000000))
@@ -109,6 +110,7 @@ $(eval $(call top_test,minimal_discontinuity,143,2000000,$$(TOP_MINIMAL_VFLAGS),
 $(eval $(call top_test,minimal_holdover,144,5000000,$$(TOP_MINIMAL_VFLAGS),holdover))
 $(eval $(call top_test,minimal_random,145,20000000,$$(TOP_MINIMAL_VFLAGS),random))
 $(eval $(call top_test,minimal_rollback,146,1500000,$$(TOP_MINIMAL_VFLAGS),rollback))
+$(eval $(call top_test,minimal_sys_reset_cfg,235,2000000,$$(TOP_MINIMAL_VFLAGS),sys_reset_cfg))
 $(eval $(call top_test,lockout_ref_fast,229,2500000,$$(TOP_MINIMAL_VFLAGS)))
 
 $(eval $(call top_test,fresh_limits,201,400000))
@@ -133,6 +135,11 @@ $(eval $(call top_test,ref_timeout,225,400000))
 $(eval $(call top_test,ref_timeout_zero,227,400000))
 $(eval $(call top_test,lost_flag_clear,226,400000))
 $(eval $(call top_test,lost_clear_stall,227,400000))
+
+# Secondary reseed after a clk_ref loss next to a clk_sys stall
+$(eval $(call top_test,seed_sys_ref,331,1500000))
+$(eval $(call top_test,minimal_seed_sys_ref,332,1500000,$$(TOP_MINIMAL_VFLAGS),seed_sys_ref))
+$(eval $(call top_test,seed_ref_sys,333,1000000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests

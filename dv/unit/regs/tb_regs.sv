@@ -254,6 +254,7 @@ module tb_regs #(
       .span         (1'b0),
       .ref_lost     (ref_stalled),
       .src_valid    (tb_valid),
+      .src_stale    (1'b0),
       .sys_faults   (sys_faults),
       .snap_out     (snap_if)
   );
@@ -691,6 +692,7 @@ module tb_regs #(
       "ref_reload": test_ref_reload();
       "lost_clear": test_lost_clear();
       "net": test_net();
+      "sys_reset_reload": test_sys_reset_reload();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
