@@ -161,6 +161,11 @@ package wtb_model_net_pkg;
       return confirmed(kind) || kind_unsure[kind];
     endfunction
 
+    function bit maybe_clear(int kind);
+      if (surely_confirmed(kind)) return 1'b0;
+      return !confirmed(kind) || kind_unsure[kind];
+    endfunction
+
     function int phase_value();
       return int'(phase_sum >>> 8);
     endfunction
@@ -770,8 +775,8 @@ package wtb_model_net_pkg;
     endfunction
 
     // Move of the reference blames: an evaluation in admitted at which some kind has its PN check
-    // confirmed and |PN| above |NR|. unsure is set where the state, a confirmation or the two
-    // magnitudes leave the design free to go either way.
+    // confirmed, its NR check clear and |PN| above |NR|. unsure is set where the state, a
+    // confirmation or the two magnitudes leave the design free to go either way.
     function void move_evidence(admission_e state_at_evaluation, output bit move, output bit unsure);
       bit state_sure;
       move = 1'b0;
@@ -785,8 +790,8 @@ package wtb_model_net_pkg;
         nr_mag = abs_of(nr.value(k));
         pn_mag = abs_of(pn.value(k));
         close = abs_of(pn_mag - nr_mag) <= 2 * tolerance();
-        if (pn.surely_confirmed(k) && pn_mag > nr_mag && !close) move = 1'b1;
-        else if (pn.maybe_confirmed(k) && (pn_mag > nr_mag || close)) unsure = 1'b1;
+        if (pn.surely_confirmed(k) && !nr.maybe_confirmed(k) && pn_mag > nr_mag && !close) move = 1'b1;
+        else if (pn.maybe_confirmed(k) && nr.maybe_clear(k) && (pn_mag > nr_mag || close)) unsure = 1'b1;
       end
       if (values_unsure_evaluations > 0) unsure = 1'b1;
       if (state_at_evaluation != ADM_ADMITTED || !state_sure || values_unsure_evaluations > 0) begin
