@@ -10,9 +10,9 @@ Features not built
 ==================
 
 Every unit of the specification is built, the three optional units and the network input
-with the vote included. The closure of the network input as a release (synthesis, layout,
-equivalence and gate-level runs with clk_net, and the CI time on two cores) is not done yet,
-see `Checks not run`_.
+with the vote included. Synthesis, layout, equivalence and the gate-level runs of both builds
+were run on this tree with clk_net (figures in README.md). The CI time on two cores was not
+measured on it, see `Checks not run`_.
 
 Known failing tests
 ===================
@@ -49,8 +49,8 @@ Checks not run
      - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand, on builds laid out
        whole, and both builds of this release pass them (figures in README.md). The only rule
        check is the router's own: the flow has no sign-off DRC or LVS deck for ASAP7, and
-       neither was run. The equivalence check names both reset pins, so it covers runs that
-       start with both resets low and nothing before the first reset. It runs with free
+       neither was run. The equivalence check names all three reset pins, so it covers runs
+       that start with all three resets low and nothing before the first reset. It runs with free
        registers in the one-way mode, and with the pulse rule off, so it does not look for
        glitches on clocks and resets or check the crossings between the two clocks.
    * - Gate-level simulation
@@ -58,7 +58,12 @@ Checks not run
        each domain alone in mid-traffic, on the synthesized and the routed netlist of both
        builds. The runs are zero-delay (no delays back-annotated from the layout), so they
        check function and reset behaviour, not timing. The testbench reads the BUILD register
-       and fails on a netlist of the other build.
+       and fails on a netlist of the other build. It drives clk_net at 250 MHz with a running
+       PTP time and enables the vote, and sees the network input only through NET_STATUS,
+       VOTE_NET, FAULT_STATUS_LO and irq. It reaches qualify but not admitted, which takes 64
+       slots, and checks no NR or PN value. After the clk_net reset it accepts one or two
+       network losses, because a boundary sample missing after the release can raise fault 28
+       again.
    * - Formal proofs at reduced widths
      - The units take their widths from the package, so every proof runs at the design's widths
        except commit_timeout (a 4-bit timeout) and cpl_reg (12 bits). Two tasks of ``make formal``
@@ -116,17 +121,12 @@ Checks not run
        the false-alarm rate. These figures come from detector_targets (``make detector-targets``),
        which drives the detector with snapshots from two modelled oscillators.
 
-   * - Network input and vote in synthesis, layout and proofs
-     - ``make synth``, ``make pnr``, ``make eq-pnr-<build>``, ``make gate-sim`` and ``make
-       gate-x`` were not run on the tree with the network input. The figures in README.md are
-       those of the release 1.0 RTL, without wtb_net_bridge, wtb_net_check and wtb_vote and
-       without clk_net. ``make elab`` and ``make lint`` pass on both builds. The vote and the
-       network sample bridge have proofs (vote, net_resets), and the network checks have none.
-       The cover points of the vote are in the coverage step, and line and branch coverage of
-       the new units is counted there like every file of rtl/. The layout reports of the
-       activity-code paths that syn/wtb.sdc now bounds have not been produced, because no
-       layout was run. The constraints and the report script were only tried with the static
-       timing tool on small netlists of the two bridges.
+   * - Network input and vote in proofs and timing reports
+     - The vote and the network sample bridge have proofs (vote, net_resets), and the network
+       checks have none. clk_net is timed at 4,000 ps (250 MHz), the fastest rate that the
+       specification allows, at both corners, and the layout report gives the activity-code
+       paths of clk_sys and clk_net against their bounds. The synthesis report of the minimal
+       build has no clk_net figure, because no register of that build runs on it.
    * - Second simulator
      - Apart from the four scenarios that run the proofs' assertions (top_formal_sva_net,
        top_formal_sva_net_ref_reset, top_formal_sva_net_clock and top_formal_sva_net_reset), the
@@ -142,7 +142,8 @@ this tree (0 false faults in 1,000 commits). The runs outside
 CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_random_long``,
 ``make top-holdover-rate`` and ``make detector-phase-low``) and ``make
 test-servo_hold_fast_settled`` were last run on the release 1.0 tree, where every one of them
-passed and each figure met its target. They were not run again after the changes of design
+passed and each figure met its target. ``make vote-band-stats`` ran on a tree with the move of
+a reference blame but before its condition on the NR check, and gave the same 1,598 of 1,600. They were not run again after the changes of design
 review rows N-1, N-2 and RR-29 to RR-32. The holdover rate has no target in the requirements.
 
 Targets missed
@@ -291,15 +292,15 @@ These behaviours are known and are not covered by a failing test.
        itself, and only the blame is the model's own. This was the case for six of the eight
        episodes of ``make test-top_net_band_first_sys``.
    * - Timing at 360 MHz
-     - The layouts of release 1.0 met timing at both corners with the 10% setup uncertainty of
-       the constraints still applied. With ideal clocks ``make synth-default`` left 107 ps (3.9%)
-       of the clk_sys period there, because the freeze flag of the interpolator (value_plus_q)
-       drives all 32 bits of plus_high_q and ideal clocks charge that fan-out before any buffer
-       is placed. The layout estimate of synthesis kept the 10% rule (311 ps, 11.2%), and the
-       layout left 334.7 ps beyond the uncertainty. These are the figures of README.md, from
-       the release 1.0 RTL. The RTL of the network input and of the later fixes has not been
-       synthesized or laid out yet. Synthesis spends any slack it is given on area, so these
-       figures move from run to run. The fast-corner delays of a few XOR, XNOR and half adder
+     - The layouts of this tree meet timing at both corners with the 10% setup uncertainty of
+       the constraints still applied (README.md). With ideal clocks ``make synth-default``
+       leaves only 72 ps (2.6%) of the clk_sys period, because the freeze flag of the
+       interpolator (value_plus_q) drives all 32 bits of plus_high_q and ideal clocks charge
+       that fan-out before any buffer is placed. The layout estimate of synthesis keeps the 10%
+       rule. Synthesis spends any slack it is given on area, so these figures move from run to
+       run. The margin is thin: the estimate of the default build lands within a few tens of
+       picoseconds of the 10% rule, and its latest path can move to the output stage
+       (pri_time to pri_advance_q), where one run fell to 9.1%. The fast-corner delays of a few XOR, XNOR and half adder
        arcs, whose fast and slow library descriptions differ, were not examined.
    * - Constant register bits
      - ``make synth`` lists every register bit of the source that has no flip-flop in
@@ -383,6 +384,35 @@ These behaviours are known and are not covered by a failing test.
      - A rst_sys_n pulse shorter than three clk_ref cycles may not be seen in clk_ref, which then
        keeps the old committed set while clk_sys returns to the reset set. The specification
        requires the longer pulse.
+   * - clk_sys stopped at its reset
+     - clk_ref reloads its copy of the active set in the first cycle in which it sees a clk_sys
+       reset, and takes the clk_sys sets as they are then. A clk_sys that is stopped when its
+       reset begins resets its sets only once it runs, so the copy takes the old set, and the
+       reload at the next slot boundary corrects it only if clk_sys runs again before that
+       boundary. No test stops clk_sys across its own reset. A reset after a committed SEC_INC
+       that differs from the reset value now changes the secondary increment in mid-slot, and
+       no test covers that either.
+   * - Reseed after a clk_ref stall
+     - The reseed waits for a snapshot whose source is valid and not stale, which can take up
+       to about two snapshot intervals. Meanwhile the secondary lags by the clk_ref stall, and
+       its pairs are left out of the cross-check. A reseed does not apply the step-age rule of
+       the follow, so a step that lands between a pair's tick and its arrival could be lost on
+       the secondary. Found by reasoning, not probed. The failover model of the top-level
+       testbench still bounds the reseed after a stall at 24 ticks, which a waiting reseed can
+       exceed. No failover-model test combines a clk_sys stall with a clk_ref stall.
+   * - Move of a reference blame
+     - A reference blame moves to the primary only on a confirmed PN check whose NR check of
+       the same kind is clear. At 0.5% the move comes up to 7 slots and 16 clk_ref cycles after
+       the clk_sys onset (143.7 us against 164 us), against about 5 slots for a fresh primary
+       episode. A network source that is excluded or lost during a reference-blamed episode
+       cannot move it, and it cannot qualify again while clk_sys deviates, because PN stays
+       above its on-threshold. A double fault in which clk_ref and the network deviate together
+       so that NR stays clear while PN is confirmed moves the blame wrongly and fails the output
+       over onto the deviating secondary, which a vote of three cannot tell apart. When the servo
+       enters holdover after a move, it restores the trim from before the reference episode,
+       and its base correction counts trims that the follow of the distrusted secondary had
+       already taken out of its phase. That could leave a phase error after the failover,
+       without a step. The last two points were found by reasoning and have no test.
    * - Crossing metastability
      - Simulation has no metastability. A torn tick bundle is possible in theory when clk_sys
        stops with a count change inside its synchronizer and restarts with a ref edge on the

@@ -1592,9 +1592,13 @@ within a few minutes, bounded model checking where none does.
        phase, band) an episode lasts while its level is high. Its own fault
        (3 to 6) and its bit of NET_STATUS[15:12] are never high together and
        show only while the episode lasts, where a band episode may also show
-       its blame in the cycle of its fall. Once shown, a blame never changes
-       and never returns to pending while the level stays high, and every
-       episode has shown one of the two by the cycle of its fall. A detector
+       its blame in the cycle of its fall. Once shown, a primary blame never
+       changes and never returns to pending while the level stays high. A
+       reference blame stays, or moves to the primary only in a cycle with the
+       move evidence (an evaluation in admitted with a confirmed PN check
+       larger than its NR while the NR check of its kind is clear), and in
+       such a cycle every reference blame moves. Every episode has shown one
+       of the two by the cycle of its fall, and both only after a move. A detector
        episode shows its blame in the cycle its level rises, and a band
        episode by the cycle after the first evaluation that follows its rise.
        Fault 26 is the OR of the reference blames, sec_distrusted equals it,
