@@ -609,6 +609,9 @@ timers_pri_reset_load    First tick after a reset not loaded, with and without a
 timers_sec_basic         Secondary recurrence, rebase and increment changes
 timers_sec_ops           Secondary step and slew at the apply tick
 timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stall
+timers_sec_stale         Reseeds and follows against stale and missing sources: a reseed
+                         waits for a snapshot whose source is valid and not stale, with
+                         valid bundles and the cross-check value hidden meanwhile (RR-34)
 timers_sec_random        Random increments, trims and operations against the model
 timers_sec_corr          Holdover base corrections of both signs and at their extremes,
                          before and right after the seed, back to back, with steps and
@@ -860,6 +863,17 @@ build except top_minimal.
      - RR-30: six clk_sys stalls on the primary of 1,023, 1,024, 1,025, 2,047, 2,048 and 2,049 clk_ref cycles, each ending inside a clk_ref reset that began 200 ns before it, judged by the time model as in top_sys_stall_ref_reset
    * - top_sys_stall_land
      - 48 clk_sys stalls on the primary of 5 ns to 3 us at random phases. After a gap over 60 ns between clk_sys edges the reloaded primary must lie within 1.5 PRI_INC of its time before the stall plus the time elapsed less its lead over the secondary, which the bench takes from the secondary time of the last tick. After a gap under 40 ns it must have advanced exactly PRI_INC per edge, and in between it must fit one of the two. At least 24 reloads and 6 stops must be seen
+   * - top_seed_sys_ref, top_minimal_seed_sys_ref
+     - RR-34: 32 pairs of a clk_sys stall of 100 ns to 3 us and, 0 to 21 clk_sys cycles
+       after its restart, a declared clk_ref stall of 45 to 90 ns, half of them aimed so
+       that clk_ref restarts just before a snapshot tick (at least 4 must hit). After each
+       pair XC_OFFSET within 2 PRI_INC, no fault 6 or 12, the output on the primary and
+       valid, never decreasing, and its phase within the loss of the clk_ref stall
+   * - top_seed_ref_sys
+     - RR-34: 12 pairs on the secondary in lockout with the servo gains at zero, a clk_ref
+       stall of 300 to 800 ns and 0 to 4 ticks after its restart a clk_sys stall of 100
+       to 150 ns. The output against the secondary model, no guard hold, no fault 6 or 12,
+       and the loss of the outage within 3 PRI_INC
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
@@ -2073,8 +2087,8 @@ Unit tests
        (V-9), self-test injections of every kind, random runs with clk_ref
        resets.
    * - vote_det_blame, _band, _blame_held, _admission, _net_events,
-       _exclusion, _load_cycle, _reload, _counts, _excursion, _random,
-       _random_2
+       _exclusion, _load_cycle, _reload, _counts, _excursion, _blame_move,
+       _random, _random_2
      - Every blame and admission rule against a cycle model: the rise of a
        detector episode, a band episode decided at its rise, at the next
        evaluation or at its fall, blame
@@ -2160,6 +2174,15 @@ periods plus 4 ns, and these tests run clk_net at 250 MHz to keep it below the
        nanosecond register for part of one clk_sys cycle, against a band of 100 ns. Fault 6
        and not fault 26, at the tick the model decides, failover within 32 clk_sys cycles
        of the confirmation, and one log entry for the episode
+   * - top_net_episode_sys_after_ref, _reset, _slow
+     - RR-35: clk_ref 0.6% fast for 6 slots blamed on the reference, then clk_sys 0.6% slow
+       from 512 ticks after clk_ref recovers, on short windows, on the reset windows and
+       on the slow check. The blame moves at the evaluation the model predicts, the
+       primary fault is logged once, and the output fails over within 164 us of the onset
+       and 32 clk_sys cycles of the confirmation without a step
+   * - top_net_episode_ref_tail
+     - The tail of a clk_ref fault of 6 slots with healthy clk_sys and network: the episode
+       stays open with the blame on the reference, no primary fault and no switch
    * - top_net_band_short
      - Band excursions shorter than a slot while admitted, clk_sys and then clk_ref 2% fast
        and 2% slow for 200 ticks each against a band of 25 ns: the episode decided at its
@@ -2210,6 +2233,13 @@ Targets of the vote
        size, sign and servo mode
      - ``make vote-band-stats`` (outside CI)
      - MISSED: 1,598 of 1,600 at a band of 40 ns (300 ppm) and 50 ns (0.5%) with clk_net at 125 MHz, clk_ref +300 ppm with the servo on 98 of 100 and every other case 100 of 100, see `Band-first episodes`_ (``make vote-band-stats``)
+   * - A clk_sys deviation inside an episode blamed on the reference
+       failed over within 164 us of its onset (RR-35)
+     - ``make vote-stats-targets`` (move rows), ``make
+       test-top_net_episode_sys_after_ref``
+     - worst 111.00 us at 0.5% and 1,163.52 us at 300 ppm in the statistics bench, 2 of 2 at
+       each size, and no move in 2 of 2 reference tails; 99.9 us at the top level, 20 clk_sys
+       cycles after the confirmation
    * - Failover on a primary blame within 32 clk_sys cycles, never onto a
        distrusted secondary
      - ``make test-top_net_failover``
