@@ -1518,8 +1518,8 @@ neither was run.
 
 ``make eq-pnr-<build>`` proves the routed netlist equal to the RTL of its build
 (the parameters of the build, ``rtl/wtb.f``). The check starts both designs
-with both reset pins low for eight ticks, so it covers every run that begins with
-a reset of both domains and nothing before it. From there it runs with the
+with all three reset pins low for eight ticks, so it covers every run that begins
+with a reset of all three domains and nothing before it. From there it runs with the
 registers free (not paired one to one) in the one-way mode, so a register that
 synthesis or layout merged, copied or dropped is still covered. Without the
 reset, every power-up state of the netlist had to behave as some power-up state
@@ -1527,8 +1527,8 @@ of the RTL, and the check of the default build ended without an answer at its
 one-hour limit on an earlier tree. Where the RTL
 leaves a value unknown (the reference names an x constant, a memory read and an
 index that can hold x), the check takes it as a free value, and the netlist has
-to match whatever it holds. Both clocks are listed and the pulse rule is
-off, so glitches on clocks and resets and the clock crossings are not checked
+to match whatever it holds. Every clock of the constraints is listed and the
+pulse rule is off, so glitches on clocks and resets and the clock crossings are not checked
 by it. The crossings rest on the two-stage synchronizers, the crossing
 constraints and the crossing tests.
 
