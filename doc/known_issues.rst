@@ -554,7 +554,7 @@ These behaviours are known and are not covered by a failing test.
        Why the detector model confirms late at large offsets was not analysed.
    * - Coverage
      - The coverage step of a CI run of this tree (``make ci`` on a clean clone) gave 98.9% of
-       the lines (1,714 of 1,733) and 98.4% of the branches (901 of 916) of rtl/, without
+       the lines (1,713 of 1,732) and 98.5% of the branches (902 of 916) of rtl/, without
        rtl/chk, and 449 of 450 cover bins. The bin it missed is listed in
        dv/top/cov_known_missed.tsv with its reason. Two units are below 90% on their own. In
        wtb_regfile (3 of 4 branches) no read outside the array can happen, because three

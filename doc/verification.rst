@@ -1390,6 +1390,12 @@ servo_hold_fast known failing and 16 of 16 proofs. The formal step is now the lo
 net_resets alone takes about 13 minutes on one core. In that run row m005 survived its old test,
 and it was then run alone against timers_pri_reset_load, which kills it. This tree was not run
 on two cores either, and its processor time puts a two-core run at 73 minutes at the least.
+On the tree with the fixes of design review rows RR-33 to RR-35, ``bash .ci/run`` on a clean
+clone with an empty HOME and CI_JOBS=7 took 28.2 minutes of wall time and 144 minutes of
+processor time (lint 0.1, elab 0.0, formal 8.4, test 14.3, coverage 0.1, mutants 4.8 and
+sim-alt 0.3 minutes), with 302 tests passing, servo_hold_fast known failing, 16 of 16 proofs,
+51 mutants killed and one waived. Gate-level runs used the other cores for its first minutes.
+It was not run on two cores.
 
 .. list-table::
    :header-rows: 1
