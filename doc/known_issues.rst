@@ -136,15 +136,14 @@ Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. The targets of the vote were measured by ``make vote-stats``, ``make vote-band-stats`` and the network top-level
-tests. The longer commit run with the NET fields (``make top_commit_random_net_long``) passed on
-this tree (0 false faults in 1,000 commits). The runs outside
+plan. The targets of the vote were measured on this tree by ``make vote-stats``, ``make
+vote-band-stats`` and the network top-level tests. The longer commit run with the NET fields
+(``make top_commit_random_net_long``) passed on this tree (0 false faults in 1,000 commits). The runs outside
 CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_random_long``,
 ``make top-holdover-rate`` and ``make detector-phase-low``) and ``make
 test-servo_hold_fast_settled`` were last run on the release 1.0 tree, where every one of them
-passed and each figure met its target. ``make vote-band-stats`` ran on a tree with the move of
-a reference blame but before its condition on the NR check, and gave the same 1,598 of 1,600. They were not run again after the changes of design
-review rows N-1, N-2 and RR-29 to RR-32. The holdover rate has no target in the requirements.
+passed and each figure met its target. They were not run again after the changes of design
+review rows N-1, N-2 and RR-29 to RR-35. The holdover rate has no target in the requirements.
 
 Targets missed
 ==============

@@ -2233,7 +2233,7 @@ Targets of the vote
    * - At most one false reference blame, network blame or exclusion per
        10,000 windows, all sources in tolerance with jitter
      - ``make vote-stats``
-     - 0 reference blames and 0 network blames in 100,007 windows (``make vote-stats``)
+     - 0 reference blames and 0 network blames in 100,087 windows (``make vote-stats``)
    * - Blame of a band-first episode of clk_sys or clk_ref, 0.5% within
        164 us and 300 ppm within 2.62 ms, at least 99% right for every
        size, sign and servo mode
@@ -2243,8 +2243,8 @@ Targets of the vote
        failed over within 164 us of its onset (RR-35)
      - ``make vote-stats-targets`` (move rows), ``make
        test-top_net_episode_sys_after_ref``
-     - worst 111.00 us at 0.5% and 1,163.52 us at 300 ppm in the statistics bench, 2 of 2 at
-       each size, and no move in 2 of 2 reference tails; 99.9 us at the top level, 20 clk_sys
+     - worst 111.32 us at 0.5% and 1,109.90 us at 300 ppm in the statistics bench (``make
+       vote-stats``), 2 of 2 at each size, and no move in 4 of 4 reference tails; 99.9 us at the top level, 20 clk_sys
        cycles after the confirmation
    * - Failover on a primary blame within 32 clk_sys cycles, never onto a
        distrusted secondary
@@ -2258,8 +2258,8 @@ Targets of the vote
      - 0 false faults in 1,000 commits, all accepted, with 897 reads of the NET registers judged by the network model and none off (149 s of processor time); the CI run of 200 commits passes with 0 false faults
 
 The statistics figures come from one run of ``make vote-stats`` (seed 6, 2,000 steps, about
-11 minutes of processor time) on the tree with the band rule of the specification (Episodes and
-blame). It gave the same figures as the run before that rule. The bench never has NR slots that
+11 minutes of processor time) on the tree with the move of a reference blame (Episodes and
+blame). Its blame figures are those of the runs before the move. The bench never has NR slots that
 the detector leaves out. The failover and lost figures come from the TARGET lines of the named
 tests in the last runs before the final changes of the vote.
 

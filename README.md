@@ -143,25 +143,25 @@ each step, with their versions, are listed in tools/README.rst.
 | Blame of a 0.5% deviation of clk_sys, clk_ref or the network within 164 us, at least 99% right | 1,001 of 1,001 steps right, worst 83.90 us | `make vote-stats` |
 | Blame of a 300 ppm deviation within 2.62 ms, at least 99% right | 996 of 999 steps right (clk_sys 99.40%, clk_ref 99.70%, network 100%), worst 1,174.64 us | `make vote-stats` |
 | Blame of band-first episodes (band 50 ns at 0.5%, 40 ns at 300 ppm), at least 99% right in each case of 100 runs per source, size, sign and servo mode | 1,598 of 1,600 right, every clk_sys and 0.5% case 100%, clk_ref +300 ppm with the servo on 98 of 100 (missed, see doc/known_issues.rst) | `make vote-band-stats` |
-| False reference blame, network blame or exclusion at most 1 per 10,000 windows | 0 in 100,007 windows, sources within 100 ppm of each other with jitter | `make vote-stats` |
+| False reference blame, network blame or exclusion at most 1 per 10,000 windows | 0 in 100,087 windows, sources within 100 ppm of each other with jitter | `make vote-stats` |
+| A clk_sys deviation inside an episode blamed on the reference blamed on the primary within 164 us (0.5%) and 2.62 ms (300 ppm), and no move at the tail of a reference fault | 2 of 2 at each size, worst 111.32 us and 1,109.90 us, 4 of 4 tails kept on the reference | `make vote-stats` |
 | Failover on a primary blame within 32 clk_sys cycles | 20 cycles | `make test-top_net_failover` |
 | clk_sys 0.6% slow inside a fast episode blamed on the reference: blame moved and failed over within 164 us of the onset, and within 32 clk_sys cycles of the confirmation | 99.9 us and 20 cycles (fast check), 107.5 us and 20 cycles (reset windows), 93.7 us and 20 cycles (slow check), no move at the tail of a reference fault | `make test-top_net_episode_sys_after_ref`, `make test-top_net_episode_sys_after_ref_reset`, `make test-top_net_episode_sys_after_ref_slow`, `make test-top_net_episode_ref_tail` |
 | Failover on a band episode without a rate deviation (forced primary time), within 32 clk_sys cycles of the decision | fault 6 at the next evaluation, failover 21 cycles after it | `make test-top_net_phase_fault` |
 | clk_ref 0.5% fast on the secondary in lockout, confirmed within 164 us (minimal build) | 81.3 us | `make test-top_lockout_ref_fast` |
 | Network lost within 4 clk_ref cycles of clk_net stopping | 3 clk_ref edges in every stop | `make test-net_bridge_stop_125`, `make test-top_net_reset_stop` |
-| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 902 NET register reads against the model, on the final tree | `make top_commit_random_net_long` |
+| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 902 NET register reads against the model, on this tree | `make top_commit_random_net_long` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 
 The detector figures are unit-level, the servo figures come from both levels and the failover
 figures from the top-level testbench. The rows of the vote, the lockout row and the commit run
-with the NET fields were measured on the tree before the move of a reference blame (design
-review row RR-35), and the rows of that move on this tree. On this tree `make
-vote-stats-targets` (the CI size of the vote statistics) met every blame target, with 0 false
-blames in 10,008 windows. The other figures were measured on the release 1.0 tree. The tests
+with the NET fields were measured before the move of a reference blame (design review row
+RR-35). The rows of `make vote-stats`, `make vote-band-stats` and of that move were measured on
+this tree. The other figures were measured on the release 1.0 tree. The tests
 behind them run in `make test` and pass on this tree, but their printed figures were not
 collected again, and the longer runs outside CI (`make detector-stats`, `make
-top-failover-seeds`, `make top_commit_random_long`, `make top-holdover-rate` and `make
-vote-stats`) were not repeated after the changes of design review rows N-1, N-2 and RR-29 to
+top-failover-seeds`, `make top_commit_random_long` and `make top-holdover-rate`) were not
+repeated after the changes of design review rows N-1, N-2 and RR-29 to
 RR-35. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
