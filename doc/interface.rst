@@ -252,9 +252,10 @@ the trim seen in clk_ref cycle x first applies to ``secondary(x+4)``. The trim
 comes from the servo (see `Discipline servo and holdover`_).
 
 The secondary is unseeded after a clk_ref reset. It is seeded from the first
-snapshot that arrives after the reset, whatever its source. The seed depends on
-the snapshot's src_valid flag, which is set while the selected source (the
-loaded primary or the running interpolator) is valid:
+snapshot that arrives after the reset, whatever its source, unless the step rule
+below skips it. The seed depends on the snapshot's src_valid flag, which is set
+while the selected source (the loaded primary or the running interpolator) is
+valid:
 
 * with src_valid set, ``secondary(j) = max(src_time - lat, 0)``, where j is the
   snapshot tick and src_time the snapshot's selected source time. The secondary
@@ -266,8 +267,9 @@ loaded primary or the running interpolator) is valid:
 A seeded secondary is reseeded after a clk_ref stall, when a snapshot arrives
 that carries the ref_lost flag (clk_ref was declared lost in clk_sys since the
 previous snapshot). The reseed takes the first snapshot, starting with that one,
-whose source is usable, which means src_valid set and src_stale clear, and it
-sets ``secondary(j) = max(src_time - lat, 0)`` as above. A snapshot taken after
+whose source is usable, which means src_valid set and src_stale clear, and which
+the step rule below does not skip. It sets ``secondary(j) = max(src_time - lat,
+0)`` as above. A snapshot taken after
 a clk_sys restart but before the load that the restart waits for (the primary
 load of a sys_reload episode, or the next interpolator load) holds a source that
 lags by the clk_sys stall, and it is skipped, as is one taken before the primary
@@ -286,6 +288,19 @@ primary from the secondary, and the snapshot 16 ticks later reseeds the
 secondary from that primary, which moves it by less than one increment. The
 reload wins back the clk_sys stall, but the secondary stopped with clk_ref, so
 the output then lags the crystal by the 58 ns of the clk_ref stall.
+
+A seed, a reseed and the rebase of a distrusted secondary (see `Failover with a
+distrusted secondary`_) all follow one step rule. They skip a snapshot whose tick
+j is not at least three ticks later than the tick at which the newest step or
+base correction taken by the secondary lands on it. A step with apply tick A
+lands on secondary(A + 1), and a base correction presented in cycle c lands on
+secondary(c + 3), so the snapshot is skipped while j < A + 4 or j < c + 6. The
+secondary already holds that step or correction in its base, but the source time
+of such a snapshot may not hold it yet, and a seed from it would drop it. The
+seed or reseed then takes the next snapshot that meets its other conditions. For
+example, a step written during a clk_ref stall that begins after tick 1,004 is
+taken at tick 1,006 with A = 1,008, so the reseed skips the ref_lost snapshot of
+tick 1,008 and takes the one of tick 1,024 (``make test-top_stall_step``).
 
 The secondary is never seeded from the primary time, because the primary may be
 the distrusted source. With the seeding snapshot arriving in clk_ref cycle c,
@@ -1702,10 +1717,8 @@ it is distrusted and the output is on the primary, the secondary is rebased onto
 the output time of every snapshot pair with a usable source (src_valid set and
 src_stale clear), with the arithmetic of a seed, but its valid stays high and a
 running slew goes on. A pair that reseeds the secondary does not rebase it as
-well. A pair is
-skipped if its tick is not at least three ticks later than the tick at which a
-step lands on the secondary, because its output time may not contain the step
-yet. The secondary therefore never strays from the output by more than one pair
+well, and a pair that the step rule of `Secondary timer`_ skips does not rebase
+it either. The secondary therefore never strays from the output by more than one pair
 interval of the crystal's deviation (1.6 ns at 0.5%). A clk_sys reset, which
 loads the primary from the tick bundle, then resumes close to the time before
 the reset (see `Resets`_).
