@@ -181,8 +181,15 @@ module wtb_secondary_timer
   // slew goes on from its remainder. The output time of the pair already holds the
   // primary's slew up to the pair's tick, and we lose only the secondary's slew steps of
   // the few ticks between that tick and the load, which the next pair restores once the
-  // slew is over. A step cannot be lost like that, so we skip a follow whose pair is not
-  // clearly younger than the last step, and a pair without a usable source as well.
+  // slew is over. We skip a follow whose pair has no usable source.
+  //
+  // A step or a base correction taken in cycle c lands on secondary(c + 3), and the source
+  // time of a pair for one of the next two ticks may not hold it yet. So a seed, a reseed
+  // and a follow take a pair only if its tick is at least three ticks later than the
+  // landing tick of the newest step or correction, that is if the cycles since that one was
+  // taken exceed the pair's age plus LEAD. A skipped pair leaves a reseed due. One taken in
+  // the cycle of the load is added to the new base. The age saturates above any pair age
+  // plus LEAD.
   logic                   seeded_q;
   logic                   reseed_due_q;
   logic                   reseed_due;
@@ -192,8 +199,8 @@ module wtb_secondary_timer
   logic                   follow_now;
   logic                   base_load;
   logic                   src_usable;
-  logic                   step_fresh;
-  logic  [TICK_CNT_W-1:0] step_age_q;
+  logic                   jump_fresh;
+  logic  [  TICK_CNT_W:0] jump_age_q;
   logic  [       N_W-1:0] seed_n;
   time_t                  seed_base;
   time_t                  latency;
@@ -202,15 +209,15 @@ module wtb_secondary_timer
   assign latency = time_t'(cfg.active.xc_latency) << LAT_SHIFT;
   assign src_fresh = snap_in.snap.src_valid && !snap_in.snap.src_stale;
   assign reseed_due = reseed_req || reseed_due_q;
-  assign seed_now = snap_in.snap_valid && (!seeded_q || (reseed_due && src_fresh));
+  assign seed_now = snap_in.snap_valid && !jump_fresh && (!seeded_q || (reseed_due && src_fresh));
   assign reseed_now = seed_now && seeded_q;
   assign seed_age = count_q[TICK_CNT_W-1:0] - snap_in.snap.tick;
   assign seed_n = N_W'(seed_age) + N_W'(LEAD);
 
   assign src_usable = snap_in.snap.src_valid && (snap_in.snap.src_time >= latency);
-  assign step_fresh = {1'b0, step_age_q} <= ({1'b0, seed_age} + (TICK_CNT_W + 1)'(LEAD));
+  assign jump_fresh = jump_age_q <= ({1'b0, seed_age} + (TICK_CNT_W + 1)'(LEAD));
   assign follow_now = snap_in.snap_valid && follow_req && seeded_q && !reseed_due &&
-      src_usable && !snap_in.snap.src_stale && !step_fresh;
+      src_usable && !snap_in.snap.src_stale && !jump_fresh;
   assign base_load = seed_now || follow_now;
 
   // A pair without a valid source (both domains just reset) starts the timebase at zero,
@@ -232,17 +239,6 @@ module wtb_secondary_timer
     end else begin
       seeded_q     <= seeded_q || seed_now;
       reseed_due_q <= reseed_due && !seed_now;
-    end
-  end
-
-  // Cycles since the last step was taken, saturating
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_age_q <= '1;
-    end else if (step_take) begin
-      step_age_q <= '0;
-    end else if (step_age_q != '1) begin
-      step_age_q <= step_age_q + 1'b1;
     end
   end
 
@@ -317,6 +313,17 @@ module wtb_secondary_timer
   assign product       = PROD_W'(part_lo_q) + (PROD_W'(part_hi_q) << N_HALF_W);
   assign base_adjusted = base_q + adjust;
   assign result        = base_adjusted + time_t'(product);
+
+  // Cycles since the newest step or correction was taken, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_age_q <= '1;
+    end else if (step_take || corr_take) begin
+      jump_age_q <= '0;
+    end else if (jump_age_q != '1) begin
+      jump_age_q <= jump_age_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,27 +2,30 @@
 module wtb_secondary_timer_chk
   import wtb_pkg::*;
 (
-    input logic         clk_ref,
-    input logic         rst_n,
-    input logic  [11:0] n_q,
-    input logic         valid2_q,
-    input time_t        time2_q,
-    input logic         next_valid,
-    input time_t        next_sec_time,
-    input time_t        next_sec_next,
-    input logic         next_op_apply,
-    input logic         slew_run_q,
-    input logic         op_request,
-    input op_t          op,
-    input logic         step_take,
-    input time_t        corr_adjust,
-    input logic         follow_now,
-    input logic         reseed_now,
-    input logic         reseed_due_q,
-    input snap_t        snap,
-    input logic         valid1_q,
-    input logic         valid1_out_q,
-    input logic         sec_valid
+    input logic             clk_ref,
+    input logic             rst_n,
+    input logic      [11:0] n_q,
+    input logic             valid2_q,
+    input time_t            time2_q,
+    input logic             next_valid,
+    input time_t            next_sec_time,
+    input time_t            next_sec_next,
+    input logic             next_op_apply,
+    input logic             slew_run_q,
+    input logic             op_request,
+    input op_t              op,
+    input logic             step_take,
+    input logic             corr_take,
+    input time_t            corr_adjust,
+    input tick_num_t        tick_low,
+    input logic             base_load,
+    input logic             follow_now,
+    input logic             reseed_now,
+    input logic             reseed_due_q,
+    input snap_t            snap,
+    input logic             valid1_q,
+    input logic             valid1_out_q,
+    input logic             sec_valid
 );
 
   localparam int unsigned N_LIMIT = 2 ** 11;
@@ -104,6 +107,32 @@ module wtb_secondary_timer_chk
   assert property (no_value_while_due)
   else $error("ASSERTION FAILED: secondary value valid while a reseed is due");
 
+  // A seed, reseed or follow takes a pair only if its tick is at least three ticks after
+  // the tick on which the newest step or correction lands, which is three ticks after the
+  // cycle that took it. For a pair a ticks old that means none taken in the last a + 5
+  // cycles. Bit d - 1 of the history is set when one was taken d cycles ago.
+  localparam int unsigned JUMP_HIST = 2 ** TICK_CNT_W + 5;
+  logic      [JUMP_HIST-1:0] jump_hist_q;
+  tick_num_t                 pair_age;
+
+  always_ff @(posedge clk_ref) begin
+    if (!rst_n) begin
+      jump_hist_q <= '0;
+    end else begin
+      jump_hist_q <= {jump_hist_q[JUMP_HIST-2:0], step_take || corr_take};
+    end
+  end
+
+  assign pair_age = tick_low - snap.tick;
+
+  property load_clear_of_jumps;
+    @(posedge clk_ref) disable iff (!rst_n) base_load |->
+        (jump_hist_q & ((JUMP_HIST'(1) << (pair_age + 5)) - 1'b1)) == '0;
+  endproperty
+
+  assert property (load_clear_of_jumps)
+  else $error("ASSERTION FAILED: secondary took a pair too close to a step or correction");
+
   // One apply tick per request, and none while a slew runs
   property apply_one_tick;
     @(posedge clk_ref) disable iff (!rst_n) next_op_apply |=> !next_op_apply;
@@ -141,7 +170,10 @@ bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
     .op_request   (op_request),
     .op           (op),
     .step_take    (step_take),
+    .corr_take    (corr_take),
     .corr_adjust  (corr_adjust),
+    .tick_low     (count_q[TICK_CNT_W-1:0]),
+    .base_load    (base_load),
     .follow_now   (follow_now),
     .reseed_now   (reseed_now),
     .reseed_due_q (reseed_due_q),

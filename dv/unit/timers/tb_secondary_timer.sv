@@ -104,8 +104,11 @@ module tb_secondary_timer;
   //
   // A follow pair in cycle c rebases the same way from tick c+4 on and keeps valid and a
   // running slew, while secondary(c+3) still comes from the old base. It is skipped for a
-  // source that is invalid, stale or below the latency, while a reseed is due, and while the
-  // cycles since the last step (saturating at 255) are no more than the pair's age plus 4.
+  // source that is invalid, stale or below the latency, and while a reseed is due.
+  //
+  // A step or a correction taken in cycle c lands on tick c+3. A seed, a reseed and a follow
+  // take a pair for tick j (the count less the pair's age) only if j is at least the landing
+  // tick of the newest one plus 3. One taken in the cycle of the pair does not count.
   wide_t           inc_vis             [HIST];
   wide_t           step_vis            [HIST];
   wide_t           value               [HIST];
@@ -139,8 +142,15 @@ module tb_secondary_timer;
   longint unsigned corr_checks;
   bit              rebased_pending;
   wide_t           rebased;
-  bit              step_seen;
-  longint unsigned step_cycle;
+  bit              landed_seen;
+  bit              landed_by_corr;
+  longint          landed_tick;
+  longint unsigned seed_skips;
+  longint unsigned reseed_skips;
+  longint unsigned reseed_skips_corr;
+  longint unsigned follow_skips_corr;
+  longint unsigned taken_at_3;
+  longint unsigned skipped_at_2;
   longint unsigned follows;
   longint unsigned follows_in_slew;
   longint unsigned follow_skips_step;
@@ -161,7 +171,7 @@ module tb_secondary_timer;
       slew_on         = 1'b0;
       apply_next      = 1'b0;
       rebased_pending = 1'b0;
-      step_seen       = 1'b0;
+      landed_seen     = 1'b0;
       for (int i = 0; i < HIST; i++) begin
         valid[i]     = 1'b0;
         inc_vis[i]   = '0;
@@ -186,6 +196,11 @@ module tb_secondary_timer;
       automatic bit term_neg = 1'b0;
       automatic bit corr = base_corr_valid && valid[slot(k+2)];
       automatic wide_t corr_amount = '0;
+      automatic tick_num_t pair_age = tick_num_t'(k) - snaps.snap.tick;
+      automatic longint pair_tick = longint'(k) - longint'(pair_age);
+      automatic bit clear = !landed_seen || pair_tick >= landed_tick + 3;
+      automatic bit seed_wanted = snaps.snap_valid && (!model_seeded || (due && fresh));
+      automatic bit follow_wanted;
 
       // counter and tick flags
       check(tick_count == k, $sformatf("tick_count %0d", tick_count));
@@ -231,25 +246,34 @@ module tb_secondary_timer;
       step_vis[slot(k)] = (wide_t'(cfg.active.sec_inc) * wide_t'(cfg.active.slew_rate)) >> 20;
       request = tgl_sync != tgl_seen;
       take = request && op.kind != OP_NONE && !snaps.sys_in_reset;
-      seed = snaps.snap_valid && (!model_seeded || (due && fresh));
+      seed = seed_wanted && clear;
+      if (seed_wanted && !clear) begin
+        if (!seeded_before) seed_skips++;
+        else reseed_skips++;
+        if (seeded_before && landed_by_corr) reseed_skips_corr++;
+      end
       reseed_now = seed && seeded_before;
       if (model_due) due_cycles++;
       if (model_due && next_valid) due_bundle_valid++;
       if (reseed_now) reseeds++;
       if (reseed_now && !reseed_req) reseeds_waited++;
       if (seed && !seeded_before && snaps.snap.src_stale) stale_seeds++;
+      follow_wanted = snaps.snap_valid && follow_req && model_seeded && !due && fresh &&
+          wide_t'(snaps.snap.src_time) >= lat;
       if (snaps.snap_valid && follow_req && model_seeded && !due) begin
-        automatic longint unsigned step_age = step_seen ? (k - step_cycle - 1) : 255;
-        automatic tick_num_t pair_age = tick_num_t'(k) - snaps.snap.tick;
-        if (step_age > 255) step_age = 255;
-        if (!fresh || wide_t'(snaps.snap.src_time) < lat) begin
+        if (!follow_wanted) begin
           follow_skips_source++;
-        end else if (step_age <= longint'(pair_age) + LEAD) begin
+        end else if (!clear) begin
           follow_skips_step++;
+          if (landed_by_corr) follow_skips_corr++;
         end else begin
           follow_take = 1'b1;
           follows++;
         end
+      end
+      if (landed_seen && (seed_wanted || follow_wanted)) begin
+        if (pair_tick == landed_tick + 3 && (seed || follow_take)) taken_at_3++;
+        if (pair_tick == landed_tick + 2 && !seed && !follow_take) skipped_at_2++;
       end
       slew_cancel = reseed_req || seed || snaps.sys_in_reset;
       apply_next  = take;
@@ -264,8 +288,14 @@ module tb_secondary_timer;
       if (take && op.kind == OP_STEP && op.amount >= 0) begin
         term = wide_t'(op.amount) << 32;
         steps++;
-        step_seen  = 1'b1;
-        step_cycle = k;
+        landed_seen    = 1'b1;
+        landed_by_corr = 1'b0;
+        landed_tick    = k + 3;
+      end
+      if (corr) begin
+        landed_seen    = 1'b1;
+        landed_by_corr = 1'b1;
+        landed_tick    = k + 3;
       end
       if (take && op.kind == OP_SLEW) begin
         slew_on  = 1'b1;
@@ -701,6 +731,9 @@ module tb_secondary_timer;
     wait_cycles(10);
     correction(corr_t'(19) <<< 32);
     wait_cycles(20);
+    // the pair above is too close to the correction before it, and the reseed takes this one
+    flagged_pair(3, rand96(), 1'b1, 1'b0, 1'b0);
+    wait_cycles(20);
   endtask
 
   // Follow pairs every 16 ticks at random ages
@@ -898,6 +931,11 @@ module tb_secondary_timer;
           reseed();
           wait_cycles($urandom_range(0, 20));
           pair($urandom_range(0, 40), rand96());
+          // further pairs at the pair interval while a correction keeps the reseed waiting
+          for (int p = 0; p < 3 && model_due; p++) begin
+            wait_cycles(15);
+            pair($urandom_range(0, 8), rand96());
+          end
         end
         default: wait_cycles($urandom_range(1, 300));
       endcase
@@ -932,6 +970,12 @@ module tb_secondary_timer;
     reseeds_waited = 0;
     stale_seeds = 0;
     stale_one_in = 0;
+    seed_skips = 0;
+    reseed_skips = 0;
+    reseed_skips_corr = 0;
+    follow_skips_corr = 0;
+    taken_at_3 = 0;
+    skipped_at_2 = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     process::self().srandom(seed);
