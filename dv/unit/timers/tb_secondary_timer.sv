@@ -900,6 +900,254 @@ module tb_secondary_timer;
     wait_cycles(20);
   endtask
 
+  // Pairs against the newest step or correction
+  //
+  // A step or a correction taken in cycle c lands on tick c+3. The source of a tick before
+  // it does not hold it, and neither may the source of the next two ticks, so pairs for
+  // those ticks are given a source without it.
+
+  task automatic at_count(input longint unsigned at);
+    @(negedge clk_ref);
+    while (tick_count < at) @(negedge clk_ref);
+    if (tick_count != at) begin
+      $display("TEST FAILED: stimulus for count %0d at count %0d", at, tick_count);
+      $fatal(1, "stimulus");
+    end
+  endtask
+
+  // Step of amount ns, the request seen in cycle c
+  task automatic take_step(input longint amount, output longint unsigned c);
+    @(negedge clk_ref);
+    op.kind   = OP_STEP;
+    op.amount = amount;
+    wait_cycles(2);
+    op_tgl = !op_tgl;
+    c = tick_count + 2;
+  endtask
+
+  // Correction of amount ns in cycle c
+  task automatic take_correction(input longint amount, output longint unsigned c);
+    @(negedge clk_ref);
+    c = tick_count;
+    pulse_correction(corr_t'(amount) <<< 32);
+  endtask
+
+  // A pair from this negedge, with a valid source
+  task automatic pair_now(input int unsigned age, input wide_t src, input bit src_stale,
+                          input bit ref_lost, input bit follow);
+    snaps.snap_valid     = 1'b1;
+    snaps.snap.tick      = tick_num_t'(tick_count) - tick_num_t'(age);
+    snaps.snap.src_time  = src;
+    snaps.snap.src_valid = 1'b1;
+    snaps.snap.src_stale = src_stale;
+    reseed_req           = ref_lost;
+    follow_req           = follow;
+    @(negedge clk_ref);
+    snaps.snap_valid = 1'b0;
+    reseed_req       = 1'b0;
+    follow_req       = 1'b0;
+  endtask
+
+  // A pair in cycle at whose source is the model's time of its tick shifted by shift_ns
+  task automatic pair_at(input longint unsigned at, input int unsigned age, input longint shift_ns,
+                         input bit src_stale, input bit ref_lost, input bit follow);
+    at_count(at);
+    pair_now(age, source_of(age, shift_ns), src_stale, ref_lost, follow);
+  endtask
+
+  task automatic scenario_step_reseed();
+    longint unsigned c;
+    flagged_pair(2, rand96(), 1'b1, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a ref_lost pair for the apply tick of a step taken two cycles before it is skipped,
+    // and the next pair reseeds
+    take_step(1000, c);
+    pair_at(c + 5, 3, 0, 1'b0, 1'b1, 1'b0);
+    pair_at(c + 21, 3, 1, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // the same with corrections, one with the pair for the landing tick
+    take_correction(300, c);
+    pair_at(c + 5, 3, 0, 1'b0, 1'b1, 1'b0);
+    pair_at(c + 21, 3, -1, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+    take_correction(-250, c);
+    pair_at(c + 4, 1, 250, 1'b0, 1'b1, 1'b0);
+    pair_at(c + 20, 2, 1, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a waiting reseed skips a usable pair just after a step or a correction
+    flagged_pair(2, source_of(2, -500), 1'b1, 1'b1, 1'b1);
+    take_step(700, c);
+    pair_at(c + 4, 0, -700, 1'b0, 1'b0, 1'b0);
+    pair_at(c + 20, 2, 0, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+    flagged_pair(2, source_of(2, -500), 1'b1, 1'b1, 1'b1);
+    take_correction(90, c);
+    pair_at(c + 6, 1, -90, 1'b0, 1'b0, 1'b0);
+    pair_at(c + 22, 1, 0, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a pair two ticks after the landing tick is skipped, one three ticks after is taken,
+    // by a waiting reseed and at once
+    take_step(900, c);
+    pair_at(c + 7, 2, -900, 1'b0, 1'b1, 1'b0);
+    take_step(800, c);
+    pair_at(c + 8, 2, 2, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+    take_step(600, c);
+    pair_at(c + 6, 0, -1, 1'b0, 1'b1, 1'b0);
+    wait_cycles(30);
+    take_correction(100, c);
+    pair_at(c + 9, 4, -100, 1'b0, 1'b1, 1'b0);
+    take_correction(-40, c);
+    pair_at(c + 9, 3, 2, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+    take_correction(70, c);
+    pair_at(c + 6, 0, 1, 1'b0, 1'b1, 1'b0);
+    wait_cycles(30);
+
+    // the newest of a step and a correction counts
+    take_step(500, c);
+    at_count(c + 3);
+    take_correction(30, c);
+    pair_at(c + 7, 2, -30, 1'b0, 1'b1, 1'b0);
+    pair_at(c + 23, 2, 0, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a step or a correction in the cycle of the reseed is kept
+    take_step(400, c);
+    pair_at(c, 3, 0, 1'b0, 1'b1, 1'b0);
+    wait_cycles(30);
+    @(negedge clk_ref);
+    c = tick_count + 2;
+    fork
+      begin
+        at_count(c);
+        pulse_correction(corr_t'(60) <<< 32);
+      end
+      pair_at(c, 2, 0, 1'b0, 1'b1, 1'b0);
+    join
+    wait_cycles(30);
+
+    // a correction dropped in the cycle after a reseed does not count
+    @(negedge clk_ref);
+    c = tick_count + 2;
+    fork
+      begin
+        at_count(c + 1);
+        pulse_correction(corr_t'(20) <<< 32);
+      end
+      pair_at(c, 2, 0, 1'b0, 1'b1, 1'b0);
+    join
+    pair_at(c + 5, 0, 0, 1'b0, 1'b1, 1'b0);
+    wait_cycles(30);
+  endtask
+
+  task automatic scenario_step_seed();
+    longint unsigned c;
+    // unseeded: a step taken before the first pair, whose tick is the landing tick
+    take_step(1000, c);
+    at_count(c + 4);
+    pair_now(1, rand96(), 1'b0, 1'b0, 1'b0);
+    at_count(c + 20);
+    pair_now(2, rand96(), 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // after a clk_ref reset: two ticks after the landing tick skipped, three taken. The
+    // toggle level left over from before the reset asks for nothing.
+    op.kind = OP_NONE;
+    ref_reset();
+    take_step(400, c);
+    at_count(c + 7);
+    pair_now(2, rand96(), 1'b0, 1'b0, 1'b0);
+    take_step(300, c);
+    at_count(c + 6);
+    pair_now(0, rand96(), 1'b1, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a step in the cycle of the first pair is kept
+    op.kind = OP_NONE;
+    ref_reset();
+    take_step(200, c);
+    at_count(c);
+    pair_now(1, rand96(), 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a correction while unseeded is dropped and does not count
+    op.kind = OP_NONE;
+    ref_reset();
+    take_correction(50, c);
+    at_count(c + 4);
+    pair_now(1, rand96(), 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+
+    // a reseed skips the pair for the apply tick of a step
+    take_step(100, c);
+    pair_at(c + 5, 3, 0, 1'b0, 1'b1, 1'b0);
+    pair_at(c + 21, 3, 0, 1'b0, 1'b0, 1'b0);
+    wait_cycles(30);
+  endtask
+
+  task automatic scenario_step_follow();
+    cfg_t c_cfg;
+    longint unsigned c;
+    @(negedge clk_ref);
+    pulse_follow(2, rand96(), 1'b1);
+    wait_cycles(30);
+    c_cfg = cfg_now;
+    c_cfg.xc_latency = 32'h0004_0000 + $urandom_range(0, 2 ** 16);
+    load(c_cfg);
+    wait_cycles(10);
+    watch_valid = 1'b1;
+    follow_pairs(3);
+
+    // a follow pair for the apply tick of a correction is skipped, the correction is kept
+    take_correction(150, c);
+    pair_at(c + 5, 3, 0, 1'b0, 1'b0, 1'b1);
+    follow_pairs(2);
+    take_correction(-150, c);
+    pair_at(c + 4, 1, 150, 1'b0, 1'b0, 1'b1);
+    follow_pairs(2);
+
+    // two ticks after the landing tick skipped, three taken, for corrections and steps
+    take_correction(120, c);
+    pair_at(c + 7, 2, -120, 1'b0, 1'b0, 1'b1);
+    take_correction(80, c);
+    pair_at(c + 8, 2, 2, 1'b0, 1'b0, 1'b1);
+    follow_pairs(2);
+    take_step(700, c);
+    pair_at(c + 7, 2, -700, 1'b0, 1'b0, 1'b1);
+    take_step(600, c);
+    pair_at(c + 8, 2, -2, 1'b0, 1'b0, 1'b1);
+    follow_pairs(2);
+
+    // the newest of a step and a correction counts, either way round
+    take_step(500, c);
+    at_count(c + 3);
+    take_correction(30, c);
+    pair_at(c + 5, 0, -30, 1'b0, 1'b0, 1'b1);
+    follow_pairs(2);
+    take_correction(30, c);
+    take_step(500, c);
+    pair_at(c + 5, 0, -500, 1'b0, 1'b0, 1'b1);
+    follow_pairs(2);
+
+    // a correction in the cycle of a follow pair is kept
+    @(negedge clk_ref);
+    c = tick_count + 2;
+    fork
+      begin
+        at_count(c);
+        pulse_correction(corr_t'(45) <<< 32);
+      end
+      pair_at(c, 2, 1, 1'b0, 1'b0, 1'b1);
+    join
+    follow_pairs(3);
+    wait_cycles(20);
+  endtask
+
   task automatic scenario_random();
     bit done = 1'b0;
     pair(1, rand96());
@@ -1007,6 +1255,9 @@ module tb_secondary_timer;
       "corr": scenario_corr();
       "follow": scenario_follow();
       "stale": scenario_stale();
+      "step_reseed": scenario_step_reseed();
+      "step_seed": scenario_step_seed();
+      "step_follow": scenario_step_follow();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");
@@ -1047,6 +1298,29 @@ module tb_secondary_timer;
             follow_skips_source >= 1)) begin
         errors++;
         $display("TEST FAILED: stale source cases not reached");
+      end
+    end
+    if (scenario.substr(0, 4) == "step_") begin
+      $display("pairs skipped for a step or correction: %0d seeds, %0d reseeds (%0d %s",
+               seed_skips, reseed_skips, reseed_skips_corr,
+               $sformatf("for a correction), %0d follows (%0d for a correction)",
+                         follow_skips_step, follow_skips_corr));
+      $display("pairs three ticks after the landing tick taken: %0d, two ticks after skipped: %0d",
+               taken_at_3, skipped_at_2);
+      $display("reseeds: %0d taken, %0d after waiting, follows: %0d taken", reseeds,
+               reseeds_waited, follows);
+      if (valid_drops != 0) begin
+        errors++;
+        $display("TEST FAILED: sec_valid low in %0d cycles of follows", valid_drops);
+      end
+      if (!((scenario == "step_reseed" && reseed_skips >= 8 && reseed_skips_corr >= 5 &&
+             reseeds_waited >= 8 && taken_at_3 >= 4 && skipped_at_2 >= 3) ||
+            (scenario == "step_seed" && seed_skips >= 2 && reseed_skips >= 1 &&
+             taken_at_3 >= 1 && skipped_at_2 >= 1) ||
+            (scenario == "step_follow" && follow_skips_corr >= 4 && follow_skips_step >= 6 &&
+             taken_at_3 >= 2 && skipped_at_2 >= 2))) begin
+        errors++;
+        $display("TEST FAILED: step and correction cases not reached");
       end
     end
     if (scenario == "random" && corr_checks < 50) begin

@@ -21,7 +21,8 @@ timers_pri_reset_load_ARGS := +seed=16 +scenario=reset_load
 TIMERS_SEC_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_secondary_timer_chk.sv
 TIMERS_SEC_TESTS := timers_sec_basic timers_sec_ops timers_sec_reseed timers_sec_random \
-	timers_sec_corr timers_sec_follow timers_sec_stale
+	timers_sec_corr timers_sec_follow timers_sec_stale timers_sec_step_reseed \
+	timers_sec_step_seed timers_sec_step_follow
 
 TESTS += $(TIMERS_SEC_TESTS)
 
@@ -37,6 +38,9 @@ timers_sec_random_ARGS := +seed=24 +scenario=random
 timers_sec_corr_ARGS   := +seed=25 +scenario=corr
 timers_sec_follow_ARGS := +seed=26 +scenario=follow
 timers_sec_stale_ARGS  := +seed=27 +scenario=stale
+timers_sec_step_reseed_ARGS := +seed=38 +scenario=step_reseed
+timers_sec_step_seed_ARGS   := +seed=39 +scenario=step_seed
+timers_sec_step_follow_ARGS := +seed=40 +scenario=step_follow
 
 # Both timers and the tick bridge
 TESTS += timers_align
