@@ -244,11 +244,12 @@ module tb_primary_timer;
 
   // One tick, then the gap to the next one. An optional configuration load follows in
   // the next cycle, as it does when clk_sys sees a load at this tick. Without a gap the
-  // next tick comes two cycles after this one.
+  // next tick comes two cycles after this one, and with next_cycle in the very next cycle,
+  // as the bridge delivers it after a stale count.
   task automatic tick(input bit valid = 1'b1, input wide_t sec = '0, input bit op_apply = 1'b0,
                       input bit sys_reload = 1'b0, input bit reload = 1'b0,
                       input bit do_load = 1'b0, input cfg_t load_cfg = cfg_reset(),
-                      input bit no_gap = 1'b0);
+                      input bit no_gap = 1'b0, input bit next_cycle = 1'b0);
     tick_bundle_t bundle;
     int unsigned gap;
     bundle            = '0;
@@ -263,6 +264,7 @@ module tb_primary_timer;
     ticks.tick_num = tick_number;
     ticks.bundle   = bundle;
     reload_req     = reload;
+    if (next_cycle) return;
     @(negedge clk_sys);
     ticks.tick = 1'b0;
     reload_req = 1'b0;
@@ -509,6 +511,43 @@ module tb_primary_timer;
     end
   endtask
 
+  // Steps and slews with a reload at the tick before the apply tick, at it or at the tick
+  // after it. The neighbouring ticks come at the usual distance, two cycles apart, or in
+  // consecutive cycles. The bundles follow one secondary, which holds the step from the
+  // tick after the apply tick on.
+  task automatic scenario_op_reload();
+    localparam wide_t TICK_TIME = 96'h14_0000_0000;
+    tick(.sec(rand96()));
+    ticks_plain(3);
+    for (int spacing = 0; spacing < 3; spacing++) begin
+      for (int shift = -1; shift <= 1; shift++) begin
+        for (int slew = 0; slew < 2; slew++) begin
+          wide_t  sec;
+          wide_t  after;
+          longint amount;
+          if (slew) begin
+            amount = longint'($urandom_range(1, 3));
+            if (shift == 0) amount = -amount;
+          end else begin
+            amount = longint'($urandom_range(1, 1000000));
+          end
+          sec   = {32'h0, $urandom(), $urandom()};
+          after = slew ? sec + 2 * TICK_TIME : sec + 2 * TICK_TIME + (wide_t'(amount) << 32);
+          set_op(slew ? OP_SLEW : OP_STEP, amount);
+          ticks_plain(2);
+          tick(.sec(sec), .reload(shift == -1), .no_gap(spacing == 1), .next_cycle(spacing == 2));
+          tick(.sec(sec + TICK_TIME), .op_apply(1'b1), .reload(shift == 0), .no_gap(spacing == 1),
+               .next_cycle(spacing == 2));
+          tick(.sec(after), .reload(shift == 1));
+          ticks_plain(3);
+          if (slew) wait_slew();
+        end
+      end
+    end
+    check(steps_seen == 9, $sformatf("%0d steps applied, expected 9", steps_seen));
+    check(slews_done == 9, $sformatf("%0d slews ended, expected 9", slews_done));
+  endtask
+
   task automatic scenario_random();
     tick(.sec(rand96()));
     for (int i = 0; i < 60; i++) begin
@@ -565,6 +604,7 @@ module tb_primary_timer;
       "step": scenario_step();
       "random": scenario_random();
       "reset_load": scenario_reset_load();
+      "op_reload": scenario_op_reload();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");

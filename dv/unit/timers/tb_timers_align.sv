@@ -1,5 +1,6 @@
-// Both timers through the tick bridge: a step or slew must reach both at the same tick, and
-// the primary resumes on the true time after a clk_sys reset
+// Both timers through the tick bridge: a step or slew must reach both at the same tick, the
+// primary resumes on the true time after a clk_sys reset, and a load next to an apply tick
+// takes the operation exactly once
 module tb_timers_align;
   import wtb_pkg::*;
 
@@ -12,6 +13,11 @@ module tb_timers_align;
   localparam real SYS_PERIOD_NS = 2.778;
   localparam real REF_PERIOD_NS = 20.0;
   localparam int unsigned SYS_RESETS = 24;
+  localparam int unsigned RESET_CYCLES = 40;
+  localparam int unsigned TOGGLE_SWEEP = 64;
+  // Two observations of ticks lie less than a clk_sys cycle apart in their delay from the
+  // edge, and the slews of the two timers differ by less than a secondary slew step.
+  localparam real LOAD_BOUND_NS = SYS_PERIOD_NS + 0.1;
 
   typedef logic signed [95:0] swide_t;
 
@@ -28,6 +34,7 @@ module tb_timers_align;
   logic         slew_busy;
   logic         slew_done;
   logic         reload_done;
+  logic         reload_req;
 
   wtb_cfg_if sys_cfg ();
   wtb_cfg_if ref_cfg ();
@@ -88,7 +95,7 @@ module tb_timers_align;
       .ticks      (ticks.sink),
       .cfg        (sys_cfg.dst),
       .op         (op),
-      .reload_req (1'b0),
+      .reload_req (reload_req),
       .time_out   (pri_time),
       .time_valid (pri_valid),
       .slew_busy  (slew_busy),
@@ -195,6 +202,171 @@ module tb_timers_align;
     end
   end
 
+  // Reload next to the apply tick A: reload_shift -1 takes the tick before A, whose
+  // observation falls while the secondary's next bundle already carries op_apply, 0 takes
+  // A and 1 the tick after it.
+  bit        reload_armed;
+  bit        reload_taken;
+  int        reload_shift;
+  bit        apply_seen;
+  tick_num_t apply_tick;
+
+  always_comb begin
+    reload_req = 1'b0;
+    if (reload_armed && !reload_taken && ticks.tick) begin
+      if (reload_shift < 0) reload_req = bundle_next.op_apply && !ticks.bundle.op_apply;
+      else if (reload_shift == 0) reload_req = ticks.bundle.op_apply;
+      else reload_req = apply_seen && ticks.tick_num == tick_num_t'(apply_tick + 1'b1);
+    end
+  end
+
+  // Apply tick as clk_ref writes it, which clk_sys may not observe
+  tick_num_t ref_apply_tick;
+
+  always @(posedge clk_ref) begin
+    if (rst_ref_n && bundle_next.op_apply) ref_apply_tick <= tick_num_next;
+  end
+
+  // Loads, the observed apply tick, and the primary against secondary(k) + lat at every
+  // observed tick k
+  bit              load_check;
+  longint unsigned sys_cycle;
+  int              reloads;
+  tick_num_t       reload_tick;
+  int              observed_since_reset;
+  int              apply_index;
+  bit              first_load_pending;
+  bit              first_load_seen;
+  tick_num_t       first_load_tick;
+  longint unsigned last_tick_cycle;
+  tick_num_t       last_tick_num;
+  logic            pri_valid_prev;
+  longint unsigned load_checks;
+  longint unsigned load_errors;
+  real             load_worst_ns;
+
+  always @(posedge clk_sys) begin
+    sys_cycle++;
+    if (!rst_sys_n) begin
+      observed_since_reset = 0;
+      apply_index          = 0;
+      first_load_pending   = 1'b1;
+      pri_valid_prev       = 1'b0;
+    end else begin
+      if (reload_req) begin
+        reloads++;
+        reload_tick = ticks.tick_num;
+        reload_taken <= 1'b1;
+      end
+      if (pri_valid && !pri_valid_prev && first_load_pending) begin
+        first_load_pending = 1'b0;
+        first_load_seen    = 1'b1;
+        first_load_tick    = last_tick_num;
+        if (last_tick_cycle + 4 != sys_cycle) begin
+          load_errors++;
+          $display("TEST FAILED: primary valid %0d cycles after the last tick", sys_cycle - last_tick_cycle);
+        end
+      end
+      pri_valid_prev = pri_valid;
+      if (ticks.tick) begin
+        observed_since_reset++;
+        last_tick_cycle = sys_cycle;
+        last_tick_num   = ticks.tick_num;
+        if (ticks.bundle.op_apply) begin
+          apply_index = observed_since_reset;
+          apply_seen <= 1'b1;
+          apply_tick <= ticks.tick_num;
+        end
+      end
+      if (load_check && ticks.tick && ticks.bundle.valid && pri_valid) begin
+        real error_ns;
+        error_ns = real'(longint'(swide_t'(pri_time - ticks.bundle.sec_time -
+            (time_t'(sys_cfg.active.xc_latency) << 16)) >>> 16)) / 65536.0;
+        load_checks++;
+        if (error_ns > load_worst_ns) load_worst_ns = error_ns;
+        if (-error_ns > load_worst_ns) load_worst_ns = -error_ns;
+        if (error_ns > LOAD_BOUND_NS || error_ns < -LOAD_BOUND_NS) begin
+          load_errors++;
+          if (load_errors < 10) begin
+            $display("TEST FAILED: tick %0d primary %.3f ns off secondary plus lat", ticks.tick_num,
+                     error_ns);
+          end
+        end
+      end
+    end
+  end
+
+  // Reloads at A - 1, A and A + 1 for steps and slews, then clk_sys resets with the toggle of
+  // a step swept across them, so the first load after the reset falls next to A
+  task automatic load_ops();
+    int before_apply;
+    int after_skip;
+    int at_apply;
+    load_check    = 1'b1;
+    load_worst_ns = 0.0;
+    for (int shift = -1; shift <= 1; shift++) begin
+      for (int slew = 0; slew < 2; slew++) begin
+        reload_shift = shift;
+        reloads      = 0;
+        apply_seen   <= 1'b0;
+        reload_taken <= 1'b0;
+        reload_armed = 1'b1;
+        if (slew) operation(OP_SLEW, longint'($urandom_range(20, 40)) * (shift == 0 ? -1 : 1));
+        else operation(OP_STEP, longint'($urandom_range(500, 1000000)));
+        reload_armed = 1'b0;
+        if (reloads != 1 || reload_tick != tick_num_t'(apply_tick + shift)) begin
+          load_errors++;
+          $display("TEST FAILED: %0d reloads, at tick %0d for the apply tick %0d and shift %0d",
+                   reloads, reload_tick, apply_tick, shift);
+        end
+      end
+    end
+    before_apply = 0;
+    after_skip   = 0;
+    at_apply     = 0;
+    // clk_ref does not see the clk_sys reset here, so a step toggled inside it still applies.
+    // Only steps are swept, because a slew applied in the reset would run on the secondary alone.
+    for (int at = 0; at < TOGGLE_SWEEP; at++) begin
+      @(negedge clk_sys);
+      op.kind          = OP_STEP;
+      op.amount        = longint'($urandom_range(500, 1000000));
+      first_load_seen  = 1'b0;
+      rst_sys_n        = 1'b0;
+      for (int n = 0; n < 2 * TOGGLE_SWEEP; n++) begin
+        if (n == at) op_tgl <= !op_tgl;
+        if (n == RESET_CYCLES) rst_sys_n = 1'b1;
+        @(negedge clk_sys);
+      end
+      repeat (200) @(negedge clk_sys);
+      if (!first_load_seen) begin
+        load_errors++;
+        $display("TEST FAILED: no load after the clk_sys reset");
+      end else if (first_load_tick == tick_num_t'(ref_apply_tick - 1'b1)) begin
+        before_apply++;
+      end else if (first_load_tick == ref_apply_tick) begin
+        at_apply++;
+      end else if (apply_index == 2) begin
+        after_skip++;
+        if (first_load_tick != tick_num_t'(ref_apply_tick + 1'b1)) begin
+          load_errors++;
+          $display("TEST FAILED: first load at tick %0d after the skipped apply tick %0d",
+                   first_load_tick, ref_apply_tick);
+        end
+      end
+    end
+    $display("load next to the apply tick: %0d checks, worst %.3f ns (bound %.3f ns)", load_checks,
+             load_worst_ns, LOAD_BOUND_NS);
+    $display("first load after a clk_sys reset: %0d at A - 1, %0d at A + 1 after skipping A, %0d at A",
+             before_apply, after_skip, at_apply);
+    if (load_errors == 0 && load_checks > 1000 && before_apply > 0 && after_skip > 0 &&
+        at_apply == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", load_errors, load_checks);
+    end
+    $finish;
+  endtask
+
   // clk_sys resets of about 100 ns at random tick phases, with clk_ref running on
   task automatic sys_resets();
     lat_ns = real'(sys_cfg.active.xc_latency) / 65536.0;
@@ -253,6 +425,14 @@ module tb_timers_align;
     cycle = 0;
     have_reference = 1'b0;
     reset_check = 1'b0;
+    load_check = 1'b0;
+    load_checks = 0;
+    load_errors = 0;
+    reload_armed = 1'b0;
+    reload_taken = 1'b0;
+    reload_shift = 0;
+    apply_seen = 1'b0;
+    sys_cycle = 0;
     rst_sys_n = 1'b0;
     rst_ref_n = 1'b0;
     sys_cfg.active = cfg_reset();
@@ -281,6 +461,7 @@ module tb_timers_align;
     snaps.snap_valid = 1'b0;
     repeat (400) @(negedge clk_sys);
     if (scenario == "sys_reset") sys_resets();
+    if (scenario == "load_ops") load_ops();
     for (int i = 0; i < 6; i++) begin
       operation(OP_STEP, longint'($urandom_range(1, 1000000)));
       operation(OP_SLEW, longint'($urandom_range(0, 40)) - 20);

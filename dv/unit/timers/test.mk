@@ -2,7 +2,7 @@
 TIMERS_PRI_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_primary_timer.sv \
 	rtl/chk/wtb_primary_timer_chk.sv
 TIMERS_PRI_TESTS := timers_pri_carry timers_pri_inc timers_pri_slew timers_pri_step \
-	timers_pri_random timers_pri_reset_load
+	timers_pri_random timers_pri_reset_load timers_pri_op_reload
 
 TESTS += $(TIMERS_PRI_TESTS)
 
@@ -17,6 +17,7 @@ timers_pri_slew_ARGS   := +seed=13 +scenario=slew
 timers_pri_step_ARGS   := +seed=14 +scenario=step
 timers_pri_random_ARGS := +seed=15 +scenario=random
 timers_pri_reset_load_ARGS := +seed=16 +scenario=reset_load
+timers_pri_op_reload_ARGS := +seed=17 +scenario=op_reload
 
 TIMERS_SEC_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_secondary_timer_chk.sv
@@ -39,19 +40,19 @@ timers_sec_follow_ARGS := +seed=26 +scenario=follow
 timers_sec_stale_ARGS  := +seed=27 +scenario=stale
 
 # Both timers and the tick bridge
-TESTS += timers_align
-timers_align_TOP    := tb_timers_align
-timers_align_SRCS   := dv/unit/timers/tb_timers_align.sv
-timers_align_RTL    := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv \
+TIMERS_ALIGN_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv \
 	rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv rtl/wtb_reset_sync.sv rtl/wtb_tick_bridge.sv rtl/wtb_primary_timer.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_primary_timer_chk.sv \
 	rtl/chk/wtb_secondary_timer_chk.sv
-timers_align_ARGS   := +seed=31
-timers_align_VFLAGS := --timescale 1ns/1ps
+TIMERS_ALIGN_TESTS := timers_align timers_sys_reset timers_load_ops
 
-TESTS += timers_sys_reset
-timers_sys_reset_TOP    := tb_timers_align
-timers_sys_reset_SRCS   := $(timers_align_SRCS)
-timers_sys_reset_RTL    := $(timers_align_RTL)
-timers_sys_reset_ARGS   := +seed=32 +scenario=sys_reset
-timers_sys_reset_VFLAGS := $(timers_align_VFLAGS)
+TESTS += $(TIMERS_ALIGN_TESTS)
+
+$(foreach t,$(TIMERS_ALIGN_TESTS),$(eval $(t)_TOP := tb_timers_align))
+$(foreach t,$(TIMERS_ALIGN_TESTS),$(eval $(t)_SRCS := dv/unit/timers/tb_timers_align.sv))
+$(foreach t,$(TIMERS_ALIGN_TESTS),$(eval $(t)_RTL := $(TIMERS_ALIGN_RTL)))
+$(foreach t,$(TIMERS_ALIGN_TESTS),$(eval $(t)_VFLAGS := --timescale 1ns/1ps))
+
+timers_align_ARGS     := +seed=31
+timers_sys_reset_ARGS := +seed=32 +scenario=sys_reset
+timers_load_ops_ARGS  := +seed=33 +scenario=load_ops
