@@ -918,6 +918,15 @@ module tb_failover;
     return real'(v) / real'(NS);
   endfunction
 
+  // A correction that has been taken up becomes part of the secondary's base
+  task automatic corr_fold();
+    corr_total  = corr_total + corr_amount;
+    corr_from_k = -1;
+    corr_amount = '0;
+    wait_ticks(10);
+    decay_check_en = 1'b1;
+  endtask
+
   // One-cycle manual switch request, driven from a falling edge so that exactly one
   // rising edge samples it
   task automatic manual_switch(input bit to_secondary);
@@ -1126,11 +1135,7 @@ module tb_failover;
       check(abs_t(offset_new - (offset_old - corr_amount)) <= 400 * slew_step,
             "offset took up minus the correction");
       check(ns_of(worst) <= 40.0, "output continuous at the correction");
-      corr_total  = corr_total + corr_amount;
-      corr_from_k = -1;
-      corr_amount = '0;
-      wait_ticks(10);
-      decay_check_en = 1'b1;
+      corr_fold();
     end
   endtask
 
@@ -2455,6 +2460,184 @@ module tb_failover;
     set_slow_win(cfg_reset().det_slow_win);
   endtask
 
+  // Holdover corrections next to other events. corr_start puts the first corrected value
+  // into the bundle of tick corr_from_k, and the monitor notes what the output does until
+  // corr_finish.
+  localparam int unsigned CORR_LEAD_TICKS = 20;
+  localparam int unsigned CORR_WATCH_CYCLES = 600;
+  localparam real CORR_STEP_LIMIT_NS = 40.0;
+
+  bit              corr_watch = 1'b0;
+  int              corr_applies;
+  int              corr_holds;
+  time_t           corr_worst;
+  bit              corr_tick_seen;
+  bit              corr_tick_loaded;
+  longint unsigned corr_tick_at;
+  longint unsigned corr_start_at;
+  longint          corr_first_tick;
+  time_t           corr_offset_start;
+  bit              corr_offset_start_known;
+
+  // Other events of the watch: the first tick with a bundle request, the select edges and
+  // the reloads
+  bit              corr_request_seen;
+  tick_num_t       corr_request_tick;
+  longint unsigned corr_request_at;
+  longint unsigned corr_select_at;
+  int              corr_reloads;
+  tick_num_t       corr_reload_tick;
+  logic            corr_on_secondary_q;
+
+  always @(posedge clk_sys) begin
+    if (corr_watch && rst_n) begin
+      if (dut.int_corr_apply) corr_applies++;
+      if (tb_status.guard_hold) corr_holds++;
+      if (prev_run && tb_time - prev_out > corr_worst) corr_worst = tb_time - prev_out;
+      if (tick_if.tick && tick_if.tick_num == tick_num_t'(corr_from_k)) begin
+        corr_tick_seen   = 1'b1;
+        corr_tick_loaded = interp_loads_now();
+        corr_tick_at     = cycle;
+      end
+      if (tick_if.tick && tick_if.bundle.failover_req && !corr_request_seen) begin
+        corr_request_seen = 1'b1;
+        corr_request_tick = tick_if.tick_num;
+        corr_request_at   = cycle;
+      end
+      if (on_secondary != corr_on_secondary_q) corr_select_at = cycle;
+      if (reload_req) begin
+        corr_reloads++;
+        corr_reload_tick = tick_if.tick_num;
+      end
+    end
+    corr_on_secondary_q = on_secondary;
+  end
+
+  task automatic corr_start(input time_t amount);
+    @(negedge clk_sys);
+    corr_amount             = amount;
+    corr_from_k             = ref_k + CORR_LEAD_TICKS;
+    corr_first_tick         = corr_from_k;
+    corr_applies            = 0;
+    corr_holds              = 0;
+    corr_worst              = '0;
+    corr_tick_seen          = 1'b0;
+    corr_tick_loaded        = 1'b0;
+    corr_start_at           = cycle;
+    corr_offset_start       = offset_now;
+    corr_offset_start_known = offset_known;
+    corr_request_seen       = 1'b0;
+    corr_select_at          = 0;
+    corr_reloads            = 0;
+    decay_check_en          = 1'b0;
+    corr_watch              = 1'b1;
+  endtask
+
+  // The interpolator must take the correction up once, the output must neither hold nor
+  // step by more than the limit, and with offset_takes the offset must have moved by minus
+  // the correction, give or take the decay of the watch. The correction then becomes part
+  // of the secondary's base.
+  task automatic corr_finish(input string what, input bit offset_takes);
+    longint unsigned elapsed;
+    time_t change;
+    while (!corr_tick_seen) @(negedge clk_sys);
+    repeat (CORR_WATCH_CYCLES) @(negedge clk_sys);
+    corr_watch = 1'b0;
+    elapsed = cycle - corr_start_at;
+    change = offset_now - corr_offset_start;
+    $display("%s: correction %0.1f ns, tick %0s, offset %0.3f -> %0.3f ns, largest step %0.3f ns",
+             what, ns_of(corr_amount), corr_tick_loaded ? "loaded" : "too soon to load",
+             ns_of(corr_offset_start), ns_of(offset_now), ns_of(corr_worst));
+    check(corr_applies == 1, $sformatf("%s: correction taken up %0d times", what, corr_applies));
+    check(corr_holds == 0, $sformatf("%s: output held for %0d cycles", what, corr_holds));
+    check(ns_of(corr_worst) <= CORR_STEP_LIMIT_NS, $sformatf(
+          "%s: output stepped by %0.3f ns", what, ns_of(corr_worst)));
+    if (offset_takes) begin
+      check(corr_offset_start_known && offset_known, {what, ": offset known around the correction"});
+      check(abs_t(change + corr_amount) <= time_t'(elapsed) * slew_step, $sformatf(
+            "%s: offset moved by %0.3f ns for a correction of %0.1f ns", what, ns_of(change),
+            ns_of(corr_amount)));
+    end
+    corr_fold();
+  endtask
+
+  // Bundle request from the bundle of tick k on
+  task automatic request_from_tick(input longint k);
+    @(posedge clk_ref iff ref_k + 2 == k);
+    fo_req_drv <= 1'b1;
+  endtask
+
+  task automatic wait_mode(input logic [2:0] mode);
+    while (dut.u_ctrl.state.mode != mode) @(posedge clk_sys);
+  endtask
+
+  // A failover whose request comes in the bundle of the first corrected tick, of the tick
+  // before it or of the tick after it: the switch and the correction meet in the output
+  // stage at most once. The other request holds the re-phase off. Then a failback whose
+  // gate opens in the cycle that loads the first corrected value must wait a cycle.
+  task automatic run_corr_switch();
+    for (int shift = -1; shift <= 1; shift++) begin
+      string what;
+      what = $sformatf("failover at the first corrected tick K%s", shift < 0 ? " - 1" : (shift > 0 ? " + 1" : ""));
+      reset_dut();
+      drift_primary(300);
+      @(negedge clk_sys);
+      failover_req_other = 1'b1;
+      corr_start(corr_amount_list[(shift + 1) % 2]);
+      request_from_tick(corr_from_k + shift);
+      corr_finish(what, 1'b0);
+      check(corr_tick_loaded, {what, ": first corrected value loaded"});
+      check(corr_request_seen && corr_request_tick == tick_num_t'(corr_first_tick + shift), $sformatf(
+            "%s: request seen at tick %0d", what, corr_request_tick));
+      check(corr_select_at == corr_request_at + 1, {what, ": select moved in the cycle after the request"});
+      if (shift == 0) check(corr_request_at == corr_tick_at, {what, ": request in the load cycle"});
+      check(tb_status.on_secondary && tb_valid, {what, ": output on the secondary"});
+    end
+
+    reset_dut();
+    manual_switch(1'b1);
+    wait_mode(3'd5);
+    corr_start(corr_amount_list[0]);
+    do begin
+      @(posedge clk_sys);
+      #1ps;
+    end while (!(from_gray(gray_sync) == tick_num_t'(corr_from_k) &&
+                 tick_if.tick_num != tick_num_t'(corr_from_k)));
+    manual_switch(1'b0);
+    corr_finish("failback with the gate opening at the load", 1'b0);
+    check(corr_tick_loaded, "failback: first corrected value loaded");
+    check(corr_select_at == corr_tick_at + 2, $sformatf(
+          "failback %0d cycles after the load of the first corrected value, expected 2",
+          corr_select_at - corr_tick_at));
+    check(!tb_status.on_secondary && tb_valid, "failback: output on the primary");
+  endtask
+
+  // Re-phases at the tick that carries the correction, at the first corrected tick and at
+  // the tick after it, each from the lockout by an excursion seen one tick earlier. The
+  // output stays on the secondary, so the offset takes each correction up.
+  task automatic run_corr_rephase();
+    manual_switch(1'b1);
+    for (int shift = -1; shift <= 1; shift++) begin
+      string what;
+      what = $sformatf("re-phase at the first corrected tick K%s", shift < 0 ? " - 1" : (shift > 0 ? " + 1" : ""));
+      wait_mode(3'd4);
+      wait_ticks(20);
+      corr_start(corr_amount_list[(shift + 1) % 2]);
+      do begin
+        @(posedge clk_sys);
+        #1ps;
+      end while (!(tick_if.tick && tick_if.tick_num == tick_num_t'(corr_from_k + shift - 1)));
+      @(negedge clk_sys);
+      excursion_tgl = !excursion_tgl;
+      corr_finish(what, 1'b1);
+      check(corr_tick_loaded, {what, ": first corrected value loaded"});
+      check(corr_reloads == 1 && corr_reload_tick == tick_num_t'(corr_first_tick + shift), $sformatf(
+            "%s: %0d reloads, at tick %0d for K = %0d", what, corr_reloads, corr_reload_tick,
+            tick_num_t'(corr_first_tick)));
+      check(tb_status.on_secondary && tb_valid, {what, ": output on the secondary"});
+    end
+  endtask
+
   initial begin
     corr_amount_list[0] = 100 * NS;
     corr_amount_list[1] = -(time_t'(60) * NS);
@@ -2494,6 +2677,8 @@ module tb_failover;
       "distrust_refreset": run_distrust_refreset();
       "nested_distrust": run_nested_distrust();
       "nested_request": run_nested_request();
+      "corr_switch": run_corr_switch();
+      "corr_rephase": run_corr_rephase();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
