@@ -279,11 +279,16 @@ module wtb_interp
   assign quick_ok = !hold_corr_valid && (MULT_HIGH_W'(quick_ns) > quick_limit_q);
 
   // Holdover correction. The clamp of the tick that brings it stays on the uncorrected
-  // value, and the output offset takes the correction up at the next load.
+  // value, and the output offset takes the correction up at the next load. A tick that
+  // follows on but does not load (too soon, or frozen) leaves the value at that clamp, so
+  // the correction stays pending for the load after it.
   logic                     corr_pending_q;
   logic signed [CORR_W-1:0] corr_pending_value_q;
   logic                     corr_apply_q;
   logic signed [CORR_W-1:0] corr_q;
+  logic                     corr_kept;
+
+  assign corr_kept = corr_pending_q && !load && (sec_time == next_sec_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -296,7 +301,7 @@ module wtb_interp
       if (load) begin
         corr_q <= corr_pending_value_q;
       end
-      if (tick && sec_valid) begin
+      if (tick && sec_valid && !corr_kept) begin
         corr_pending_q       <= hold_corr_valid;
         corr_pending_value_q <= hold_corr;
       end

@@ -16,6 +16,7 @@ module wtb_failover_chk
     input logic                      distrusted,
     input time_t                     int_time,
     input logic                      int_loaded,
+    input logic                      int_load,
     input logic                      tick,
     input tick_bundle_t              bundle,
     input logic         [      31:0] latency,
@@ -87,14 +88,33 @@ module wtb_failover_chk
   // until the clamp passes it again. A distrusted secondary is rebased onto the output at
   // every pair and can drop below the value reached, so the check also lets that pass while
   // the output is on the primary and the bundle, or the one before it, is distrusted.
-  time_t clamp;
-  logic  lowered_q;
-  logic  bundle_distrusted_q;
-  logic  tick_distrusted_q;
-  logic  following;
+  // A tick that does not load leaves the value at the clamp of the last load, so a holdover
+  // correction counts in the clamp until the next load, which is the first to take it.
+  time_t              clamp;
+  logic               lowered_q;
+  logic               bundle_distrusted_q;
+  logic               tick_distrusted_q;
+  logic               following;
+  logic               corr_kept_q;
+  logic signed [31:0] corr_kept_value_q;
+  logic signed [31:0] corr_in_clamp;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_kept_q       <= 1'b0;
+      corr_kept_value_q <= '0;
+    end else if (tick && bundle.valid && bundle.hold_corr_valid) begin
+      corr_kept_q       <= 1'b1;
+      corr_kept_value_q <= bundle.hold_corr;
+    end else if (int_load) begin
+      corr_kept_q <= 1'b0;
+    end
+  end
+
+  assign corr_in_clamp = bundle.hold_corr_valid ? bundle.hold_corr :
+      (corr_kept_q ? corr_kept_value_q : '0);
   assign clamp = bundle.sec_next + (time_t'(latency) << (FRAC_W - OFFSET_FRAC_W)) -
-      (bundle.hold_corr_valid ? (time_t'(signed'(bundle.hold_corr)) << (FRAC_W - OFFSET_FRAC_W)) : '0);
+      (time_t'(corr_in_clamp) << (FRAC_W - OFFSET_FRAC_W));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,6 +194,7 @@ bind wtb_failover wtb_failover_chk u_failover_chk (
     .distrusted (u_ctrl.distrusted),
     .int_time   (int_time),
     .int_loaded (int_loaded),
+    .int_load   (u_interp.load),
     .tick       (tick_in.tick),
     .bundle     (tick_in.bundle),
     .latency    (cfg.active.xc_latency),

@@ -2513,10 +2513,10 @@ module tb_failover;
     corr_on_secondary_q = on_secondary;
   end
 
-  task automatic corr_start(input time_t amount);
+  task automatic corr_start(input time_t amount, input int lead_ticks = CORR_LEAD_TICKS);
     @(negedge clk_sys);
     corr_amount             = amount;
-    corr_from_k             = ref_k + CORR_LEAD_TICKS;
+    corr_from_k             = ref_k + lead_ticks;
     corr_first_tick         = corr_from_k;
     corr_applies            = 0;
     corr_holds              = 0;
@@ -2559,6 +2559,27 @@ module tb_failover;
             ns_of(corr_amount)));
     end
     corr_fold();
+  endtask
+
+  // With +sys_percent=160 the ticks come alternately four and five cycles apart, so about
+  // every other tick is too soon for the interpolator to load, the one with the first
+  // corrected value included
+  task automatic run_corr_slow();
+    int loaded;
+    int too_soon;
+    loaded   = 0;
+    too_soon = 0;
+    manual_switch(1'b1);
+    wait_ticks(100);
+    check(tb_status.on_secondary, "manual switch to the secondary");
+    for (int i = 0; i < 12; i++) begin
+      corr_start(corr_amount_list[i % 2], CORR_LEAD_TICKS + (i / 2) % 2);
+      corr_finish("slow clk_sys", 1'b1);
+      if (corr_tick_loaded) loaded++;
+      else too_soon++;
+    end
+    $display("first corrected value: %0d ticks loaded, %0d too soon", loaded, too_soon);
+    check(loaded >= 2 && too_soon >= 2, "first corrected value both loaded and too soon");
   endtask
 
   // Bundle request from the bundle of tick k on
@@ -2639,12 +2660,14 @@ module tb_failover;
   endtask
 
   initial begin
+    int sys_percent;
     corr_amount_list[0] = 100 * NS;
     corr_amount_list[1] = -(time_t'(60) * NS);
     if (!$value$plusargs("test=%s", test_name)) test_name = "interp";
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     if ($test$plusargs("sys_fast")) sys_period = SYS_PERIOD_NS * 0.97;
     if ($test$plusargs("sys_slow")) sys_period = SYS_PERIOD_NS * 1.03;
+    if ($value$plusargs("sys_percent=%d", sys_percent)) sys_period = SYS_PERIOD_NS * sys_percent / 100.0;
     // after the oscillator has taken its own defaults at time 0
     #1ps;
     u_sys_osc.set_period(sys_period);
@@ -2677,6 +2700,7 @@ module tb_failover;
       "distrust_refreset": run_distrust_refreset();
       "nested_distrust": run_nested_distrust();
       "nested_request": run_nested_request();
+      "corr_slow": run_corr_slow();
       "corr_switch": run_corr_switch();
       "corr_rephase": run_corr_rephase();
       default: begin

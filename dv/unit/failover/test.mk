@@ -8,7 +8,7 @@ FAILOVER_TESTS := failover_interp_fast failover_interp_slow failover_switch fail
 	failover_reset_request failover_short_stall failover_late_primary \
 	failover_latency_lower failover_distrust_request failover_distrust_manual \
 	failover_distrust_failback failover_distrust_both failover_distrust_refreset \
-	failover_nested_distrust failover_nested_request failover_corr_switch \
+	failover_nested_distrust failover_nested_request failover_corr_slow failover_corr_switch \
 	failover_corr_rephase
 
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_TOP := tb_failover))
@@ -41,5 +41,6 @@ failover_distrust_both_ARGS := +seed=1 +test=distrust_both
 failover_distrust_refreset_ARGS := +seed=1 +test=distrust_refreset
 failover_nested_distrust_ARGS := +seed=1 +test=nested_distrust
 failover_nested_request_ARGS := +seed=1 +test=nested_request
+failover_corr_slow_ARGS := +seed=2 +test=corr_slow +sys_percent=160
 failover_corr_switch_ARGS := +seed=3 +test=corr_switch
 failover_corr_rephase_ARGS := +seed=4 +test=corr_rephase
