@@ -141,6 +141,10 @@ $(eval $(call top_test,seed_sys_ref,331,1500000))
 $(eval $(call top_test,minimal_seed_sys_ref,332,1500000,$$(TOP_MINIMAL_VFLAGS),seed_sys_ref))
 $(eval $(call top_test,seed_ref_sys,333,1000000))
 
+# Step written during a clk_ref stall, at every phase of the snapshot period
+$(eval $(call top_test,stall_step,351,600000))
+$(eval $(call top_test,minimal_stall_step,352,600000,$$(TOP_MINIMAL_VFLAGS),stall_step))
+
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
 TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
