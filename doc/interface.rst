@@ -1087,7 +1087,11 @@ presented in cycle c + 1, in the bundle of tick c + 2, whose sec_next is the
 first corrected value. The failover controller subtracts ``hold_corr << 16``
 from its output offset in the cycle in which the interpolator loads that value,
 if the select is on the secondary, and takes no failback in that cycle. The
-output keeps its value and the offset decays as usual.
+output keeps its value and the offset decays as usual. When the tick of the
+first corrected value is not loaded because it came fewer than 5 clk_sys cycles
+after the tick before it (clk_sys running below about 250 MHz), the
+interpolator stays at the uncorrected clamp and the correction waits for the
+next load, which takes it up in the same way.
 
 Configuration loads
 -------------------
