@@ -18,7 +18,8 @@ proof and fixed before it had a row. RR-29 was listed among the known issues bef
 it was fixed, and RR-30 was raised by a review of the released RTL. RR-31 was found by a
 proof and RR-32 by a failing top-level test, and each was listed among the known issues
 before it was fixed. RR-33 to RR-35 were found at the ports of the tree with the network
-input, and each test was written before its fix.
+input, and each test was written before its fix. RR-36 was listed among the known issues,
+found by reasoning, and was then shown at the ports and fixed.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -708,6 +709,30 @@ Every datapath width holds its largest value, and every array stores fewer than
        top_net_episode_sys_after_ref_reset and top_net_episode_sys_after_ref_slow (failed
        before the fix), top_net_episode_ref_tail and top_cov_vote_held (the blame must not
        move)
+   * - RR-36
+     - A step written during a clk_ref stall that began after a tick at phase 12 to 14 of
+       the snapshot period. clk_ref took the step two ticks after the restart, so the ref_lost
+       snapshot belonged to a tick at or just before the apply tick (tick 1,008 after a stall
+       from tick 1,004), and its source time did not hold the step yet. The reseed replaced
+       the secondary's base, which did, so the secondary lost the step. XC_OFFSET read the
+       step, the interpolator stood above its clamp, and a band fault failed the output over
+       onto the secondary without the step. A holdover base correction, the first seed after
+       a clk_ref reset and a reseed that waited for a usable snapshot had the same hole, and
+       the rebase of a distrusted secondary ignored base corrections. Next to it, a base
+       correction whose first corrected tick came too soon after the tick before it to be
+       loaded (clk_sys below about 250 MHz) was dropped by the interpolator, and the next
+       load stepped the output by the correction.
+     - High
+     - A seed, a reseed and the rebase of a distrusted secondary skip a snapshot whose tick
+       is not at least three ticks later than the tick on which the newest step or base
+       correction lands, and a seed or reseed takes the next snapshot instead. The
+       interpolator keeps a pending correction over a tick that follows on without a load.
+     - timers_sec_step_reseed, timers_sec_step_seed, timers_sec_step_follow and
+       failover_corr_slow (unit, failed before the fix), top_stall_step and
+       top_minimal_stall_step (failed before the fix), top_seed_step, top_ref_reset_step,
+       top_minimal_ref_reset_step and top_stall_step_wait, and timers_pri_op_reload,
+       timers_load_ops, failover_corr_switch and failover_corr_rephase (loads of the primary
+       and of the output next to a step or a correction, which passed before the fix)
 
 Third timebase input and vote
 =============================

@@ -150,19 +150,20 @@ each step, with their versions, are listed in tools/README.rst.
 | Failover on a band episode without a rate deviation (forced primary time), within 32 clk_sys cycles of the decision | fault 6 at the next evaluation, failover 21 cycles after it | `make test-top_net_phase_fault` |
 | clk_ref 0.5% fast on the secondary in lockout, confirmed within 164 us (minimal build) | 81.3 us | `make test-top_lockout_ref_fast` |
 | Network lost within 4 clk_ref cycles of clk_net stopping | 3 clk_ref edges in every stop | `make test-net_bridge_stop_125`, `make test-top_net_reset_stop` |
-| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 902 NET register reads against the model, on this tree | `make top_commit_random_net_long` |
+| At most 1 false fault per 1,000 commits with the NET fields | 0 in 1,000 commits, 902 NET register reads against the model, on the tree before the fix of RR-36 | `make top_commit_random_net_long` |
 | Holdover rate against the crystal (no figure in the requirements) | 0.91 ppm at nominal clocks, 46.49 ppm at a +50 ppm clk_sys offset (3.51 ppm from the disciplined rate) | `make top-holdover-rate` |
 
 The detector figures are unit-level, the servo figures come from both levels and the failover
 figures from the top-level testbench. The rows of the vote, the lockout row and the commit run
 with the NET fields were measured before the move of a reference blame (design review row
 RR-35). The rows of `make vote-stats`, `make vote-band-stats` and of that move were measured on
-this tree. The other figures were measured on the release 1.0 tree. The tests
+the units of this tree, which the fix of design review row RR-36 left unchanged, and the
+commit run with the NET fields on the tree just before that fix. The other figures were measured on the release 1.0 tree. The tests
 behind them run in `make test` and pass on this tree, but their printed figures were not
 collected again, and the longer runs outside CI (`make detector-stats`, `make
 top-failover-seeds`, `make top_commit_random_long` and `make top-holdover-rate`) were not
 repeated after the changes of design review rows N-1, N-2 and RR-29 to
-RR-35. After a clk_sys stall, tb_valid fell at the second clk_sys edge
+RR-36. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
@@ -192,12 +193,12 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 51,978 | 32,214 |
-| Cells and area (library units) | 231,316 and 33,152 | 144,506 and 20,476 |
+| Flip-flops | 51,978 | 32,223 |
+| Cells and area (library units) | 230,477 and 33,099 | 144,234 and 20,457 |
 | Register bits turned into constants | 117 | 115 |
-| Register bits of the source without a flip-flop | 1,604 | 569 |
-| clk_sys spare time by the layout estimate (target 10%) | 304 ps (10.9%) | 282 ps (10.2%) |
-| clk_sys spare time, ideal clocks before buffering | 72 ps (2.6%) | 114 ps (4.1%) |
+| Register bits of the source without a flip-flop | 1,605 | 569 |
+| clk_sys spare time by the layout estimate (target 10%) | 289 ps (10.4%) | 289 ps (10.4%) |
+| clk_sys spare time, ideal clocks before buffering | 60 ps (2.2%) | 118 ps (4.2%) |
 | clk_ref spare time, ideal clocks before buffering | 4,652 ps (23.3%) | 4,653 ps (23.3%) |
 | clk_net spare time, ideal clocks before buffering | 2,337 ps (58.4%) | no clk_net logic |
 | Paths from an input port to an output port | 0 | 0 |
@@ -229,20 +230,20 @@ what they check). Both builds below were laid out from the synthesis above.
 
 | Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
 | --- | --- | --- |
-| Die at 50% utilization | 261.5 by 261.5 um | 206.4 by 206.4 um |
-| Cells after layout, without fill and tap cells | 242,934 | 148,318 |
-| Flip-flops | 51,978 | 32,214 |
-| Signal nets routed | 249,588 of 249,588 | 152,789 of 152,789 |
+| Die at 50% utilization | 261.3 by 261.3 um | 206.3 by 206.3 um |
+| Cells after layout, without fill and tap cells | 244,168 | 148,674 |
+| Flip-flops | 51,978 | 32,223 |
+| Signal nets routed | 250,837 of 250,837 | 153,150 of 153,150 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, WC and BC | 368.7 ps and 878.1 ps | 343.5 ps and 893.1 ps |
-| Worst hold slack, WC and BC | 47.6 ps and 21.6 ps | 54.8 ps and 23.7 ps |
-| clk_net setup and hold slack at 4,000 ps, WC and BC | 2,025.2 and 2,015.2 ps, 69.5 and 32.0 ps | no clk_net logic |
-| Activity codes against one period of their clock, WC and BC | clk_sys 2,663.7 and 2,725.7 ps, clk_net 3,886.8 and 3,948.6 ps | clk_sys 2,662.4 and 2,724.6 ps |
-| Routed netlist against the RTL, from a reset of all three domains | equivalent (1 minute) | equivalent (1 minute) |
+| Worst setup slack, WC and BC | 302.1 ps and 876.4 ps | 328.8 ps and 880.6 ps |
+| Worst hold slack, WC and BC | 47.0 ps and 20.7 ps | 54.5 ps and 23.0 ps |
+| clk_net setup and hold slack at 4,000 ps, WC and BC | 2,018.8 and 2,021.7 ps, 68.1 and 31.4 ps | no clk_net logic |
+| Activity codes against one period of their clock, WC and BC | clk_sys 2,662.2 and 2,725.3 ps, clk_net 3,889.9 and 3,949.3 ps | clk_sys 2,663.3 and 2,725.2 ps |
+| Routed netlist against the RTL, from a reset of all three domains | equivalent (1.5 minutes) | equivalent (1.5 minutes) |
 
-At the slow corner the latest clk_sys path of the default build runs in the interpolator, from
-u_failover.u_interp.step_inc_q into probe_q, and that of the minimal build in the output stage,
-from u_failover.u_out.pri_time into pri_advance_q. At the fast corner the latest path is the
+At the slow corner the latest clk_sys path of both builds runs in the output stage, from
+u_failover.u_out.out_time into stretch_q in the default build and from out0_q into stretch_q in
+the minimal one. At the fast corner the latest path is the
 output pslverr against its port budget. The worst hold paths are short register-to-register
 paths, which the flow padded with hold buffers. The equivalence check names all three reset
 pins, so it claims that every run of the netlist that starts with all three resets low behaves
