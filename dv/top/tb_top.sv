@@ -687,6 +687,7 @@ module tb_top;
   `include "tb_top_vote_tests.svh"
   `include "tb_top_vote_episode_tests.svh"
   `include "tb_top_seed_tests.svh"
+  `include "tb_top_step_seed_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -775,6 +776,7 @@ module tb_top;
         if (!known) run_vote_test(test_name, known);
         if (!known) run_vote_episode_test(test_name, known);
         if (!known) run_seed_test(test_name, known);
+        if (!known) run_step_seed_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -141,6 +141,11 @@ $(eval $(call top_test,seed_sys_ref,331,1500000))
 $(eval $(call top_test,minimal_seed_sys_ref,332,1500000,$$(TOP_MINIMAL_VFLAGS),seed_sys_ref))
 $(eval $(call top_test,seed_ref_sys,333,1000000))
 
+# A step next to the first seed after a clk_ref reset and to a reseed that waits
+$(eval $(call top_test,ref_reset_step,361,1500000))
+$(eval $(call top_test,minimal_ref_reset_step,362,1500000,$$(TOP_MINIMAL_VFLAGS),ref_reset_step))
+$(eval $(call top_test,stall_step_wait,363,1500000))
+
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
 TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
