@@ -26,10 +26,19 @@ package wtb_model_fo_pkg;
   localparam int SETTLE_LAST = 5;
   localparam int CANDIDATES_MAX = 32;
   // After a clk_ref reset the first snapshot (tick 16) seeds the secondary, which is valid four
-  // cycles after it arrives. After a stall the next snapshot reseeds it.
+  // cycles after it arrives. After a stall the next snapshot reseeds it. Either waits one more
+  // snapshot for each snapshot it skips, which the model foresees from the step rule and the
+  // stale source after a clk_sys stall.
   localparam int RESEED_TICKS_MIN = 17;
   localparam int RESEED_TICKS_MAX = 44;
   localparam int STALL_RESEED_TICKS_MAX = 24;
+  // A snapshot is stale from a clk_sys stop until the primary load of the sys_reload episode or
+  // for 8 more observed ticks without one
+  localparam int STALE_TICKS = 9;
+  localparam int RESTART_GAP_CYCLES = 4;
+  // A clk_sys stall longer than 3 clk_ref cycles is followed by a sys_reload episode, whose load
+  // takes the primary from the secondary. We take only a gap of 4 cycles as sure.
+  localparam real RELOAD_GAP_NS = 4.0 * REF_PERIOD_NS;
   // clk_sys cycles per tick at 3% between the clocks
   localparam int TICK_CYCLES_MAX = 8;
   // both_bad and tb_valid are checked only this far from the edges of a clk_ref outage
@@ -262,6 +271,7 @@ package wtb_model_fo_pkg;
     bit     outage_seen;
     longint valid_min_tick;
     longint valid_from_tick;
+    int     reseed_wait_ticks;
     bit     requested_secondary;
     // clk_sys is in reset, where a clk_ref outage leaves no held request
     bit     sys_in_reset;
@@ -292,6 +302,23 @@ package wtb_model_fo_pkg;
     longint outage_edge;
     bit     outage_reset;
     longint usable_tick;
+    // A seed that waits, or a first pair that clk_sys missed, can put the first usable pair this
+    // many ticks later
+    longint usable_wait_ticks;
+    // the latest snapshot that may give the first pair after the outage
+    longint first_pair_last;
+    // The first and the latest snapshot that the seed or reseed after the outage may take. The
+    // wait is open while a step or a clk_sys stall can still make it skip the latest one.
+    longint seed_first;
+    longint seed_last;
+    bit     seed_open;
+    // newest step since the clk_ref reset, by its apply ticks, -1 for none
+    longint step_first;
+    longint step_last;
+    int     op_serial;
+    // tick count and time of the previous clk_sys edge, which tell a clk_sys stall
+    longint sys_tick;
+    realtime sys_time;
     int     excursions;
     int     excursions_open;
     int     lags_judged;
@@ -320,6 +347,16 @@ package wtb_model_fo_pkg;
       outage_edge = -1;
       outage_reset = 1'b0;
       usable_tick = -1;
+      usable_wait_ticks = 0;
+      first_pair_last = -1;
+      seed_first = -1;
+      seed_last = -1;
+      seed_open = 1'b0;
+      step_first = -1;
+      step_last = -1;
+      op_serial = model.op_serial;
+      sys_tick = 0;
+      sys_time = 0.0;
       excursions = 0;
       excursions_open = 0;
       lags_judged = 0;
@@ -335,6 +372,7 @@ package wtb_model_fo_pkg;
       requested_secondary = 1'b0;
       sys_in_reset = 1'b0;
       valid_min_tick = RESEED_TICKS_MIN;
+      reseed_wait_ticks = 0;
       quiet_until = -1;
       previous_status = '0;
       live_history = '{1'b0, 1'b0};
@@ -442,6 +480,7 @@ package wtb_model_fo_pkg;
       real    pri_ns;
       real    sec_ns;
       real    lag_ns;
+      real    lag_high_ns;
       real    band;
       longint sec_ticks;
       bit     armed;
@@ -449,25 +488,29 @@ package wtb_model_fo_pkg;
       armed = 1'b0;
       foreach (candidates[i]) armed |= candidates[i].lag_armed;
       if (!armed) return;
-      sec_ticks = outage_reset ? tick - RESEED_RESET_TICK + 1 : tick - outage_tick;
+      // after a reset the secondary starts from the frozen output at its seed, which a skipped
+      // snapshot leaves known only to a range
+      sec_ticks = outage_reset ? tick - seed_first + 1 : tick - outage_tick;
       pri_ns = real'(cycle - outage_edge) * time_to_ns(96'(model.pri_inc()));
       sec_ns = real'(sec_ticks) * time_to_ns(96'(model.sec_inc()));
       lag_ns = pri_ns - sec_ns;
+      lag_high_ns = outage_reset ? lag_ns + real'(seed_last - seed_first) * time_to_ns(96'(model.sec_inc())) : lag_ns;
       band = model.band_ns();
       lags_judged++;
-      note($sformatf("pair at tick %0d after the outage lags by %.1f ns, band %.1f ns", tick, lag_ns, band));
-      if (lag_ns < band - LAG_MARGIN_NS && lag_ns > -band + LAG_MARGIN_NS) begin
+      note($sformatf("pair at tick %0d after the outage lags by %.1f to %.1f ns, band %.1f ns", tick, lag_ns,
+                     lag_high_ns, band));
+      if (lag_high_ns < band - LAG_MARGIN_NS && lag_ns > -band + LAG_MARGIN_NS) begin
         foreach (candidates[i]) candidates[i].lag_armed = 1'b0;
         return;
       end
-      if (lag_ns <= band + LAG_MARGIN_NS && lag_ns >= -band - LAG_MARGIN_NS) begin
+      if (lag_ns <= band + LAG_MARGIN_NS && lag_high_ns >= -band - LAG_MARGIN_NS) begin
         int count;
         count = candidates.size();
         fork_all($sformatf("lag of %.1f ns at a band of %.1f ns", lag_ns, band));
         for (int i = 0; i < count; i++) candidates[i].lag_armed = 1'b0;
         excursions_open++;
       end
-      if (slot_within(tick, EXCURSION_TICKS + 1))
+      if (slot_within(tick, EXCURSION_TICKS + 1 + int'(usable_wait_ticks)))
         fail($sformatf("band excursion of tick %0d near a slot tick, which the test must avoid", tick));
       foreach (candidates[i]) begin
         wtb_fo_candidate c;
@@ -479,7 +522,7 @@ package wtb_model_fo_pkg;
           excursions++;
           count_move(c.state == CTL_LOCKOUT ? MOVE_LOCKOUT_EXCURSION : MOVE_READY_EXCURSION);
         end
-        c.move_to(CTL_HOLDOVER, FROM_TICK, cycle, longint'(EXCURSION_TICKS) * TICK_CYCLES_MAX,
+        c.move_to(CTL_HOLDOVER, FROM_TICK, cycle, (EXCURSION_TICKS + usable_wait_ticks) * TICK_CYCLES_MAX,
                   $sformatf("band excursion of %.1f ns at tick %0d", lag_ns, tick));
         if (c.low_slots >= 2) begin
           c.state = CTL_REPHASE;
@@ -690,8 +733,13 @@ package wtb_model_fo_pkg;
     // clk_ref outage: rst_ref_n fell, or clk_sys declared clk_ref lost
     function void outage_begin(bit reset);
       fo_move_e move;
-      if (reset) ref_in_reset = 1'b1;
-      else ref_declared = 1'b1;
+      if (reset) begin
+        ref_in_reset = 1'b1;
+        step_first = -1;
+        step_last = -1;
+      end else begin
+        ref_declared = 1'b1;
+      end
       if (outage_seen || sys_in_reset) return;
       outage_seen = 1'b1;
       outages++;
@@ -776,17 +824,90 @@ package wtb_model_fo_pkg;
         live_history = '{1'b0, 1'b0};
         valid_min_tick = RESEED_TICKS_MIN;
         valid_from_tick = RESEED_TICKS_MAX;
+        seed_first = RESEED_RESET_TICK;
       end else begin
         ref_declared = 1'b0;
         valid_min_tick = tick_now + 1;
         valid_from_tick = tick_now + STALL_RESEED_TICKS_MAX;
+        seed_first = (tick_now / SNAP_TICKS + 1) * SNAP_TICKS;
       end
+      seed_last = seed_first;
+      seed_open = 1'b1;
+      first_pair_last = seed_first;
+      reseed_wait_ticks = 0;
+      usable_wait_ticks = 0;
       if (!ref_in_reset && !ref_declared) begin
         outage_seen = 1'b0;
         outage_end_cycle = cycle;
         usable_tick = outage_reset ? FIRST_USABLE_RESET_TICK : (outage_tick / 16 + FIRST_USABLE_STALL_SNAPSHOT) * 16;
       end
       foreach (candidates[i]) candidates[i].hold_left = hold_slots();
+      wait_for_skips(-1, -1);
+    endfunction
+
+    // The seed or reseed waits one snapshot while the step rule may skip the latest one it may
+    // take, or a clk_sys stall may have missed it or left it stale. The first seed after a reset
+    // takes a stale source. The first valid bundle, the re-phase that waits for it and the first
+    // usable pair wait with the seed. A snapshot that clk_sys missed gives no pair, so the two
+    // pairs left out after the outage come later too.
+    function void wait_for_skips(longint sys_stop, longint sys_start);
+      longint usable_last;
+      if (!seed_open) return;
+      while (sys_stop >= 0 && first_pair_last >= sys_stop && first_pair_last <= sys_start)
+        first_pair_last += SNAP_TICKS;
+      while (landing_may_skip(step_first + 1, step_last + 1) ||
+             (sys_stop >= 0 && seed_last >= sys_stop &&
+              seed_last <= sys_start + (outage_reset ? 0 : STALE_TICKS))) begin
+        note($sformatf("seed may skip the snapshot of tick %0d", seed_last));
+        seed_last += SNAP_TICKS;
+        valid_from_tick += SNAP_TICKS;
+        reseed_wait_ticks += SNAP_TICKS;
+        foreach (candidates[i])
+          foreach (candidates[i].pending[n])
+            if (candidates[i].pending[n].origin == FROM_SETTLE && candidates[i].pending[n].base >= outage_end_cycle)
+              candidates[i].pending[n].last += longint'(SNAP_TICKS) * TICK_CYCLES_MAX;
+      end
+      usable_last = first_pair_last + 2 * SNAP_TICKS;
+      if (usable_last < seed_last + SNAP_TICKS) usable_last = seed_last + SNAP_TICKS;
+      if (usable_tick >= 0 && usable_last - usable_tick > usable_wait_ticks)
+        usable_wait_ticks = usable_last - usable_tick;
+    endfunction
+
+    // The step rule for the latest snapshot, with a landing known from the first to the last tick
+    function bit landing_may_skip(longint first, longint last);
+      if (first <= 0) return 1'b0;
+      for (longint landing = first; landing <= last; landing++) begin
+        bit sure;
+        bit may;
+        step_rule(landing, seed_last, sure, may);
+        if (sure || may) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // An accepted step, and the end of the wait once the latest snapshot has surely arrived. A
+    // base correction is presented at slot position 41, after the snapshot of position 32 has
+    // arrived and too early to hold back the one of position 48, so it never makes a seed wait.
+    function void follow_seed();
+      if (model.op_serial != op_serial) begin
+        op_serial = model.op_serial;
+        if (model.op_last_kind == OP_KIND_STEP) begin
+          step_first = model.op_apply_first;
+          step_last = model.op_apply_last;
+          wait_for_skips(-1, -1);
+        end
+      end
+      if (seed_open && model.tick > seed_last + SNAP_ARRIVAL_LAST) seed_open = 1'b0;
+    endfunction
+
+    // clk_sys ran again after a gap. A reload after a clk_ref outage brings the primary to the
+    // secondary, so the lag that the first usable pair would show is gone.
+    function void sys_restart(real gap_ns);
+      wait_for_skips(sys_tick, model.tick);
+      if (gap_ns > RELOAD_GAP_NS && !ref_in_reset && !ref_declared) begin
+        foreach (candidates[i]) candidates[i].lag_armed = 1'b0;
+        note($sformatf("clk_sys restart after %.1f ns reloads the primary", gap_ns));
+      end
     endfunction
 
     function void sys_reset();
@@ -805,6 +926,11 @@ package wtb_model_fo_pkg;
       wtb_fo_candidate alive[$];
       cycle++;
       sys_in_reset = 1'b0;
+      if (sys_time > 0.0 && $realtime - sys_time > RESTART_GAP_CYCLES * SYS_PERIOD_NS)
+        sys_restart($realtime - sys_time);
+      sys_time = $realtime;
+      sys_tick = model.tick;
+      follow_seed();
       if (!enabled) return;
 
       // a switch written on the bus
@@ -904,7 +1030,7 @@ package wtb_model_fo_pkg;
       silent = (last_edge_cycle < 0) ? 0 : cycle - last_edge_cycle;
       return !ref_in_reset && !ref_declared && silent < 10 &&
           (outage_end_cycle < 0 || cycle - outage_end_cycle > OUTAGE_SETTLE_CYCLES +
-           RESEED_TICKS_MAX * TICK_CYCLES_MAX);
+           longint'(RESEED_TICKS_MAX + reseed_wait_ticks) * TICK_CYCLES_MAX);
     endfunction
 
     function void check_both_bad(logic [5:0] status, logic valid);

@@ -163,6 +163,15 @@ package wtb_model_pkg;
   localparam int SNAP_TICKS = 16;
   localparam real REF_PERIOD_NS = 20.0;
   localparam real SYS_PERIOD_NS = 1000.0 / 360.0;
+  // A step or base correction lands 3 ticks after the secondary takes it, on tick A + 1 for a
+  // step with apply tick A and c + 3 for a correction presented in cycle c. A seed skips a
+  // snapshot less than 3 ticks past the landing of one taken before the snapshot arrived. The
+  // snapshot arrives about 3 ticks after its own, and a take up to 6 ticks after it may come
+  // before the arrival or after it.
+  localparam int STEP_TAKEN_TICKS = 3;
+  localparam int STEP_CLEAR_TICKS = 3;
+  localparam int SNAP_ARRIVAL_FIRST = 3;
+  localparam int SNAP_ARRIVAL_LAST = 6;
 
   typedef enum int {
     ACC_RO,
@@ -207,6 +216,15 @@ package wtb_model_pkg;
       result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
     end
     return result;
+  endfunction
+
+  // The step rule for the snapshot of tick j and a step or correction that lands on tick landing
+  function automatic void step_rule(longint landing, longint j, output bit sure, output bit may);
+    sure = 1'b0;
+    may = 1'b0;
+    if (j >= landing + STEP_CLEAR_TICKS) return;
+    sure = landing - STEP_TAKEN_TICKS < j + SNAP_ARRIVAL_FIRST;
+    may = !sure && landing - STEP_TAKEN_TICKS <= j + SNAP_ARRIVAL_LAST;
   endfunction
 
   function automatic logic [95:0] slew_step_of(logic [39:0] increment, logic [10:0] rate);
@@ -733,10 +751,12 @@ package wtb_model_pkg;
 
     // Step and slew applied, for the checker
     longint      step_total_ns;
-    // every accepted operation, for the output time model
+    // every accepted operation, for the output time model, and the ticks its apply tick may be
     int          op_serial;
     logic [1:0]  op_last_kind;
     longint      op_last_amount;
+    longint      op_apply_first;
+    longint      op_apply_last;
 
     wtb_det_model det;
 
@@ -1781,6 +1801,11 @@ package wtb_model_pkg;
       op_last_amount = amount;
       // clk_ref sees the request within 2 ticks and applies it 2 ticks later
       op_apply_time = $realtime + 5 * REF_PERIOD_NS;
+      // By tick, clk_ref sees the request at its second edge after the write, or its third when
+      // the write meets an edge, and the tick count can be read one edge late. A request written
+      // while clk_ref stands still is seen at the second edge after the restart.
+      op_apply_first = tick + (ref_stopped ? 4 : 3);
+      op_apply_last = tick + (ref_stopped ? 4 : 5);
       if (kind == OP_KIND_STEP) begin
         op_done_time = op_apply_time;
         op_margin = 5 * REF_PERIOD_NS;

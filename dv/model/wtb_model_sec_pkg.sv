@@ -5,22 +5,34 @@ package wtb_model_sec_pkg;
   import wtb_model_pkg::*;
   import wtb_model_time_pkg::*;
 
-  // One reading of the seed: the secondary holds value at tick
+  // A step or base correction, added to the secondary from tick on
   typedef struct {
     longint      tick;
-    logic [95:0] value;
-    string       origin;
+    logic [95:0] amount;
+  } sec_correction_t;
+
+  // One reading of the seed: the secondary holds value at tick. A step whose apply tick is known
+  // only to a few ticks gets one reading per tick, so each reading keeps its own steps.
+  typedef struct {
+    longint          tick;
+    logic [95:0]     value;
+    string           origin;
+    sec_correction_t steps[$];
   } sec_reading_t;
+
+  typedef sec_reading_t sec_reading_q[$];
+
+  // A step known to apply at a tick from first to last
+  typedef struct {
+    longint      first;
+    longint      last;
+    logic [95:0] amount;
+  } sec_step_t;
 
   typedef struct {
     longint tick;
     longint trim;
   } trim_change_t;
-
-  typedef struct {
-    longint      tick;
-    logic [95:0] amount;
-  } sec_correction_t;
 
   // Output of the cycles in which a tick's first interpolated value can show
   typedef struct {
@@ -30,9 +42,10 @@ package wtb_model_sec_pkg;
   } output_sample_t;
 
   // The secondary is followed as a seed plus ticks times SEC_INC plus the trim of every tick and
-  // any base correction. The seed is known only to within a few ticks or one interpolator step,
-  // so every seed the specification allows is kept as a reading, and each value seen at the ports
-  // must fit at least one of them. The readings that do not fit are dropped.
+  // any step or base correction. The seed is known only to within a few ticks or one
+  // interpolator step, so every seed the specification allows is kept as a reading, and each
+  // value seen at the ports must fit at least one of them. The readings that do not fit are
+  // dropped.
   class wtb_sec_model;
     wtb_model model;
 
@@ -43,6 +56,9 @@ package wtb_model_sec_pkg;
     sec_reading_t readings[$];
     trim_change_t trims[$];
     sec_correction_t corrections[$];
+    // steps since the clk_ref reset, for a seed that has no reading to start from
+    sec_step_t   known_steps[$];
+    int          op_serial;
     // the trim schedule is final up to this tick
     longint      settled_until;
 
@@ -83,6 +99,9 @@ package wtb_model_sec_pkg;
     int logs_checked;
     int outputs_checked;
     int seeds;
+    // reseeds that a step surely held back in some reading
+    int step_waits;
+    bit step_held;
 
     function new(wtb_model handle);
       trim_change_t first;
@@ -94,6 +113,7 @@ package wtb_model_sec_pkg;
       first.tick = 0;
       first.trim = 0;
       trims.push_back(first);
+      op_serial = model.op_serial;
       settled_until = SLOT_TICKS + 44;
       last_tick = -1;
       output_checks = 1'b0;
@@ -103,6 +123,7 @@ package wtb_model_sec_pkg;
       logs_checked = 0;
       outputs_checked = 0;
       seeds = 0;
+      step_waits = 0;
     endfunction
 
     function void fail(string message);
@@ -116,15 +137,28 @@ package wtb_model_sec_pkg;
 
     // Both domains reset together: the snapshot has src_valid clear and the secondary starts from
     // zero. Which tick holds the zero depends on the arrival of the first snapshot, so every tick
-    // from the snapshot tick to the next one is a reading.
+    // from the snapshot tick to the next one is a reading. A step taken since the reset can make
+    // the seed skip that snapshot, and the zero then arrives one snapshot later.
     function void seed_from_zero(longint first, longint last);
+      sec_reading_t starts[$];
+      sec_reading_t start;
       readings.delete();
-      for (longint tick = first; tick <= last; tick++) begin
-        sec_reading_t r;
-        r.tick = tick;
-        r.value = '0;
-        r.origin = $sformatf("zero at tick %0d", tick);
-        readings.push_back(r);
+      start.tick = first;
+      start.value = '0;
+      start.origin = "zero";
+      starts.push_back(start);
+      foreach (known_steps[s]) starts = with_step(starts, known_steps[s]);
+      foreach (starts[i]) begin
+        longint seeds_at[$];
+        seed_ticks(starts[i], first, -1, -1, seeds_at);
+        foreach (seeds_at[n])
+          for (longint tick = seeds_at[n]; tick <= seeds_at[n] + last - first; tick++) begin
+            sec_reading_t r;
+            r = starts[i];
+            r.tick = tick;
+            r.origin = $sformatf("%s at tick %0d", starts[i].origin, tick);
+            add_reading(readings, r);
+          end
       end
       sec_inc = model.sec_inc();
       seeds++;
@@ -141,28 +175,46 @@ package wtb_model_sec_pkg;
     // A clk_sys stall from tick sys_stop to tick sys_start (-1 for none) leaves the interpolator
     // stale from the first tick observed after the restart until the primary load of the
     // sys_reload episode is done. A snapshot in that window carries src_stale, and the reseed
-    // takes the next one instead. Where the window edge is known only to a few ticks both
-    // snapshots are readings.
+    // takes the next one instead. So it does for a snapshot that the step rule skips.
     function void reseed_after_stall(longint stop_tick, longint sys_stop = -1, longint sys_start = -1);
       sec_reading_t fresh[$];
       logic [95:0]  pri_inc;
       pri_inc = 96'(model.pri_inc());
+      step_held = 1'b0;
       foreach (readings[i])
         for (longint last = stop_tick; last <= stop_tick + 1; last++) begin
-          longint due;
           longint seeds_at[$];
-          due = (last / SNAP_TICKS + 1) * SNAP_TICKS;
-          if (sys_stop < 0 || !stale_may(due, sys_stop, sys_start)) seeds_at.push_back(due);
-          else if (stale_sure(due, sys_stop, sys_start)) seeds_at.push_back(due + SNAP_TICKS);
-          else begin
-            seeds_at.push_back(due);
-            seeds_at.push_back(due + SNAP_TICKS);
-          end
+          seed_ticks(readings[i], (last / SNAP_TICKS + 1) * SNAP_TICKS, sys_stop, sys_start, seeds_at);
           foreach (seeds_at[n]) reseed_at(readings[i], seeds_at[n], last, pri_inc, fresh);
         end
+      if (step_held) step_waits++;
       readings = fresh;
       sec_inc = model.sec_inc();
       seeds++;
+    endfunction
+
+    // Snapshot ticks from due on that a seed of the reading may take. A snapshot that is surely
+    // skipped passes the seed to the next one, and where the skip is known only to a few ticks
+    // both are kept.
+    function void seed_ticks(sec_reading_t reading, longint due, longint sys_stop, longint sys_start,
+                             ref longint seeds_at[$]);
+      longint j;
+      bit     sure;
+      bit     may;
+      j = due;
+      do begin
+        skip_of(reading, j, sys_stop, sys_start, sure, may);
+        if (!sure) seeds_at.push_back(j);
+        j += SNAP_TICKS;
+      end while (sure || may);
+    endfunction
+
+    function void skip_of(sec_reading_t reading, longint j, longint sys_stop, longint sys_start, output bit sure,
+                          output bit may);
+      sure = sys_stop >= 0 && stale_sure(j, sys_stop, sys_start);
+      may = sys_stop >= 0 && stale_may(j, sys_stop, sys_start);
+      foreach (reading.steps[s]) landing_skip(reading.steps[s].tick, j, sure, may);
+      foreach (corrections[c]) landing_skip(corrections[c].tick, j, sure, may);
     endfunction
 
     static function bit stale_may(longint tick, longint sys_stop, longint sys_start);
@@ -173,27 +225,89 @@ package wtb_model_sec_pkg;
       return tick > sys_stop && tick <= sys_start + STALE_SURE_TICKS;
     endfunction
 
+    // A skip by the step rule that is only possible keeps a reading with it and one without
+    function void landing_skip(longint landing, longint j, inout bit sure, inout bit may);
+      bit landing_sure;
+      bit landing_may;
+      step_rule(landing, j, landing_sure, landing_may);
+      sure |= landing_sure;
+      may |= landing_may;
+      step_held |= landing_sure;
+    endfunction
+
     // Readings of a reseed at snapshot tick j of one reading, last being the tick before the stop
     function void reseed_at(sec_reading_t reading, longint j, longint last, logic [95:0] pri_inc,
                             ref sec_reading_t fresh[$]);
       logic [95:0]  clamp;
       sec_reading_t r;
       clamp = value_of(reading, j);
+      r = reading;
       r.tick = j;
       if (j - 1 > last)
         for (int steps = MIN_STEPS; value_of(reading, j - 1) + 96'(steps) * pri_inc < clamp; steps++) begin
           r.value = value_of(reading, j - 1) + 96'(steps) * pri_inc;
           r.origin = $sformatf("%s, reseeded at tick %0d, %0d steps past tick %0d", reading.origin, j, steps, j - 1);
-          if (!has_reading(fresh, r)) fresh.push_back(r);
+          add_reading(fresh, r);
         end
       r.value = clamp;
       r.origin = $sformatf("%s, reseeded at tick %0d at the clamp", reading.origin, j);
-      if (!has_reading(fresh, r)) fresh.push_back(r);
+      add_reading(fresh, r);
     endfunction
 
-    function bit has_reading(sec_reading_t list[$], sec_reading_t r);
-      foreach (list[i]) if (list[i].tick == r.tick && list[i].value == r.value) return 1'b1;
-      return 1'b0;
+    // A new reading, unless an equal one is there. Steps that can no longer land on the reading or
+    // hold back a seed are dropped first, so that readings that differ only in them are one.
+    function void add_reading(ref sec_reading_t list[$], input sec_reading_t r);
+      sec_correction_t kept[$];
+      foreach (r.steps[s]) if (r.steps[s].tick + STEP_CLEAR_TICKS > r.tick) kept.push_back(r.steps[s]);
+      r.steps = kept;
+      foreach (list[i]) if (same_reading(list[i], r)) return;
+      list.push_back(r);
+    endfunction
+
+    static function bit same_reading(sec_reading_t a, sec_reading_t b);
+      if (a.tick != b.tick || a.value != b.value || a.steps.size() != b.steps.size()) return 1'b0;
+      foreach (a.steps[s])
+        if (a.steps[s].tick != b.steps[s].tick || a.steps[s].amount != b.steps[s].amount) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Steps
+
+    // An accepted step or slew, seen at the clk_sys edge after the write
+    function void follow_operations();
+      if (model.op_serial == op_serial) return;
+      op_serial = model.op_serial;
+      if (model.op_last_kind == OP_KIND_SLEW && model.op_last_amount != 0) begin
+        fail("slew accepted, which the secondary model does not follow");
+      end else if (model.op_last_kind == OP_KIND_STEP) begin
+        sec_step_t step;
+        step.first = model.op_apply_first;
+        step.last = model.op_apply_last;
+        step.amount = 96'(model.op_last_amount) << 32;
+        known_steps.push_back(step);
+        readings = with_step(readings, step);
+      end
+    endfunction
+
+    // Every reading once for each apply tick the step may have. The step lands on the tick after it.
+    // A step of zero changes nothing, but it may still count for the step rule, so the readings
+    // without it stay as well.
+    function sec_reading_q with_step(sec_reading_t list[$], sec_step_t step);
+      sec_reading_t forked[$];
+      foreach (list[i]) begin
+        if (step.amount == '0) add_reading(forked, list[i]);
+        for (longint apply = step.first; apply <= step.last; apply++) begin
+          sec_reading_t r;
+          sec_correction_t landing;
+          r = list[i];
+          landing.tick = apply + 1;
+          landing.amount = step.amount;
+          r.steps.push_back(landing);
+          r.origin = $sformatf("%s, step %0d ns applied at tick %0d", list[i].origin, step.amount[95:32], apply);
+          add_reading(forked, r);
+        end
+      end
+      return forked;
     endfunction
 
     // Trim schedule
@@ -240,6 +354,8 @@ package wtb_model_sec_pkg;
       end
       foreach (corrections[i])
         if (corrections[i].tick > r.tick && corrections[i].tick <= k) value += corrections[i].amount;
+      foreach (r.steps[i])
+        if (r.steps[i].tick > r.tick && r.steps[i].tick <= k) value += r.steps[i].amount;
       return value;
     endfunction
 
@@ -357,6 +473,7 @@ package wtb_model_sec_pkg;
     function void sys_edge(longint cycle, logic [95:0] time_value, logic time_valid, logic [5:0] status,
                            wtb_interp_tracker interp);
       int slot;
+      follow_operations();
       slot = int'(cycle % RING);
       times[slot] = time_value;
       primary_usable[slot] = time_valid === 1'b1 && status === 6'b0;
@@ -447,11 +564,13 @@ package wtb_model_sec_pkg;
       primary_late.delete();
       outputs.delete();
       readings.delete();
+      known_steps.delete();
     endfunction
 
     function void report();
-      $display("secondary model: %0d seeds, %0d pairs checked exactly (%0d without a primary at the ports), %0d SEC_TIME words, %0d log times, %0d ticks of the output on the secondary, %0d mismatches",
-               seeds, offsets_checked, offsets_skipped, registers_checked, logs_checked, outputs_checked, errors);
+      $display("secondary model: %0d seeds (%0d held back by a step), %0d pairs checked exactly (%0d without a primary at the ports), %0d SEC_TIME words, %0d log times, %0d ticks of the output on the secondary, %0d mismatches",
+               seeds, step_waits, offsets_checked, offsets_skipped, registers_checked, logs_checked, outputs_checked,
+               errors);
       foreach (readings[i]) $display("secondary model: reading left, %s", readings[i].origin);
     endfunction
   endclass
