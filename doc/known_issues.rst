@@ -35,6 +35,13 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
+   * - top_seed_step
+     - The secondary timer of this tree reseeds from the ref_lost snapshot although a step
+       written in the clk_ref stall lands less than three ticks before it, so the step is lost
+       whenever the source of that snapshot does not hold it yet. With the step rule of the
+       specification the reseed waits for the next snapshot. The test fails in the five pairs
+       whose stall stops at snapshot phases 11 to 15, where the output comes out short by the step
+       and the secondary model finds no reading. It passes once the design follows the step rule.
 
 Checks not run
 ==============
@@ -195,6 +202,23 @@ These behaviours are known and are not covered by a failing test.
 
    * - Area
      - Weakness
+   * - Step rule at the top level
+     - The secondary model keeps one reading for each apply tick a step may have, three ticks
+       unless the step was written while clk_ref stood still. A design that misplaces the rule's
+       bound by a tick is then found only for steps written in a clk_ref stall. A skip is seen
+       only where the skipped snapshot would have dropped the step: in top_seed_step the stops at
+       phases 9 and 10 give the same output whether the reseed waits or not, because the source
+       of that snapshot already holds the step. No top-level test places a base correction or a
+       step near the first seed after a clk_ref reset, and the rebase of a distrusted secondary
+       is not modelled at the top level. A step of zero is kept both as a step and as none,
+       because the specification says it changes nothing.
+   * - Step whose apply tick clk_sys misses
+     - In a first version of top_seed_step (seed 334, not committed) a clk_sys stall covered the
+       apply tick of a step written in the clk_ref stall. The secondary took the step, but every
+       later operation ended with PSLVERR, which the specification gives only while
+       OP_STATUS.busy is set or clk_ref is in reset. It clears busy when clk_sys observes tick A
+       and says nothing of an apply tick that clk_sys skips. OP_STATUS was not read. The committed
+       test starts the clk_sys stall after the apply tick.
    * - Failover model after a load of sel_secondary
      - A variant of top_fo_predict with one commit of sel_secondary from the primary before its
        random events (a probe, not committed) failed once: the design moved from lockout to
@@ -482,16 +506,17 @@ These behaviours are known and are not covered by a failing test.
        top-level test lowers XC_LATENCY. top_cov_checks, whose first version did so, still
        lets the secondary fall behind through SERVO_TRIM instead.
    * - Failover model at the top level
-     - The failover model runs only in the four top_fo tests, which keep to nominal clocks and
-       have no detector, band or guard fault. It has no cross-check. The one band excursion it
+     - The failover model runs only in the four top_fo tests and top_seed_step, which keep to
+       nominal clocks and have no detector, band or guard fault. It has no cross-check. The one band excursion it
        predicts is that of the first usable pair after a clk_ref outage on the secondary, whose
        offset it computes from the timing of the outage. It therefore assumes that the pairs
        were within its 30 ns margin of zero before the outage, and it does not compare the
        offset with XC_OFFSET. The specification gives no latency from a pair to its excursion,
        so the move back to holdover is accepted at any of the 16 ticks after the pair. The band
        fault is not predicted, and the request held over an outage is only ever a fault_in
-       request. Detector confirmations as a failover cause, clk_sys resets and clk_sys stalls are
-       not run with it. Its windows are one cycle wider on each side than the specification's
+       request. Detector confirmations as a failover cause and clk_sys resets are not run with it,
+       and clk_sys stalls only in top_seed_step, where each stall reloads the primary, so no
+       pair after an outage is judged for a band excursion and no re-phase waits for a seed. Its windows are one cycle wider on each side than the specification's
        latencies. Whether the return of the count to zero at a clk_ref reset counts as a low
        slot tick is left open by the specification, and the model accepts either.
    * - Servo history depth
@@ -645,8 +670,8 @@ These behaviours are known and are not covered by a failing test.
        the verification plan). That model picks the seed among the readings the specification
        allows (the tick of the zero at power-on, the snapshot tick and the frozen clamp of the
        reseed after a clk_ref stall), so a seed placed at another of those ticks is not found. It
-       runs in no other test and follows no SEC_INC change, PRI_INC feed-forward, step or slew,
-       and it does not compare the interpolator's clamp. Neither run is made to
+       runs otherwise only in top_seed_ref_sys and top_seed_step, and it follows no SEC_INC
+       change, PRI_INC feed-forward or slew, and it does not compare the interpolator's clamp. Neither run is made to
        have a gap of fewer than M evaluations
        inside an episode, where the start of the episode and so the age differ from the start of
        its newest run of over-threshold evaluations. The history limit (SERVO_STATUS bit 3), a

@@ -2,6 +2,11 @@
 
 localparam int SEED_SYS_REF_PAIRS = 32;
 localparam int SEED_REF_SYS_PAIRS = 12;
+// A step written in the clk_ref stall applies 4 ticks after the stop. Stops at snapshot phases 4
+// to 15 place the apply tick from 8 ticks before the reseed snapshot to 3 ticks after it, so the
+// step rule holds back the reseed from phase 9 on.
+localparam int SEED_STEP_PHASE_FIRST = 4;
+localparam int SEED_STEP_PHASES = 12;
 // ticks from the clk_ref restart until the reseed and the first usable pair after it are done
 localparam int SEED_SETTLE_TICKS = 100;
 
@@ -210,7 +215,9 @@ endtask
 // SEC_INC from its seed. clk_ref stops long enough to freeze the output, and 0 to 4 ticks after
 // it restarts clk_sys stops for 100 to 150 ns. In an aimed pair the first tick after the clk_ref
 // restart comes at most three ticks before a snapshot tick, which the clk_sys stall often covers.
-task automatic seed_ref_sys_pair(input int index, input bit aim);
+// With step_ns set, a step of that many ns is written in the clk_ref stall, which stops at the
+// snapshot phase given by the index.
+task automatic seed_ref_sys_pair(input int index, input bit aim, input int step_ns = 0);
   real    ref_stall_ns;
   real    sys_stall_ns;
   int     ticks_after;
@@ -229,14 +236,22 @@ task automatic seed_ref_sys_pair(input int index, input bit aim);
 
   ref_stall_ns = seed_uniform_ns(300.0, 800.0);
   sys_stall_ns = seed_uniform_ns(100.0, 150.0);
-  ticks_after = $urandom_range(0, 4);
+  // a clk_sys stall that covers the apply tick of the step is left out
+  ticks_after = (step_ns > 0) ? $urandom_range(4, 6) : $urandom_range(0, 4);
   what = $sformatf("pair %0d (clk_ref %.0f ns, %0d ticks, clk_sys %.1f ns)", index, ref_stall_ns, ticks_after,
                    sys_stall_ns);
 
   wait_ticks($urandom_range(200, 400));
   seed_phase(phase_before_ns);
   sec.stop_output_checks();
-  if (aim) do @(negedge clk_ref); while (model.tick % SNAP_TICKS < SNAP_TICKS - 5 || model.tick % SNAP_TICKS > SNAP_TICKS - 2);
+  if (step_ns > 0) begin
+    int phase;
+    phase = SEED_STEP_PHASE_FIRST + index % SEED_STEP_PHASES;
+    do @(negedge clk_ref); while (model.tick % SNAP_TICKS != phase - 1);
+    what = $sformatf("%s, step of %0d ns at phase %0d", what, step_ns, phase);
+  end else if (aim) begin
+    do @(negedge clk_ref); while (model.tick % SNAP_TICKS < SNAP_TICKS - 5 || model.tick % SNAP_TICKS > SNAP_TICKS - 2);
+  end
 
   // clk_ref stop right after an edge
   @(posedge clk_ref);
@@ -248,7 +263,12 @@ task automatic seed_ref_sys_pair(input int index, input bit aim);
   model.ref_state_unknown($realtime + ref_stall_ns + 2000.0);
   #100;
   model.ref_declared_event();
-  #(ref_stall_ns - 100.0);
+  if (step_ns > 0) begin
+    wr(A_OP_AMOUNT_LO, 32'(step_ns));
+    wr(A_OP_AMOUNT_HI, 32'h0);
+    wr(A_OP_CTRL, 32'(OP_KIND_STEP));
+  end
+  #(last_edge + ref_stall_ns - $realtime);
   u_osc_ref.start();
   model.ref_start_event();
   slot_disturbed = 1'b1;
@@ -272,9 +292,9 @@ task automatic seed_ref_sys_pair(input int index, input bit aim);
   check(declared, $sformatf("%s: clk_ref not declared lost", what));
   seed_phase(phase_after_ns);
 
-  // The secondary stood still for the outage, which is the edge gap less one period. The phase
-  // samples and the reseed each add at most one increment.
-  loss_ns = phase_before_ns - phase_after_ns;
+  // The secondary stood still for the outage, which is the edge gap less one period, and then took
+  // the step. The phase samples and the reseed each add at most one increment.
+  loss_ns = phase_before_ns - phase_after_ns + real'(step_ns);
   outage_ns = (first_edge - last_edge) - REF_PERIOD_NS;
   bound_ns = real'(SEED_PHASE_INCREMENTS) * ns_of(96'(model.pri_inc()));
   $display("seed %s: stop after tick %0d, clk_sys stopped from tick %0d to %0d, outage %.3f ns, output lost %.3f ns",
@@ -290,11 +310,14 @@ task automatic seed_ref_sys_pair(input int index, input bit aim);
   sec.start_output_checks();
 endtask
 
-task automatic test_seed_ref_sys();
+// With steps, every pair writes a step in the clk_ref stall, and the failover model follows the
+// controller through the reseeds that the steps hold back
+task automatic test_seed_ref_sys(input bit with_steps = 1'b0);
   cfg_write_t writes[$];
   bit error;
   longint done_tick;
   int pairs;
+  int held;
   reseed_from_plusarg();
   if (!$value$plusargs("pairs=%d", pairs)) pairs = SEED_REF_SYS_PAIRS;
 
@@ -302,6 +325,7 @@ task automatic test_seed_ref_sys();
   sec = new(model);
   sec.seed_from_zero(SNAP_TICKS, 2 * SNAP_TICKS);
   sec.hold();
+  fo.enabled = with_steps;
   check(model.tick < SLOT_TICKS - 200, $sformatf("configuration written at tick %0d, after the first slot", model.tick));
   writes.push_back(cw(A_SERVO_KP, 32'h0));
   writes.push_back(cw(A_SERVO_KI, 32'h0));
@@ -327,7 +351,15 @@ task automatic test_seed_ref_sys();
     seed_watch();
   join_none
 
-  for (int index = 0; index < pairs; index++) seed_ref_sys_pair(index, index % 2 == 0);
+  held = 0;
+  for (int index = 0; index < pairs; index++) begin
+    if (with_steps) begin
+      seed_ref_sys_pair(index, 1'b0, $urandom_range(50, 200));
+      if (SEED_STEP_PHASE_FIRST + index % SEED_STEP_PHASES + 8 > SNAP_TICKS) held++;
+    end else begin
+      seed_ref_sys_pair(index, index % 2 == 0);
+    end
+  end
   wait_ticks(200);
   seed_watch_run = 1'b0;
 
@@ -337,6 +369,11 @@ task automatic test_seed_ref_sys();
   check(seed_guard_cycles == 0, $sformatf("monotonic guard held the output for %0d cycles", seed_guard_cycles));
   check(sec.outputs_checked >= pairs * 100, $sformatf("only %0d ticks of the output checked against the secondary",
                                                       sec.outputs_checked));
+  if (with_steps) begin
+    $display("seed step: %0d reseeds held back by a step, %0d pairs with the apply tick less than 4 ticks before the snapshot",
+             sec.step_waits, held);
+    check(sec.step_waits >= held, $sformatf("only %0d reseeds held back by a step, %0d expected", sec.step_waits, held));
+  end
 endtask
 
 task automatic run_seed_test(input string name, output bit known);
@@ -344,6 +381,7 @@ task automatic run_seed_test(input string name, output bit known);
   case (name)
     "seed_sys_ref": test_seed_sys_ref();
     "seed_ref_sys": test_seed_ref_sys();
+    "seed_step": test_seed_ref_sys(1'b1);
     default: known = 1'b0;
   endcase
 endtask

@@ -140,6 +140,7 @@ $(eval $(call top_test,lost_clear_stall,227,400000))
 $(eval $(call top_test,seed_sys_ref,331,1500000))
 $(eval $(call top_test,minimal_seed_sys_ref,332,1500000,$$(TOP_MINIMAL_VFLAGS),seed_sys_ref))
 $(eval $(call top_test,seed_ref_sys,333,1000000))
+$(eval $(call top_test,seed_step,334,1000000))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
