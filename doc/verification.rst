@@ -416,10 +416,24 @@ reading fits. These choices are:
   of observation at each end, the phase of the pairs before the outage, and a
   last tick that clk_sys may miss when the reset follows its edge.
 
+The first valid bundle after an outage waits for the seed or reseed, which takes
+the snapshot of tick 16 after a reset and the first snapshot after a stall. The
+model lets it wait one snapshot more for every snapshot that may be skipped: by
+the step rule of the specification, for a step the reference model accepted
+with an apply tick less than 4 ticks before the snapshot and taken before it
+arrives, or after a stall by a clk_sys stall that missed the snapshot or left
+it stale (up to 9 ticks after the restart). The window of the first valid
+bundle, the re-phase that waits for it, the first usable pair and the time after
+which clk_ref counts as surely back all move with it, and a snapshot that
+clk_sys missed moves the two pairs left out after the outage. A clk_sys stall of
+more than 4 clk_ref cycles after the outage reloads the primary from the
+secondary, so the model then expects no band excursion from the lag.
+
 While the output is on the secondary and clk_ref has been away for more than 40
 cycles, both_bad must be set and tb_valid low. On the primary both_bad is never
 set, and tb_valid stays high while only clk_ref is away. Once clk_ref has run
-again for 44 ticks, both_bad must be clear.
+again for 44 ticks (16 more for every snapshot the seed may skip), both_bad must
+be clear.
 
 The tests keep clk_sys requests between slot positions 64 and 900, so that the
 model knows their order against the slot ticks, and run with nominal clocks. The
@@ -443,9 +457,10 @@ Secondary time model
 
 The class wtb_sec_model (package wtb_model_sec_pkg) follows the absolute
 secondary time of every tick in top_servo_model and in both top_holdover_model
-runs, the tests that read the servo's trim in every slot. It computes
-secondary(k) as a seed plus SEC_INC for every tick since the seed, plus the trim
-of every tick and the base correction. A trim visible at slot position 41
+runs, the tests that read the servo's trim in every slot, and in top_seed_ref_sys
+and top_seed_step, where the servo is off. It computes secondary(k) as a seed
+plus SEC_INC for every tick since the seed, plus the trim of every tick, the
+base correction and every step. A trim visible at slot position 41
 applies from tick 45 of its slot and a base correction from tick 44. The trims
 are those of the exact servo model, which the tests compare with SERVO_TRIM_ACT
 in every slot, so the expected values never come from the design.
@@ -460,7 +475,17 @@ two loaded ticks, and the clamp secondary(j), beyond which the reseed never goes
 When j-1 is the last tick before the stop, only the clamp is kept, because the
 interpolator stood at it through the stall. The test reads the tick count at the
 last clk_ref edge before or after the model counts that edge, so both ticks are
-taken as the stop. Every value seen at the ports must fit at least one reading.
+taken as the stop. A snapshot that a clk_sys stall may have left stale gives a
+reading for it and one for the next snapshot.
+
+The model follows every step that the reference model accepts, from tick A + 1
+on. The apply tick A is four ticks after the last tick for a step written while
+clk_ref stands still, and otherwise one of three ticks, each a reading. A seed
+or reseed skips a snapshot by the step rule when a step or base correction lands
+less than three ticks before the snapshot tick and was taken before the snapshot
+arrived, which the model places 3 ticks after the snapshot tick. A take up to 6
+ticks after it keeps a reading with the skip and one without. A slew fails the
+model, which does not follow one. Every value seen at the ports must fit at least one reading.
 Readings that do not fit are dropped,
 and the model fails when none is left. The readings that remain at the end are
 printed.
@@ -874,6 +899,12 @@ build except top_minimal.
        stall of 300 to 800 ns and 0 to 4 ticks after its restart a clk_sys stall of 100
        to 150 ns. The output against the secondary model, no guard hold, no fault 6 or 12,
        and the loss of the outage within 3 PRI_INC
+   * - top_seed_step
+     - The pairs of top_seed_ref_sys with a step of 50 to 200 ns written in each clk_ref
+       stall, which stops at snapshot phases 4 to 15 in turn, and the clk_sys stall 4 to 6
+       ticks after the restart. The step rule holds back the reseed from phase 9 on (at
+       least 7 reseeds). The output against the secondary model, the loss of the outage
+       less the step within 3 PRI_INC, and the states predicted by the failover model
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
