@@ -140,6 +140,7 @@ $(eval $(call top_test,lost_clear_stall,227,400000))
 $(eval $(call top_test,seed_sys_ref,331,1500000))
 $(eval $(call top_test,minimal_seed_sys_ref,332,1500000,$$(TOP_MINIMAL_VFLAGS),seed_sys_ref))
 $(eval $(call top_test,seed_ref_sys,333,1000000))
+$(eval $(call top_test,seed_step,334,1000000))
 
 # Step written during a clk_ref stall, at every phase of the snapshot period
 $(eval $(call top_test,stall_step,351,600000))
