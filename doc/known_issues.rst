@@ -35,13 +35,6 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
-   * - top_seed_step
-     - The secondary timer of this tree reseeds from the ref_lost snapshot although a step
-       written in the clk_ref stall lands less than three ticks before it, so the step is lost
-       whenever the source of that snapshot does not hold it yet. With the step rule of the
-       specification the reseed waits for the next snapshot. The test fails in the five pairs
-       whose stall stops at snapshot phases 11 to 15, where the output comes out short by the step
-       and the secondary model finds no reading. It passes once the design follows the step rule.
 
 Checks not run
 ==============
@@ -208,9 +201,11 @@ These behaviours are known and are not covered by a failing test.
        bound by a tick is then found only for steps written in a clk_ref stall. A skip is seen
        only where the skipped snapshot would have dropped the step: in top_seed_step the stops at
        phases 9 and 10 give the same output whether the reseed waits or not, because the source
-       of that snapshot already holds the step. No top-level test places a base correction or a
-       step near the first seed after a clk_ref reset, and the rebase of a distrusted secondary
-       is not modelled at the top level. A step of zero is kept both as a step and as none,
+       of that snapshot already holds the step. top_ref_reset_step places steps around the first
+       seed after a clk_ref reset, but no top-level test places a base correction near a seed or
+       reseed (the unit tests timers_sec_step_reseed, timers_sec_step_seed and
+       timers_sec_step_follow do), and the rebase of a distrusted secondary is not modelled at
+       the top level. A step of zero is kept both as a step and as none,
        because the specification says it changes nothing.
    * - Step whose apply tick clk_sys misses
      - In a first version of top_seed_step (seed 334, not committed) a clk_sys stall covered the
@@ -416,13 +411,24 @@ These behaviours are known and are not covered by a failing test.
        that differs from the reset value now changes the secondary increment in mid-slot, and
        no test covers that either.
    * - Reseed after a clk_ref stall
-     - The reseed waits for a snapshot whose source is valid and not stale, which can take up
-       to about two snapshot intervals. Meanwhile the secondary lags by the clk_ref stall, and
-       its pairs are left out of the cross-check. A reseed does not apply the step-age rule of
-       the follow, so a step that lands between a pair's tick and its arrival could be lost on
-       the secondary. Found by reasoning, not probed. The failover model of the top-level
-       testbench still bounds the reseed after a stall at 24 ticks, which a waiting reseed can
-       exceed. No failover-model test combines a clk_sys stall with a clk_ref stall.
+     - The reseed waits for a snapshot whose source is valid and not stale and that the step
+       rule does not skip, which can take up to about three snapshot intervals. Meanwhile the
+       secondary lags by the clk_ref stall, and its pairs are left out of the cross-check.
+       Nothing bounds the wait: software that writes a step landing within three ticks before
+       every snapshot keeps a reseed, or a first seed, waiting for as long as it does so (found
+       by reasoning, not probed). The step rule's margin of three ticks assumes that clk_sys
+       observes a tick within three clk_ref cycles of its edge, which holds at the clock rates
+       of the requirements but was not derived for other ratios. The failover model of the
+       top-level testbench bounds the reseed after a stall at 24 ticks plus one snapshot
+       interval for each snapshot that a step or a clk_sys stall may make it skip. No
+       failover-model test judges a band excursion after a clk_sys stall that follows a clk_ref
+       stall, because in top_seed_step every clk_sys stall reloads the primary.
+   * - Primary load at a base correction
+     - A re-phase or sys_reload load of the primary at the tick whose bundle presents
+       hold_corr_valid takes sec_time of that tick, which does not hold the correction, while
+       the secondary adds it from the next tick on. The primary then lags the secondary by the
+       correction, which the cross-check sees as an offset. The specification prescribes this
+       load. Found by reasoning, no test.
    * - Move of a reference blame
      - A reference blame moves to the primary only on a confirmed PN check whose NR check of
        the same kind is clear. At 0.5% the move comes up to 7 slots and 16 clk_ref cycles after

@@ -631,6 +631,9 @@ timers_pri_step          Primary step at the apply tick
 timers_pri_random        Random increments, slews and steps against the model
 timers_pri_reset_load    First tick after a reset not loaded, with and without a reload
                          request, and loads followed at once by the next tick (RR-32)
+timers_pri_op_reload     Reloads of the primary at the tick before a step or slew
+                         applies, at it and after it, with ticks 5 to 7, 2 and 1 cycles
+                         apart, against the cycle model (RR-36)
 timers_sec_basic         Secondary recurrence, rebase and increment changes
 timers_sec_ops           Secondary step and slew at the apply tick
 timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stall
@@ -641,10 +644,24 @@ timers_sec_random        Random increments, trims and operations against the mod
 timers_sec_corr          Holdover base corrections of both signs and at their extremes,
                          before and right after the seed, back to back, with steps and
                          slews, and at slot boundaries with and without a trim change
+timers_sec_step_reseed   Reseeds against the newest step or base correction: the ref_lost
+                         snapshot at the apply tick, waiting reseeds, a snapshot two
+                         ticks after the landing tick skipped and one three ticks after
+                         taken, and a step or correction in the reseed cycle kept (RR-36)
+timers_sec_step_seed     The first seed after a step, its boundary after a clk_ref reset,
+                         a step in the seed cycle, and a correction while unseeded dropped
+                         and not counted (RR-36)
+timers_sec_step_follow   The rebase of a distrusted secondary against corrections and
+                         steps of either order, with the same boundary (RR-36)
 timers_align             Both timers aligned at the apply tick across steps and slews
 timers_sys_reset         24 clk_sys resets at random tick phases through the tick bridge,
                          primary off the true time by lat less 2 to 3 clk_sys cycles
                          in every cycle after each load (RR-32)
+timers_load_ops          Loads of the primary next to an apply tick through the tick
+                         bridge, and a step swept across 64 clk_sys resets so that the
+                         first load lands before the apply tick or skips it. Every
+                         observed tick finds the primary within one clk_sys period of
+                         secondary(k) plus the latency (RR-36)
 xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
                          missing pairs, a pair in the cycle of a restart and the pair
                          after it left out, all with self-test injections in the free
@@ -739,6 +756,16 @@ failover_short_stall     92 clk_sys stalls of 10 to 120 ns at four phases with c
                          otherwise, a reload exactly after two or more still samples,
                          and the lag of the output behind the crystal, which grows by
                          the time lost or is within half a cycle after a reload
+failover_corr_switch     A failover request in the bundle before, of and after the tick
+                         with the first corrected value, and a failback gate opening in
+                         the cycle that loads it: the correction taken up once and the
+                         failback deferred by one cycle (RR-36)
+failover_corr_rephase    Re-phases at the same three ticks, the correction taken up once
+                         (RR-36)
+failover_corr_slow       Twelve corrections of both signs with clk_sys at 1.6 times its
+                         period, so that the first corrected tick is often too soon to
+                         load: the offset takes each correction up once at the next
+                         load (RR-36)
 fault_simultaneous       Several confirmations in one cycle share one entry
 fault_flapping           Every confirmation of a flapping input is logged (DR-3)
 fault_w1c                W1C rules, and a W1C meeting a new confirmation
@@ -905,6 +932,22 @@ build except top_minimal.
        ticks after the restart. The step rule holds back the reseed from phase 9 on (at
        least 7 reseeds). The output against the secondary model, the loss of the outage
        less the step within 3 PRI_INC, and the states predicted by the failover model
+   * - top_stall_step, top_minimal_stall_step
+     - RR-36: a step written 20 ns into a clk_ref stall of 150 to 400 ns that starts right
+       after a tick at each of the 16 phases of the snapshot period, four times at the phase
+       that puts the apply tick on the next snapshot tick (once at slot position 1,004 with a
+       step of 1,000 ns). OP_STATUS, the lost flag, XC_OFFSET within one PRI_INC and the
+       servo's drift, no fault 6 or 12, the output on the primary and valid in every cycle,
+       and tb_time against the time model with exactly one step
+   * - top_ref_reset_step, top_minimal_ref_reset_step
+     - RR-36: ten clk_ref resets on the primary, each followed by a step whose apply tick
+       falls from five ticks before the first snapshot tick to three after it. XC_OFFSET of
+       the judged pairs, no fault 6 or 12, no switch, and the output's phase moved by the
+       step to within 1 ns
+   * - top_stall_step_wait
+     - RR-36: a clk_ref stall followed by a clk_sys stall that leaves the ref_lost snapshot
+       stale, with a step aimed at and around the snapshot that the waiting reseed takes,
+       judged as in top_ref_reset_step
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset

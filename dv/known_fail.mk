@@ -3,4 +3,3 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += top_seed_step  # the secondary timer drops a step written in a clk_ref stall at the reseed (step rule)
