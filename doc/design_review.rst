@@ -728,9 +728,9 @@ Every datapath width holds its largest value, and every array stores fewer than
        correction lands, and a seed or reseed takes the next snapshot instead. The
        interpolator keeps a pending correction over a tick that follows on without a load.
      - timers_sec_step_reseed, timers_sec_step_seed, timers_sec_step_follow and
-       failover_corr_slow (unit, failed before the fix), top_stall_step and
-       top_minimal_stall_step (failed before the fix), top_seed_step, top_ref_reset_step,
-       top_minimal_ref_reset_step and top_stall_step_wait, and timers_pri_op_reload,
+       failover_corr_slow (unit, failed before the fix), top_stall_step,
+       top_minimal_stall_step, top_seed_step, top_ref_reset_step, top_minimal_ref_reset_step
+       and top_stall_step_wait (failed before the fix), and timers_pri_op_reload,
        timers_load_ops, failover_corr_switch and failover_corr_rephase (loads of the primary
        and of the output next to a step or a correction, which passed before the fix)
 
