@@ -821,9 +821,11 @@ package wtb_model_time_pkg;
       relax_until = cycle + SECONDARY_LOAD_CYCLES;
     endfunction
 
-    // clk_sys stopped and restarted: the output may hold its stale value for a while
+    // clk_sys stopped and restarted: the output may hold its stale value for a while. A pending
+    // step may land while the output is not followed, and the next anchor then already holds it.
     function void sys_restart();
       if (episode.open && episode.restart_cycle < 0) episode.restart_cycle = cycle + 1;
+      if (step_pending) step_optional = 1'b1;
       restart_countdown = RESTART_CYCLES;
       anchored = 1'b0;
       interval.open = 1'b0;
