@@ -688,6 +688,7 @@ module tb_top;
   `include "tb_top_vote_episode_tests.svh"
   `include "tb_top_seed_tests.svh"
   `include "tb_top_stall_step_tests.svh"
+  `include "tb_top_sys_gap_step_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -777,6 +778,7 @@ module tb_top;
         if (!known) run_vote_episode_test(test_name, known);
         if (!known) run_seed_test(test_name, known);
         if (!known) run_stall_step_test(test_name, known);
+        if (!known) run_sys_gap_step_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

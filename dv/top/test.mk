@@ -145,6 +145,9 @@ $(eval $(call top_test,seed_ref_sys,333,1000000))
 $(eval $(call top_test,stall_step,351,600000))
 $(eval $(call top_test,minimal_stall_step,352,600000,$$(TOP_MINIMAL_VFLAGS),stall_step))
 
+# Step whose apply tick falls into a clk_sys gap of one to five clk_ref edges
+$(eval $(call top_test,sys_gap_step,361,400000))
+
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
 TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
