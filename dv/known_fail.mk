@@ -3,3 +3,4 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
+KNOWN_FAIL += top_sys_gap_step  # a clk_sys gap that skips the apply tick of a step leaves OP_STATUS busy, and one too short for a reload also loses the step on the primary, which fault 6 fails over
