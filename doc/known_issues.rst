@@ -35,6 +35,17 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
+   * - top_sys_gap_step
+     - A real fault of the design. When a clk_sys gap takes in the edge of a step's apply tick
+       A and clk_sys then first observes a later tick, the primary never sees op_apply.
+       OP_STATUS stays busy, so every later operation ends with PSLVERR until a clk_sys
+       reset. A gap of two clk_ref edges, too short for a reload, also loses the step on the
+       primary while the secondary holds it, so fault 6 confirms and the output fails over
+       (XC_OFFSET -43,846 ns after a step of 43,826 ns). A longer gap reloads the primary from
+       the secondary, which brings the step, but busy still stays set. A gap that only delays
+       the observation of A, or that ends before A, keeps the step. The specification carries
+       set loads over ticks that clk_sys misses but not op_apply, and it says nothing of an
+       apply tick that clk_sys skips. The test fails in every case that skips A.
 
 Checks not run
 ==============
@@ -207,13 +218,6 @@ These behaviours are known and are not covered by a failing test.
        timers_sec_step_follow do), and the rebase of a distrusted secondary is not modelled at
        the top level. A step of zero is kept both as a step and as none,
        because the specification says it changes nothing.
-   * - Step whose apply tick clk_sys misses
-     - In a first version of top_seed_step (seed 334, not committed) a clk_sys stall covered the
-       apply tick of a step written in the clk_ref stall. The secondary took the step, but every
-       later operation ended with PSLVERR, which the specification gives only while
-       OP_STATUS.busy is set or clk_ref is in reset. It clears busy when clk_sys observes tick A
-       and says nothing of an apply tick that clk_sys skips. OP_STATUS was not read. The committed
-       test starts the clk_sys stall after the apply tick.
    * - Failover model after a load of sel_secondary
      - A variant of top_fo_predict with one commit of sel_secondary from the primary before its
        random events (a probe, not committed) failed once: the design moved from lockout to

@@ -948,6 +948,13 @@ build except top_minimal.
      - RR-36: a clk_ref stall followed by a clk_sys stall that leaves the ref_lost snapshot
        stale, with a step aimed at and around the snapshot that the waiting reseed takes,
        judged as in top_ref_reset_step
+   * - top_sys_gap_step
+     - Twenty clk_sys gaps of 14 to 96 ns placed against the apply tick of a step, calibrated
+       from OP_STATUS reads, at five clk_sys phases: gaps that end before the apply tick,
+       delay its observation, skip it or start after it, with and without a reload. OP_STATUS
+       applied and not busy, XC_OFFSET of the first pair after the gap against the time the
+       primary lost, no fault 6 or 12, the output on the primary, tb_valid, and tb_time
+       advanced by the step exactly once. Known to fail (see the known issues)
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset
