@@ -217,7 +217,17 @@ These behaviours are known and are not covered by a failing test.
        reseed (the unit tests timers_sec_step_reseed, timers_sec_step_seed and
        timers_sec_step_follow do), and the rebase of a distrusted secondary is not modelled at
        the top level. A step of zero is kept both as a step and as none,
-       because the specification says it changes nothing.
+       because the specification says it changes nothing. The output time model still places
+       the seed after a clk_sys stall that ends in a clk_ref reset at tick 16, so where a step
+       moves that seed to tick 32 its check there is only weaker.
+   * - Step latency at the output
+     - tb_time shows a step 16 to 17 clk_sys cycles after the edge of its apply tick A in
+       top_ref_reset_step, and at four of five clk_sys phases of top_sys_gap_step the jump
+       falls after the observation of tick A + 1. The specification says that the primary
+       adds a step in the cycle that observes A and that its value when it observes A + 1
+       holds it, and with the 9-cycle output pipeline that reads as about 12 cycles. The
+       tests check only the second statement, so the first is loose and its exact cycle is
+       unchecked.
    * - Failover model after a load of sel_secondary
      - A variant of top_fo_predict with one commit of sel_secondary from the primary before its
        random events (a probe, not committed) failed once: the design moved from lockout to
