@@ -102,7 +102,7 @@ Checks not run
        The optimized top-level builds find the file to leave unoptimized by the name of the
        task states_reach in the generated C++, so a renamed or a new task of that size would
        again hold the test step for more than 20 minutes of compiling. Bins that a run misses
-       must be listed with their reason in dv/top/cov_known_missed.tsv, which is empty, and a
+       must be listed with their reason in dv/top/cov_known_missed.tsv, which holds one, and a
        missed bin not listed there fails the step. The two-core figure of CI (72.4 minutes, see
        Continuous integration in the verification plan) was taken with other jobs on the
        machine's other cores and on a tree before the testbench race fixes and the last five
@@ -147,14 +147,15 @@ Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. The targets of the vote were measured on this tree by ``make vote-stats``, ``make
-vote-band-stats`` and the network top-level tests. The longer commit run with the NET fields
-(``make top_commit_random_net_long``) passed on this tree (0 false faults in 1,000 commits). The runs outside
+plan. The targets of the vote were measured by ``make vote-stats``, ``make vote-band-stats`` and the
+network top-level tests on units that the fix of design review row RR-36 left unchanged. The
+longer commit run with the NET fields (``make top_commit_random_net_long``) passed on the tree
+just before that fix (0 false faults in 1,000 commits) and was not run again. The runs outside
 CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_random_long``,
 ``make top-holdover-rate`` and ``make detector-phase-low``) and ``make
 test-servo_hold_fast_settled`` were last run on the release 1.0 tree, where every one of them
 passed and each figure met its target. They were not run again after the changes of design
-review rows N-1, N-2 and RR-29 to RR-35. The holdover rate has no target in the requirements.
+review rows N-1, N-2 and RR-29 to RR-36. The holdover rate has no target in the requirements.
 
 Targets missed
 ==============

@@ -1476,7 +1476,12 @@ clone with an empty HOME and CI_JOBS=7 took 28.2 minutes of wall time and 144 mi
 processor time (lint 0.1, elab 0.0, formal 8.4, test 14.3, coverage 0.1, mutants 4.8 and
 sim-alt 0.3 minutes), with 302 tests passing, servo_hold_fast known failing, 16 of 16 proofs,
 51 mutants killed and one waived. Gate-level runs used the other cores for its first minutes.
-It was not run on two cores.
+It was not run on two cores. On the tree with the fix of design review row RR-36, the same run
+with CI_JOBS=7 on eight cores that ran nothing else took 29.4 minutes of wall time and 147
+minutes of processor time (lint 0.1, elab 0.0, formal 9.3, test 14.1, coverage 0.1, mutants 5.2
+and sim-alt 0.4 minutes), with 316 tests passing, servo_hold_fast and top_sys_gap_step known
+failing, 16 of 16 proofs, 51 mutants killed and one waived. It was not run on two cores, and
+its processor time puts a two-core run at about 75 minutes at the least.
 
 .. list-table::
    :header-rows: 1

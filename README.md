@@ -181,7 +181,7 @@ test step (see the verification plan, section Continuous integration). A whole `
 confined to two cores with taskset took 72.4 minutes (target under 100), with other jobs on the
 machine's other cores, on a tree of this release before its last testbench changes. On six
 otherwise idle cores the run of the release 1.0 tree took 30.8 minutes, and with seven jobs on
-eight cores the run of this tree took 28.2 minutes. This tree was not run on two cores.
+eight cores the run of this tree took 29.4 minutes. This tree was not run on two cores.
 
 ### Synthesis
 
