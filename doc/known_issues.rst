@@ -147,8 +147,9 @@ Targets not yet measured
 ========================
 
 Every target of the requirements has a figure from a make target, listed in the verification
-plan. The targets of the vote were measured by ``make vote-stats``, ``make vote-band-stats`` and the
-network top-level tests on units that the fix of design review row RR-36 left unchanged. The
+plan. The targets of the vote were measured by ``make vote-stats`` and ``make vote-band-stats`` on
+units that the fix of design review row RR-36 left unchanged, and by the network top-level
+tests, which pass on this tree. The
 longer commit run with the NET fields (``make top_commit_random_net_long``) passed on the tree
 just before that fix (0 false faults in 1,000 commits) and was not run again. The runs outside
 CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_random_long``,
