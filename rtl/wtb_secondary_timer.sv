@@ -314,6 +314,18 @@ module wtb_secondary_timer
   assign base_adjusted = base_q + adjust;
   assign result        = base_adjusted + time_t'(product);
 
+  // Parity of the corrections taken. The bundle that carries hold_corr_valid is the first to
+  // show the new parity, so clk_sys can tell a correction whose tick it skipped.
+  logic hold_gen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_gen_q <= 1'b0;
+    end else begin
+      hold_gen_q <= hold_gen_q ^ corr_take;
+    end
+  end
+
   // Cycles since the newest step or correction was taken, saturating
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,6 +373,8 @@ module wtb_secondary_timer
     bundle_next.valid    = valid1_out_q && valid2_q;
     bundle_next.slot     = slot_next;
     bundle_next.op_apply = op_apply_q;
+    bundle_next.op_ack   = tgl_seen_q;
+    bundle_next.hold_gen = hold_gen_q;
     bundle_next.sec_time = time1_q;
     bundle_next.sec_next = time2_q;
   end

@@ -158,6 +158,30 @@ module wtb_tick_bridge
     end
   end
 
+  // Holdover corrections. A bundle with valid set and a new correction parity brings a
+  // correction, also when clk_sys skipped the tick that carried hold_corr_valid. The first
+  // sample after the clk_sys reset and bundles without valid only take the parity.
+  logic hold_gen_seen_q;
+  logic hold_synced_q;
+  logic hold_corr_new_q;
+
+  always_ff @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      hold_gen_seen_q <= 1'b0;
+      hold_synced_q   <= 1'b0;
+      hold_corr_new_q <= 1'b0;
+    end else begin
+      hold_corr_new_q <= sample && hold_synced_q && bank_bundle.valid &&
+          (bank_bundle.hold_gen != hold_gen_seen_q);
+      if (sample) begin
+        hold_gen_seen_q <= bank_bundle.hold_gen;
+        hold_synced_q   <= 1'b1;
+      end
+    end
+  end
+
+  assign tick_out.hold_corr_new = hold_corr_new_q;
+
   assign tick_out.tick     = tick_q;
   assign tick_out.skipped  = skipped_q;
   assign tick_out.tick_num = tick_num_q;

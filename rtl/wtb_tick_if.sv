@@ -6,6 +6,7 @@ interface wtb_tick_if;
   logic         skipped;
   tick_num_t    tick_num;
   tick_bundle_t bundle;
+  logic         hold_corr_new;
   logic         ref_in_reset;
   logic         sys_lost;
   logic         stall;
@@ -20,6 +21,7 @@ interface wtb_tick_if;
       output skipped,
       output tick_num,
       output bundle,
+      output hold_corr_new,
       output ref_in_reset,
       output sys_lost,
       output stall,
@@ -33,6 +35,7 @@ interface wtb_tick_if;
       input skipped,
       input tick_num,
       input bundle,
+      input hold_corr_new,
       input ref_in_reset,
       input sys_lost,
       input stall,
