@@ -162,7 +162,13 @@ edge, that carries the secondary time of this tick and of the next one and the
 actions that happen at this tick (configuration load, timebase operation, reload
 of the primary). Every tick action in this document is therefore seen by clk_sys
 in the cycle in which it observes that tick. If clk_sys misses ticks (it was
-stopped or in reset) it observes only the newest one.
+stopped or in reset) it observes only the newest one. Three kinds of action are
+carried over the ticks that it misses, because the bundles after them tell of
+them: a configuration load (see `Configuration commit`_), a timebase operation
+(see `Timebase operations`_) and a holdover correction (see `Base correction
+without a step`_). clk_sys takes each at the first tick that it observes after
+it. Other actions of a missed tick, such as a snapshot, a slot boundary or the
+start of a sys_reload episode, are not seen.
 
 When clk_sys observes a snapshot tick it captures, in that cycle, the primary
 time, the selected source time (tb_time before the output offset is added), a
@@ -1092,6 +1098,18 @@ first corrected value is not loaded because it came fewer than 5 clk_sys cycles
 after the tick before it (clk_sys running below about 250 MHz), the
 interpolator stays at the uncorrected clamp and the correction waits for the
 next load, which takes it up in the same way.
+
+Every bundle carries hold_gen, the parity of the corrections that the secondary
+has taken, which changes in the bundle that carries hold_corr_valid. When
+clk_sys skips that tick, or the tick after it, it still takes the correction,
+at the first observed tick whose bundle reports a valid secondary and a new
+parity. A tick that does not load leaves a waiting correction in place for
+whatever reason it does not load (a skip, too soon, or frozen), so the
+correction is taken up at the next load, and the output neither steps nor
+holds. A second correction that comes before that load adds to the waiting one. Only the tick that carries hold_corr_valid itself subtracts hc from its
+clamp, because on a later tick sec_time and sec_next are both corrected. A
+bundle without a valid secondary, and the first tick after a clk_sys reset,
+only record the parity.
 
 Configuration loads
 -------------------
@@ -2577,8 +2595,10 @@ it.
 An accepted operation sets OP_STATUS.busy, clears refused, applied and aborted,
 and records its kind in OP_STATUS. The operation keeps the amount that OP_AMOUNT
 held when it was accepted. clk_ref picks the apply tick A, two ticks after it
-sees the request, and the bundle of tick A carries op_apply. OP_STATUS.applied
-is set when clk_sys observes tick A.
+sees the request, and the bundle of tick A carries op_apply. Every bundle from
+tick A on also carries op_ack, the operation toggle that clk_ref has taken, so
+clk_sys can find the operation done in a later bundle too. OP_STATUS.applied is
+set when clk_sys observes tick A.
 
 Step
   The amount is added once. The secondary adds it to secondary(j) for every
@@ -2593,6 +2613,23 @@ Slew
   does the same with its own slew step per tick, from tick A+1. Busy clears when
   the primary has absorbed the whole amount. At reset rate a 1 us slew takes
   about 1 ms.
+
+clk_sys can skip tick A, when it stops before the edge of A and restarts after a
+later edge. It then takes the operation at the first tick that it observes after
+A, whose bundle carries op_ack of this operation, and everything that the rules
+above do at tick A happens there instead: OP_STATUS.applied is set, busy clears
+for a step, the primary adds the step in that cycle and starts a slew from the
+next one. A primary load in the same cycle (the first tick of a sys_reload
+episode) takes a secondary time that already holds the step, so the primary then
+adds no step. Either way the primary holds the step exactly once, and XC_OFFSET
+moves only by the time that clk_sys lost. For example, a 27.8 ns stop of clk_sys
+that covers the edges of ticks A and A+1 applies the step at tick A+1, and
+XC_OFFSET moves by the 27.8 ns that clk_sys lost, as after any such stop
+(``make test-top_sys_gap_step``). A slew that starts late on the primary also ends late,
+by the ticks that clk_sys skipped. Over a longer stop the secondary slews on
+while the primary does not, as over any clk_sys stall during a slew, so after
+the reload that follows the primary absorbs more than the amount by the slew
+steps of the stop (see the known issues).
 
 An operation is refused with PSLVERR and OP_STATUS.refused, and nothing changes,
 for a negative step, a slew amount outside plus or minus 2^31 ns (both ends are
