@@ -166,9 +166,8 @@ stopped or in reset) it observes only the newest one. Three kinds of action are
 carried over the ticks that it misses, because the bundles after them tell of
 them: a configuration load (see `Configuration commit`_), a timebase operation
 (see `Timebase operations`_) and a holdover correction (see `Base correction
-without a step`_). clk_sys takes each at the first tick that it observes after
-it. Other actions of a missed tick, such as a snapshot, a slot boundary or the
-start of a sys_reload episode, are not seen.
+without a step`_). clk_sys takes each at a later observed tick, as those
+sections say. A snapshot or a slot boundary of a missed tick is not seen.
 
 When clk_sys observes a snapshot tick it captures, in that cycle, the primary
 time, the selected source time (tb_time before the output offset is added), a
@@ -1106,7 +1105,10 @@ at the first observed tick whose bundle reports a valid secondary and a new
 parity. A tick that does not load leaves a waiting correction in place for
 whatever reason it does not load (a skip, too soon, or frozen), so the
 correction is taken up at the next load, and the output neither steps nor
-holds. A second correction that comes before that load adds to the waiting one. Only the tick that carries hold_corr_valid itself subtracts hc from its
+holds. A second correction that comes before that load adds to the waiting one.
+An observed tick without a valid secondary drops a waiting correction, because
+the secondary is then unseeded or being reseeded and no longer holds it (after a
+clk_ref reset, for example). Only the tick that carries hold_corr_valid itself subtracts hc from its
 clamp, because on a later tick sec_time and sec_next are both corrected. A
 bundle without a valid secondary, and the first tick after a clk_sys reset,
 only record the parity.
@@ -2595,10 +2597,17 @@ it.
 An accepted operation sets OP_STATUS.busy, clears refused, applied and aborted,
 and records its kind in OP_STATUS. The operation keeps the amount that OP_AMOUNT
 held when it was accepted. clk_ref picks the apply tick A, two ticks after it
-sees the request, and the bundle of tick A carries op_apply. Every bundle from
-tick A on also carries op_ack, the operation toggle that clk_ref has taken, so
-clk_sys can find the operation done in a later bundle too. OP_STATUS.applied is
-set when clk_sys observes tick A.
+sees the request, and the bundle of tick A carries op_apply. OP_STATUS.applied is
+set when clk_sys observes tick A (or a later tick, see below).
+
+clk_sys sends each accepted operation to clk_ref by flipping a toggle, which
+returns to 0 with either reset. Every bundle carries op_ack, the last toggle
+that clk_ref has taken, and it changes to the toggle of an operation in the
+bundle of that operation's tick A. clk_ref takes a new toggle of kind 0 (the
+register unit's reset value) at once and applies nothing. While clk_ref sees
+the clk_sys reset, every bundle carries op_ack 0 and clk_ref takes no
+operation, so an operation accepted right after that reset, while clk_ref still
+sees it (for 2 to 3 clk_ref cycles), waits and is then taken as usual.
 
 Step
   The amount is added once. The secondary adds it to secondary(j) for every
@@ -2619,9 +2628,10 @@ later edge. It then takes the operation at the first tick that it observes after
 A, whose bundle carries op_ack of this operation, and everything that the rules
 above do at tick A happens there instead: OP_STATUS.applied is set, busy clears
 for a step, the primary adds the step in that cycle and starts a slew from the
-next one. A primary load in the same cycle (the first tick of a sys_reload
+next one. A primary load at that later tick (the first tick of a sys_reload
 episode) takes a secondary time that already holds the step, so the primary then
-adds no step. Either way the primary holds the step exactly once, and XC_OFFSET
+adds no step. A load at tick A itself takes secondary(A), which does not hold the
+step yet, so the primary adds it as usual. Either way the primary holds the step exactly once, and XC_OFFSET
 moves only by the time that clk_sys lost. For example, a 27.8 ns stop of clk_sys
 that covers the edges of ticks A and A+1 applies the step at tick A+1, and
 XC_OFFSET moves by the 27.8 ns that clk_sys lost, as after any such stop
