@@ -2604,10 +2604,8 @@ clk_sys sends each accepted operation to clk_ref by flipping a toggle, which
 returns to 0 with either reset. Every bundle carries op_ack, the last toggle
 that clk_ref has taken, and it changes to the toggle of an operation in the
 bundle of that operation's tick A. clk_ref takes a new toggle of kind 0 (the
-register unit's reset value) at once and applies nothing. While clk_ref sees
-the clk_sys reset, every bundle carries op_ack 0 and clk_ref takes no
-operation, so an operation accepted right after that reset, while clk_ref still
-sees it (for 2 to 3 clk_ref cycles), waits and is then taken as usual.
+register unit's reset value) at once and applies nothing, so op_ack follows a
+clk_sys reset back to 0 a few clk_ref cycles later.
 
 Step
   The amount is added once. The secondary adds it to secondary(j) for every
