@@ -14,7 +14,7 @@ module wtb_op_ctrl
     input  op_kind_e           request_kind,
     // observed ticks and the primary
     input  logic               tick,
-    input  logic               tick_op_apply,
+    input  logic               tick_op_ack,
     input  logic               ref_in_reset,
     input  logic               slew_done,
     // register view
@@ -26,6 +26,8 @@ module wtb_op_ctrl
     output op_kind_e           last_kind,
     output logic               request_err,
     output logic               step_refused,
+    // the operation completes in clk_sys (primary timer and freshness monitors)
+    output logic               apply,
     // crossing
     output op_t                op,
     output logic               op_tgl
@@ -34,6 +36,9 @@ module wtb_op_ctrl
   // Slew amounts are limited to +-2^31 ns
   localparam logic signed [63:0] SLEW_AMOUNT_MAX = 64'sd2147483648;
   localparam logic signed [63:0] SLEW_AMOUNT_MIN = -64'sd2147483648;
+  // Cycles after the clk_sys reset before a bundle is trusted to show the toggle of the reset
+  localparam int unsigned ARM_CYCLES = 40;
+  localparam int unsigned ARM_W = $clog2(ARM_CYCLES + 1);
 
   logic signed [63:0] amount_q;
   logic               slew_in_range_q;
@@ -53,6 +58,10 @@ module wtb_op_ctrl
   logic               apply_seen;
   logic               sent_next;
   logic               consumed_next;
+  logic               armed_q;
+  logic               arm_set;
+  logic               armed_next;
+  logic [  ARM_W-1:0] arm_age_q;
 
   // Amount, checked one cycle after each write
   always_ff @(posedge clk) begin
@@ -84,7 +93,36 @@ module wtb_op_ctrl
   assign request_err = !no_op && (busy_q || value_err || ref_in_reset);
   assign accept = request && !no_op && !request_err;
   assign refuse = request && !no_op && (value_err || ref_in_reset);
-  assign apply_seen = tick && tick_op_apply && sent_q;
+
+  // Completion. clk_ref takes an operation in the bundle that carries op_apply (apply tick A),
+  // and from that bundle on op_ack, the toggle it has taken, equals ours. clk_sys may skip tick A
+  // (stopped or in reset over its edge) and observe only a later tick, so we complete at the
+  // first observed tick whose op_ack equals the toggle we sent. Until clk_ref has taken the
+  // operation every bundle shows the toggle before it, which differs from ours.
+  //
+  // After the clk_sys reset our toggle is 0, but bundles written before clk_ref saw the reset
+  // drop the toggle may still show 1, and a bundle can be observed up to a tick after its edge.
+  // So the toggle of an operation accepted after the reset is flipped (sent) only once we are
+  // armed: ARM_CYCLES after the reset, an observed bundle shows our toggle. The cycles outlast the
+  // bundles written before clk_ref saw the drop, also when clk_sys stood still in the reset, and
+  // the compare skips the bundles that clk_ref writes after a stall before it has seen the drop.
+  // Until then the operation is held and clk_ref sees nothing.
+  assign arm_set = !armed_q && tick && (arm_age_q == ARM_W'(ARM_CYCLES)) && (tick_op_ack == tgl_q);
+  assign armed_next = armed_q || arm_set;
+  assign apply_seen = tick && sent_q && armed_q && (tick_op_ack == tgl_q);
+  assign apply = apply_seen && !ref_in_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q   <= 1'b0;
+      arm_age_q <= '0;
+    end else begin
+      armed_q <= armed_next;
+      if (arm_age_q != ARM_W'(ARM_CYCLES)) begin
+        arm_age_q <= arm_age_q + 1'b1;
+      end
+    end
+  end
 
   // The toggle is consumed parity XOR sent, as for commits
   always_comb begin
@@ -95,7 +133,7 @@ module wtb_op_ctrl
       sent_next     = 1'b0;
     end else if (accept) begin
       sent_next = 1'b1;
-    end else if (apply_seen) begin
+    end else if (apply) begin
       sent_next     = 1'b0;
       consumed_next = tgl_q;
     end
@@ -115,7 +153,7 @@ module wtb_op_ctrl
     end else begin
       sent_q     <= sent_next;
       consumed_q <= consumed_next;
-      tgl_q      <= consumed_next ^ sent_next;
+      tgl_q      <= consumed_next ^ (sent_next && armed_next);
 
       if (accept) begin
         op_q      <= '{kind: request_kind, amount: amount_q};
@@ -130,7 +168,7 @@ module wtb_op_ctrl
       if (ref_in_reset && sent_q) begin
         busy_q    <= 1'b0;
         aborted_q <= 1'b1;
-      end else if (apply_seen) begin
+      end else if (apply) begin
         applied_q <= 1'b1;
         if (op_q.kind == OP_SLEW) begin
           slewing_q <= 1'b1;

@@ -12,6 +12,8 @@ module wtb_primary_timer
            wtb_tick_if.sink ticks,
            wtb_cfg_if.dst   cfg,
     input  op_t             op,
+    // the register unit completes the operation (tick A or the first tick observed after it)
+    input  logic            op_apply,
     input  logic            reload_req,
     output time_t           time_out,
     output logic            time_valid,
@@ -118,14 +120,22 @@ module wtb_primary_timer
   end
 
   // Operation decode
+  //
+  // op_apply comes with the observed tick at which the register unit completes the operation,
+  // which is tick A or, when clk_sys skipped A, the first tick it observes after A. Only tick A
+  // carries op_apply in its bundle. The secondary time of every later tick already holds the
+  // step, so a late step on a tick that also loads the primary is left out. A slew always starts.
   logic op_seen;
+  logic op_late;
   logic step_start;
   logic slew_start;
   seg_t slew_mag_q;
   logic slew_neg_q;
+  logic load_now;
 
-  assign op_seen    = ticks.tick && ticks.bundle.op_apply;
-  assign step_start = op_seen && (op.kind == OP_STEP) && !op.amount[63];
+  assign op_seen    = op_apply;
+  assign op_late    = op_apply && !ticks.bundle.op_apply;
+  assign step_start = op_seen && (op.kind == OP_STEP) && !op.amount[63] && !(op_late && load_now);
   assign slew_start = op_seen && (op.kind == OP_SLEW);
 
   // Slew amounts are within +-2^31 ns, so the magnitude fits one segment.
@@ -277,7 +287,6 @@ module wtb_primary_timer
   // that segment runs two cycles ahead of the output, so the loaded value is
   // sec_time + lat + 4 * pri_inc. The lead lat + 4 * pri_inc is built from the set in
   // force in cycle T, with the ns half one cycle behind the fraction half.
-  logic           load_now;
   logic           tick_seen_q;
   logic           loaded_q;
   logic           load_q1;

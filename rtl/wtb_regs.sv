@@ -24,6 +24,7 @@ module wtb_regs
     input  logic                                    ref_stalled,
     output logic                                    lost_ref_clear,
     input  logic                                    slew_done,
+    output logic                                    op_apply,
     input  time_t                                   out_time,
     input  logic                                    tb_valid,
     input  tb_status_t                              tb_status,
@@ -640,7 +641,7 @@ module wtb_regs
       .request      (base_ok && sel_op_ctrl),
       .request_kind (op_kind_e'(wdata_q[1:0])),
       .tick         (ticks.tick),
-      .tick_op_apply(ticks.bundle.op_apply),
+      .tick_op_ack  (ticks.bundle.op_ack),
       .ref_in_reset (ticks.ref_in_reset),
       .slew_done    (slew_done),
       .amount       (op_amount),
@@ -651,6 +652,7 @@ module wtb_regs
       .last_kind    (op_last_kind),
       .request_err  (op_err),
       .step_refused (step_refused),
+      .apply        (op_apply),
       .op           (xfer.op),
       .op_tgl       (xfer.op_tgl)
   );

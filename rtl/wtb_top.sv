@@ -634,9 +634,11 @@ module wtb_top
       .ref_stalled(ref_stalled)
   );
 
-  // Primary timer
+  // Primary timer. The register unit completes an operation at its apply tick or, when clk_sys
+  // skipped that tick, at the first tick it observes after it.
   logic slew_done;
   logic reload_req;
+  logic op_apply;
 
   wtb_primary_timer u_primary (
       .clk_sys    (clk_sys),
@@ -644,6 +646,7 @@ module wtb_top
       .ticks      (tick_if),
       .cfg        (sys_cfg_if),
       .op         (xfer_if.op),
+      .op_apply   (op_apply),
       .reload_req (reload_req),
       .time_out   (pri_time),
       .time_valid (pri_valid),
@@ -661,7 +664,7 @@ module wtb_top
   if (EN_FRESH) begin : g_fresh
     logic step_apply;
 
-    assign step_apply = tick_if.tick && tick_if.bundle.op_apply && (xfer_if.op.kind == OP_STEP);
+    assign step_apply = op_apply && (xfer_if.op.kind == OP_STEP);
 
     wtb_fresh u_fresh (
         .clk       (clk_sys),
@@ -707,6 +710,7 @@ module wtb_top
       .ref_stalled        (ref_stalled),
       .lost_ref_clear     (lost_ref_clear),
       .slew_done          (slew_done),
+      .op_apply           (op_apply),
       .out_time           (tb_time),
       .tb_valid           (tb_valid),
       .tb_status          (tb_status_q),

@@ -6,6 +6,8 @@ module wtb_primary_timer_chk
     input logic         rst_n,
     input logic         tick,
     input logic         op_apply,
+    input logic         tick_op_apply,
+    input logic         step_start,
     input op_t          op,
     input logic         reload_req,
     input logic         load_now,
@@ -33,8 +35,22 @@ module wtb_primary_timer_chk
         (op.amount <= SLEW_LIMIT) && (op.amount >= -SLEW_LIMIT);
   endproperty
 
+  // The register unit completes an operation only at an observed tick
+  property op_apply_on_tick;
+    @(posedge clk_sys) disable iff (!rst_n) op_apply |-> tick;
+  endproperty
+
+  // A late step (tick A skipped) on a tick that loads is already in the loaded secondary time
+  property late_step_not_with_load;
+    @(posedge clk_sys) disable iff (!rst_n) op_apply && !tick_op_apply && load_now |-> !step_start;
+  endproperty
+
   assert property (reload_req_on_tick)
   else $error("ASSERTION FAILED: primary reload request outside a tick");
+  assert property (op_apply_on_tick)
+  else $error("ASSERTION FAILED: primary op_apply outside a tick");
+  assert property (late_step_not_with_load)
+  else $error("ASSERTION FAILED: primary added a late step on a tick that loads");
   assert property (slew_amount_in_range)
   else $error("ASSERTION FAILED: primary slew amount outside +-2^31 ns");
 
@@ -104,7 +120,9 @@ bind wtb_primary_timer wtb_primary_timer_chk u_primary_timer_chk (
     .clk_sys     (clk_sys),
     .rst_n       (rst_n),
     .tick        (ticks.tick),
-    .op_apply    (ticks.bundle.op_apply),
+    .op_apply    (op_apply),
+    .tick_op_apply(ticks.bundle.op_apply),
+    .step_start  (step_start),
     .op          (op),
     .reload_req  (reload_req),
     .load_now    (load_now),

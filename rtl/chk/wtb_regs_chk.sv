@@ -58,7 +58,9 @@ module wtb_regs_chk
     input logic           [       31:0] reg_wdata,
     input logic           [        3:0] reg_strb,
     input op_t                          op,
-    input logic                         op_tgl
+    input logic                         op_tgl,
+    input logic                         op_in_flight,
+    input logic                         op_apply
 );
 
   // APB requester rules, checked on the inputs
@@ -337,12 +339,34 @@ module wtb_regs_chk
     );
   endproperty
 
+  // The operation changes only when it is accepted, and never while the toggle of a sent
+  // operation waits for clk_ref. After the clk_sys reset an accepted operation may wait for
+  // its toggle, which then flips with the operation already in place.
   property op_held;
-    @(posedge clk) disable iff (!rst_n) $stable(
-        op_tgl
-    ) |-> $stable(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $changed(
         op
+    ) |-> !$past(
+        op_in_flight
     );
+  endproperty
+
+  property op_tgl_with_flight;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $changed(
+        op_tgl
+    ) |-> op_in_flight || $past(
+        op_in_flight
+    ) || ref_in_reset || $past(
+        ref_in_reset
+    );
+  endproperty
+
+  // The primary takes an operation only at an observed tick
+  property op_apply_on_tick;
+    @(posedge clk) disable iff (!rst_n) op_apply |-> tick;
   endproperty
 
   assert property (request_waits_for_answer)
@@ -350,7 +374,11 @@ module wtb_regs_chk
   assert property (request_fields_held)
   else $error("ASSERTION FAILED: ref window request fields changed without a toggle");
   assert property (op_held)
-  else $error("ASSERTION FAILED: timebase operation changed without a toggle");
+  else $error("ASSERTION FAILED: timebase operation changed while its toggle waits");
+  assert property (op_tgl_with_flight)
+  else $error("ASSERTION FAILED: operation toggle moved without a sent operation");
+  assert property (op_apply_on_tick)
+  else $error("ASSERTION FAILED: operation applied outside an observed tick");
 
 endmodule
 
@@ -406,5 +434,7 @@ bind wtb_regs wtb_regs_chk #(
     .reg_wdata           (xfer.reg_wdata),
     .reg_strb            (xfer.reg_strb),
     .op                  (xfer.op),
-    .op_tgl              (xfer.op_tgl)
+    .op_tgl              (xfer.op_tgl),
+    .op_in_flight        (u_op.sent_q && u_op.armed_q),
+    .op_apply            (op_apply)
 );

@@ -11,6 +11,7 @@ module wtb_secondary_timer_chk
     input time_t            next_sec_time,
     input time_t            next_sec_next,
     input logic             next_op_apply,
+    input logic             next_op_ack,
     input logic             slew_run_q,
     input logic             op_request,
     input op_t              op,
@@ -147,8 +148,23 @@ module wtb_secondary_timer_chk
         (op.amount <= SLEW_LIMIT) && (op.amount >= -SLEW_LIMIT);
   endproperty
 
+  // op_ack, the toggle taken, changes in the bundle that carries op_apply, or one cycle after a
+  // dropped OP_NONE request, and never otherwise
+  property ack_moves_with_apply;
+    @(posedge clk_ref) disable iff (!rst_n) $past(rst_n) && $changed(next_op_ack) |->
+        next_op_apply || $past(op_request && (op.kind == OP_NONE));
+  endproperty
+
+  property apply_moves_ack;
+    @(posedge clk_ref) disable iff (!rst_n) $past(rst_n) && next_op_apply |-> $changed(next_op_ack);
+  endproperty
+
   assert property (apply_one_tick)
   else $error("ASSERTION FAILED: secondary op_apply longer than one tick");
+  assert property (ack_moves_with_apply)
+  else $error("ASSERTION FAILED: secondary op_ack changed without op_apply or a dropped request");
+  assert property (apply_moves_ack)
+  else $error("ASSERTION FAILED: secondary op_apply without a new op_ack");
   assert property (no_request_while_slewing)
   else $error("ASSERTION FAILED: secondary operation request while a slew runs");
   assert property (slew_amount_in_range)
@@ -166,6 +182,7 @@ bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
     .next_sec_time(bundle_next.sec_time),
     .next_sec_next(bundle_next.sec_next),
     .next_op_apply(bundle_next.op_apply),
+    .next_op_ack  (bundle_next.op_ack),
     .slew_run_q   (slew_run_q),
     .op_request   (op_request),
     .op           (op),
