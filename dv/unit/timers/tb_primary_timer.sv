@@ -17,6 +17,7 @@ module tb_primary_timer;
   logic clk_sys;
   logic rst_n;
   op_t op;
+  logic op_apply;
   logic reload_req;
   time_t time_out;
   logic time_valid;
@@ -38,6 +39,7 @@ module tb_primary_timer;
       .ticks      (ticks.sink),
       .cfg        (cfg.dst),
       .op         (op),
+      .op_apply   (op_apply),
       .reload_req (reload_req),
       .time_out   (time_out),
       .time_valid (time_valid),
@@ -68,6 +70,10 @@ module tb_primary_timer;
   // never loads. A slew observed in cycle T adds its terms from the advance T+4 on, the
   // term of advance t is min(remainder, s(t-3)), and slew_busy covers the cycles t-3 of
   // its terms, slew_done the cycle t-2 of the last one.
+  //
+  // op_apply is the register unit's completion, with the observed tick. At tick A the bundle
+  // carries op_apply too. A late one (clk_sys skipped A) comes with a later tick, whose
+  // secondary time already holds a step, so a late step on a tick that loads is not added.
   wide_t           model_time;
   bit              model_started;
   bit              model_tick_seen;
@@ -94,6 +100,9 @@ module tb_primary_timer;
   longint unsigned slews_done;
   longint unsigned steps_seen;
   longint unsigned loads_seen;
+  longint unsigned late_steps;
+  longint unsigned late_steps_loaded;
+  longint unsigned late_slews;
 
   function automatic wide_t slew_step_of(inc_t inc, logic [SLEW_RATE_W-1:0] rate);
     wide_t product;
@@ -172,11 +181,18 @@ module tb_primary_timer;
         model_valid                      = 1'b0;
         loads_seen++;
       end
-      if (ticks.tick && ticks.bundle.op_apply && op.kind == OP_STEP && op.amount >= 0) begin
-        step_adv[slot(cycle+OP_LAG)] = wide_t'(op.amount) << 32;
-        steps_seen++;
+      if (op_apply && op.kind == OP_STEP && op.amount >= 0) begin
+        automatic bit late = !ticks.bundle.op_apply;
+        if (late && load_now_m) begin
+          late_steps_loaded++;
+        end else begin
+          step_adv[slot(cycle+OP_LAG)] = wide_t'(op.amount) << 32;
+          steps_seen++;
+          if (late) late_steps++;
+        end
       end
-      if (ticks.tick && ticks.bundle.op_apply && op.kind == OP_SLEW && !ticks.ref_in_reset) begin
+      if (op_apply && op.kind == OP_SLEW && !ticks.ref_in_reset) begin
+        if (!ticks.bundle.op_apply) late_slews++;
         slew_on    = 1'b1;
         cancel_set = 1'b0;
         slew_neg   = op.amount < 0;
@@ -229,7 +245,11 @@ module tb_primary_timer;
   end
 
   // Stimulus
+  logic            tb_apply;
   cfg_t            cfg_now;
+
+  assign op_apply = tb_apply && ticks.tick;
+
   tick_num_t       tick_number;
   int unsigned     seed;
   string           scenario;
@@ -246,10 +266,13 @@ module tb_primary_timer;
   // the next cycle, as it does when clk_sys sees a load at this tick. Without a gap the
   // next tick comes two cycles after this one, and with next_cycle in the very next cycle,
   // as the bridge delivers it after a stale count.
+  // The register unit completes the operation at tick A, whose bundle carries op_apply, or with
+  // late at a later tick whose bundle does not (clk_sys skipped A).
   task automatic tick(input bit valid = 1'b1, input wide_t sec = '0, input bit op_apply = 1'b0,
                       input bit sys_reload = 1'b0, input bit reload = 1'b0,
                       input bit do_load = 1'b0, input cfg_t load_cfg = cfg_reset(),
-                      input bit no_gap = 1'b0, input bit next_cycle = 1'b0);
+                      input bit no_gap = 1'b0, input bit next_cycle = 1'b0,
+                      input bit late = 1'b0);
     tick_bundle_t bundle;
     int unsigned gap;
     bundle            = '0;
@@ -264,10 +287,12 @@ module tb_primary_timer;
     ticks.tick_num = tick_number;
     ticks.bundle   = bundle;
     reload_req     = reload;
+    tb_apply       = op_apply || late;
     if (next_cycle) return;
     @(negedge clk_sys);
     ticks.tick = 1'b0;
     reload_req = 1'b0;
+    tb_apply   = 1'b0;
     if (do_load) begin
       cfg_now    = load_cfg;
       cfg.active = load_cfg;
@@ -548,6 +573,87 @@ module tb_primary_timer;
     check(slews_done == 9, $sformatf("%0d slews ended, expected 9", slews_done));
   endtask
 
+  // Operations whose apply tick A clk_sys skipped: the register unit completes them at the
+  // first tick it observes after A, whose bundle does not carry op_apply. A late step is added
+  // once, except on a tick that also loads, whose secondary time holds it already. A late slew
+  // starts there and absorbs its whole amount. Exact apply ticks keep their timing.
+  task automatic scenario_late_op();
+    localparam wide_t TICK_TIME = 96'h14_0000_0000;
+    cfg_t c;
+    longint unsigned steps_before;
+    tick(.sec(rand96()));
+    ticks_plain(3);
+    c = cfg_now;
+    c.slew_rate = 11'd1000;
+    load_now(c);
+    ticks_plain(6);
+    // late step between ordinary ticks, and one that arrives right after a stale count
+    set_op(OP_STEP, longint'($urandom_range(1, 1000000)));
+    ticks_plain(2);
+    tick(.sec(rand96()), .late(1'b1));
+    ticks_plain(3);
+    set_op(OP_STEP, 64'h0000_0012_3456_789A);
+    ticks_plain(2);
+    tick(.sec(rand96()), .next_cycle(1'b1));
+    tick(.sec(rand96()), .late(1'b1));
+    ticks_plain(3);
+    // late step on a tick that reloads the primary (first tick of a sys_reload episode),
+    // with the ticks around it at the usual distance and in consecutive cycles
+    for (int spacing = 0; spacing < 3; spacing++) begin
+      wide_t sec;
+      longint amount;
+      amount = longint'($urandom_range(1, 1000000));
+      sec = {32'h0, $urandom(), $urandom()};
+      set_op(OP_STEP, amount);
+      ticks_plain(2);
+      tick(.sec(sec), .no_gap(spacing == 1), .next_cycle(spacing == 2));
+      tick(.sec(sec + 2 * TICK_TIME + (wide_t'(amount) << 32)), .sys_reload(1'b1), .reload(1'b1),
+           .late(1'b1), .no_gap(spacing == 1), .next_cycle(spacing == 2));
+      ticks_plain(4);
+    end
+    // a late step of zero and a negative one change nothing
+    set_op(OP_STEP, 0);
+    ticks_plain(2);
+    tick(.sec(rand96()), .late(1'b1));
+    ticks_plain(2);
+    set_op(OP_STEP, -7);
+    ticks_plain(2);
+    tick(.sec(rand96()), .late(1'b1));
+    ticks_plain(2);
+    // late slews, on a plain tick and on a tick that reloads, both ways
+    set_op(OP_SLEW, 3);
+    ticks_plain(2);
+    tick(.sec(rand96()), .late(1'b1));
+    wait_slew();
+    set_op(OP_SLEW, -2);
+    ticks_plain(2);
+    tick(.sec(rand96()), .reload(1'b1), .late(1'b1));
+    wait_slew();
+    set_op(OP_SLEW, 64'sd2147483648);
+    ticks_plain(2);
+    tick(.sec(rand96()), .next_cycle(1'b1));
+    tick(.sec(rand96()), .late(1'b1));
+    ticks_plain(20);
+    // ended early by a clk_ref reset like any slew
+    @(negedge clk_sys);
+    ticks.ref_in_reset = 1'b1;
+    wait_cycles(2);
+    ticks.ref_in_reset = 1'b0;
+    ticks_plain(3);
+    // exact apply ticks keep their timing, also next to a late one
+    steps_before = steps_seen;
+    operation(OP_STEP, 4321);
+    operation(OP_STEP, 99, 1'b1);
+    operation(OP_SLEW, -1);
+    wait_slew();
+    check(steps_seen == steps_before + 2, "exact steps added");
+    check(late_steps == 3, $sformatf("%0d late steps added, expected 3", late_steps));
+    check(late_steps_loaded == 3, $sformatf("%0d late steps on a loading tick, expected 3",
+                                            late_steps_loaded));
+    check(late_slews == 3, $sformatf("%0d late slews, expected 3", late_slews));
+    check(slews_done == 4, $sformatf("%0d slews ended, expected 4", slews_done));
+  endtask
+
   task automatic scenario_random();
     tick(.sec(rand96()));
     for (int i = 0; i < 60; i++) begin
@@ -594,6 +700,10 @@ module tb_primary_timer;
     ticks.ref_in_reset = 1'b0;
     op = '{kind: OP_NONE, amount: '0};
     reload_req = 1'b0;
+    tb_apply = 1'b0;
+    late_steps = 0;
+    late_steps_loaded = 0;
+    late_slews = 0;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(3);
@@ -605,6 +715,7 @@ module tb_primary_timer;
       "random": scenario_random();
       "reset_load": scenario_reset_load();
       "op_reload": scenario_op_reload();
+      "late_op": scenario_late_op();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $fatal(1, "scenario");

@@ -35,6 +35,7 @@ module tb_timers_align;
   logic         slew_done;
   logic         reload_done;
   logic         reload_req;
+  logic         op_apply;
 
   wtb_cfg_if sys_cfg ();
   wtb_cfg_if ref_cfg ();
@@ -95,6 +96,7 @@ module tb_timers_align;
       .ticks      (ticks.sink),
       .cfg        (sys_cfg.dst),
       .op         (op),
+      .op_apply   (op_apply),
       .reload_req (reload_req),
       .time_out   (pri_time),
       .time_valid (pri_valid),
@@ -102,6 +104,18 @@ module tb_timers_align;
       .slew_done  (slew_done),
       .reload_done(reload_done)
   );
+
+  // The register unit's completion: the first observed tick whose op_ack equals the toggle sent.
+  // The reset sweep of load_ops flips the toggle inside the clk_sys reset, which the register
+  // unit cannot do, so this stand-in keeps its operation over the reset, as if it had been
+  // accepted just before it and clk_ref had not seen the reset.
+  logic op_sent;
+
+  assign op_apply = ticks.tick && op_sent && (ticks.bundle.op_ack == op_tgl);
+
+  always @(posedge clk_sys) begin
+    if (op_apply) op_sent <= 1'b0;
+  end
 
   // Offset of the primary at the observation of tick j against secondary(j)
   longint unsigned checks;
@@ -333,7 +347,10 @@ module tb_timers_align;
       first_load_seen  = 1'b0;
       rst_sys_n        = 1'b0;
       for (int n = 0; n < 2 * TOGGLE_SWEEP; n++) begin
-        if (n == at) op_tgl <= !op_tgl;
+        if (n == at) begin
+          op_tgl  <= !op_tgl;
+          op_sent <= 1'b1;
+        end
         if (n == RESET_CYCLES) rst_sys_n = 1'b1;
         @(negedge clk_sys);
       end
@@ -406,7 +423,8 @@ module tb_timers_align;
     op.amount = amount;
     repeat (4) @(negedge clk_sys);
     // nonblocking, because a falling clk_sys edge can meet a rising clk_ref edge
-    op_tgl <= !op_tgl;
+    op_tgl  <= !op_tgl;
+    op_sent <= 1'b1;
     @(posedge clk_sys iff (ticks.tick && ticks.bundle.op_apply));
     repeat (200) @(negedge clk_sys);
     while (slew_busy) @(negedge clk_sys);
@@ -443,6 +461,7 @@ module tb_timers_align;
     ref_cfg.load = 1'b0;
     op = '{kind: OP_NONE, amount: '0};
     op_tgl = 1'b0;
+    op_sent = 1'b0;
     snaps.snap_valid = 1'b0;
     snaps.snap = '0;
     snaps.act_code = '0;

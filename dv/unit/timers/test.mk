@@ -2,7 +2,7 @@
 TIMERS_PRI_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_primary_timer.sv \
 	rtl/chk/wtb_primary_timer_chk.sv
 TIMERS_PRI_TESTS := timers_pri_carry timers_pri_inc timers_pri_slew timers_pri_step \
-	timers_pri_random timers_pri_reset_load timers_pri_op_reload
+	timers_pri_random timers_pri_reset_load timers_pri_op_reload timers_pri_late_op
 
 TESTS += $(TIMERS_PRI_TESTS)
 
@@ -18,12 +18,13 @@ timers_pri_step_ARGS   := +seed=14 +scenario=step
 timers_pri_random_ARGS := +seed=15 +scenario=random
 timers_pri_reset_load_ARGS := +seed=16 +scenario=reset_load
 timers_pri_op_reload_ARGS := +seed=17 +scenario=op_reload
+timers_pri_late_op_ARGS := +seed=18 +scenario=late_op
 
 TIMERS_SEC_RTL := rtl/wtb_pkg.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv rtl/wtb_ref_stat_if.sv rtl/wtb_sync.sv \
 	rtl/wtb_secondary_timer.sv rtl/chk/wtb_secondary_timer_chk.sv
 TIMERS_SEC_TESTS := timers_sec_basic timers_sec_ops timers_sec_reseed timers_sec_random \
 	timers_sec_corr timers_sec_follow timers_sec_stale timers_sec_step_reseed \
-	timers_sec_step_seed timers_sec_step_follow
+	timers_sec_step_seed timers_sec_step_follow timers_sec_sys_reset_ops
 
 TESTS += $(TIMERS_SEC_TESTS)
 
@@ -42,6 +43,7 @@ timers_sec_stale_ARGS  := +seed=27 +scenario=stale
 timers_sec_step_reseed_ARGS := +seed=38 +scenario=step_reseed
 timers_sec_step_seed_ARGS   := +seed=39 +scenario=step_seed
 timers_sec_step_follow_ARGS := +seed=40 +scenario=step_follow
+timers_sec_sys_reset_ops_ARGS := +seed=28 +scenario=sys_reset_ops
 
 # Both timers and the tick bridge
 TIMERS_ALIGN_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_cfg_if.sv rtl/wtb_snap_if.sv \
