@@ -76,6 +76,7 @@ module tb_regs #(
   logic ref_stalled;
   logic lost_ref_clear;
   logic slew_done;
+  logic op_apply;
   time_t out_time;
   logic tb_valid;
   tb_status_t tb_status;
@@ -104,6 +105,7 @@ module tb_regs #(
       .ref_stalled        (ref_stalled),
       .lost_ref_clear     (lost_ref_clear),
       .slew_done          (slew_done),
+      .op_apply           (op_apply),
       .out_time           (out_time),
       .tb_valid           (tb_valid),
       .tb_status          (tb_status),
@@ -172,17 +174,27 @@ module tb_regs #(
       .set_reload         (ref_set_reload)
   );
 
-  // Operation stub: apply tick = tick of the seen toggle + 2
+  // Operation stub: apply tick = tick of the seen toggle + 2. The bundle's op_ack is the
+  // toggle taken: it moves in the bundle of the apply tick, or in the next bundle when a
+  // request of kind OP_NONE is dropped (the register unit's reset value). With op_ack_hold the
+  // bundles keep showing op_ack_held, as they do before clk_ref has seen a toggle that moved.
   logic op_meta_q;
   logic op_sync_q;
   logic op_seen_q;
   logic op_armed_q;
+  logic op_ack_q;
+  logic op_ack_next;
   logic [RAW_TICK_W-1:0] op_apply_at_q;
   logic op_apply_next;
   int unsigned op_requests_seen;
   op_t op_last_seen;
+  bit op_ack_hold;
+  logic op_ack_held;
+  int unsigned ref_apply_ticks;
+  longint unsigned ref_apply_tick;
 
   assign op_apply_next = op_armed_q && (k_q + 1'b1 == op_apply_at_q);
+  assign op_ack_next = op_apply_next ? op_seen_q : op_ack_q;
 
   always @(posedge clk_ref) begin
     if (!rst_ref_n) begin
@@ -190,19 +202,47 @@ module tb_regs #(
       op_sync_q <= 1'b0;
       op_seen_q <= 1'b0;
       op_armed_q <= 1'b0;
+      op_ack_q <= 1'b0;
       op_apply_at_q <= '0;
     end else begin
       op_meta_q <= xfer.op_tgl;
       op_sync_q <= op_meta_q;
+      op_ack_q  <= op_ack_next;
+      if (op_apply_next) begin
+        ref_apply_ticks <= ref_apply_ticks + 1;
+        ref_apply_tick  <= k_q + 1;
+      end
       if (op_sync_q != op_seen_q) begin
         op_seen_q        <= op_sync_q;
-        op_armed_q       <= 1'b1;
-        op_apply_at_q    <= k_q + 2;
         op_requests_seen <= op_requests_seen + 1;
         op_last_seen     <= xfer.op;
+        if (xfer.op.kind != OP_NONE) begin
+          op_armed_q    <= 1'b1;
+          op_apply_at_q <= k_q + 2;
+        end else begin
+          op_ack_q <= op_sync_q;
+        end
       end else if (op_apply_next) begin
         op_armed_q <= 1'b0;
       end
+    end
+  end
+
+  // Completions in clk_sys. Each op_apply pulse comes with an observed tick and answers an apply
+  // tick that clk_ref has written, never one from before it (a stale op_ack).
+  int unsigned sys_applies;
+  int unsigned applies_answered;
+  longint unsigned sys_apply_tick_num;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys_n && op_apply) begin
+      sys_applies <= sys_applies + 1;
+      sys_apply_tick_num <= tick_if.tick_num;
+      check(tick_if.tick, "op_apply with an observed tick");
+      check(ref_apply_ticks > applies_answered, $sformatf(
+            "op_apply without a new apply tick in clk_ref (%0d written, %0d answered)",
+            ref_apply_ticks, applies_answered));
+      applies_answered <= ref_apply_ticks;
     end
   end
 
@@ -216,6 +256,7 @@ module tb_regs #(
     bundle_next.load_gen   = load_gen_next;
     bundle_next.load_kind  = load_kind_next;
     bundle_next.op_apply   = op_apply_next;
+    bundle_next.op_ack     = op_ack_hold ? op_ack_held : op_ack_next;
   end
 
   wtb_tick_bridge u_tick_bridge (
@@ -643,6 +684,11 @@ module tb_regs #(
     fault_clear_pulses = 0;
     log_retires = 0;
     op_requests_seen = 0;
+    ref_apply_ticks = 0;
+    applies_answered = 0;
+    sys_applies = 0;
+    op_ack_hold = 1'b0;
+    op_ack_held = 1'b0;
     fault_confirm = '0;
     slew_done = 1'b0;
     out_time = {$urandom(), $urandom(), $urandom()};
@@ -693,6 +739,8 @@ module tb_regs #(
       "lost_clear": test_lost_clear();
       "net": test_net();
       "sys_reset_reload": test_sys_reset_reload();
+      "op_skip": test_op_skip();
+      "op_stale": test_op_stale();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

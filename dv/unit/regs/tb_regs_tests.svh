@@ -2411,3 +2411,211 @@ task automatic test_sys_reset_reload();
   sys_reset_case(SLOT_TICKS - 2, 10, 2, 46, "seen after the boundary of a pending commit");
   sys_reset_case(SLOT_TICKS - 3, 10, 3, 48, "seen at the boundary of a rollback");
 endtask
+
+// ---------------------------------------------------------------------------------------------
+// Operations whose apply tick clk_sys skips, and stale acknowledges after the resets. The
+// register unit completes an operation at the first tick it observes from its apply tick A on,
+// whose bundle carries the operation's op_ack (doc/interface.rst, Timebase operations).
+
+// Amount and kind, with the lock opened first
+task automatic op_write(input op_kind_e kind, input longint amount, input bit exp_err = 1'b0);
+  unlock();
+  wr_expect(R_OP_AMOUNT_LO, amount[31:0], 1'b0, "operation amount low");
+  wr_expect(R_OP_AMOUNT_HI, amount[63:32], 1'b0, "operation amount high");
+  wr_expect(R_OP_CTRL, 32'(kind), exp_err, "operation request");
+endtask
+
+// Waits for the completion of a step, with a bound in clk_ref ticks
+task automatic op_wait_idle(input string what);
+  logic [31:0] data;
+  bit err;
+  int unsigned guard;
+  guard = 0;
+  do begin
+    wait_sys(20);
+    rd(R_OP_STATUS, data, err);
+    guard++;
+  end while (data[0] && guard < 400);
+  check(!data[0], $sformatf("%s: operation done, OP_STATUS 0x%02h", what, data));
+endtask
+
+// One operation with clk_sys stopped from between the edges of A - 1 and A until after the
+// edge of A + gap - 1. gap 1 only delays the observation of A, gap 2 and more skip it.
+task automatic op_over_gap(input op_kind_e kind, input longint amount, input int unsigned gap,
+                           input string what);
+  int unsigned seen;
+  int unsigned applies;
+  int unsigned answered;
+  longint unsigned apply_tick;
+  tick_num_t first_after;
+  bit first_taken;
+  seen = op_requests_seen;
+  applies = sys_applies;
+  op_write(kind, amount);
+  rd_expect(R_OP_STATUS, 32'h01 | (32'(kind) << 4), {what, ": busy after the request"});
+  // the stub arms in the cycle after the edge of A - 1
+  wait (op_armed_q);
+  apply_tick = op_apply_at_q;
+  u_osc_sys.stop();
+  wait (k_q >= apply_tick + gap - 1);
+  @(negedge clk_ref);
+  u_osc_sys.start();
+  // the first tick observed from A on
+  first_taken = 1'b0;
+  while (!first_taken) begin
+    @(posedge clk_sys);
+    if (tick_if.tick && tick_num_t'(tick_if.tick_num - tick_num_t'(apply_tick)) < 8'd128) begin
+      first_after = tick_if.tick_num;
+      first_taken = 1'b1;
+    end
+  end
+  wait_sys(4);
+  check(op_requests_seen == seen + 1, {what, ": clk_ref saw one request"});
+  check(sys_applies == applies + 1, $sformatf("%s: %0d completions, expected 1", what,
+                                              sys_applies - applies));
+  check(sys_apply_tick_num == first_after, $sformatf(
+        "%s: completed at tick %0d, expected the first observed tick %0d from A = %0d on", what,
+        sys_apply_tick_num, first_after, tick_num_t'(apply_tick)));
+  if (gap >= 2)
+    check(first_after != tick_num_t'(apply_tick), {what, ": the gap skipped A"});
+  if (kind == OP_SLEW) begin
+    rd_expect(R_OP_STATUS, 32'h25, {what, ": slew applied and busy"});
+    wait_sys(30);
+    rd_expect(R_OP_STATUS, 32'h25, {what, ": busy until the primary is done"});
+    @(negedge clk_sys);
+    slew_done = 1'b1;
+    @(negedge clk_sys);
+    slew_done = 1'b0;
+    rd_expect(R_OP_STATUS, 32'h24, {what, ": slew done"});
+  end else begin
+    rd_expect(R_OP_STATUS, 32'h14, {what, ": step applied, not busy"});
+  end
+  // the next operation is accepted and completes as usual
+  wait_sys(20);
+  seen = op_requests_seen;
+  op_write(OP_STEP, 1);
+  op_wait_idle({what, ": next step"});
+  rd_expect(R_OP_STATUS, 32'h14, {what, ": next step applied"});
+  check(op_requests_seen == seen + 1, {what, ": next request crossed"});
+endtask
+
+task automatic test_op_skip();
+  wait_sys(100);
+  op_over_gap(OP_STEP, 1000, 2, "step over a two-edge gap");
+  op_over_gap(OP_STEP, 0, 3, "zero step over a three-edge gap");
+  op_over_gap(OP_STEP, 64'h0000_0123_4567_89AB, 12, "step over a long gap");
+  op_over_gap(OP_SLEW, -64'sd2147483648, 2, "slew over a two-edge gap");
+  op_over_gap(OP_SLEW, 5, 7, "slew over a long gap");
+  // a gap that only delays the observation of A completes at A
+  op_over_gap(OP_STEP, 77, 1, "step with A observed late");
+  op_over_gap(OP_SLEW, 9, 1, "slew with A observed late");
+  check(op_ack_q == xfer.op_tgl, "op_ack follows the toggle");
+endtask
+
+// Brings the toggle to 1, so the next reset moves it and older bundles show op_ack 1
+task automatic op_toggle_up(input string what);
+  if (!xfer.op_tgl) begin
+    op_write(OP_STEP, 3);
+    op_wait_idle(what);
+  end
+  wait_sys(40);
+  check(xfer.op_tgl && tick_if.bundle.op_ack, {what, ": toggle and op_ack at 1"});
+endtask
+
+// After a reset, a step written at once must complete only at its own apply tick
+task automatic op_after_reset(input string what);
+  int unsigned applies;
+  applies = sys_applies;
+  op_write(OP_STEP, 11);
+  op_wait_idle(what);
+  rd_expect(R_OP_STATUS, 32'h14, {what, ": step applied"});
+  check(sys_applies == applies + 1, $sformatf("%s: %0d completions", what, sys_applies - applies));
+  check(sys_apply_tick_num == tick_num_t'(ref_apply_tick), $sformatf(
+        "%s: completed at tick %0d, its apply tick is %0d", what, sys_apply_tick_num,
+        tick_num_t'(ref_apply_tick)));
+  check(op_last_seen.kind == OP_STEP && op_last_seen.amount == 11, {what, ": held operation"});
+endtask
+
+task automatic test_op_stale();
+  wait_sys(100);
+  // clk_sys reset of the shortest length, the step written in the first cycles after it
+  op_toggle_up("before the short clk_sys reset");
+  @(negedge clk_ref);
+  rst_sys_pin_n = 1'b0;
+  #60ns;
+  rst_sys_pin_n = 1'b1;
+  wait (rst_sys_n);
+  op_after_reset("step right after a short clk_sys reset");
+
+  // clk_sys stands still through its reset, so its toggle drops only when it runs again
+  op_toggle_up("before the clk_sys reset without a clock");
+  u_osc_sys.stop();
+  #10ns;
+  rst_sys_pin_n = 1'b0;
+  #100ns;
+  rst_sys_pin_n = 1'b1;
+  #5ns;
+  u_osc_sys.start();
+  wait (rst_sys_n);
+  op_after_reset("step right after a clk_sys reset without a clock");
+
+  // clk_ref stands still over the clk_sys reset and the request: after its restart it shows
+  // the old op_ack until it has seen the toggle drop
+  op_toggle_up("before the clk_ref stall");
+  u_osc_ref.stop();
+  #50ns;
+  rst_sys_pin_n = 1'b0;
+  #100ns;
+  rst_sys_pin_n = 1'b1;
+  wait (rst_sys_n);
+  wait_sys(60);
+  fork
+    op_after_reset("step written in a clk_ref stall over a clk_sys reset");
+    begin
+      #500ns;
+      u_osc_ref.start();
+    end
+  join
+
+  // bundles held at the old op_ack for several ticks after the clk_sys reset, as when clk_ref
+  // resolves the dropped toggle late
+  op_toggle_up("before the late acknowledge");
+  op_ack_held = 1'b1;
+  op_ack_hold = 1'b1;
+  @(negedge clk_ref);
+  rst_sys_pin_n = 1'b0;
+  #60ns;
+  rst_sys_pin_n = 1'b1;
+  wait (rst_sys_n);
+  fork
+    op_after_reset("step while old bundles still show op_ack 1");
+    begin
+      repeat (12) @(negedge clk_ref);
+      op_ack_hold = 1'b0;
+    end
+  join
+
+  // clk_ref reset: the step written as soon as clk_sys sees it end
+  op_toggle_up("before the clk_ref reset");
+  unlock();
+  wr_expect(R_OP_AMOUNT_LO, 32'd11, 1'b0, "amount before the clk_ref reset");
+  wr_expect(R_OP_AMOUNT_HI, 32'd0, 1'b0, "amount high before the clk_ref reset");
+  @(negedge clk_ref);
+  rst_ref_pin_n = 1'b0;
+  wait (tick_if.ref_in_reset);
+  #100ns;
+  rst_ref_pin_n = 1'b1;
+  wait (!tick_if.ref_in_reset);
+  begin
+    int unsigned applies;
+    applies = sys_applies;
+    wr_expect(R_OP_CTRL, 32'h1, 1'b0, "step as the clk_ref reset ends");
+    op_wait_idle("step after the clk_ref reset");
+    rd_expect(R_OP_STATUS, 32'h14, "step after the clk_ref reset applied");
+    check(sys_applies == applies + 1, "one completion after the clk_ref reset");
+    check(sys_apply_tick_num == tick_num_t'(ref_apply_tick), $sformatf(
+          "completed at tick %0d after the clk_ref reset, its apply tick is %0d",
+          sys_apply_tick_num, tick_num_t'(ref_apply_tick)));
+  end
+  clear_sys_faults();
+endtask

@@ -13,7 +13,8 @@ REGS_TESTS := regs_map regs_map_minimal regs_lock regs_commit regs_rollback regs
 	regs_refwin regs_integrity regs_ops regs_resets regs_ref_reset regs_traffic regs_grace \
 	regs_missed_load regs_refwin_reset regs_refwin_stall regs_commit_wait \
 	regs_grace_edges regs_deferred_rollback regs_offset_read regs_ref_reload regs_lost_clear \
-	regs_net regs_net_minimal regs_sys_reset_reload regs_sys_reset_reload_minimal
+	regs_net regs_net_minimal regs_sys_reset_reload regs_sys_reset_reload_minimal \
+	regs_op_skip regs_op_stale
 TESTS += $(REGS_TESTS)
 
 $(foreach t,$(REGS_TESTS),$(eval $(t)_TOP := tb_regs))
@@ -51,6 +52,8 @@ regs_net_ARGS          := +seed=33 +test=net
 regs_net_minimal_ARGS  := +seed=34 +test=net
 regs_sys_reset_reload_ARGS := +seed=35 +test=sys_reset_reload
 regs_sys_reset_reload_minimal_ARGS := +seed=36 +test=sys_reset_reload
+regs_op_skip_ARGS      := +seed=37 +test=op_skip
+regs_op_stale_ARGS     := +seed=38 +test=op_stale
 
 # Commit sequencing alone, driven cycle by cycle
 TESTS += regs_commit_ctrl
