@@ -2643,10 +2643,15 @@ busy. OP_STATUS.refused stays
 set until the next accepted operation. If clk_ref is reset while an accepted
 operation waits for its apply tick, the operation is dropped, OP_STATUS.aborted
 is set and busy clears. An operation accepted while clk_ref is stopped waits
-until clk_ref runs again.
+until clk_ref runs again. After a clk_sys reset, an accepted operation also
+waits, busy set, until clk_sys has observed a tick at least 40 cycles after the
+reset whose bundle shows the operation toggle of the reset, so that no bundle
+written before clk_ref saw the reset can complete it.
 
 A slew ends early when a domain restarts. A clk_sys reset clears the primary's
-slew, and clk_ref ends the secondary's slew when it sees that reset. While
+slew, and clk_ref ends the secondary's slew in the first cycle in which it sees
+that reset. An operation accepted while clk_ref still sees the end of a clk_sys
+reset is taken as usual. While
 clk_sys sees clk_ref in reset, the primary ends its slew, and a slew whose apply
 tick comes in that time does not start. Over a clk_ref stall the primary keeps
 slewing, but the secondary's slew ends at its reseed, so the two timers then
