@@ -82,6 +82,7 @@ module wtb_failover
       .sec_time       (tick_in.bundle.sec_time),
       .sec_next       (tick_in.bundle.sec_next),
       .hold_corr_valid(tick_in.bundle.hold_corr_valid),
+      .hold_corr_new  (tick_in.hold_corr_new),
       .hold_corr      (tick_in.bundle.hold_corr),
       .inc            (cfg.active.pri_inc),
       .latency        (cfg.active.xc_latency),

@@ -15,6 +15,7 @@ module wtb_interp
     input  time_t              sec_time,
     input  time_t              sec_next,
     input  logic               hold_corr_valid,
+    input  logic               hold_corr_new,
     input  logic signed [31:0] hold_corr,
     input  inc_t               inc,
     input  logic        [31:0] latency,
@@ -278,17 +279,35 @@ module wtb_interp
   assign quick_ns = sec_next[SPAN_W-1:SEG_W] - sec_time[SPAN_W-1:SEG_W];
   assign quick_ok = !hold_corr_valid && (MULT_HIGH_W'(quick_ns) > quick_limit_q);
 
-  // Holdover correction. The clamp of the tick that brings it stays on the uncorrected
-  // value, and the output offset takes the correction up at the next load. A tick that
-  // follows on but does not load (too soon, or frozen) leaves the value at that clamp, so
-  // the correction stays pending for the load after it.
+  // Holdover corrections. The bridge flags a correction at the first observed tick that shows
+  // its parity, which is the tick with hold_corr_valid unless clk_sys skipped that one. Only
+  // that tick's clamp stays on the uncorrected value, and the offset takes the correction up at
+  // the next load. A tick that does not load keeps it waiting (a skip, too soon, or frozen),
+  // and a second correction in that time adds to it.
+  //
+  // A tick without a valid secondary drops a waiting correction. The secondary is then
+  // unseeded or reseeding, and a seed taken from the source time never holds a correction that
+  // the interpolator has not loaded, so taking it up later would step the output.
   logic                     corr_pending_q;
   logic signed [CORR_W-1:0] corr_pending_value_q;
   logic                     corr_apply_q;
   logic signed [CORR_W-1:0] corr_q;
-  logic                     corr_kept;
+  logic                     corr_arrives;
+  logic signed [  CORR_W:0] corr_total;
+  logic signed [CORR_W-1:0] corr_added;
 
-  assign corr_kept = corr_pending_q && !load && (sec_time == next_sec_q);
+  assign corr_arrives = tick && hold_corr_new;
+  assign corr_total = {corr_pending_value_q[CORR_W-1], corr_pending_value_q} +
+      {hold_corr[CORR_W-1], hold_corr};
+
+  // saturate the sum of two waiting corrections
+  always_comb begin
+    if (corr_total[CORR_W] != corr_total[CORR_W-1]) begin
+      corr_added = {corr_total[CORR_W], {(CORR_W - 1) {!corr_total[CORR_W]}}};
+    end else begin
+      corr_added = corr_total[CORR_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -301,9 +320,14 @@ module wtb_interp
       if (load) begin
         corr_q <= corr_pending_value_q;
       end
-      if (tick && sec_valid && !corr_kept) begin
-        corr_pending_q       <= hold_corr_valid;
+      if (tick && !sec_valid) begin
+        corr_pending_q <= 1'b0;
+      end else if (load) begin
+        corr_pending_q       <= corr_arrives;
         corr_pending_value_q <= hold_corr;
+      end else if (corr_arrives) begin
+        corr_pending_q       <= 1'b1;
+        corr_pending_value_q <= corr_pending_q ? corr_added : hold_corr;
       end
     end
   end
