@@ -19,6 +19,11 @@ module wtb_failover_chk
     input logic                      int_load,
     input logic                      tick,
     input tick_bundle_t              bundle,
+    input logic                      hold_corr_new,
+    input logic                      corr_pending,
+    input logic signed  [      31:0] corr_pending_value,
+    input logic                      corr_apply,
+    input logic signed  [      31:0] corr,
     input logic         [      31:0] latency,
     input logic         [       1:0] quiet,
     input logic         [ SEG_W-1:0] offset_high,
@@ -88,33 +93,48 @@ module wtb_failover_chk
   // until the clamp passes it again. A distrusted secondary is rebased onto the output at
   // every pair and can drop below the value reached, so the check also lets that pass while
   // the output is on the primary and the bundle, or the one before it, is distrusted.
-  // A tick that does not load leaves the value at the clamp of the last load, so a holdover
-  // correction counts in the clamp until the next load, which is the first to take it.
-  time_t              clamp;
-  logic               lowered_q;
-  logic               bundle_distrusted_q;
-  logic               tick_distrusted_q;
-  logic               following;
-  logic               corr_kept_q;
-  logic signed [31:0] corr_kept_value_q;
-  logic signed [31:0] corr_in_clamp;
+  // A tick that does not load leaves the value at the clamp of the last load, so every
+  // holdover correction flagged since that load counts in the clamp until the next load. The
+  // sum is kept wide here, so the clamp model never saturates.
+  localparam int unsigned CORR_SUM_W = 40;
+
+  typedef logic signed [CORR_SUM_W-1:0] corr_sum_t;
+
+  localparam corr_sum_t CORR_MAX = corr_sum_t'(32'sh7fff_ffff);
+  localparam corr_sum_t CORR_MIN = corr_sum_t'(32'sh8000_0000);
+
+  function automatic logic signed [31:0] saturate32(corr_sum_t value);
+    if (value > CORR_MAX) return 32'sh7fff_ffff;
+    if (value < CORR_MIN) return 32'sh8000_0000;
+    return 32'(value);
+  endfunction
+
+  time_t     clamp;
+  logic      lowered_q;
+  logic      bundle_distrusted_q;
+  logic      tick_distrusted_q;
+  logic      following;
+  logic      corr_kept_q;
+  corr_sum_t corr_kept_sum_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      corr_kept_q       <= 1'b0;
-      corr_kept_value_q <= '0;
-    end else if (tick && bundle.valid && bundle.hold_corr_valid) begin
-      corr_kept_q       <= 1'b1;
-      corr_kept_value_q <= bundle.hold_corr;
+      corr_kept_q     <= 1'b0;
+      corr_kept_sum_q <= '0;
+    end else if (tick && !bundle.valid) begin
+      corr_kept_q     <= 1'b0;
+      corr_kept_sum_q <= '0;
     end else if (int_load) begin
-      corr_kept_q <= 1'b0;
+      corr_kept_q     <= hold_corr_new;
+      corr_kept_sum_q <= hold_corr_new ? corr_sum_t'(bundle.hold_corr) : '0;
+    end else if (tick && hold_corr_new) begin
+      corr_kept_q     <= 1'b1;
+      corr_kept_sum_q <= corr_kept_sum_q + corr_sum_t'(bundle.hold_corr);
     end
   end
 
-  assign corr_in_clamp = bundle.hold_corr_valid ? bundle.hold_corr :
-      (corr_kept_q ? corr_kept_value_q : '0);
   assign clamp = bundle.sec_next + (time_t'(latency) << (FRAC_W - OFFSET_FRAC_W)) -
-      (time_t'(corr_in_clamp) << (FRAC_W - OFFSET_FRAC_W));
+      (time_t'(corr_kept_sum_q) << (FRAC_W - OFFSET_FRAC_W));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,6 +178,33 @@ module wtb_failover_chk
         )
     );
 
+  // A waiting correction leaves only with a load, or with a tick without a valid secondary.
+  // Until then it changes only by a correction added to it.
+  a_corr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_pending && !int_load &&
+      !(tick && !bundle.valid) |=> corr_pending)
+  else $error("ASSERTION FAILED: holdover correction dropped without a load");
+
+  a_corr_value_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_pending && !int_load &&
+      !tick |=> $stable(corr_pending_value))
+  else $error("ASSERTION FAILED: waiting holdover correction changed between ticks");
+
+  // The load takes up exactly the corrections flagged since the last load, saturated
+  a_corr_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) int_load |=>
+      corr_apply == $past(corr_kept_q) &&
+      (!corr_apply || corr == saturate32($past(corr_kept_sum_q))))
+  else
+    $error(
+        "ASSERTION FAILED: load took up correction %0d (apply %b), flagged %0d (%b)",
+        $sampled(corr), $sampled(corr_apply), $past(corr_kept_sum_q), $past(corr_kept_q)
+    );
+
+  a_corr_apply_load :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_apply |-> $past(int_load))
+  else $error("ASSERTION FAILED: holdover correction taken up without a load");
+
   // Offset decays toward zero by at most one slew step per cycle
   offset_wide_t offset;
 
@@ -197,6 +244,11 @@ bind wtb_failover wtb_failover_chk u_failover_chk (
     .int_load   (u_interp.load),
     .tick       (tick_in.tick),
     .bundle     (tick_in.bundle),
+    .hold_corr_new(tick_in.hold_corr_new),
+    .corr_pending(u_interp.corr_pending_q),
+    .corr_pending_value(u_interp.corr_pending_value_q),
+    .corr_apply (int_corr_apply),
+    .corr       (int_corr),
     .latency    (cfg.active.xc_latency),
     .quiet      (u_out.quiet_q),
     .offset_high(u_out.high_q),

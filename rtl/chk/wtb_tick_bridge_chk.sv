@@ -21,6 +21,7 @@ module wtb_tick_bridge_chk
     input logic                       tick_q,
     input tick_num_t                  tick_num_q,
     input tick_bundle_t               bundle_q,
+    input logic                       hold_corr_new_q,
     input net_state_e                 net_state_kept_q,
     input logic                       sec_distrusted_kept_q,
     input logic                       pri_blamed_kept_q,
@@ -175,6 +176,14 @@ module wtb_tick_bridge_chk
   assert property (kept_held)
   else $error("ASSERTION FAILED: kept vote levels changed without a bundle with vote_valid");
 
+  // A correction flag comes only with an observed tick of a valid bundle
+  property corr_new_with_tick;
+    @(posedge clk_sys) disable iff (!rst_sys_n) hold_corr_new_q |-> tick_q && bundle_q.valid;
+  endproperty
+
+  assert property (corr_new_with_tick)
+  else $error("ASSERTION FAILED: correction flag without an observed tick of a valid bundle");
+
   // The kept code of a silence is held from its toggle until the next one, because clk_sys
   // reads it without a synchronizer
   property silence_code_held;
@@ -221,6 +230,7 @@ bind wtb_tick_bridge wtb_tick_bridge_chk #(
     .tick_q               (tick_q),
     .tick_num_q           (tick_num_q),
     .bundle_q             (bundle_q),
+    .hold_corr_new_q      (hold_corr_new_q),
     .net_state_kept_q     (net_state_kept_q),
     .sec_distrusted_kept_q(sec_distrusted_kept_q),
     .pri_blamed_kept_q    (pri_blamed_kept_q),
