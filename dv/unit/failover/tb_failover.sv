@@ -137,6 +137,12 @@ module tb_failover;
   time_t        corr_total = '0;
   longint       corr_from_k = -1;
   time_t        corr_amount = '0;
+  // a second correction, flagged in the bundle of tick corr_next_from_k - 1
+  longint       corr_next_from_k = -1;
+  time_t        corr_next_amount = '0;
+  // parity of the corrections taken and the hold_corr of the newest one, kept in every bundle
+  logic         sec_hold_gen = 1'b0;
+  logic  [31:0] sec_hold_corr = '0;
   // Bundle inputs, read at clk_ref edges. Code timed by clk_sys changes them nonblocking,
   // because a clk_sys edge can fall in the time step of a clk_ref edge.
   logic         fo_req_drv = 1'b0;
@@ -188,6 +194,7 @@ module tb_failover;
     time_t value;
     value = sec_base + time_t'(k - sec_base_k) * TICK_STEP + corr_total;
     if (corr_from_k >= 0 && k >= corr_from_k) value = value + corr_amount;
+    if (corr_next_from_k >= 0 && k >= corr_next_from_k) value = value + corr_next_amount;
     return value;
   endfunction
 
@@ -207,6 +214,8 @@ module tb_failover;
       ref_k      <= 0;
       gray_ref   <= '0;
       bundle_ref <= '0;
+      sec_hold_gen = 1'b0;
+      sec_hold_corr = '0;
     end else begin
       tick_bundle_t b;
       b = '0;
@@ -218,17 +227,28 @@ module tb_failover;
       b.sys_reload = sys_reload_drv || lost_reload_left > 0;
       if (corr_from_k >= 0 && (ref_k + 2) == corr_from_k) begin
         b.hold_corr_valid = 1'b1;
-        b.hold_corr = 32'(corr_amount >> (FRAC_W - OFFSET_FRAC_W));
+        sec_hold_corr = 32'(corr_amount >> (FRAC_W - OFFSET_FRAC_W));
       end
+      if (corr_next_from_k >= 0 && (ref_k + 2) == corr_next_from_k) begin
+        b.hold_corr_valid = 1'b1;
+        sec_hold_corr = 32'(corr_next_amount >> (FRAC_W - OFFSET_FRAC_W));
+      end
+      sec_hold_gen = sec_hold_gen ^ b.hold_corr_valid;
+      b.hold_gen = sec_hold_gen;
+      b.hold_corr = sec_hold_corr;
       bundle_ref <= b;
       gray_ref <= to_gray(tick_num_t'(ref_k + 1));
       ref_k <= ref_k + 1;
     end
   end
 
-  // Tick crossing model: two flops, change detect, sample of the held bundle
+  // Tick crossing model: two flops, change detect, sample of the held bundle. A correction
+  // is flagged with a tick whose bundle is valid and shows a new parity. The first sample
+  // after the reset and bundles without valid only record the parity.
   tick_num_t gray_meta = '0;
   tick_num_t gray_sync = '0;
+  logic      hold_gen_seen = 1'b0;
+  logic      hold_gen_known = 1'b0;
 
   always @(posedge clk_sys) begin
     cycle <= cycle + 1;
@@ -236,15 +256,21 @@ module tb_failover;
     gray_sync <= gray_meta;
     tick_if.tick <= 1'b0;
     tick_if.skipped <= 1'b0;
+    tick_if.hold_corr_new <= 1'b0;
     if (!rst_n) begin
       // the tick bridge resets with clk_sys, so its first tick after a reset is a jump
       tick_if.tick_num <= '0;
       tick_if.bundle   <= '0;
+      hold_gen_known   <= 1'b0;
     end else if (from_gray(gray_sync) != tick_if.tick_num) begin
       tick_if.tick <= 1'b1;
       tick_if.skipped <= from_gray(gray_sync) != tick_num_t'(tick_if.tick_num + 1'b1);
       tick_if.tick_num <= from_gray(gray_sync);
       tick_if.bundle <= bundle_ref;
+      tick_if.hold_corr_new <= hold_gen_known && bundle_ref.valid &&
+          bundle_ref.hold_gen != hold_gen_seen;
+      hold_gen_seen <= bundle_ref.hold_gen;
+      hold_gen_known <= 1'b1;
     end
     tick_if.ref_in_reset <= ref_in_reset;
   end
@@ -277,6 +303,7 @@ module tb_failover;
     tick_if.stall = 1'b0;
     tick_if.tick = 1'b0;
     tick_if.skipped = 1'b0;
+    tick_if.hold_corr_new = 1'b0;
     tick_if.tick_num = '0;
     tick_if.bundle = '0;
     tick_if.ref_in_reset = 1'b0;
@@ -713,7 +740,7 @@ module tb_failover;
     if (rst_n && int_prev_ok && dut.int_full) begin
       time_t advance;
       advance = dut.int_time - int_prev_value;
-      if (dut.int_corr_apply) advance = advance - corr_amount;
+      if (dut.int_corr_apply) advance = advance - corr_amount - corr_next_amount;
       check(!advance[TIME_W-1] && advance >= time_t'(inc), $sformatf(
             "interpolator full step from %h to %h", int_prev_value, dut.int_time));
     end
@@ -920,9 +947,11 @@ module tb_failover;
 
   // A correction that has been taken up becomes part of the secondary's base
   task automatic corr_fold();
-    corr_total  = corr_total + corr_amount;
-    corr_from_k = -1;
-    corr_amount = '0;
+    corr_total       = corr_total + corr_amount + corr_next_amount;
+    corr_from_k      = -1;
+    corr_amount      = '0;
+    corr_next_from_k = -1;
+    corr_next_amount = '0;
     wait_ticks(10);
     decay_check_en = 1'b1;
   endtask
@@ -2462,7 +2491,8 @@ module tb_failover;
 
   // Holdover corrections next to other events. corr_start puts the first corrected value
   // into the bundle of tick corr_from_k, and the monitor notes what the output does until
-  // corr_finish.
+  // corr_finish. The correction must be taken up in the cycle after the first load of a tick
+  // at or past corr_from_k, which is the first load of a corrected value.
   localparam int unsigned CORR_LEAD_TICKS = 20;
   localparam int unsigned CORR_WATCH_CYCLES = 600;
   localparam real CORR_STEP_LIMIT_NS = 40.0;
@@ -2474,6 +2504,11 @@ module tb_failover;
   bit              corr_tick_seen;
   bit              corr_tick_loaded;
   longint unsigned corr_tick_at;
+  bit              corr_load_seen;
+  longint unsigned corr_load_at;
+  longint unsigned corr_apply_at;
+  bit              corr_stalled;
+  time_t           corr_worst_valid;
   longint unsigned corr_start_at;
   longint          corr_first_tick;
   time_t           corr_offset_start;
@@ -2491,13 +2526,25 @@ module tb_failover;
 
   always @(posedge clk_sys) begin
     if (corr_watch && rst_n) begin
-      if (dut.int_corr_apply) corr_applies++;
+      bit at_or_past;
+      at_or_past = tick_num_t'(tick_if.tick_num - tick_num_t'(corr_first_tick)) < 8'd128;
+      if (dut.int_corr_apply) begin
+        corr_applies++;
+        corr_apply_at = cycle;
+      end
       if (tb_status.guard_hold) corr_holds++;
       if (prev_run && tb_time - prev_out > corr_worst) corr_worst = tb_time - prev_out;
-      if (tick_if.tick && tick_if.tick_num == tick_num_t'(corr_from_k)) begin
+      if (prev_run && prev_valid && tb_valid && tb_time - prev_out > corr_worst_valid) begin
+        corr_worst_valid = tb_time - prev_out;
+      end
+      if (tick_if.tick && at_or_past && !corr_tick_seen) begin
         corr_tick_seen   = 1'b1;
         corr_tick_loaded = interp_loads_now();
         corr_tick_at     = cycle;
+      end
+      if (tick_if.tick && at_or_past && interp_loads_now() && !corr_load_seen) begin
+        corr_load_seen = 1'b1;
+        corr_load_at   = cycle;
       end
       if (tick_if.tick && tick_if.bundle.failover_req && !corr_request_seen) begin
         corr_request_seen = 1'b1;
@@ -2523,6 +2570,11 @@ module tb_failover;
     corr_worst              = '0;
     corr_tick_seen          = 1'b0;
     corr_tick_loaded        = 1'b0;
+    corr_load_seen          = 1'b0;
+    corr_load_at            = 0;
+    corr_apply_at           = 0;
+    corr_stalled            = 1'b0;
+    corr_worst_valid        = '0;
     corr_start_at           = cycle;
     corr_offset_start       = offset_now;
     corr_offset_start_known = offset_known;
@@ -2533,30 +2585,38 @@ module tb_failover;
     corr_watch              = 1'b1;
   endtask
 
-  // The interpolator must take the correction up once, the output must neither hold nor
-  // step by more than the limit, and with offset_takes the offset must have moved by minus
-  // the correction, give or take the decay of the watch. The correction then becomes part
-  // of the secondary's base.
+  // The interpolator must take the correction up once, at the right load, the output must
+  // neither hold nor step by more than the limit, and with offset_takes the offset must have
+  // moved by minus the correction, give or take the decay of the watch. The correction then
+  // becomes part of the secondary's base. After a clk_sys stall the output is invalid for a
+  // while and then jumps to its running value, so only steps between valid cycles count there.
   task automatic corr_finish(input string what, input bit offset_takes);
     longint unsigned elapsed;
     time_t change;
+    time_t amount;
+    time_t worst;
+    amount = corr_amount + corr_next_amount;
     while (!corr_tick_seen) @(negedge clk_sys);
     repeat (CORR_WATCH_CYCLES) @(negedge clk_sys);
     corr_watch = 1'b0;
     elapsed = cycle - corr_start_at;
     change = offset_now - corr_offset_start;
+    worst = corr_stalled ? corr_worst_valid : corr_worst;
     $display("%s: correction %0.1f ns, tick %0s, offset %0.3f -> %0.3f ns, largest step %0.3f ns",
-             what, ns_of(corr_amount), corr_tick_loaded ? "loaded" : "too soon to load",
-             ns_of(corr_offset_start), ns_of(offset_now), ns_of(corr_worst));
+             what, ns_of(amount), corr_tick_loaded ? "loaded" : "not loaded",
+             ns_of(corr_offset_start), ns_of(offset_now), ns_of(worst));
     check(corr_applies == 1, $sformatf("%s: correction taken up %0d times", what, corr_applies));
+    check(corr_load_seen && corr_apply_at == corr_load_at + 1, $sformatf(
+          "%s: correction taken up in cycle %0d, first load of a corrected value in %0d", what,
+          corr_apply_at, corr_load_at));
     check(corr_holds == 0, $sformatf("%s: output held for %0d cycles", what, corr_holds));
-    check(ns_of(corr_worst) <= CORR_STEP_LIMIT_NS, $sformatf(
-          "%s: output stepped by %0.3f ns", what, ns_of(corr_worst)));
+    check(ns_of(worst) <= CORR_STEP_LIMIT_NS, $sformatf(
+          "%s: output stepped by %0.3f ns", what, ns_of(worst)));
     if (offset_takes) begin
       check(corr_offset_start_known && offset_known, {what, ": offset known around the correction"});
-      check(abs_t(change + corr_amount) <= time_t'(elapsed) * slew_step, $sformatf(
+      check(abs_t(change + amount) <= time_t'(elapsed) * slew_step, $sformatf(
             "%s: offset moved by %0.3f ns for a correction of %0.1f ns", what, ns_of(change),
-            ns_of(corr_amount)));
+            ns_of(amount)));
     end
     corr_fold();
   endtask
@@ -2659,6 +2719,49 @@ module tb_failover;
     end
   endtask
 
+  // Stops clk_sys from the cycle that observes tick first - 1 until 5 ns after the clk_ref
+  // edge of tick last + 1, so that clk_sys skips ticks first to last and observes last + 1
+  task automatic skip_ticks(input longint first, input longint last);
+    @(posedge clk_sys iff (tick_if.tick && tick_if.tick_num == tick_num_t'(first - 1)));
+    corr_stalled = 1'b1;
+    u_sys_osc.stop();
+    @(posedge clk_ref iff ref_k == last);
+    #5;
+    u_sys_osc.start();
+    @(posedge clk_sys iff tick_if.tick);
+    check(tick_if.tick_num == tick_num_t'(last + 1) && tick_if.skipped, $sformatf(
+          "tick %0d observed after skipping ticks %0d to %0d", tick_if.tick_num,
+          tick_num_t'(first), tick_num_t'(last)));
+  endtask
+
+  // Corrections on the secondary whose ticks clk_sys skips. The tick that carries
+  // hold_corr_valid is K - 1 and K holds the first corrected value. skip_first and skip_last
+  // are the skipped ticks relative to K. With a second correction, it comes one tick after
+  // the first, so a skip of K adds it to the waiting one.
+  task automatic run_corr_skip(input int skip_first, input int skip_last, input bit second);
+    string what;
+    what = skip_first == skip_last ? "tick" : "ticks";
+    for (int k = skip_first; k <= skip_last; k++) begin
+      what = {what, k == skip_first ? " " : " and ", k < 0 ? $sformatf("K - %0d", -k) : "K"};
+    end
+    what = {what, " skipped"};
+    if (second) what = {what, ", second correction at K + 1"};
+    manual_switch(1'b1);
+    wait_ticks(100);
+    check(tb_status.on_secondary, "manual switch to the secondary");
+    for (int i = 0; i < 4; i++) begin
+      corr_start(corr_amount_list[i % 2], CORR_LEAD_TICKS + i % 2);
+      if (second) begin
+        corr_next_amount = time_t'(signed'(corr_amount_list[(i + 1) % 2]) >>> 1);
+        corr_next_from_k = corr_from_k + 1;
+      end
+      skip_ticks(corr_from_k + skip_first, corr_from_k + skip_last);
+      corr_finish(what, 1'b1);
+      check(!corr_tick_loaded, {what, ": tick after the skip not loaded"});
+      check(tb_status.on_secondary && tb_valid, {what, ": output on the secondary"});
+    end
+  endtask
+
   initial begin
     int sys_percent;
     corr_amount_list[0] = 100 * NS;
@@ -2703,6 +2806,10 @@ module tb_failover;
       "corr_slow": run_corr_slow();
       "corr_switch": run_corr_switch();
       "corr_rephase": run_corr_rephase();
+      "corr_skip": run_corr_skip(-1, -1, 1'b0);
+      "corr_skip_next": run_corr_skip(0, 0, 1'b0);
+      "corr_skip_two": run_corr_skip(-1, 0, 1'b0);
+      "corr_pair": run_corr_skip(0, 0, 1'b1);
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

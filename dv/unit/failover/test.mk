@@ -9,7 +9,8 @@ FAILOVER_TESTS := failover_interp_fast failover_interp_slow failover_switch fail
 	failover_latency_lower failover_distrust_request failover_distrust_manual \
 	failover_distrust_failback failover_distrust_both failover_distrust_refreset \
 	failover_nested_distrust failover_nested_request failover_corr_slow failover_corr_switch \
-	failover_corr_rephase
+	failover_corr_rephase failover_corr_skip failover_corr_skip_next failover_corr_skip_two \
+	failover_corr_pair
 
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_TOP := tb_failover))
 $(foreach t,$(FAILOVER_TESTS),$(eval $(t)_SRCS := $(FAILOVER_SRCS)))
@@ -44,3 +45,7 @@ failover_nested_request_ARGS := +seed=1 +test=nested_request
 failover_corr_slow_ARGS := +seed=2 +test=corr_slow +sys_percent=160
 failover_corr_switch_ARGS := +seed=3 +test=corr_switch
 failover_corr_rephase_ARGS := +seed=4 +test=corr_rephase
+failover_corr_skip_ARGS := +seed=71 +test=corr_skip
+failover_corr_skip_next_ARGS := +seed=72 +test=corr_skip_next
+failover_corr_skip_two_ARGS := +seed=73 +test=corr_skip_two
+failover_corr_pair_ARGS := +seed=74 +test=corr_pair
