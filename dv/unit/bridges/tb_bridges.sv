@@ -152,6 +152,11 @@ module tb_bridges;
   logic       vote_distrusted = 1'b0;
   logic       vote_blamed = 1'b0;
 
+  // With corr_fixed the bundles carry the valid flag and correction parity below
+  bit         corr_fixed = 1'b0;
+  logic       corr_valid = 1'b1;
+  logic       corr_gen = 1'b0;
+
   // Slot ticks are multiples of 1024 in the design, so an odd tick never carries the slot flag
   function automatic tick_bundle_t random_bundle(tick_num_t k);
     logic [255:0] bits;
@@ -166,6 +171,10 @@ module tb_bridges;
       bundle.pri_blamed     = vote_blamed;
     end else if (vote_mode == VOTE_NONE) begin
       bundle.vote_valid = 1'b0;
+    end
+    if (corr_fixed) begin
+      bundle.valid    = corr_valid;
+      bundle.hold_gen = corr_gen;
     end
     return bundle;
   endfunction
@@ -253,6 +262,13 @@ module tb_bridges;
   kept_t       kept_model = '{NET_OFF, 1'b0, 1'b0};
   logic        sys_reset_seen_n = 1'b0;
   int unsigned kept_checks = 0;
+
+  // Correction flag: set with an observed tick whose bundle is valid and whose parity differs
+  // from that of the last observed bundle, never with the first tick after the clk_sys reset
+  logic        corr_gen_model = 1'b0;
+  bit          corr_gen_known = 1'b0;
+  int unsigned corr_flags = 0;
+  int unsigned corr_flag_checks = 0;
   realtime         edge_time                [      5];
   longint          last_g = -1;
   longint unsigned sys_cycles = 0;
@@ -324,6 +340,24 @@ module tb_bridges;
           tick_if.sec_distrusted_kept, tick_if.pri_blamed_kept, kept_model.state,
           kept_model.distrusted, kept_model.blamed));
     end
+
+    // Correction flag against the model
+    if (!rst_sys_n) begin
+      corr_gen_known = 1'b0;
+    end else if (tick_if.tick) begin
+      corr_flag_checks++;
+      check(tick_if.hold_corr_new == (corr_gen_known && tick_if.bundle.valid &&
+                                       tick_if.bundle.hold_gen != corr_gen_model), $sformatf(
+            "correction flag %0b at tick %0d (valid %0b, parity %0b after %0b, %0s)",
+            tick_if.hold_corr_new, tick_if.tick_num, tick_if.bundle.valid,
+            tick_if.bundle.hold_gen, corr_gen_model,
+            corr_gen_known ? "parity known" : "first tick after the reset"));
+      corr_gen_model = tick_if.bundle.hold_gen;
+      corr_gen_known = 1'b1;
+    end else begin
+      check(!tick_if.hold_corr_new, "correction flag without a tick");
+    end
+    if (rst_sys_n && tick_if.hold_corr_new) corr_flags++;
 
     // Observed tick against the record
     if (!rst_sys_n || !rst_ref_pin_n) last_tick_known = 1'b0;
@@ -845,6 +879,110 @@ module tb_bridges;
           tick_if.sec_distrusted_kept, tick_if.pri_blamed_kept, after, state, distrusted, blamed));
   endtask
 
+  // Parity change in the bundles from the next clk_ref edge on
+  task automatic corr_set(input logic valid, input logic gen);
+    @(negedge clk_ref);
+    corr_valid = valid;
+    corr_gen   = gen;
+  endtask
+
+  // Bundles with the valid flag given and the parity changed or kept, for a while
+  task automatic corr_phase(input logic valid, input bit change, input real duration_ns);
+    corr_set(valid, change ? !corr_gen : corr_gen);
+    run_ns(duration_ns);
+  endtask
+
+  task automatic corr_expect(input int unsigned flags_before, input int unsigned count,
+                             input string after);
+    check(corr_flags - flags_before == count, $sformatf("%0d correction flags after %s, expected %0d",
+                                                  corr_flags - flags_before, after, count));
+  endtask
+
+  // Directed parity changes: plain, over a clk_sys stall, over a clk_sys reset and in bundles
+  // without valid
+  task automatic corr_checks();
+    int unsigned flags_before;
+    corr_fixed = 1'b1;
+    corr_phase(1'b1, 1'b0, 2_000.0);
+
+    flags_before = corr_flags;
+    corr_phase(1'b1, 1'b1, 1_000.0);
+    corr_expect(flags_before, 1, "one parity change");
+
+    // The stall starts within 8 ns of a clk_ref edge and the change lands at the next edge, so
+    // clk_sys skips the tick of the change. The tick of the edge before may still come out of
+    // the synchronizer after the restart, and the first skipped tick must then bring the change.
+    for (int i = 0; i < 8; i++) begin
+      real stall_ns;
+      int  wait_cycles;
+      stall_ns = rand_range(45.0, 400.0);
+      flags_before = corr_flags;
+      @(posedge clk_ref);
+      #2;
+      fork
+        sys_stall(stall_ns);
+        corr_set(1'b1, !corr_gen);
+      join
+      wait_cycles = 0;
+      do begin
+        @(posedge clk_sys);
+        wait_cycles++;
+      end while (!(tick_if.tick && tick_if.skipped) && wait_cycles < 16);
+      check(tick_if.tick && tick_if.skipped && tick_if.hold_corr_new, $sformatf(
+            "first skipped tick after a %0.1f ns stall: tick %0b, correction flag %0b", stall_ns,
+            tick_if.tick, tick_if.hold_corr_new));
+      run_ns(1_000.0);
+      corr_expect(flags_before, 1, "a parity change inside a clk_sys stall");
+    end
+
+    // A clk_sys reset with each parity before it and in it, changed or not. The bridge
+    // starts from parity 0, and the first tick after the reset only takes the parity.
+    for (int i = 0; i < 4; i++) begin
+      logic reset_gen;
+      reset_gen = i[1];
+      corr_phase(1'b1, corr_gen != i[0], 1_000.0);
+      flags_before = corr_flags;
+      fork
+        sys_reset_pulse(rand_range(100.0, 300.0));
+        begin
+          run_ns(20.0);
+          corr_set(1'b1, reset_gen);
+        end
+      join
+      run_ns(2_000.0);
+      corr_expect(flags_before, 0, $sformatf("a clk_sys reset with parity %0b before and %0b in it",
+                                             i[0], reset_gen));
+      corr_phase(1'b1, 1'b1, 1_000.0);
+      corr_expect(flags_before, 1, "the next parity change after a clk_sys reset");
+    end
+
+    // bundles without valid: the parity they carry is taken, and nothing is flagged
+    flags_before = corr_flags;
+    corr_phase(1'b0, 1'b1, 1_000.0);
+    corr_phase(1'b1, 1'b0, 1_000.0);
+    corr_expect(flags_before, 0, "a parity change in bundles without valid");
+    corr_phase(1'b0, 1'b1, 500.0);
+    corr_phase(1'b0, 1'b1, 500.0);
+    corr_phase(1'b1, 1'b0, 1_000.0);
+    corr_expect(flags_before, 0, "a parity change and back in bundles without valid");
+    corr_phase(1'b1, 1'b1, 1_000.0);
+    corr_expect(flags_before, 1, "a parity change with valid after bundles without valid");
+
+    // bundles without valid, then a clk_sys stall over the return of valid
+    flags_before = corr_flags;
+    corr_phase(1'b0, 1'b1, 200.0);
+    fork
+      sys_stall(300.0);
+      begin
+        run_ns(100.0);
+        corr_set(1'b1, corr_gen);
+      end
+    join
+    run_ns(1_000.0);
+    corr_expect(flags_before, 0, "a clk_sys stall over bundles without valid");
+    corr_fixed = 1'b0;
+  endtask
+
   task automatic set_ppm(input real sys_ppm, input real ref_ppm);
     u_osc_sys.set_ppm(sys_ppm);
     u_osc_ref.set_ppm(ref_ppm);
@@ -1077,6 +1215,12 @@ module tb_bridges;
         run_ns(20_000.0);
         event_checks();
       end
+      "corr": begin
+        check_latency_mean = 1'b0;
+        run_ns(2_000.0);
+        corr_checks();
+        run_ns(20_000.0);
+      end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
       end
@@ -1123,9 +1267,11 @@ module tb_bridges;
     $display("stall pulses %0d, expected %0d, stall checks %0d", stall_pulses, stalls_expected,
              stall_checks);
     $display("kept vote level checks %0d", kept_checks);
+    $display("correction flags %0d in %0d checks", corr_flags, corr_flag_checks);
     $display("gaps of 1,024k - 1, 1,024k and 1,024k + 1 edges: %0d %0d %0d", wrap_gaps[0],
              wrap_gaps[1], wrap_gaps[2]);
     check(stall_checks > 1000, "too few stall pulse checks");
+    check(corr_flags > 0, "no correction flag raised");
     check(ticks_checked > 1000, "too few ticks observed");
     check(snaps_checked > 50, "too few snapshots delivered");
     check(act_checked > 100, "too few activity code checks");

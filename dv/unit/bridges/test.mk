@@ -5,7 +5,7 @@ BRIDGES_RTL := rtl/wtb_pkg.sv rtl/wtb_tick_if.sv rtl/wtb_snap_if.sv rtl/wtb_sync
 BRIDGES_SRCS := dv/common/wtb_osc.sv dv/unit/bridges/tb_bridges.sv
 
 BRIDGES_TESTS := bridges_nominal bridges_ppm bridges_jitter bridges_stall bridges_reset bridges_events \
-	bridges_stall_reset bridges_kept bridges_stall_wrap
+	bridges_stall_reset bridges_kept bridges_stall_wrap bridges_corr
 TESTS += $(BRIDGES_TESTS)
 
 $(foreach t,$(BRIDGES_TESTS),$(eval $(t)_TOP := tb_bridges))
@@ -22,3 +22,4 @@ bridges_events_ARGS  := +seed=6 +scenario=events
 bridges_stall_reset_ARGS := +seed=7 +scenario=stall_reset
 bridges_kept_ARGS        := +seed=8 +scenario=kept
 bridges_stall_wrap_ARGS  := +seed=9 +scenario=stall_wrap
+bridges_corr_ARGS        := +seed=75 +scenario=corr
