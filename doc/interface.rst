@@ -2657,9 +2657,9 @@ reset whose bundle shows the operation toggle of the reset, so that no bundle
 written before clk_ref saw the reset can complete it.
 
 A slew ends early when a domain restarts. A clk_sys reset clears the primary's
-slew, and clk_ref ends the secondary's slew in the first cycle in which it sees
-that reset. An operation accepted while clk_ref still sees the end of a clk_sys
-reset is taken as usual. While
+slew, and clk_ref ends the secondary's slew when it sees that reset. While it
+sees the reset, clk_ref also drops every request, because the register unit no
+longer holds it (its toggle still shows in op_ack). While
 clk_sys sees clk_ref in reset, the primary ends its slew, and a slew whose apply
 tick comes in that time does not start. Over a clk_ref stall the primary keeps
 slewing, but the secondary's slew ends at its reseed, so the two timers then

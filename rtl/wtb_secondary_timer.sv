@@ -79,16 +79,14 @@ module wtb_secondary_timer
   //
   // The toggle is compared as a level with a register that resets to 0, because the
   // register unit returns it to 0 after either reset. Kind OP_NONE is the register
-  // unit's reset value and is dropped. A real operation is never dropped: the bundle
-  // returns the toggle taken (op_ack), and clk_sys completes the operation on the primary
-  // when it sees it there, so an operation taken by the toggle must be applied here too.
-  // That holds while we still see the end of a clk_sys reset, because clk_sys can write
-  // OP_CTRL a few cycles after its reset ends. During the reset the bus holds OP_NONE.
+  // unit's reset value and is dropped. While we see the clk_sys reset every request is
+  // dropped, because the register unit no longer holds it. The bundle returns the toggle
+  // seen (op_ack) either way, and clk_sys sends nothing after its reset until a bundle
+  // shows the toggle of the reset, which is long after we stop seeing that reset.
   logic tgl_sync;
   logic tgl_seen_q;
   logic op_request;
-  logic sys_reset_q;
-  logic sys_reset_start;
+  logic op_cancel;
   logic slew_cancel;
   logic op_take;
   logic step_take;
@@ -106,26 +104,19 @@ module wtb_secondary_timer
   );
 
   assign op_request = tgl_sync != tgl_seen_q;
-  assign op_take    = op_request && (op.kind != OP_NONE);
+  assign op_take    = op_request && (op.kind != OP_NONE) && !op_cancel;
   assign step_take  = op_take && (op.kind == OP_STEP) && !op.amount[63];
-  assign slew_take  = op_take && (op.kind == OP_SLEW) && !sys_reset_start;
+  assign slew_take  = op_take && (op.kind == OP_SLEW);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tgl_seen_q  <= 1'b0;
-      op_apply_q  <= 1'b0;
-      sys_reset_q <= 1'b0;
+      tgl_seen_q <= 1'b0;
+      op_apply_q <= 1'b0;
     end else begin
-      tgl_seen_q  <= tgl_sync;
-      op_apply_q  <= op_take;
-      sys_reset_q <= snap_in.sys_in_reset;
+      tgl_seen_q <= tgl_sync;
+      op_apply_q <= op_take;
     end
   end
-
-  // The clk_sys reset clears the primary's slew, so ours ends in the first cycle that sees
-  // that reset, and one taken in that cycle does not start. A slew taken later, while we
-  // still see the end of the reset, runs.
-  assign sys_reset_start = snap_in.sys_in_reset && !sys_reset_q;
 
   // Slew
   //
@@ -241,7 +232,8 @@ module wtb_secondary_timer
       seed_base = snap_in.snap.src_time - latency;
     end
   end
-  assign slew_cancel = reseed_req || seed_now || sys_reset_start;
+  assign op_cancel   = snap_in.sys_in_reset;
+  assign slew_cancel = reseed_req || seed_now || snap_in.sys_in_reset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -14,6 +14,7 @@ module wtb_secondary_timer_chk
     input logic             next_op_ack,
     input logic             slew_run_q,
     input logic             op_request,
+    input logic             sys_in_reset,
     input op_t              op,
     input logic             step_take,
     input logic             corr_take,
@@ -148,11 +149,11 @@ module wtb_secondary_timer_chk
         (op.amount <= SLEW_LIMIT) && (op.amount >= -SLEW_LIMIT);
   endproperty
 
-  // op_ack, the toggle taken, changes in the bundle that carries op_apply, or one cycle after a
-  // dropped OP_NONE request, and never otherwise
+  // op_ack, the toggle seen, changes in the bundle that carries op_apply, or one cycle after a
+  // dropped request (OP_NONE, or any while clk_ref sees the clk_sys reset), and never otherwise
   property ack_moves_with_apply;
     @(posedge clk_ref) disable iff (!rst_n) $past(rst_n) && $changed(next_op_ack) |->
-        next_op_apply || $past(op_request && (op.kind == OP_NONE));
+        next_op_apply || $past(op_request && ((op.kind == OP_NONE) || sys_in_reset));
   endproperty
 
   property apply_moves_ack;
@@ -185,6 +186,7 @@ bind wtb_secondary_timer wtb_secondary_timer_chk u_secondary_timer_chk (
     .next_op_ack  (bundle_next.op_ack),
     .slew_run_q   (slew_run_q),
     .op_request   (op_request),
+    .sys_in_reset (snap_in.sys_in_reset),
     .op           (op),
     .step_take    (step_take),
     .corr_take    (corr_take),

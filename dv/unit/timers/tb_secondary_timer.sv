@@ -113,9 +113,8 @@ module tb_secondary_timer;
   // tick of the newest one plus 3. One taken in the cycle of the pair does not count.
   //
   // The bundle's op_ack is the toggle seen (tgl_seen), so it moves in the bundle that carries
-  // op_apply, or in the one after a dropped OP_NONE request. Every real operation is taken,
-  // also while clk_ref still sees the end of a clk_sys reset. A running slew ends in the first
-  // cycle that sees a clk_sys reset, and a slew taken in that cycle does not start.
+  // op_apply, or in the one after a dropped request. A request of kind OP_NONE, and every
+  // request seen while clk_ref sees a clk_sys reset, is dropped, and the reset ends a slew.
   wide_t           inc_vis             [HIST];
   wide_t           step_vis            [HIST];
   wide_t           value               [HIST];
@@ -138,11 +137,9 @@ module tb_secondary_timer;
   bit              slew_neg;
   wide_t           slew_rem;
   bit              apply_next;
-  bit              sys_reset_seen;
   longint unsigned acks_with_apply;
   longint unsigned acks_dropped;
-  longint unsigned takes_in_reset;
-  longint unsigned slews_in_reset;
+  longint unsigned drops_in_reset;
   longint unsigned reset_cancels;
   longint unsigned seeds;
   longint unsigned steps;
@@ -183,7 +180,6 @@ module tb_secondary_timer;
       tgl_seen        = 1'b0;
       slew_on         = 1'b0;
       apply_next      = 1'b0;
-      sys_reset_seen  = 1'b0;
       rebased_pending = 1'b0;
       landed_seen     = 1'b0;
       for (int i = 0; i < HIST; i++) begin
@@ -215,7 +211,6 @@ module tb_secondary_timer;
       automatic bit clear = !landed_seen || pair_tick >= landed_tick + 3;
       automatic bit seed_wanted = snaps.snap_valid && (!model_seeded || (due && fresh));
       automatic bit follow_wanted;
-      automatic bit sys_reset_start = snaps.sys_in_reset && !sys_reset_seen;
 
       // counter and tick flags
       check(tick_count == k, $sformatf("tick_count %0d", tick_count));
@@ -262,8 +257,8 @@ module tb_secondary_timer;
       inc_vis[slot(k)] = inc_now;
       step_vis[slot(k)] = (wide_t'(cfg.active.sec_inc) * wide_t'(cfg.active.slew_rate)) >> 20;
       request = tgl_sync != tgl_seen;
-      take = request && op.kind != OP_NONE;
-      if (take && snaps.sys_in_reset) takes_in_reset++;
+      take = request && op.kind != OP_NONE && !snaps.sys_in_reset;
+      if (request && op.kind != OP_NONE && snaps.sys_in_reset) drops_in_reset++;
       if (take) acks_with_apply++;
       if (request && !take) acks_dropped++;
       seed = seed_wanted && clear;
@@ -295,8 +290,8 @@ module tb_secondary_timer;
         if (pair_tick == landed_tick + 3 && (seed || follow_take)) taken_at_3++;
         if (pair_tick == landed_tick + 2 && !seed && !follow_take) skipped_at_2++;
       end
-      slew_cancel = reseed_req || seed || sys_reset_start;
-      if (sys_reset_start && slew_on) reset_cancels++;
+      slew_cancel = reseed_req || seed || snaps.sys_in_reset;
+      if (snaps.sys_in_reset && slew_on) reset_cancels++;
       apply_next  = take;
       if (take) applies++;
       if (base_corr_valid && !corr) corr_dropped++;
@@ -318,8 +313,7 @@ module tb_secondary_timer;
         landed_by_corr = 1'b1;
         landed_tick    = k + 3;
       end
-      if (take && op.kind == OP_SLEW && !sys_reset_start) begin
-        if (snaps.sys_in_reset) slews_in_reset++;
+      if (take && op.kind == OP_SLEW) begin
         slew_on  = 1'b1;
         slew_neg = op.amount < 0;
         slew_rem = wide_t'(op.amount < 0 ? -op.amount : op.amount) << 32;
@@ -372,7 +366,6 @@ module tb_secondary_timer;
       model_due = due && !seed;
 
       // toggle synchronizer
-      sys_reset_seen = snaps.sys_in_reset;
       tgl_seen = tgl_sync;
       tgl_sync = tgl_meta;
       tgl_meta = op_tgl;
@@ -611,7 +604,7 @@ module tb_secondary_timer;
     wait_ops();
     operation(OP_SLEW, -64'sd2147483648);
     wait_cycles(50);
-    // a sys reset ends the slew, and a request seen in its tail is taken
+    // a sys reset ends the slew and drops new requests
     @(negedge clk_ref);
     snaps.sys_in_reset = 1'b1;
     operation(OP_STEP, 9);
@@ -1172,9 +1165,9 @@ module tb_secondary_timer;
   endtask
 
   // A clk_sys reset as clk_ref sees it: the register unit returns the toggle to 0 with kind
-  // OP_NONE, which is dropped, and software writes OP_CTRL a few clk_sys cycles after the reset
-  // ends, while clk_ref still sees sys_in_reset. That operation is taken as usual. A slew
-  // running when the reset is first seen ends there.
+  // OP_NONE. A real request seen while clk_ref sees the reset (one left on the bus of a clk_sys
+  // that stopped in its reset, or a stale one) is dropped too, and op_ack still follows the
+  // toggle. A slew running when the reset comes ends there.
   task automatic sys_reset_drop();
     @(negedge clk_ref);
     op.kind   = OP_NONE;
@@ -1204,7 +1197,7 @@ module tb_secondary_timer;
       wait_cycles($urandom_range(0, 2));
       sys_reset_drop();
       wait_cycles(2 + $urandom_range(0, 3));
-      // the reset has ended: an operation written right after it is still seen in the tail
+      // a real request while the reset is still seen
       amount = (i % 3 == 2) ? longint'($urandom_range(1, 3)) : longint'($urandom_range(1, 100000));
       @(negedge clk_ref);
       op.kind   = (i % 3 == 2) ? OP_SLEW : OP_STEP;
@@ -1216,28 +1209,13 @@ module tb_secondary_timer;
       snaps.sys_in_reset = 1'b0;
       wait_cycles(6);
       wait_ops();
+      sys_reset_drop();
+      wait_cycles(6);
     end
-    // a request that arrives in the very cycle that first sees the reset is a real one only
-    // when clk_sys stopped with it on the bus: a step is taken, a slew does not start
-    operation(OP_STEP, 5);
-    @(negedge clk_ref);
-    op.kind = OP_SLEW;
-    op.amount = 64'sd2;
-    wait_cycles(2);
-    op_tgl = !op_tgl;
-    wait_cycles(1);
-    snaps.sys_in_reset = 1'b1;
-    wait_cycles(5);
-    sys_reset_drop();
-    wait_cycles(5);
-    @(negedge clk_ref);
-    snaps.sys_in_reset = 1'b0;
-    wait_cycles(20);
-    check(takes_in_reset >= 6, $sformatf("%0d operations taken in the reset tail", takes_in_reset));
-    check(slews_in_reset >= 2, $sformatf("%0d slews started in the reset tail", slews_in_reset));
+    check(drops_in_reset >= 6, $sformatf("%0d requests dropped in the reset", drops_in_reset));
     check(reset_cancels >= 6, $sformatf("%0d slews ended by the reset", reset_cancels));
-    check(acks_dropped >= 6, $sformatf("%0d dropped requests", acks_dropped));
-    check(acks_with_apply >= 20, $sformatf("%0d taken requests", acks_with_apply));
+    check(acks_dropped >= 12, $sformatf("%0d dropped requests", acks_dropped));
+    check(acks_with_apply >= 12, $sformatf("%0d taken requests", acks_with_apply));
   endtask
 
   task automatic scenario_random();
@@ -1318,8 +1296,7 @@ module tb_secondary_timer;
     skipped_at_2 = 0;
     acks_with_apply = 0;
     acks_dropped = 0;
-    takes_in_reset = 0;
-    slews_in_reset = 0;
+    drops_in_reset = 0;
     reset_cancels = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
