@@ -154,6 +154,10 @@ $(eval $(call top_test,stall_step_wait,363,1500000))
 # Step whose apply tick falls into a clk_sys gap of one to five clk_ref edges
 $(eval $(call top_test,sys_gap_step,364,400000))
 
+# Holdover correction whose tick falls into a clk_sys gap of one, two or four clk_ref edges
+$(eval $(call top_test,sys_gap_corr,370,2500000))
+$(eval $(call top_test,minimal_sys_gap_corr,371,2500000,$$(TOP_MINIMAL_VFLAGS),sys_gap_corr))
+
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
 TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
