@@ -181,6 +181,9 @@ package wtb_model_time_pkg;
     // load value for four cycles
     localparam int HOLD_CORRECTION_TICK = 43;
     localparam int HOLD_CORRECTION_CYCLES = 4;
+    // A correction waits over ticks that do not load, as after a short clk_sys gap, and is taken
+    // up at a later load, by the tick after a late tick 43 that came too soon at the latest 47
+    localparam int HOLD_CORRECTION_WAIT_LAST = 47;
 
     interp_hypothesis_t hypotheses[$];
     tick_edge_t         edges[$];
@@ -264,6 +267,20 @@ package wtb_model_time_pkg;
         if (edge_of(h.tick, edge_cycle) && cycle < edge_cycle + load_last) begin
           h.tick = h.tick - 1;
           hypotheses.push_back(h);
+        end
+      end
+      // An anchor inside the tick of a holdover correction, or while one waits for its load,
+      // cannot tell where the interpolator stands, so a reading also takes the next load as the
+      // correction's
+      for (int i = hypotheses.size() - 1; i >= 0; i--) begin
+        int position;
+        position = int'(hypotheses[i].tick % SLOT_TICKS);
+        if (position >= HOLD_CORRECTION_TICK && position <= HOLD_CORRECTION_WAIT_LAST) begin
+          interp_hypothesis_t waiting;
+          waiting = hypotheses[i];
+          waiting.free_run = 1'b1;
+          waiting.cycles = HOLD_CORRECTION_CYCLES;
+          hypotheses.push_back(waiting);
         end
       end
       previous_time = time_value;
