@@ -33,6 +33,8 @@ typedef struct {
   int  direction;   // clk_sys fault, +1 fast (negative correction) or -1 slow
 } sys_gap_corr_case_t;
 
+// The last clk_sys edge before a gap stays at least 3 ns after the clk_ref edge before it, and the
+// restart 3 ns before the next one, so that the edges a gap spans do not depend on near edges.
 sys_gap_corr_case_t sys_gap_corr_cases[$] = '{
     '{0, 2, 4.0, 6.0, 1},
     '{0, 2, 1.5, 16.0, -1},
@@ -41,9 +43,9 @@ sys_gap_corr_case_t sys_gap_corr_cases[$] = '{
     '{-1, 2, 5.0, 9.0, 1},
     '{-1, 2, 2.0, 3.0, -1},
     '{0, 1, 6.0, 7.0, -1},
-    '{0, 1, 17.0, 17.0, 1},
+    '{0, 1, 14.0, 17.0, 1},
     '{1, 1, 8.0, 12.0, 1},
-    '{1, 1, 18.0, 18.0, -1},
+    '{1, 1, 14.0, 17.0, -1},
     '{0, 4, 5.0, 8.0, 1},
     '{0, 4, 3.0, 12.0, -1}
 };
@@ -189,6 +191,9 @@ task automatic sys_gap_corr_episode(input int index, input sys_gap_corr_case_t r
   real         moved_ns;
   real         decay_max_ns;
   real         decay_ns;
+  real         low_ns;
+  real         high_ns;
+  int          invalid;
   int          position;
   int          edges_seen;
   int          errors_before;
@@ -239,6 +244,9 @@ task automatic sys_gap_corr_episode(input int index, input sys_gap_corr_case_t r
                   first_edge - last_edge, edges_seen, first_missed, hold_tick));
   sys_gap_corr_sample(slot_start + SYS_GAP_CORR_AFTER, lead_after, edges_after);
   sys_gap_corr_watch_run = 1'b0;
+  low_ns = sys_gap_corr_low_ns;
+  high_ns = sys_gap_corr_high_ns;
+  invalid = sys_gap_corr_invalid;
 
   // The offset takes the correction up at the load that follows the gap, so the output keeps to
   // crystal time. Its secondary runs at the clamped trim until the restore, and the offset decays.
@@ -260,6 +268,11 @@ task automatic sys_gap_corr_episode(input int index, input sys_gap_corr_case_t r
   check(sys_gap_corr_decreases == 0, $sformatf("%s: tb_time decreased %0d times", what, sys_gap_corr_decreases));
   check(sys_gap_corr_off_secondary == 0, $sformatf("%s: output off the secondary in %0d cycles", what,
                                                    sys_gap_corr_off_secondary));
+  if (run.edges >= 2)
+    check(invalid >= SYS_GAP_SEEN_CYCLES, $sformatf("%s: tb_valid low in %0d cycles after a gap over %0d edges", what,
+                                                    invalid, run.edges));
+  else
+    check(invalid == 0, $sformatf("%s: tb_valid low in %0d cycles after a gap over one edge", what, invalid));
   rd(A_FAULT_STATUS_LO, data);
   check(!data[12], $sformatf("%s: monotonic guard fault (12) confirmed, FAULT_STATUS_LO %h", what, data));
   check(data[3], $sformatf("%s: fast check fault (3) not confirmed, FAULT_STATUS_LO %h", what, data));
@@ -298,7 +311,7 @@ task automatic sys_gap_corr_episode(input int index, input sys_gap_corr_case_t r
            what, position, slot_start / SLOT_TICKS, hold_corr_ns, trims.size(), lag_ns,
            first_time - last_edge, first_missed);
   $display("sys gap corr %s: output moved %.3f ns against crystal time (bound %.3f), from %.3f to %.3f ns around it, tb_valid low %0d cycles, offset decayed %.3f of %.3f ns, %s",
-           what, moved_ns, bound_ns, sys_gap_corr_low_ns, sys_gap_corr_high_ns, sys_gap_corr_invalid, decay_ns,
+           what, moved_ns, bound_ns, low_ns, high_ns, invalid, decay_ns,
            decay_max_ns, passed ? "testbench checks pass" : "testbench checks FAIL");
 endtask
 
@@ -322,27 +335,36 @@ task automatic sys_gap_corr_recover(input string what, output bit ready);
   ready = tb_status[0] === 1'b0 && !data[0];
 endtask
 
+// +case=N runs planned case N alone
 task automatic test_sys_gap_corr();
+  int order[$];
+  int only;
   int count;
   int failed;
   bit passed;
   bit ready;
   reseed_from_plusarg();
+  if ($value$plusargs("case=%d", only)) begin
+    check(only >= 0 && only < sys_gap_corr_cases.size(), $sformatf("no planned case %0d", only));
+    if (only >= 0 && only < sys_gap_corr_cases.size()) order.push_back(only);
+  end else begin
+    foreach (sys_gap_corr_cases[i]) order.push_back(i);
+  end
   sys_gap_corr_setup();
   count = 0;
   failed = 0;
-  foreach (sys_gap_corr_cases[i]) begin
-    sys_gap_corr_episode(i, sys_gap_corr_cases[i], passed);
+  foreach (order[i]) begin
+    sys_gap_corr_episode(order[i], sys_gap_corr_cases[order[i]], passed);
     count++;
     if (!passed) failed++;
-    sys_gap_corr_recover($sformatf("case %0d", i), ready);
+    sys_gap_corr_recover($sformatf("case %0d", order[i]), ready);
     if (!ready) begin
-      check(1'b0, $sformatf("sweep ended after case %0d, %0d cases not run", i, sys_gap_corr_cases.size() - i - 1));
+      check(1'b0, $sformatf("sweep ended after case %0d, %0d cases not run", order[i], order.size() - i - 1));
       break;
     end
   end
   $display("sys gap corr: %0d cases run, %0d failed", count, failed);
-  check(count == sys_gap_corr_cases.size(), $sformatf("%0d of %0d cases run", count, sys_gap_corr_cases.size()));
+  check(count == order.size(), $sformatf("%0d of %0d cases run", count, order.size()));
 endtask
 
 task automatic run_sys_gap_corr_test(input string name, output bit known);
