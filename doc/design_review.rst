@@ -19,7 +19,12 @@ it was fixed, and RR-30 was raised by a review of the released RTL. RR-31 was fo
 proof and RR-32 by a failing top-level test, and each was listed among the known issues
 before it was fixed. RR-33 to RR-35 were found at the ports of the tree with the network
 input, and each test was written before its fix. RR-36 was listed among the known issues,
-found by reasoning, and was then shown at the ports and fixed.
+found by reasoning, and was then shown at the ports and fixed. RR-37 was found by a
+probe and listed among the known issues with its failing test, and RR-38 was found by
+reasoning while RR-37 was fixed. RR-39 to RR-43 were raised by a review of the
+specification of that fix, by a reviewer who read only the requirements and the
+specification. RR-39 and RR-40 were fixed with it. RR-41 and RR-42 lie outside it and
+are listed among the known issues, and RR-43 was a wording fault of the new text.
 
 Each row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so. A unit test named in a
@@ -733,6 +738,82 @@ Every datapath width holds its largest value, and every array stores fewer than
        and top_stall_step_wait (failed before the fix), and timers_pri_op_reload,
        timers_load_ops, failover_corr_switch and failover_corr_rephase (loads of the primary
        and of the output next to a step or a correction, which passed before the fix)
+   * - RR-37
+     - A step written so that clk_sys stops 1.9 ns before the clk_ref edge of its apply
+       tick A and restarts 27.8 ns later, after the edge of A + 1. Only the bundle of A
+       carried op_apply, and clk_sys observed A - 1 and then A + 1, so the primary never
+       added the step and OP_STATUS stayed busy for good. Every later operation ended
+       with PSLVERR, XC_OFFSET read the whole step, and fault 6 failed the output over. A
+       slew was lost the same way, and after a gap of three or more edges the reload
+       brought the step but busy still stayed set.
+     - High
+     - Every bundle carries op_ack, the operation toggle that clk_ref has taken, and
+       clk_sys completes an operation at the first observed tick whose op_ack equals the
+       toggle it sent. The primary adds a late step there, unless that tick also loads the
+       primary, and starts a late slew there.
+     - regs_op_skip and timers_pri_late_op (unit, failed before the fix),
+       top_sys_gap_step, top_minimal_sys_gap_step, top_sys_gap_slew and
+       top_minimal_sys_gap_slew (failed before the fix)
+   * - RR-38
+     - A holdover correction whose tick (the bundle with hold_corr_valid) clk_sys skips,
+       or whose following tick it skips. The correction was never taken up, or the tick
+       after the skip, which does not load, dropped it. The next load then stepped the
+       output by the correction, forward or back into the monotonic guard.
+     - High
+     - Every bundle carries hold_gen, the parity of the corrections taken, and clk_sys
+       takes a correction at the first observed tick with a valid secondary and a new
+       parity. A waiting correction stays over every tick that does not load, and a second
+       one adds to it.
+     - failover_corr_skip, failover_corr_skip_next, failover_corr_skip_two and
+       failover_corr_pair (unit, failed before the fix), bridges_corr (unit),
+       top_sys_gap_corr and top_minimal_sys_gap_corr (failed before the fix)
+   * - RR-39
+     - After a clk_sys reset clk_sys returns its operation toggle to 0, but bundles written
+       before clk_ref has seen that toggle drop still carry op_ack 1. An operation written
+       within a few clk_sys cycles of the end of the reset, after an odd number of
+       operations, was completed by such a bundle before clk_ref took it, so the primary
+       added the step ticks before the secondary, or a load at the same tick left it out
+       for good.
+     - High
+     - After its reset clk_sys sends no operation until it has observed, at least 40
+       cycles after the reset, a bundle whose op_ack is 0. An operation accepted before
+       then waits with busy set.
+     - regs_op_stale (unit, failed before the fix), timers_sec_sys_reset_ops (unit)
+   * - RR-40
+     - A holdover correction waits for the load of its first corrected tick, and clk_ref
+       is reset before that tick. The secondary is seeded afresh from the output, which
+       never held the correction, and the waiting correction would then have been taken
+       up at the first load after the seed and stepped the output.
+     - Medium
+     - An observed tick without a valid secondary drops a waiting correction.
+     - The checker of the failover unit (a waiting correction is dropped only at a load or
+       at a tick without a valid secondary). No directed test.
+   * - RR-41
+     - clk_sys stops and clk_ref is reset within the stop, so clk_sys never sees the
+       clk_ref reset and keeps its toggle at 1. After its reset clk_ref takes that toggle
+       as a new request and applies the last operation, whose kind and amount the stopped
+       register unit still holds, on the secondary alone.
+     - Medium
+     - None in this fix, because it has another cause than a skipped tick. Listed among
+       the known issues.
+     - No test.
+   * - RR-42
+     - A step written at power-on before the secondary is seeded. The primary adds it
+       while it is not loaded yet, and the first seed from a snapshot without a valid
+       source starts from zero, so neither timer holds the step while OP_STATUS says
+       applied.
+     - Medium
+     - None in this fix, because it has another cause than a skipped tick. Listed among
+       the known issues.
+     - No test.
+   * - RR-43
+     - The new text said that a primary load at the tick that completes a late step
+       takes a secondary time that already holds the step. At tick A itself the load
+       takes secondary(A), which does not.
+     - Low
+     - The specification says that a load at tick A adds the step as before, and that only
+       a load at a later tick leaves it out. The RTL already did so.
+     - timers_pri_op_reload and timers_pri_late_op (unit)
 
 Third timebase input and vote
 =============================

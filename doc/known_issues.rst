@@ -445,6 +445,32 @@ These behaviours are known and are not covered by a failing test.
        the secondary adds it from the next tick on. The primary then lags the secondary by the
        correction, which the cross-check sees as an offset. The specification prescribes this
        load. Found by reasoning, no test.
+   * - Two corrections in one clk_sys stop
+     - clk_sys learns of a holdover correction whose tick it skipped from the parity of
+       the corrections in the bundle. Two corrections within one stop change the parity
+       twice, so both are lost and the next load steps the output by their sum. Two
+       corrections need two holdover entries, which come at least a slot (20.48 us) apart.
+       Found by reasoning, no test.
+   * - clk_ref reset inside a clk_sys stop
+     - A clk_ref reset that begins and ends while clk_sys is stopped is never seen by
+       clk_sys, which keeps its operation toggle. After an odd number of operations clk_ref
+       takes that toggle as a new request after its reset and applies the last operation
+       again, on the secondary alone (design review row RR-41). A step is then overwritten
+       by the seed, but a slew runs on the secondary only and the band fault fails the
+       output over. Found by reasoning, no test.
+   * - Step before the first seed
+     - A step written at power-on before the secondary is seeded is added by the primary
+       before its first load, and the first seed, from a snapshot without a valid source,
+       starts from zero. Neither timer then holds the step, while OP_STATUS says applied
+       (design review row RR-42). Software must wait for tb_valid before it sets the time.
+       Found by reasoning, no test.
+   * - Operation sent just before a clk_sys reset
+     - After a clk_sys reset an operation waits until clk_sys has observed a bundle with
+       op_ack 0 at least 40 cycles after the reset. The wait assumes that clk_ref sees the
+       toggle of the reset within that time. An operation accepted in the last cycles
+       before the reset whose toggle clk_ref latches just before it stops, followed by a
+       new operation while clk_ref is still stopped, could still meet a stale op_ack.
+       Found by reasoning, no test.
    * - Move of a reference blame
      - A reference blame moves to the primary only on a confirmed PN check whose NR check of
        the same kind is clear. At 0.5% the move comes up to 7 slots and 16 clk_ref cycles after
