@@ -123,6 +123,8 @@ package wtb_model_pkg;
   localparam int OP_REFUSED = 1;
   localparam int OP_APPLIED = 2;
   localparam int OP_ABORTED = 3;
+  // clk_sys cycles from a restart until OP_STATUS shows an operation taken at the first tick after it
+  localparam int OP_RESTART_CYCLES = 4;
 
   localparam int OUT_VALID = 8;
 
@@ -677,6 +679,9 @@ package wtb_model_pkg;
     realtime     op_apply_time;
     realtime     op_done_time;
     realtime     op_margin;
+    // clk_sys stops that met the operation delay its apply observation and the slew end
+    realtime     op_apply_delay;
+    realtime     op_done_delay;
 
     // grace period and rollback, in clk_ref ticks
     bit          grace_running;
@@ -700,6 +705,7 @@ package wtb_model_pkg;
     // Loads announced while clk_sys is stopped. Later loads wait for a slot boundary after
     // clk_sys has taken them and returned the generation.
     bit          sys_stopped;
+    realtime     sys_stop_time;
     bit          load_untaken;
     longint      load_taken_tick;
     int          deferred_loads;
@@ -800,6 +806,7 @@ package wtb_model_pkg;
       confirmed_tick = -1;
       confirmed_now = '0;
       sys_stopped = 1'b0;
+      sys_stop_time = 0;
       deferred_loads = 0;
       rollback_at_reset = 1'b0;
       net_touched = 1'b0;
@@ -850,6 +857,8 @@ package wtb_model_pkg;
       op_apply_time = 0;
       op_done_time = 0;
       op_margin = 0;
+      op_apply_delay = 0;
+      op_done_delay = 0;
       requested_secondary = 1'b0;
       // clk_ref sees the reset and drops a running grace period with its request
       grace_running = 1'b0;
@@ -1215,12 +1224,26 @@ package wtb_model_pkg;
     // clk_sys stopped and started again without a reset. It takes a load that it missed at the first
     // tick it observes, and clk_ref sees the returned generation about 3 clk_ref cycles later.
     function void sys_stop_event();
+      update_op();
       sys_stopped = 1'b1;
+      sys_stop_time = $realtime;
     endfunction
 
     function void sys_start_event();
       sys_stopped = 1'b0;
       if (load_untaken) load_taken_tick = tick + 5;
+      op_restart();
+    endfunction
+
+    // A stopped clk_sys takes a skipped apply tick at the first tick it observes after the restart,
+    // a few cycles later, and the primary counts no slew cycles while it stands still. Whatever was
+    // still due when clk_sys stopped moves by the stop.
+    function void op_restart();
+      realtime delay;
+      if (!op_busy) return;
+      delay = $realtime - sys_stop_time + real'(OP_RESTART_CYCLES) * SYS_PERIOD_NS;
+      if (sys_stop_time < op_apply_time + 5 * REF_PERIOD_NS + op_apply_delay) op_apply_delay += delay;
+      if (sys_stop_time < op_done_time + op_margin + op_done_delay) op_done_delay += delay;
     endfunction
 
     // A load due at this boundary waits one slot, and a grace period whose end waits stays open
@@ -1806,6 +1829,8 @@ package wtb_model_pkg;
       // while clk_ref stands still is seen at the second edge after the restart.
       op_apply_first = tick + (ref_stopped ? 4 : 3);
       op_apply_last = tick + (ref_stopped ? 4 : 5);
+      op_apply_delay = 0;
+      op_done_delay = 0;
       if (kind == OP_KIND_STEP) begin
         op_done_time = op_apply_time;
         op_margin = 5 * REF_PERIOD_NS;
@@ -1826,16 +1851,16 @@ package wtb_model_pkg;
 
     function bit op_near_apply();
       return op_busy && $realtime > op_apply_time - 5 * REF_PERIOD_NS &&
-          $realtime < op_apply_time + 5 * REF_PERIOD_NS;
+          $realtime < op_apply_time + 5 * REF_PERIOD_NS + op_apply_delay;
     endfunction
 
     function bit op_near_done();
-      return op_busy && $realtime > op_done_time - op_margin && $realtime < op_done_time + op_margin;
+      return op_busy && $realtime > op_done_time - op_margin && $realtime < op_done_time + op_margin + op_done_delay;
     endfunction
 
     function void update_op();
-      if (op_busy && $realtime >= op_apply_time + 5 * REF_PERIOD_NS) op_applied = 1'b1;
-      if (op_busy && $realtime >= op_done_time + op_margin) op_busy = 1'b0;
+      if (op_busy && $realtime >= op_apply_time + 5 * REF_PERIOD_NS + op_apply_delay) op_applied = 1'b1;
+      if (op_busy && $realtime >= op_done_time + op_margin + op_done_delay) op_busy = 1'b0;
     endfunction
 
     function void read_sys(logic [11:0] offset, reg_info_t info, ref apb_expect_t expect_out);

@@ -44,7 +44,8 @@ package wtb_model_time_pkg;
     SLEW_PENDING,
     SLEW_RUNNING,
     SLEW_ENDING,
-    SLEW_STOPPING
+    SLEW_STOPPING,
+    SLEW_UNSEEN
   } slew_state_e;
 
   // Cover points of the time model
@@ -616,6 +617,13 @@ package wtb_model_time_pkg;
     // a slew ended by a clk_ref reset: addends until the primary sees the reset, none after
     longint      slew_stop_deadline;
     bit          slew_stop_seen;
+    // A slew that ran or started while the output was not followed across a clk_sys restart. The
+    // primary took at most one addend in each of those cycles, so only its end moves, by at most
+    // that many cycles, and its last addend is still the remainder modulo the step.
+    bit          slew_unseen_armed;
+    bit          slew_unseen_started;
+    longint      slew_unseen_cycles;
+    longint      judged_cycle;
 
     // step waiting for its apply tick
     bit          step_pending;
@@ -760,6 +768,10 @@ package wtb_model_time_pkg;
       slew_step = model_slew_step;
       slew_step_deadline = -1;
       slew_state = SLEW_NONE;
+      slew_unseen_armed = 1'b0;
+      slew_unseen_started = 1'b0;
+      slew_unseen_cycles = 0;
+      judged_cycle = cycle;
       step_pending = 1'b0;
       step_optional = 1'b0;
       decay_sign = 0;
@@ -810,8 +822,9 @@ package wtb_model_time_pkg;
       end
       if (slew_state == SLEW_PENDING && cycle - (slew_deadline - OP_WINDOW) < OP_DROP_CYCLES)
         slew_state = SLEW_NONE;
-      if (slew_state == SLEW_PENDING || slew_state == SLEW_RUNNING || slew_state == SLEW_ENDING) begin
-        slew_stop_seen = slew_state != SLEW_PENDING;
+      if (slew_state == SLEW_PENDING || slew_state == SLEW_RUNNING || slew_state == SLEW_ENDING ||
+          slew_state == SLEW_UNSEEN) begin
+        slew_stop_seen = slew_state != SLEW_PENDING && !(slew_state == SLEW_UNSEEN && !slew_unseen_started);
         slew_stop_deadline = cycle + SLEW_STOP_CYCLES;
         slew_state = SLEW_STOPPING;
       end
@@ -826,6 +839,9 @@ package wtb_model_time_pkg;
     function void sys_restart();
       if (episode.open && episode.restart_cycle < 0) episode.restart_cycle = cycle + 1;
       if (step_pending) step_optional = 1'b1;
+      // a slew whose apply tick clk_sys skipped starts at the first tick after the restart
+      if (slew_state == SLEW_PENDING || slew_state == SLEW_RUNNING || slew_state == SLEW_UNSEEN)
+        slew_unseen_armed = 1'b1;
       restart_countdown = RESTART_CYCLES;
       anchored = 1'b0;
       interval.open = 1'b0;
@@ -867,6 +883,8 @@ package wtb_model_time_pkg;
           interval.open = 1'b0;
         end else if (model.op_last_kind == OP_KIND_SLEW && model.op_last_amount != 0) begin
           slew_state = SLEW_PENDING;
+          slew_unseen_started = 1'b0;
+          slew_unseen_cycles = 0;
           slew_negative = model.op_last_amount < 0;
           slew_remaining = slew_negative ? -(96'(model.op_last_amount) << 32) : 96'(model.op_last_amount) << 32;
           slew_deadline = cycle + OP_WINDOW;
@@ -888,7 +906,7 @@ package wtb_model_time_pkg;
     function void expire();
       if (model.ref_stopped) begin
         if (step_pending) step_deadline++;
-        if (slew_state == SLEW_PENDING) slew_deadline++;
+        if (slew_state == SLEW_PENDING || (slew_state == SLEW_UNSEEN && !slew_unseen_started)) slew_deadline++;
       end
       // An anchor taken in the last cycle has judged no advance yet. After a clk_sys stall the
       // output can first be valid again only at the deadline of a change loaded at the restart.
@@ -907,11 +925,23 @@ package wtb_model_time_pkg;
         if (anchored && !step_optional) fail($sformatf("step of %0d ns not seen at the output", step_amount[95:32]));
         step_pending = 1'b0;
       end
-      if (slew_state == SLEW_PENDING && cycle > slew_deadline) begin
+      // the deadline of a slew waits for the output after a clk_sys restart
+      if (slew_state == SLEW_PENDING && cycle > slew_deadline && !slew_unseen_armed) begin
         if (anchored) fail("slew did not start at the output");
         slew_state = SLEW_NONE;
       end
+      if (slew_state == SLEW_UNSEEN && !slew_unseen_started && cycle > slew_deadline && !slew_unseen_armed) begin
+        if (anchored && !unseen_end_fits(slew_remaining))
+          fail($sformatf("slew did not start at the output, remaining %h after %0d unseen cycles", slew_remaining,
+                         slew_unseen_cycles));
+        slew_state = SLEW_NONE;
+      end
       if (slew_state == SLEW_STOPPING && cycle > slew_stop_deadline) slew_state = SLEW_NONE;
+    endfunction
+
+    // The unseen cycles may have taken all but the given last addend of an unseen slew
+    function bit unseen_end_fits(logic [95:0] last_addend);
+      return slew_remaining - last_addend <= 96'(slew_unseen_cycles) * slew_step;
     endfunction
 
     // One slew addend, at most the step, the exact remainder last
@@ -958,12 +988,28 @@ package wtb_model_time_pkg;
             slew_count = 2;
           end
         end
+        SLEW_UNSEEN: begin
+          // none before the start or after an end on a whole step, a whole step, or the remainder
+          logic [95:0] remainder;
+          remainder = slew_step == '0 ? '0 : slew_remaining % slew_step;
+          if (slew_unseen_started && !(remainder == '0 && unseen_end_fits('0))) slews[0] = 'x;
+          if (slew_remaining >= slew_step) begin
+            slews[1] = slew_negative ? -slew_step : slew_step;
+            slew_count = 2;
+          end
+          if (remainder != '0 && unseen_end_fits(remainder)) begin
+            if (slew_count == 1) slews[1] = 'x;
+            slews[2] = slew_negative ? -remainder : remainder;
+            slew_count = 3;
+          end
+        end
         default: ;
       endcase
       for (int i = 0; i < increment_count; i++)
         for (int s = 0; s < step_count; s++)
           for (int w = 0; w < slew_count; w++) begin
             logic [95:0] rest;
+            if ($isunknown(slews[w])) continue;
             rest = advance - increments[i] - steps[s] - slews[w];
             if (decay_allowed(rest, decaying_before, decaying_now)) begin
               new_increment = (i == 1);
@@ -1020,6 +1066,15 @@ package wtb_model_time_pkg;
         expected = time_value;
         decay_sign = 0;
         decay_sum = '0;
+        if (slew_unseen_armed && (slew_state == SLEW_PENDING || slew_state == SLEW_RUNNING ||
+                                  slew_state == SLEW_UNSEEN)) begin
+          if (slew_state == SLEW_RUNNING) slew_unseen_started = 1'b1;
+          if (slew_state != SLEW_UNSEEN) slew_unseen_cycles = 0;
+          if (!slew_unseen_started && slew_deadline < cycle + RESTART_CYCLES) slew_deadline = cycle + RESTART_CYCLES;
+          slew_unseen_cycles += cycle - judged_cycle;
+          slew_state = SLEW_UNSEEN;
+        end
+        slew_unseen_armed = 1'b0;
         // a slew that started while the output was elsewhere is followed loosely from here
         if (slew_state == SLEW_RUNNING) slew_state = SLEW_ENDING;
       end else begin
@@ -1029,6 +1084,7 @@ package wtb_model_time_pkg;
         int          slew_choice;
         logic [95:0] decay_move;
         advance = time_value - previous_time;
+        judged_cycle = cycle;
         checks++;
         if (explain(advance, previous_status[DECAYING], status[DECAYING], new_increment, with_step, slew_choice,
                     decay_move)) begin
@@ -1161,6 +1217,12 @@ package wtb_model_time_pkg;
             taken = 1'b1;
             addend = (slew_choice == 1) ? slew_addend(slew_step_next) : slew_addend(slew_step);
           end
+          SLEW_UNSEEN: begin
+            taken = slew_choice != 0;
+            if (slew_choice == 2) slew_remaining = slew_remaining % slew_step;
+            addend = slew_addend(slew_step);
+            if (taken) slew_unseen_started = 1'b1;
+          end
           default: begin
             taken = slew_choice != 0;
             addend = (slew_choice == 2) ? slew_addend(slew_step_next) : slew_addend(slew_step);
@@ -1171,13 +1233,18 @@ package wtb_model_time_pkg;
           magnitude = slew_negative ? -addend : addend;
           slew_remaining = slew_remaining - magnitude;
           if (slew_state == SLEW_STOPPING) slew_stop_seen = 1'b1;
-          else slew_state = SLEW_RUNNING;
+          else if (slew_state != SLEW_UNSEEN) slew_state = SLEW_RUNNING;
           interval.slewing = 1'b1;
           if (slew_remaining == '0) begin
             slew_state = SLEW_NONE;
             slews_done++;
             cg_time_model.sample(decaying_now ? EV_SLEW_IN_DECAY : EV_SLEW_DONE);
           end
+        end else if (slew_state == SLEW_UNSEEN && slew_unseen_started) begin
+          // the unseen cycles took the last whole step
+          slew_state = SLEW_NONE;
+          slews_done++;
+          cg_time_model.sample(decaying_now ? EV_SLEW_IN_DECAY : EV_SLEW_DONE);
         end else if (slew_state == SLEW_ENDING || (slew_state == SLEW_STOPPING && slew_stop_seen)) begin
           slew_state = SLEW_NONE;
         end
