@@ -690,6 +690,7 @@ module tb_top;
   `include "tb_top_stall_step_tests.svh"
   `include "tb_top_step_seed_tests.svh"
   `include "tb_top_sys_gap_step_tests.svh"
+  `include "tb_top_sys_gap_slew_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

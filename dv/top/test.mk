@@ -151,8 +151,11 @@ $(eval $(call top_test,ref_reset_step,361,1500000))
 $(eval $(call top_test,minimal_ref_reset_step,362,1500000,$$(TOP_MINIMAL_VFLAGS),ref_reset_step))
 $(eval $(call top_test,stall_step_wait,363,1500000))
 
-# Step whose apply tick falls into a clk_sys gap of one to five clk_ref edges
+# Step or slew whose apply tick falls into a clk_sys gap of one to five clk_ref edges
 $(eval $(call top_test,sys_gap_step,364,400000))
+$(eval $(call top_test,sys_gap_slew,365,10000000))
+$(eval $(call top_test,minimal_sys_gap_step,366,400000,$$(TOP_MINIMAL_VFLAGS),sys_gap_step))
+$(eval $(call top_test,minimal_sys_gap_slew,367,10000000,$$(TOP_MINIMAL_VFLAGS),sys_gap_slew))
 
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
