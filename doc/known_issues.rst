@@ -43,9 +43,19 @@ CI.
        primary while the secondary holds it, so fault 6 confirms and the output fails over
        (XC_OFFSET -43,846 ns after a step of 43,826 ns). A longer gap reloads the primary from
        the secondary, which brings the step, but busy still stays set. A gap that only delays
-       the observation of A, or that ends before A, keeps the step. The specification carries
-       set loads over ticks that clk_sys misses but not op_apply, and it says nothing of an
-       apply tick that clk_sys skips. The test fails in every case that skips A.
+       the observation of A, or that ends before A, keeps the step. The specification now asks
+       the primary to take the operation at the first tick that it observes after A. The test
+       fails in every case that skips A. With that rule built, its operation checks pass, but
+       the first pair after a reload still fails when clk_sys restarts up to three ticks before
+       a snapshot tick. No pair then arrives for the next three snapshot ticks, so XC_OFFSET
+       keeps the pair taken before the reload (-39.6 ns from 19 to 57 ticks after a restart in
+       a probe) where the test expects the reloaded primary within about 3 ns.
+   * - top_sys_gap_slew
+     - The slew form of the fault above. A slew whose apply tick a clk_sys gap skips never
+       starts on the primary, and OP_STATUS stays at 0x21. The first pair after a reload fails
+       in the same way as in top_sys_gap_step.
+   * - top_minimal_sys_gap_step, top_minimal_sys_gap_slew
+     - The two tests above on the minimal build, which fail in the same way.
 
 Checks not run
 ==============
@@ -229,7 +239,10 @@ These behaviours are known and are not covered by a failing test.
        adds a step in the cycle that observes A and that its value when it observes A + 1
        holds it, and with the 9-cycle output pipeline that reads as about 12 cycles. The
        tests check only the second statement, so the first is loose and its exact cycle is
-       unchecked.
+       unchecked. In top_sys_gap_slew the last slew step reaches the output one cycle fewer
+       than the slew's step count after the cycle in which a step applied at the same tick
+       does. The specification (a step in the cycle that observes A, a slew from the next)
+       gives exactly the step count, and the test allows one cycle either way.
    * - Failover model after a load of sel_secondary
      - A variant of top_fo_predict with one commit of sel_secondary from the primary before its
        random events (a probe, not committed) failed once: the design moved from lockout to
