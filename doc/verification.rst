@@ -601,277 +601,298 @@ Unit tests
 These unit tests are written and registered. Their results are reported by
 ``make test`` and are not part of this plan.
 
-=======================  =============================================================
-Test                     Checks
-=======================  =============================================================
-bridges_nominal          Ticks, bundles and snapshots at nominal rates
-bridges_ppm              The same with both clocks offset by up to 3%
-bridges_jitter           The same with edge jitter
-bridges_stall            A stall of each clock, multi-step Gray jumps, activity code
-bridges_reset            A reset of each domain alone in mid-traffic
-bridges_events           Sys-side fault events: one-cycle, back-to-back and spaced events
-                         of every sys-side fault, a burst, an event in the cycle in which
-                         a waiting event is sent and one cycle later, events across a
-                         clk_ref reset and stall, a clk_sys reset without events (RR-5)
-bridges_stall_reset      clk_sys stalls of 100 ns to 10 us ending inside a clk_ref reset,
-                         30 ns after it, and around a whole reset: one stall pulse each,
-                         read at the third edge after the restart, and in every run a
-                         pulse exactly where the clk_ref edges counted before a clk_sys
-                         edge are 2 or more (RR-9)
-bridges_stall_wrap       clk_sys stalls of 1,024 and 2,048 clk_ref cycles, 30 ns short of
-                         them to 30 ns beyond in steps of 5 ns, with clk_ref running, and
-                         five of each ending inside a clk_ref reset: one stall pulse at
-                         the third edge after each restart, gaps of 1,024k - 1, 1,024k and
-                         1,024k + 1 clk_ref edges all seen, no tick taken from a bank
-                         written during the stall (RR-30)
-timers_pri_carry         Primary segment carries against a 96-bit model
-timers_pri_inc           Primary increment changes
-timers_pri_slew          Primary slew steps and exact remainder
-timers_pri_step          Primary step at the apply tick
-timers_pri_random        Random increments, slews and steps against the model
-timers_pri_reset_load    First tick after a reset not loaded, with and without a reload
-                         request, and loads followed at once by the next tick (RR-32)
-timers_pri_op_reload     Reloads of the primary at the tick before a step or slew
-                         applies, at it and after it, with ticks 5 to 7, 2 and 1 cycles
-                         apart, against the cycle model (RR-36)
-timers_sec_basic         Secondary recurrence, rebase and increment changes
-timers_sec_ops           Secondary step and slew at the apply tick
-timers_sec_reseed        Seeding after a clk_ref reset and a reseed after a stall
-timers_sec_stale         Reseeds and follows against stale and missing sources: a reseed
-                         waits for a snapshot whose source is valid and not stale, with
-                         valid bundles and the cross-check value hidden meanwhile (RR-34)
-timers_sec_random        Random increments, trims and operations against the model
-timers_sec_corr          Holdover base corrections of both signs and at their extremes,
-                         before and right after the seed, back to back, with steps and
-                         slews, and at slot boundaries with and without a trim change
-timers_sec_step_reseed   Reseeds against the newest step or base correction: the ref_lost
-                         snapshot at the apply tick, waiting reseeds, a snapshot two
-                         ticks after the landing tick skipped and one three ticks after
-                         taken, and a step or correction in the reseed cycle kept (RR-36)
-timers_sec_step_seed     The first seed after a step, its boundary after a clk_ref reset,
-                         a step in the seed cycle, and a correction while unseeded dropped
-                         and not counted (RR-36)
-timers_sec_step_follow   The rebase of a distrusted secondary against corrections and
-                         steps of either order, with the same boundary (RR-36)
-timers_align             Both timers aligned at the apply tick across steps and slews
-timers_sys_reset         24 clk_sys resets at random tick phases through the tick bridge,
-                         primary off the true time by lat less 2 to 3 clk_sys cycles
-                         in every cycle after each load (RR-32)
-timers_load_ops          Loads of the primary next to an apply tick through the tick
-                         bridge, and a step swept across 64 clk_sys resets so that the
-                         first load lands before the apply tick or skips it. Every
-                         observed tick finds the primary within one clk_sys period of
-                         secondary(k) plus the latency (RR-36)
-xcheck                   Offset arithmetic, saturation, band, N-of-M, ignored and
-                         missing pairs, a pair in the cycle of a restart and the pair
-                         after it left out, all with self-test injections in the free
-                         cycles, injections against a changing band and a stuck
-                         band compare
-detector_directed        Fraction accumulator, clk_ref stall, lost clk_sys, span,
-                         reconfiguration, fault set and clear, 3,000 self-test
-                         injections with thresholds loaded in between
-detector_reload          A set reloaded on the first edge after a clk_ref reset judges
-                         the first evaluation, and sets reloaded between boundaries (as
-                         after a stall) judge the next one, against the model
-detector_rephase         A 0.5% deviation run twice per seed, once with four re-phases
-                         while it builds up (on a plain, a snapshot, a slot-boundary and
-                         an evaluation tick) that move the primary time and set no span.
-                         The fast fault rises at the same tick and slot in both runs,
-                         within the bound, and every evaluation matches the model (N-1)
-detector_targets         Detection targets and false alarms with modelled oscillators
-detector_phase           The phase sum driven to +2^39 by clamped slot deviations, held
-                         there, and moved off it by one slot below the expectation, against
-                         the phase formula, with the phase fault at the limit
-lost_ref                 Lost clk_ref limit and the ref reset exception
-lost_sys                 Lost clk_sys check from the activity code in clk_sys to fault 0,
-                         with the bridges and the lost clk_ref check. No fault 0 after
-                         clk_ref gaps of exactly 16k clk_sys edges (k up to 8) and of 4 to
-                         130 edges at LOST_REF 10, 16 and 24 (RR-27). Fault 0 by the fourth
-                         clk_ref edge after clk_sys stops of 3 to 13 clk_ref cycles and
-                         2 us, also when the stop begins as clk_ref restarts after a
-                         declared gap, and sys_reload after each stop of four still edges,
-                         also when a declared gap follows the restart
-selftest                 Round schedule at the reset period, every slot and random
-                         periods and enables, thresholds and band changed at random
-                         cycles (rounds included, OFF at zero in a quarter of the
-                         sets), six stuck compares and the calm answer stuck at false
-                         each flagged within one period and 8 cycles, ready and done
-                         of both targets stuck low flagged at the deadline within one
-                         period and 16 cycles, done stuck high flagged, a calm compare
-                         stuck at false with OFF at zero not flagged, the enable
-                         cleared with a fault up, a clk_ref stall and a reset in
-                         mid-round with the first cycle after it
-failover_interp_fast     Interpolator clamp with clk_sys fast
-failover_interp_slow     Interpolator forward jump with clk_sys slow
-failover_switch          Switch in both directions, offset load, discontinuity, latency,
-                         a reload on the secondary that keeps the offset, and a reload
-                         200 ns below the output that the guard holds
-failover_decay_clamp     Offset decay while the interpolator is clamped (SR-4)
-failover_switch_phase    Manual switches at 16 phases against the ticks with clk_sys
-                         slow: the switch cycle advances by the old source's advance
-                         and the next cycle by the new one's (checked at every switch
-                         of every failover test)
-failover_rephase         Re-phase, lockout, excursion, failback, manual switch back, and
-                         a re-phase on a snapshot tick. The span flag of every snapshot
-                         is checked against a model in which a reload sets it and a
-                         re-phase (known by its restart toggle) does not
-failover_wrap            The output crossing 2^32 ns ahead of its source with a positive
-                         offset and behind it with a negative one, within 400 ns of the
-                         source in every such cycle
-failover_gap_clip        A switch to a secondary 2 s ahead takes up exactly -2^62 LSB and
-                         the output steps by the rest in the switch cycle itself, and a switch
-                         away from a primary 2 s ahead leaves the output held by the guard
-                         with an offset just below +2^62 LSB. The switch-cycle check of the
-                         other tests is left out here. The clipped gap of a failback is
-                         formed but never taken up, because a failback follows a re-phase
-                         that loads the primary from the secondary
-failover_latency_lower   XC_LATENCY 400 ns up and back down on the primary and on the
-                         secondary: the interpolator never decreases, lies above its
-                         clamp only at a held value, and matches the formula with the
-                         new latency once it resumes, and tb_time never decreases
-failover_reset_request   A failover request in the first bundles after a clk_sys reset,
-                         with the secondary at 3 s: the output within 40 ns of the
-                         secondary after the switch (RR-22)
-failover_late_primary    The same with a primary whose first load comes at the
-                         interpolator's first load, as after bundles with op_apply, and
-                         which shows zero until four cycles after it. The switch clears
-                         the offset, and the output is within 40 ns of the secondary (RR-22)
-failover_refreset        clk_ref reset during a decay (SR-5, DR-7): the count returns to
-                         zero with an empty bundle, tb_valid stays low until the reseeded
-                         secondary is loaded, src_time at the first snapshot is the
-                         interpolator frozen at its clamp, and the held output lies at
-                         most two ticks below it plus the offset
-failover_skipped         clk_sys stalls without a reload (one skipped tick, the output
-                         invalid for about eight ticks) and with the reload episode at
-                         the skipped tick, a few ticks later and around it
-failover_stall_reset     The same stalls against a clk_ref reset on the primary: tb_valid
-                         low from the third edge after the restart, one reload at the
-                         first tick with a reseeded secondary and tb_valid back 4 to 15
-                         cycles later, or, for a reset that clk_sys never saw, no reload
-                         and eight stale ticks, then one rise of tb_valid and the output
-                         on the primary (RR-9)
-failover_short_stall     92 clk_sys stalls of 10 to 120 ns at four phases with clk_ref
-                         running and the lost clk_sys check of clk_ref modelled: tb_valid
-                         high over at most one clk_ref edge and low from the third edge
-                         otherwise, a reload exactly after two or more still samples,
-                         and the lag of the output behind the crystal, which grows by
-                         the time lost or is within half a cycle after a reload
-failover_corr_switch     A failover request in the bundle before, of and after the tick
-                         with the first corrected value, and a failback gate opening in
-                         the cycle that loads it: the correction taken up once and the
-                         failback deferred by one cycle (RR-36)
-failover_corr_rephase    Re-phases at the same three ticks, the correction taken up once
-                         (RR-36)
-failover_corr_slow       Twelve corrections of both signs with clk_sys at 1.6 times its
-                         period, so that the first corrected tick is often too soon to
-                         load: the offset takes each correction up once at the next
-                         load (RR-36)
-fault_simultaneous       Several confirmations in one cycle share one entry
-fault_flapping           Every confirmation of a flapping input is logged (DR-3)
-fault_w1c                W1C rules, and a W1C meeting a new confirmation
-fault_log_full           Overflow count and dropped entries
-fault_log_retire         Retire, and a retire meeting a log write
-fault_react              Every reaction output and its latency
-fault_error_out          error_out period, freeze and restart
-fault_ext_sync           fault_in synchronization and latency
-fault_cfg_load           A load meeting a confirmation
-fault_random             Random traffic against the model, seeds 1 and 2
-regs_map                 Every register's reset value and access type, default build
-regs_map_minimal         The same on the minimal build
-regs_lock                Unlock sequence and relock cases
-regs_commit              Validation codes (fault 13 with the failover reaction among them,
-                         RR-29), shadow freeze, load at the slot tick
-regs_commit_ctrl         Commit sequencing alone: a timeout due in the cycle of the commit's
-                         own load, then a second commit that times out in a clk_ref reset,
-                         and a rollback in the cycle in which the timeout falls due (limits 3
-                         and 15, the largest of the test's 4-bit counter)
-regs_commit_wait         The wait state of a commit right behind a PRI_INC or SLEW_RATE
-                         write, and none behind other words or after an idle cycle
-regs_rollback            Grace period, rollback and LKG update
-regs_grace               The reset grace period of 64 slots and one of a single slot: no
-                         LKG update inside it, exactly one at its end, active set and
-                         clk_ref copy unchanged by it
-regs_timeout             Commit timeout with clk_ref stopped or in reset
-regs_refwin              Ref-window wait, timeout, late answer and immediate errors
-regs_integrity           Complement mismatch of each stored set
-regs_ops                 Timebase operation acceptance, refusal and busy
-regs_resets              Reset of each domain in mid-access, first access after it
-regs_ref_reset           clk_ref reset alone, the ref window and lost-clock flag after it
-regs_traffic             Random register traffic
-regs_missed_load         Commit, LKG update and rollback ticks missed in a clk_sys stall,
-                         and a stall over a commit and its grace end (RR-3)
-regs_deferred_rollback   A rollback requested in the slot that a deferred grace end keeps
-                         open, loaded at the first boundary after clk_sys takes the commit
-regs_offset_read         XC_OFFSET_HI returns the upper bits of the offset seen by the last
-                         XC_OFFSET_LO read, while the offset changes between the reads
-regs_grace_edges         Confirmations in the last cycle of a slot, in the last cycle of
-                         the grace period and in the first cycle after it
-regs_refwin_reset        A ref-window read cut by a clk_ref reset at each of 41 cycles,
-                         seen by clk_sys and hidden from it (RR-6)
-regs_refwin_stall        A ref-window read and write with clk_sys stopped over a whole
-                         clk_ref reset, from each of 41 cycles of the access (RR-28)
-regs_ref_reload          Cross-check and detector behind the ref copy: after three clk_ref
-                         resets with a 20 us band and pairs 5 us apart, every pair and slot
-                         before the first boundary is judged with the committed set, and
-                         after a stall the set applied by the timeout judges from the
-                         first snapshot with ref_lost (RR-11)
-regs_lost_clear          Two clk_ref losses. During each stall, writes of 1 to SYS_FAULT
-                         bit 0 (each with a read right behind) leave the lost flag set in
-                         SYS_FAULT bit 0, STATUS bit 7 and sys_irq. After the restart it is
-                         still set, and one write clears it in both (RR-26)
-regs_sys_reset_reload    clk_sys resets alone of 3, 10 and 54 to 95 clk_ref cycles after a
-                         commit, one seen at the boundary that ends a grace period, at and
-                         after the boundary of a pending commit, and at that of a rollback:
-                         the copy holds the reset set from the third clk_ref edge after the
-                         pin falls, no load is announced while clk_ref sees the reset and
-                         clk_sys takes none after it, in both builds
-servo_lock               Phase error after 64 slots at +50 ppm
-servo_lock_neg           The same at -50 ppm
-servo_track              Phase error under a ramp from -50 to +30 ppm with jitter
-servo_gains              Trim against a real-valued model of the loop
-servo_clamp              Clamp, saturation level, a smaller clamp at a load
-servo_hold_slow          Holdover on a 300 ppm slow-check fault, restore of the
-                         integrator and correction (DR-2, RR-2)
-servo_hold_noise         Holdover at +50 ppm with 1.389 ns of pair jitter, rate of the
-                         restored integrator (RR-2)
-servo_hold_fast          Holdover on a 0.5% fault with both checks set, 100 slots
-                         after the loop starts (known failure)
-servo_hold_fast_settled  The same fault 130 slots after the loop starts
-servo_hold_ramp          Holdover on a fault that ramps to 0.5% over 10 slots
-servo_hold_fast_only     Holdover on a fast-check fault alone
-servo_case3              Output continuity across the base correction (SR-3)
-servo_case6              Restore after a nominal increment change (SR-6)
-servo_feedforward        Feed-forward of a +100 ppm PRI_INC change
-servo_feedforward_neg    The same at -100 ppm
-servo_clip               Restore clamped at the bound
-servo_manual             Manual trim with both gains zero
-lockstep_random          No mismatch over 100,000 clk_ref cycles of random traffic with
-                         random resets of either domain, error_out running
-lockstep_flip_main       Every state bit of both main units flipped in mid-traffic,
-                         mismatch within 3 cycles, sticky, cleared by the domain reset,
-                         safe_state and a frozen error_out on a fault core mismatch
-lockstep_flip_copy       The same for every state bit of both copies
-lockstep_inject_main     Every compared bit forced for one cycle on the main side
-lockstep_inject_copy     Every compared bit forced for one cycle on the copy side
-fresh_limits             Intervals 1 ns each side of FRESH_MIN and FRESH_MAX, late
-                         while idle, sequence +1 and +2, crc_limit and one more
-                         repeat, repeat count saturation, heartbeat channels
-fresh_reconfig           Limits tightened and loosened inside an interval, enable,
-                         disable with the alarm high, heartbeat switch, crc_limit
-                         lowered inside a run, seq_check set, random commits
-fresh_timebase           Steps, failover jumps of up to 40 ns, tb_valid low, and
-                         channels that stop during a suspension
-fresh_resets             clk_sys reset in mid-traffic and a toggle in the first
-                         cycle after it
-fresh_overrun            Heartbeats and toggles faster than the port rule on two
-                         channels, the other six checked throughout
-fresh_random             Random sources, commits, suspensions and jumps on all
-                         eight channels (seed 36 in CI, seeds 1 to 8 and 36 by
-                         ``make fresh-seeds``)
-fresh_late_loosen        A looser FRESH_MAX or a suspension one to four cycles after
-                         an open interval goes late, with and without a passing
-                         closing event, on every rotation phase
-=======================  =============================================================
+=========================  =============================================================
+Test                       Checks
+=========================  =============================================================
+bridges_nominal            Ticks, bundles and snapshots at nominal rates
+bridges_ppm                The same with both clocks offset by up to 3%
+bridges_jitter             The same with edge jitter
+bridges_stall              A stall of each clock, multi-step Gray jumps, activity code
+bridges_reset              A reset of each domain alone in mid-traffic
+bridges_events             Sys-side fault events: one-cycle, back-to-back and spaced events
+                           of every sys-side fault, a burst, an event in the cycle in which
+                           a waiting event is sent and one cycle later, events across a
+                           clk_ref reset and stall, a clk_sys reset without events (RR-5)
+bridges_stall_reset        clk_sys stalls of 100 ns to 10 us ending inside a clk_ref reset,
+                           30 ns after it, and around a whole reset: one stall pulse each,
+                           read at the third edge after the restart, and in every run a
+                           pulse exactly where the clk_ref edges counted before a clk_sys
+                           edge are 2 or more (RR-9)
+bridges_stall_wrap         clk_sys stalls of 1,024 and 2,048 clk_ref cycles, 30 ns short of
+                           them to 30 ns beyond in steps of 5 ns, with clk_ref running, and
+                           five of each ending inside a clk_ref reset: one stall pulse at
+                           the third edge after each restart, gaps of 1,024k - 1, 1,024k and
+                           1,024k + 1 clk_ref edges all seen, no tick taken from a bank
+                           written during the stall (RR-30)
+bridges_corr               The correction flag against a model of the bridge: a skip over
+                           the change of the correction parity, each parity before and
+                           during a clk_sys reset, bundles without a valid secondary
+                           (RR-38)
+timers_pri_carry           Primary segment carries against a 96-bit model
+timers_pri_inc             Primary increment changes
+timers_pri_slew            Primary slew steps and exact remainder
+timers_pri_step            Primary step at the apply tick
+timers_pri_random          Random increments, slews and steps against the model
+timers_pri_reset_load      First tick after a reset not loaded, with and without a reload
+                           request, and loads followed at once by the next tick (RR-32)
+timers_pri_op_reload       Reloads of the primary at the tick before a step or slew
+                           applies, at it and after it, with ticks 5 to 7, 2 and 1 cycles
+                           apart, against the cycle model (RR-36)
+timers_pri_late_op         Late operations on the primary: a step or slew completed at a
+                           tick after its apply tick, once, and a late step on a tick that
+                           also loads left out, against the cycle model (RR-37)
+timers_sec_basic           Secondary recurrence, rebase and increment changes
+timers_sec_ops             Secondary step and slew at the apply tick
+timers_sec_reseed          Seeding after a clk_ref reset and a reseed after a stall
+timers_sec_stale           Reseeds and follows against stale and missing sources: a reseed
+                           waits for a snapshot whose source is valid and not stale, with
+                           valid bundles and the cross-check value hidden meanwhile (RR-34)
+timers_sec_random          Random increments, trims and operations against the model
+timers_sec_corr            Holdover base corrections of both signs and at their extremes,
+                           before and right after the seed, back to back, with steps and
+                           slews, and at slot boundaries with and without a trim change
+timers_sec_step_reseed     Reseeds against the newest step or base correction: the ref_lost
+                           snapshot at the apply tick, waiting reseeds, a snapshot two
+                           ticks after the landing tick skipped and one three ticks after
+                           taken, and a step or correction in the reseed cycle kept (RR-36)
+timers_sec_step_seed       The first seed after a step, its boundary after a clk_ref reset,
+                           a step in the seed cycle, and a correction while unseeded dropped
+                           and not counted (RR-36)
+timers_sec_step_follow     The rebase of a distrusted secondary against corrections and
+                           steps of either order, with the same boundary (RR-36)
+timers_sec_sys_reset_ops   op_ack against the toggle seen, requests dropped while a clk_sys
+                           reset is seen, and a running slew ended by it (RR-39)
+timers_align               Both timers aligned at the apply tick across steps and slews
+timers_sys_reset           24 clk_sys resets at random tick phases through the tick bridge,
+                           primary off the true time by lat less 2 to 3 clk_sys cycles
+                           in every cycle after each load (RR-32)
+timers_load_ops            Loads of the primary next to an apply tick through the tick
+                           bridge, and a step swept across 64 clk_sys resets so that the
+                           first load lands before the apply tick or skips it. Every
+                           observed tick finds the primary within one clk_sys period of
+                           secondary(k) plus the latency (RR-36)
+xcheck                     Offset arithmetic, saturation, band, N-of-M, ignored and
+                           missing pairs, a pair in the cycle of a restart and the pair
+                           after it left out, all with self-test injections in the free
+                           cycles, injections against a changing band and a stuck
+                           band compare
+detector_directed          Fraction accumulator, clk_ref stall, lost clk_sys, span,
+                           reconfiguration, fault set and clear, 3,000 self-test
+                           injections with thresholds loaded in between
+detector_reload            A set reloaded on the first edge after a clk_ref reset judges
+                           the first evaluation, and sets reloaded between boundaries (as
+                           after a stall) judge the next one, against the model
+detector_rephase           A 0.5% deviation run twice per seed, once with four re-phases
+                           while it builds up (on a plain, a snapshot, a slot-boundary and
+                           an evaluation tick) that move the primary time and set no span.
+                           The fast fault rises at the same tick and slot in both runs,
+                           within the bound, and every evaluation matches the model (N-1)
+detector_targets           Detection targets and false alarms with modelled oscillators
+detector_phase             The phase sum driven to +2^39 by clamped slot deviations, held
+                           there, and moved off it by one slot below the expectation, against
+                           the phase formula, with the phase fault at the limit
+lost_ref                   Lost clk_ref limit and the ref reset exception
+lost_sys                   Lost clk_sys check from the activity code in clk_sys to fault 0,
+                           with the bridges and the lost clk_ref check. No fault 0 after
+                           clk_ref gaps of exactly 16k clk_sys edges (k up to 8) and of 4 to
+                           130 edges at LOST_REF 10, 16 and 24 (RR-27). Fault 0 by the fourth
+                           clk_ref edge after clk_sys stops of 3 to 13 clk_ref cycles and
+                           2 us, also when the stop begins as clk_ref restarts after a
+                           declared gap, and sys_reload after each stop of four still edges,
+                           also when a declared gap follows the restart
+selftest                   Round schedule at the reset period, every slot and random
+                           periods and enables, thresholds and band changed at random
+                           cycles (rounds included, OFF at zero in a quarter of the
+                           sets), six stuck compares and the calm answer stuck at false
+                           each flagged within one period and 8 cycles, ready and done
+                           of both targets stuck low flagged at the deadline within one
+                           period and 16 cycles, done stuck high flagged, a calm compare
+                           stuck at false with OFF at zero not flagged, the enable
+                           cleared with a fault up, a clk_ref stall and a reset in
+                           mid-round with the first cycle after it
+failover_interp_fast       Interpolator clamp with clk_sys fast
+failover_interp_slow       Interpolator forward jump with clk_sys slow
+failover_switch            Switch in both directions, offset load, discontinuity, latency,
+                           a reload on the secondary that keeps the offset, and a reload
+                           200 ns below the output that the guard holds
+failover_decay_clamp       Offset decay while the interpolator is clamped (SR-4)
+failover_switch_phase      Manual switches at 16 phases against the ticks with clk_sys
+                           slow: the switch cycle advances by the old source's advance
+                           and the next cycle by the new one's (checked at every switch
+                           of every failover test)
+failover_rephase           Re-phase, lockout, excursion, failback, manual switch back, and
+                           a re-phase on a snapshot tick. The span flag of every snapshot
+                           is checked against a model in which a reload sets it and a
+                           re-phase (known by its restart toggle) does not
+failover_wrap              The output crossing 2^32 ns ahead of its source with a positive
+                           offset and behind it with a negative one, within 400 ns of the
+                           source in every such cycle
+failover_gap_clip          A switch to a secondary 2 s ahead takes up exactly -2^62 LSB and
+                           the output steps by the rest in the switch cycle itself, and a switch
+                           away from a primary 2 s ahead leaves the output held by the guard
+                           with an offset just below +2^62 LSB. The switch-cycle check of the
+                           other tests is left out here. The clipped gap of a failback is
+                           formed but never taken up, because a failback follows a re-phase
+                           that loads the primary from the secondary
+failover_latency_lower     XC_LATENCY 400 ns up and back down on the primary and on the
+                           secondary: the interpolator never decreases, lies above its
+                           clamp only at a held value, and matches the formula with the
+                           new latency once it resumes, and tb_time never decreases
+failover_reset_request     A failover request in the first bundles after a clk_sys reset,
+                           with the secondary at 3 s: the output within 40 ns of the
+                           secondary after the switch (RR-22)
+failover_late_primary      The same with a primary whose first load comes at the
+                           interpolator's first load, as after bundles with op_apply, and
+                           which shows zero until four cycles after it. The switch clears
+                           the offset, and the output is within 40 ns of the secondary (RR-22)
+failover_refreset          clk_ref reset during a decay (SR-5, DR-7): the count returns to
+                           zero with an empty bundle, tb_valid stays low until the reseeded
+                           secondary is loaded, src_time at the first snapshot is the
+                           interpolator frozen at its clamp, and the held output lies at
+                           most two ticks below it plus the offset
+failover_skipped           clk_sys stalls without a reload (one skipped tick, the output
+                           invalid for about eight ticks) and with the reload episode at
+                           the skipped tick, a few ticks later and around it
+failover_stall_reset       The same stalls against a clk_ref reset on the primary: tb_valid
+                           low from the third edge after the restart, one reload at the
+                           first tick with a reseeded secondary and tb_valid back 4 to 15
+                           cycles later, or, for a reset that clk_sys never saw, no reload
+                           and eight stale ticks, then one rise of tb_valid and the output
+                           on the primary (RR-9)
+failover_short_stall       92 clk_sys stalls of 10 to 120 ns at four phases with clk_ref
+                           running and the lost clk_sys check of clk_ref modelled: tb_valid
+                           high over at most one clk_ref edge and low from the third edge
+                           otherwise, a reload exactly after two or more still samples,
+                           and the lag of the output behind the crystal, which grows by
+                           the time lost or is within half a cycle after a reload
+failover_corr_switch       A failover request in the bundle before, of and after the tick
+                           with the first corrected value, and a failback gate opening in
+                           the cycle that loads it: the correction taken up once and the
+                           failback deferred by one cycle (RR-36)
+failover_corr_rephase      Re-phases at the same three ticks, the correction taken up once
+                           (RR-36)
+failover_corr_slow         Twelve corrections of both signs with clk_sys at 1.6 times its
+                           period, so that the first corrected tick is often too soon to
+                           load: the offset takes each correction up once at the next
+                           load (RR-36)
+failover_corr_skip         A correction whose tick clk_sys skips: the offset takes it up
+                           once at the next load and the output neither steps nor holds
+                           (RR-38)
+failover_corr_skip_next    The same with the tick after the correction skipped (RR-38)
+failover_corr_skip_two     The same with both ticks skipped (RR-38)
+failover_corr_pair         A second correction while one waits, both taken up as one (RR-38)
+fault_simultaneous         Several confirmations in one cycle share one entry
+fault_flapping             Every confirmation of a flapping input is logged (DR-3)
+fault_w1c                  W1C rules, and a W1C meeting a new confirmation
+fault_log_full             Overflow count and dropped entries
+fault_log_retire           Retire, and a retire meeting a log write
+fault_react                Every reaction output and its latency
+fault_error_out            error_out period, freeze and restart
+fault_ext_sync             fault_in synchronization and latency
+fault_cfg_load             A load meeting a confirmation
+fault_random               Random traffic against the model, seeds 1 and 2
+regs_map                   Every register's reset value and access type, default build
+regs_map_minimal           The same on the minimal build
+regs_lock                  Unlock sequence and relock cases
+regs_commit                Validation codes (fault 13 with the failover reaction among them,
+                           RR-29), shadow freeze, load at the slot tick
+regs_commit_ctrl           Commit sequencing alone: a timeout due in the cycle of the commit's
+                           own load, then a second commit that times out in a clk_ref reset,
+                           and a rollback in the cycle in which the timeout falls due (limits 3
+                           and 15, the largest of the test's 4-bit counter)
+regs_commit_wait           The wait state of a commit right behind a PRI_INC or SLEW_RATE
+                           write, and none behind other words or after an idle cycle
+regs_rollback              Grace period, rollback and LKG update
+regs_grace                 The reset grace period of 64 slots and one of a single slot: no
+                           LKG update inside it, exactly one at its end, active set and
+                           clk_ref copy unchanged by it
+regs_timeout               Commit timeout with clk_ref stopped or in reset
+regs_refwin                Ref-window wait, timeout, late answer and immediate errors
+regs_integrity             Complement mismatch of each stored set
+regs_ops                   Timebase operation acceptance, refusal and busy
+regs_op_skip               Operations whose apply tick is skipped by gaps of 2, 3, 7 and 12
+                           edges, and gaps that only delay it: completed at the first tick
+                           with the operation's op_ack (RR-37)
+regs_op_stale              No early completion from a stale op_ack after a clk_sys reset, a
+                           clk_ref reset, clk_sys stopped in its reset and a clk_ref stall
+                           (RR-39)
+regs_resets                Reset of each domain in mid-access, first access after it
+regs_ref_reset             clk_ref reset alone, the ref window and lost-clock flag after it
+regs_traffic               Random register traffic
+regs_missed_load           Commit, LKG update and rollback ticks missed in a clk_sys stall,
+                           and a stall over a commit and its grace end (RR-3)
+regs_deferred_rollback     A rollback requested in the slot that a deferred grace end keeps
+                           open, loaded at the first boundary after clk_sys takes the commit
+regs_offset_read           XC_OFFSET_HI returns the upper bits of the offset seen by the last
+                           XC_OFFSET_LO read, while the offset changes between the reads
+regs_grace_edges           Confirmations in the last cycle of a slot, in the last cycle of
+                           the grace period and in the first cycle after it
+regs_refwin_reset          A ref-window read cut by a clk_ref reset at each of 41 cycles,
+                           seen by clk_sys and hidden from it (RR-6)
+regs_refwin_stall          A ref-window read and write with clk_sys stopped over a whole
+                           clk_ref reset, from each of 41 cycles of the access (RR-28)
+regs_ref_reload            Cross-check and detector behind the ref copy: after three clk_ref
+                           resets with a 20 us band and pairs 5 us apart, every pair and slot
+                           before the first boundary is judged with the committed set, and
+                           after a stall the set applied by the timeout judges from the
+                           first snapshot with ref_lost (RR-11)
+regs_lost_clear            Two clk_ref losses. During each stall, writes of 1 to SYS_FAULT
+                           bit 0 (each with a read right behind) leave the lost flag set in
+                           SYS_FAULT bit 0, STATUS bit 7 and sys_irq. After the restart it is
+                           still set, and one write clears it in both (RR-26)
+regs_sys_reset_reload      clk_sys resets alone of 3, 10 and 54 to 95 clk_ref cycles after a
+                           commit, one seen at the boundary that ends a grace period, at and
+                           after the boundary of a pending commit, and at that of a rollback:
+                           the copy holds the reset set from the third clk_ref edge after the
+                           pin falls, no load is announced while clk_ref sees the reset and
+                           clk_sys takes none after it, in both builds
+servo_lock                 Phase error after 64 slots at +50 ppm
+servo_lock_neg             The same at -50 ppm
+servo_track                Phase error under a ramp from -50 to +30 ppm with jitter
+servo_gains                Trim against a real-valued model of the loop
+servo_clamp                Clamp, saturation level, a smaller clamp at a load
+servo_hold_slow            Holdover on a 300 ppm slow-check fault, restore of the
+                           integrator and correction (DR-2, RR-2)
+servo_hold_noise           Holdover at +50 ppm with 1.389 ns of pair jitter, rate of the
+                           restored integrator (RR-2)
+servo_hold_fast            Holdover on a 0.5% fault with both checks set, 100 slots
+                           after the loop starts (known failure)
+servo_hold_fast_settled    The same fault 130 slots after the loop starts
+servo_hold_ramp            Holdover on a fault that ramps to 0.5% over 10 slots
+servo_hold_fast_only       Holdover on a fast-check fault alone
+servo_case3                Output continuity across the base correction (SR-3)
+servo_case6                Restore after a nominal increment change (SR-6)
+servo_feedforward          Feed-forward of a +100 ppm PRI_INC change
+servo_feedforward_neg      The same at -100 ppm
+servo_clip                 Restore clamped at the bound
+servo_manual               Manual trim with both gains zero
+lockstep_random            No mismatch over 100,000 clk_ref cycles of random traffic with
+                           random resets of either domain, error_out running
+lockstep_flip_main         Every state bit of both main units flipped in mid-traffic,
+                           mismatch within 3 cycles, sticky, cleared by the domain reset,
+                           safe_state and a frozen error_out on a fault core mismatch
+lockstep_flip_copy         The same for every state bit of both copies
+lockstep_inject_main       Every compared bit forced for one cycle on the main side
+lockstep_inject_copy       Every compared bit forced for one cycle on the copy side
+fresh_limits               Intervals 1 ns each side of FRESH_MIN and FRESH_MAX, late
+                           while idle, sequence +1 and +2, crc_limit and one more
+                           repeat, repeat count saturation, heartbeat channels
+fresh_reconfig             Limits tightened and loosened inside an interval, enable,
+                           disable with the alarm high, heartbeat switch, crc_limit
+                           lowered inside a run, seq_check set, random commits
+fresh_timebase             Steps, failover jumps of up to 40 ns, tb_valid low, and
+                           channels that stop during a suspension
+fresh_resets               clk_sys reset in mid-traffic and a toggle in the first
+                           cycle after it
+fresh_overrun              Heartbeats and toggles faster than the port rule on two
+                           channels, the other six checked throughout
+fresh_random               Random sources, commits, suspensions and jumps on all
+                           eight channels (seed 36 in CI, seeds 1 to 8 and 36 by
+                           ``make fresh-seeds``)
+fresh_late_loosen          A looser FRESH_MAX or a suspension one to four cycles after
+                           an open interval goes late, with and without a passing
+                           closing event, on every rotation phase
+=========================  =============================================================
 
 Top-level tests
 ---------------
