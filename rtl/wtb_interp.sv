@@ -36,6 +36,7 @@ module wtb_interp
   localparam int unsigned MULT_HIGH_W = MULT_W - SEG_W;
   localparam int unsigned WIDE_W = MULT_W + 1;
   localparam int unsigned WIDE_HIGH_W = WIDE_W - SEG_W;
+  localparam int unsigned HALF_SEG_W = SEG_W / 2;
   localparam int unsigned READY_CYCLES = 5;
   localparam int unsigned READY_W = $clog2(READY_CYCLES + 1);
   localparam int unsigned LOAD_STAGES = 3;
@@ -46,15 +47,23 @@ module wtb_interp
   typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [MULT_W-1:0] mult_t;
 
-  // Wide sums are a 32-bit add whose carry picks one of two upper sums formed beside it
+  // Wide sums are carry-select adds: the carry of the low 16 bits picks one of two sums of the
+  // next 16, and the carry out of those picks one of two upper sums. A plain 32-bit ripple
+  // below the select left the tracking step at the edge of the clk_sys period.
   function automatic wide_t split_add(wide_t a, wide_t b, logic carry_in);
-    logic [SEG_W:0] low;
+    logic [HALF_SEG_W:0] low;
+    logic [HALF_SEG_W:0] mid;
+    logic [HALF_SEG_W:0] mid_plus;
+    logic [HALF_SEG_W:0] mid_sum;
     logic [WIDE_HIGH_W-1:0] high;
     logic [WIDE_HIGH_W-1:0] high_plus;
-    low = {1'b0, a[SEG_W-1:0]} + {1'b0, b[SEG_W-1:0]} + (SEG_W + 1)'(carry_in);
+    low = {1'b0, a[HALF_SEG_W-1:0]} + {1'b0, b[HALF_SEG_W-1:0]} + (HALF_SEG_W + 1)'(carry_in);
+    mid = {1'b0, a[SEG_W-1:HALF_SEG_W]} + {1'b0, b[SEG_W-1:HALF_SEG_W]};
+    mid_plus = {1'b0, a[SEG_W-1:HALF_SEG_W]} + {1'b0, b[SEG_W-1:HALF_SEG_W]} + 1'b1;
+    mid_sum = low[HALF_SEG_W] ? mid_plus : mid;
     high = a[WIDE_W-1:SEG_W] + b[WIDE_W-1:SEG_W];
     high_plus = a[WIDE_W-1:SEG_W] + b[WIDE_W-1:SEG_W] + 1'b1;
-    return {low[SEG_W] ? high_plus : high, low[SEG_W-1:0]};
+    return {mid_sum[HALF_SEG_W] ? high_plus : high, mid_sum[HALF_SEG_W-1:0], low[HALF_SEG_W-1:0]};
   endfunction
 
   // Cycles since the last tick, saturating
