@@ -690,6 +690,7 @@ module tb_top;
   `include "tb_top_stall_step_tests.svh"
   `include "tb_top_step_seed_tests.svh"
   `include "tb_top_sys_gap_step_tests.svh"
+  `include "tb_top_op_edge_tests.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -781,6 +782,7 @@ module tb_top;
         if (!known) run_stall_step_test(test_name, known);
         if (!known) run_step_seed_test(test_name, known);
         if (!known) run_sys_gap_step_test(test_name, known);
+        if (!known) run_op_edge_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -154,6 +154,18 @@ $(eval $(call top_test,stall_step_wait,363,1500000))
 # Step whose apply tick falls into a clk_sys gap of one to five clk_ref edges
 $(eval $(call top_test,sys_gap_step,364,400000))
 
+# Operations written in the first cycles after a clk_sys reset, a step and a slew
+$(eval $(call top_test,sys_reset_op,375,2000000))
+$(eval $(call top_test,sys_reset_op_slew,376,2000000,,sys_reset_op))
+top_sys_reset_op_slew_ARGS += +slew
+
+# clk_sys gaps over two clk_ref edges at snapshot ticks and slot boundaries, with and without an
+# operation in flight
+$(eval $(call top_test,sys_gap_snap,377,1500000))
+
+# A step in flight when clk_ref is reset, with and without a clk_sys gap over its apply tick
+$(eval $(call top_test,ref_reset_op,378,2000000))
+
 # Tests that force signals inside the design are built with the force points, in a build of their
 # own, and are left out of the coverage run of the top-level tests
 TOP_FORCE_VFLAGS := $(TOP_VFLAGS) +define+OPTV_FORCES +define+OPTV_LOCKSTEP_NAMES
@@ -294,6 +306,16 @@ top-failover-seeds: $(ONSET_SEEDS:%=$(BUILD_DIR)/results/failover_onset.seed%.re
 # each). The figure is the TARGET line of each log.
 HOLDOVER_BASES := 0 50
 $(foreach base,$(HOLDOVER_BASES),$(eval $(call top_long_run,holdover_rate.base$(base),+test=holdover_rate +seed=150 +base=$(base) +watchdog=6000000)))
+
+# A slew across clk_sys stalls of 300 ns to 40 us at two slew rates, with the servo off, run by
+# hand. The log gives XC_OFFSET after both timers have ended each slew.
+$(eval $(call top_long_run,slew_stall,+test=slew_stall +seed=379 +watchdog=3000000))
+
+.PHONY: top-slew-stall
+top-slew-stall: $(BUILD_DIR)/results/slew_stall.res
+	@cat $<
+	@grep 'slew stall case' $(LOGS)/slew_stall.log
+	@grep -q '^PASS' $<
 
 .PHONY: top-holdover-rate
 top-holdover-rate: $(HOLDOVER_BASES:%=$(BUILD_DIR)/results/holdover_rate.base%.res)
