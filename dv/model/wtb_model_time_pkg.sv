@@ -1013,11 +1013,6 @@ package wtb_model_time_pkg;
 
       if (!on_primary || restart_countdown > 0 || !previous_valid || status[GUARD_HOLD]) begin
         anchored = 1'b0;
-        // the primary slews in every cycle, also while the output is not followed
-        if (!status[ON_SECONDARY] && slew_state == SLEW_RUNNING) begin
-          slew_remaining = slew_remaining - (slew_negative ? -slew_addend(slew_step) : slew_addend(slew_step));
-          if (slew_remaining == '0) slew_state = SLEW_NONE;
-        end
       end else if (!anchored) begin
         // the failback cycle itself is judged against the interpolator, the primary follows from here
         anchored = 1'b1;
