@@ -704,13 +704,12 @@ task automatic slew_stall_case(input int index, input real stall_ns, output real
   stall_step_wait_tick(done_tick + OP_EDGE_PAIR_WAIT_TICKS);
   seed_read_offset(offset_ns);
 
-  // The secondary slewed at the ticks of the stall, from the last one the primary observed to the
-  // reload. The reload ends them within four ticks of the restart.
-  expected_ns = offset_before_ns + (amount_ns < 0 ? -1.0 : 1.0) * ns_of(secondary_step) *
-                real'(restart_tick - stop_tick + 2);
+  // The reload puts the primary on the secondary, which slewed at the ticks of the stall, from the
+  // last one the primary observed to the reload within four ticks of the restart.
+  expected_ns = (amount_ns < 0 ? -1.0 : 1.0) * ns_of(secondary_step) * real'(restart_tick - stop_tick + 2);
   bound_ns = stall_step_offset_bound(model.tick - write_tick) + 4.0 * ns_of(secondary_step);
   $display("slew stall %s: XC_OFFSET %.3f ns before, %.3f ns after both timers ended the slew, %.3f ns from the slew steps of the %0d ticks of the stall and the reload",
-           what, offset_before_ns, offset_ns, expected_ns - offset_before_ns, restart_tick - stop_tick + 2);
+           what, offset_before_ns, offset_ns, expected_ns, restart_tick - stop_tick + 2);
   check(offset_ns - expected_ns <= bound_ns && expected_ns - offset_ns <= bound_ns,
         $sformatf("%s: XC_OFFSET %.3f ns, expected %.3f +- %.3f ns", what, offset_ns, expected_ns, bound_ns));
   seed_check_faults(what);
