@@ -46,6 +46,27 @@ CI.
        the observation of A, or that ends before A, keeps the step. The specification carries
        set loads over ticks that clk_sys misses but not op_apply, and it says nothing of an
        apply tick that clk_sys skips. The test fails in every case that skips A.
+   * - top_sys_reset_op_slew
+     - A weakness of the time model, not of the design. A slew written in the first cycles after a
+       clk_sys reset can start while tb_valid is still low, and the time model, which follows the
+       output only while it is valid, then cannot tell how much of the slew is left. The test lets
+       it follow such a slew loosely, but the last, partial slew step still counts as a mismatch
+       (16 of 97 cases). Every check of the test itself passes: each operation completes, XC_OFFSET
+       stays within one PRI_INC, and the output moves by exactly the amounts.
+   * - top_sys_gap_snap
+     - A weakness of the time model, not of the design. The time model counts no slew steps in
+       the cycles after a clk_sys gap in which tb_valid is low, so it expects the slew to run on
+       for those cycles and reports the cycles after its real end (the eight slew cases). The
+       other checks pass in all 32 cases, among them no fault 1, 3 to 6 or 12, OP_STATUS
+       complete and tb_time never running back.
+   * - top_ref_reset_op
+     - A real fault of the design, the one of top_sys_gap_step seen from a clk_ref reset. A step
+       whose apply tick A a two-edge clk_sys gap skips is held by the secondary and not by the
+       primary. When clk_ref is then reset about 55 ns after the edge of A, after clk_sys has
+       loaded the interpolator from a secondary that holds the step, the seed after the reset
+       takes the primary without it, and the interpolator stands 36,210 ns past its new clamp
+       (the bound checker of the failover unit stops the run in the first such case). With a
+       clk_ref reset earlier than that, the step is aborted as the specification asks.
 
 Checks not run
 ==============
