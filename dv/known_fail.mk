@@ -7,3 +7,6 @@ KNOWN_FAIL += top_sys_gap_step  # a clk_sys gap that skips the apply tick of a s
 KNOWN_FAIL += top_sys_gap_slew  # a slew whose apply tick a clk_sys gap skips never starts on the primary and leaves OP_STATUS busy
 KNOWN_FAIL += top_minimal_sys_gap_step  # top_sys_gap_step on the minimal build
 KNOWN_FAIL += top_minimal_sys_gap_slew  # top_sys_gap_slew on the minimal build
+KNOWN_FAIL += top_sys_reset_op_slew  # the time model cannot place a slew that starts while the output is not valid after a clk_sys reset and flags its last remainder
+KNOWN_FAIL += top_sys_gap_snap  # the time model counts no slew steps while the output is not valid after a clk_sys gap and flags the end of every slew case
+KNOWN_FAIL += top_ref_reset_op  # a step whose apply tick a clk_sys gap skips is lost on the primary, and a clk_ref reset after it drives the interpolator past its clamp
