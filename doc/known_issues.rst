@@ -56,6 +56,24 @@ CI.
        in the same way as in top_sys_gap_step.
    * - top_minimal_sys_gap_step, top_minimal_sys_gap_slew
      - The two tests above on the minimal build, which fail in the same way.
+   * - top_sys_gap_pair
+     - A suspected fault of the snapshot path, not analysed. The test runs the eight step cases of
+       top_sys_gap_step whose clk_sys gap of three to five clk_ref edges (45 to 96 ns) starts a
+       sys_reload reload of the primary. We take the first snapshot tick at least 8 ticks after the
+       restart, which comes after the reload. Its pair should arrive within 16 plus 4 ticks of that
+       tick, as the requirement of one pair every 16 reference ticks and the missing-pair rule of
+       the cross-check allow, and XC_OFFSET read 12 ticks after that tick should show the reloaded
+       primary within about 3 ns. In all eight cases no new pair arrives within the 20 ticks
+       (``make test-top_sys_gap_pair``), and XC_OFFSET keeps the pair shown before the snapshot
+       tick. In the reload cases of the four gap tests (``make test-top_sys_gap_step``,
+       ``make test-top_sys_gap_slew`` and their minimal-build forms) the first new pair was read 50
+       to 72 ticks after the restart, so the pairs of two or three snapshot ticks after a reload
+       are missing. Where the pair shown before was taken after the restart but before the reload,
+       XC_OFFSET keeps the primary as it was before the reload (-53.3 ns after a gap of 58 ns, or
+       the step and the gap together where the primary had not yet taken the step), and fault 7 is
+       often set. The specification (Ticks, slots and snapshots, and Cross-check) has no rule that
+       withholds pairs that long after a restart. top_sys_gap_step and top_sys_gap_slew wait
+       instead for the first new pair, up to 64 ticks after the snapshot tick, and pass.
 
 Checks not run
 ==============

@@ -953,8 +953,14 @@ build except top_minimal.
        from OP_STATUS reads, at five clk_sys phases: gaps that end before the apply tick,
        delay its observation, skip it or start after it, with and without a reload. OP_STATUS
        applied and not busy, XC_OFFSET of the first pair after the gap against the time the
-       primary lost, no fault 6 or 12, the output on the primary, tb_valid, and tb_time
-       advanced by the step exactly once. Known to fail (see the known issues)
+       primary lost (after a reload, the first new pair shown from the first snapshot tick at
+       least 8 ticks after the restart on, within 64 ticks of that tick), no fault 6 or 12,
+       the output on the primary, tb_valid, and tb_time advanced by the step exactly once
+   * - top_sys_gap_pair
+     - The cases of top_sys_gap_step with a reload, where the pair of the first snapshot tick
+       at least 8 ticks after the restart must arrive within 16 plus 4 ticks of that tick and
+       XC_OFFSET read 12 ticks after it must show the reloaded primary. Known to fail (see
+       the known issues)
    * - top_sys_reset
      - clk_sys reset during reads, a read in the first cycle after the reset, the output exact on the primary after the reload, clk_ref registers kept, fault 2
    * - top_ref_reset

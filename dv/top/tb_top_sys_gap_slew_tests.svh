@@ -67,7 +67,6 @@ task automatic sys_gap_slew_episode(input int index, input int phase, input sys_
   logic [31:0]  faults;
   longint       cycles;
   longint       end_tick;
-  longint       pair_tick;
   longint       busy_edge;
   longint       clear_edge;
   longint       end_edge;
@@ -90,9 +89,7 @@ task automatic sys_gap_slew_episode(input int index, input int phase, input sys_
   slack_ns = sys_gap_slew_slack_ns(st);
 
   // first pair after the gap, then the slew running
-  pair_tick = (st.restart_tick + SYS_GAP_PAIR_TICKS + SNAP_TICKS - 1) / SNAP_TICKS * SNAP_TICKS;
-  stall_step_wait_tick(pair_tick + SYS_GAP_PAIR_READ_TICKS);
-  sys_gap_check_offset(what, $sformatf("at the pair of tick %0d", pair_tick), st, slack_ns, offset_ns);
+  sys_gap_check_first_pair(what, st, slack_ns, offset_ns);
   stall_step_wait_tick(st.restart_tick + SYS_GAP_STATUS_TICKS);
   rd(A_OP_STATUS, status_early);
   check(status_early[5:0] == 6'h25, $sformatf("%s: OP_STATUS %h %0d ticks after the restart, expected 25", what,

@@ -13,6 +13,12 @@ localparam int  SYS_GAP_STATUS_TICKS = 20;
 // the next pair arrives or could confirm a band fault.
 localparam int  SYS_GAP_PAIR_TICKS = 8;
 localparam int  SYS_GAP_PAIR_READ_TICKS = 12;
+// After a reload the pair tick is compared with the pair shown half a snapshot period before it,
+// which has arrived by then. The sweeps wait up to four snapshot periods for a new pair, and
+// top_sys_gap_pair asks for one within 16 plus 4 ticks of the pair tick.
+localparam int  SYS_GAP_PAIR_BEFORE_TICKS = 8;
+localparam int  SYS_GAP_PAIR_WAIT_TICKS = 64;
+localparam int  SYS_GAP_PAIR_DUE_TICKS = 20;
 localparam int  SYS_GAP_SETTLE_TICKS = 200;
 localparam int  SYS_GAP_VALID_TICKS = 10;
 localparam int  SYS_GAP_SEEN_CYCLES = 17;
@@ -86,6 +92,7 @@ typedef struct {
 } sys_gap_run_t;
 
 bit          sys_gap_watch_run = 1'b0;
+bit          sys_gap_strict_pair = 1'b0;
 logic [95:0] sys_gap_jump = '0;
 longint      sys_gap_jump_tick = -1;
 longint      sys_gap_jump_edge = -1;
@@ -112,6 +119,10 @@ endfunction
 
 function automatic bit sys_gap_skips_apply(sys_gap_case_t run);
   return sys_gap_fate(run, 0) == "skipped";
+endfunction
+
+function automatic bit sys_gap_reloads(sys_gap_case_t run);
+  return run.edges >= 3;
 endfunction
 
 // Output status and validity every clk_sys cycle, and the tick of an expected jump
@@ -307,7 +318,7 @@ endfunction
 // Calibration, then the offset and the output before the operation
 task automatic sys_gap_prepare(input string what, input sys_gap_case_t run, output sys_gap_run_t st);
   st.pri_inc_ns = ns_of(96'(model.pri_inc()));
-  st.reload = run.edges >= 3;
+  st.reload = sys_gap_reloads(run);
   sys_gap_calibrate(what, st.lag, st.jump_cycles, st.step_delay);
 
   wait_ticks(SNAP_TICKS);
@@ -359,19 +370,65 @@ function automatic real sys_gap_expected_offset(sys_gap_run_t st);
   return st.reload ? 0.0 : st.offset_before_ns - st.lost_ns;
 endfunction
 
-// XC_OFFSET against the offset the gap leaves, within the bound since the last reseed or reload
-// and the given slack
-task automatic sys_gap_check_offset(input string what, input string label, input sys_gap_run_t st,
-                                    input real slack_ns, output real offset_ns);
+// An XC_OFFSET reading against the offset the gap leaves, within the bound since the last reseed
+// or reload and the given slack
+function automatic void sys_gap_judge_offset(input string what, input string label, input sys_gap_run_t st,
+                                             input real slack_ns, input real offset_ns);
   real expected_ns;
   real bound_ns;
-  seed_read_offset(offset_ns);
   expected_ns = sys_gap_expected_offset(st);
   bound_ns = slack_ns + (st.reload ? stall_step_offset_bound(model.tick - st.restart_tick)
                                    : stall_step_offset_bound(model.tick - st.offset_tick + SNAP_TICKS));
   check(offset_ns - expected_ns <= bound_ns && expected_ns - offset_ns <= bound_ns,
         $sformatf("%s: XC_OFFSET %.3f ns %s, expected %.3f +- %.3f ns", what, offset_ns, label, expected_ns,
                   bound_ns));
+endfunction
+
+task automatic sys_gap_check_offset(input string what, input string label, input sys_gap_run_t st,
+                                    input real slack_ns, output real offset_ns);
+  seed_read_offset(offset_ns);
+  sys_gap_judge_offset(what, label, st, slack_ns, offset_ns);
+endtask
+
+// First pair after the gap. Without a reload it is read at a fixed tick after the pair tick. After
+// a reload the first new pair at or after the pair tick must show the reloaded primary, and it is
+// read as soon as XC_OFFSET changes.
+task automatic sys_gap_check_first_pair(input string what, input sys_gap_run_t st, input real slack_ns,
+                                        output real offset_ns);
+  longint pair_tick;
+  longint due_tick;
+  real    previous_ns;
+  string  label;
+
+  pair_tick = (st.restart_tick + SYS_GAP_PAIR_TICKS + SNAP_TICKS - 1) / SNAP_TICKS * SNAP_TICKS;
+  label = $sformatf("at the pair of tick %0d", pair_tick);
+  if (!st.reload) begin
+    stall_step_wait_tick(pair_tick + SYS_GAP_PAIR_READ_TICKS);
+    sys_gap_check_offset(what, label, st, slack_ns, offset_ns);
+    return;
+  end
+
+  stall_step_wait_tick(pair_tick - SYS_GAP_PAIR_BEFORE_TICKS);
+  seed_read_offset(previous_ns);
+  if (sys_gap_strict_pair) begin
+    due_tick = pair_tick + SYS_GAP_PAIR_DUE_TICKS;
+    stall_step_wait_tick(pair_tick + SYS_GAP_PAIR_READ_TICKS);
+    sys_gap_check_offset(what, label, st, slack_ns, offset_ns);
+  end else begin
+    due_tick = pair_tick + SYS_GAP_PAIR_WAIT_TICKS;
+    offset_ns = previous_ns;
+  end
+
+  // poll until a new pair shows
+  while (offset_ns == previous_ns && model.tick < due_tick) seed_read_offset(offset_ns);
+  check(offset_ns != previous_ns,
+        $sformatf("%s: no new pair by tick %0d, %0d ticks after the restart, XC_OFFSET still %.3f ns", what,
+                  model.tick, model.tick - st.restart_tick, offset_ns));
+  if (offset_ns != previous_ns && !sys_gap_strict_pair)
+    sys_gap_judge_offset(what, $sformatf("at the first new pair from tick %0d", pair_tick), st, slack_ns,
+                         offset_ns);
+  $display("sys gap %s: XC_OFFSET %.3f ns before the pair tick %0d, %.3f ns read at tick %0d, %0d ticks after the restart at tick %0d",
+           what, previous_ns, pair_tick, offset_ns, model.tick, model.tick - st.restart_tick, st.restart_tick);
 endtask
 
 // The output advance over the episode beside the operation's amount. Without a reload it is
@@ -442,7 +499,6 @@ task automatic sys_gap_episode(input int index, input int phase, input sys_gap_c
   logic [31:0]  status_late;
   logic [31:0]  faults;
   longint       amount_ns;
-  longint       pair_tick;
   real          offset_ns;
   real          late_offset_ns;
   real          phase_moved_ns;
@@ -456,9 +512,7 @@ task automatic sys_gap_episode(input int index, input int phase, input sys_gap_c
   sys_gap_launch(what, run, OP_KIND_STEP, amount_ns, st);
 
   // the offset of the first pair after the gap, then OP_STATUS
-  pair_tick = (st.restart_tick + SYS_GAP_PAIR_TICKS + SNAP_TICKS - 1) / SNAP_TICKS * SNAP_TICKS;
-  stall_step_wait_tick(pair_tick + SYS_GAP_PAIR_READ_TICKS);
-  sys_gap_check_offset(what, $sformatf("at the pair of tick %0d", pair_tick), st, 0.0, offset_ns);
+  sys_gap_check_first_pair(what, st, 0.0, offset_ns);
   stall_step_wait_tick(st.restart_tick + SYS_GAP_STATUS_TICKS);
   rd(A_OP_STATUS, status_early);
   check(status_early[5:0] == 6'h14, $sformatf("%s: OP_STATUS %h %0d ticks after the restart, expected 14", what,
@@ -491,8 +545,9 @@ endtask
 // Gaps that skip the apply tick come last, because an operation lost there fails the output over or
 // leaves it busy, which ends the sweep. Planned case N runs at clk_sys phase N mod 5. +case=N runs
 // case N alone, and +phase=J sets the phase of every case. A slew runs every case with the small
-// amount and the cases that skip the apply tick once more with the large one.
-task automatic sys_gap_sweep(input bit slew);
+// amount and the cases that skip the apply tick once more with the large one. The pair form runs
+// the step cases with a reload alone and holds their first pair to the strict timing.
+task automatic sys_gap_sweep(input bit slew, input bit pair);
   sys_gap_plan_t order[$];
   sys_gap_plan_t skipping[$];
   sys_gap_plan_t plan;
@@ -510,8 +565,10 @@ task automatic sys_gap_sweep(input bit slew);
   check(phase >= -1 && phase < SYS_GAP_PHASES, $sformatf("no clk_sys phase %0d", phase));
   if (!$value$plusargs("case=%d", only)) only = -1;
   check(only >= -1 && only < sys_gap_cases.size(), $sformatf("no planned case %0d", only));
+  sys_gap_strict_pair = pair;
   foreach (sys_gap_cases[i]) begin
     if (only >= 0 && i != only) continue;
+    if (pair && !sys_gap_reloads(sys_gap_cases[i])) continue;
     plan.index = i;
     plan.amount_ns = slew ? SYS_GAP_SLEW_SMALL_NS : 0;
     if (sys_gap_skips_apply(sys_gap_cases[i])) skipping.push_back(plan);
@@ -566,8 +623,9 @@ endtask
 task automatic run_sys_gap_step_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "sys_gap_step": sys_gap_sweep(1'b0);
-    "sys_gap_slew": sys_gap_sweep(1'b1);
+    "sys_gap_step": sys_gap_sweep(1'b0, 1'b0);
+    "sys_gap_slew": sys_gap_sweep(1'b1, 1'b0);
+    "sys_gap_pair": sys_gap_sweep(1'b0, 1'b1);
     default: known = 1'b0;
   endcase
 endtask

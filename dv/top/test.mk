@@ -157,6 +157,9 @@ $(eval $(call top_test,sys_gap_slew,365,10000000))
 $(eval $(call top_test,minimal_sys_gap_step,366,400000,$$(TOP_MINIMAL_VFLAGS),sys_gap_step))
 $(eval $(call top_test,minimal_sys_gap_slew,367,10000000,$$(TOP_MINIMAL_VFLAGS),sys_gap_slew))
 
+# The step cases with a reload, with the first pair after it due within 16 plus 4 ticks
+$(eval $(call top_test,sys_gap_pair,368,400000))
+
 # Holdover correction whose tick falls into a clk_sys gap of one, two or four clk_ref edges
 $(eval $(call top_test,sys_gap_corr,370,2500000))
 $(eval $(call top_test,minimal_sys_gap_corr,371,2500000,$$(TOP_MINIMAL_VFLAGS),sys_gap_corr))
