@@ -35,27 +35,6 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
-   * - top_sys_gap_step
-     - A real fault of the design. When a clk_sys gap takes in the edge of a step's apply tick
-       A and clk_sys then first observes a later tick, the primary never sees op_apply.
-       OP_STATUS stays busy, so every later operation ends with PSLVERR until a clk_sys
-       reset. A gap of two clk_ref edges, too short for a reload, also loses the step on the
-       primary while the secondary holds it, so fault 6 confirms and the output fails over
-       (XC_OFFSET -43,846 ns after a step of 43,826 ns). A longer gap reloads the primary from
-       the secondary, which brings the step, but busy still stays set. A gap that only delays
-       the observation of A, or that ends before A, keeps the step. The specification now asks
-       the primary to take the operation at the first tick that it observes after A. The test
-       fails in every case that skips A. With that rule built, its operation checks pass, but
-       the first pair after a reload still fails when clk_sys restarts up to three ticks before
-       a snapshot tick. No pair then arrives for the next three snapshot ticks, so XC_OFFSET
-       keeps the pair taken before the reload (-39.6 ns from 19 to 57 ticks after a restart in
-       a probe) where the test expects the reloaded primary within about 3 ns.
-   * - top_sys_gap_slew
-     - The slew form of the fault above. A slew whose apply tick a clk_sys gap skips never
-       starts on the primary, and OP_STATUS stays at 0x21. The first pair after a reload fails
-       in the same way as in top_sys_gap_step.
-   * - top_minimal_sys_gap_step, top_minimal_sys_gap_slew
-     - The two tests above on the minimal build, which fail in the same way.
    * - top_sys_gap_pair
      - A suspected fault of the snapshot path, not analysed. The test runs the eight step cases of
        top_sys_gap_step whose clk_sys gap of three to five clk_ref edges (45 to 96 ns) starts a

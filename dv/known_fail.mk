@@ -3,8 +3,4 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += top_sys_gap_step  # a clk_sys gap that skips the apply tick of a step leaves OP_STATUS busy, and one too short for a reload also loses the step on the primary, which fault 6 fails over
-KNOWN_FAIL += top_sys_gap_slew  # a slew whose apply tick a clk_sys gap skips never starts on the primary and leaves OP_STATUS busy
-KNOWN_FAIL += top_minimal_sys_gap_step  # top_sys_gap_step on the minimal build
-KNOWN_FAIL += top_minimal_sys_gap_slew  # top_sys_gap_slew on the minimal build
 KNOWN_FAIL += top_sys_gap_pair  # after a reload no pair arrives for the first three snapshot ticks, so the pair tick's pair is not seen within 20 ticks
