@@ -35,30 +35,6 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
-   * - top_sys_gap_step
-     - A real fault of the design. When a clk_sys gap takes in the edge of a step's apply tick
-       A and clk_sys then first observes a later tick, the primary never sees op_apply.
-       OP_STATUS stays busy, so every later operation ends with PSLVERR until a clk_sys
-       reset. A gap of two clk_ref edges, too short for a reload, also loses the step on the
-       primary while the secondary holds it, so fault 6 confirms and the output fails over
-       (XC_OFFSET -43,846 ns after a step of 43,826 ns). A longer gap reloads the primary from
-       the secondary, which brings the step, but busy still stays set. A gap that only delays
-       the observation of A, or that ends before A, keeps the step. The specification now asks
-       the primary to take the operation at the first tick that it observes after A. The test
-       fails in every case that skips A. With that rule built, its operation checks pass, but
-       the first pair after a reload still fails when clk_sys restarts up to three ticks before
-       a snapshot tick. No pair then arrives for the next three snapshot ticks, so XC_OFFSET
-       keeps the pair taken before the reload (-39.6 ns from 19 to 57 ticks after a restart in
-       a probe) where the test expects the reloaded primary within about 3 ns.
-   * - top_sys_gap_slew
-     - The slew form of the fault above. A slew whose apply tick a clk_sys gap skips never
-       starts on the primary, and OP_STATUS stays at 0x21. The first pair after a reload fails
-       in the same way as in top_sys_gap_step.
-   * - top_minimal_sys_gap_step, top_minimal_sys_gap_slew
-     - The two tests above on the minimal build, which fail in the same way.
-       the observation of A, or that ends before A, keeps the step. The specification carries
-       set loads over ticks that clk_sys misses but not op_apply, and it says nothing of an
-       apply tick that clk_sys skips. The test fails in every case that skips A.
    * - top_sys_reset_op_slew
      - A weakness of the time model, not of the design. A slew written in the first cycles after a
        clk_sys reset can start while tb_valid is still low, and the time model, which follows the
@@ -72,14 +48,24 @@ CI.
        for those cycles and reports the cycles after its real end (the eight slew cases). The
        other checks pass in all 32 cases, among them no fault 1, 3 to 6 or 12, OP_STATUS
        complete and tb_time never running back.
-   * - top_ref_reset_op
-     - A real fault of the design, the one of top_sys_gap_step seen from a clk_ref reset. A step
-       whose apply tick A a two-edge clk_sys gap skips is held by the secondary and not by the
-       primary. When clk_ref is then reset about 55 ns after the edge of A, after clk_sys has
-       loaded the interpolator from a secondary that holds the step, the seed after the reset
-       takes the primary without it, and the interpolator stands 36,210 ns past its new clamp
-       (the bound checker of the failover unit stops the run in the first such case). With a
-       clk_ref reset earlier than that, the step is aborted as the specification asks.
+   * - top_sys_gap_pair
+     - A suspected fault of the snapshot path, not analysed. The test runs the eight step cases of
+       top_sys_gap_step whose clk_sys gap of three to five clk_ref edges (45 to 96 ns) starts a
+       sys_reload reload of the primary. We take the first snapshot tick at least 8 ticks after the
+       restart, which comes after the reload. Its pair should arrive within 16 plus 4 ticks of that
+       tick, as the requirement of one pair every 16 reference ticks and the missing-pair rule of
+       the cross-check allow, and XC_OFFSET read 12 ticks after that tick should show the reloaded
+       primary within about 3 ns. In all eight cases no new pair arrives within the 20 ticks
+       (``make test-top_sys_gap_pair``), and XC_OFFSET keeps the pair shown before the snapshot
+       tick. In the reload cases of the four gap tests (``make test-top_sys_gap_step``,
+       ``make test-top_sys_gap_slew`` and their minimal-build forms) the first new pair was read 50
+       to 72 ticks after the restart, so the pairs of two or three snapshot ticks after a reload
+       are missing. Where the pair shown before was taken after the restart but before the reload,
+       XC_OFFSET keeps the primary as it was before the reload (-53.3 ns after a gap of 58 ns, or
+       the step and the gap together where the primary had not yet taken the step), and fault 7 is
+       often set. The specification (Ticks, slots and snapshots, and Cross-check) has no rule that
+       withholds pairs that long after a restart. top_sys_gap_step and top_sys_gap_slew wait
+       instead for the first new pair, up to 64 ticks after the snapshot tick, and pass.
 
 Checks not run
 ==============

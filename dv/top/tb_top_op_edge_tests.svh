@@ -384,7 +384,7 @@ task automatic gap_snap_case(input int index, input gap_snap_case_t run, output 
     check(model.tick == write_tick, $sformatf("%s: write at tick %0d, planned %0d", what, model.tick, write_tick));
     edge_time = write_edge + real'(target + longint'(run.first) - write_tick) * REF_PERIOD_NS;
     fork
-      sys_gap_write_step(what, done_time);
+      sys_gap_write_op(what, OP_KIND_STEP, done_time);
       sys_gap_stall(edge_time, edge_time + REF_PERIOD_NS + restart_ns - (edge_time - SYS_PERIOD_NS), edge_time,
                     REF_PERIOD_NS, restart_ns, 1'b1, last_edge, first_edge);
     join
@@ -558,7 +558,7 @@ task automatic ref_reset_op_case(input int index, input real reset_delay_ns, inp
   edge_time = align_time + real'(lag) * REF_PERIOD_NS;
   fork
     begin
-      sys_gap_write_step(what, done_time);
+      sys_gap_write_op(what, OP_KIND_STEP, done_time);
       #(reset_delay_ns);
       reset_time = $realtime;
       rst_ref_n = 1'b0;
