@@ -347,6 +347,7 @@ task automatic gap_snap_case(input int index, input gap_snap_case_t run, output 
   real         restart_ns;
   int          lag;
   int          jump_cycles;
+  int          step_delay;
   int          edges_seen;
   int          errors_before;
   bit          error;
@@ -357,7 +358,7 @@ task automatic gap_snap_case(input int index, input gap_snap_case_t run, output 
   lag = 0;
   what = $sformatf("case %0d (%s, first missed edge T%s%0d, %s)", index, run.slot ? "slot boundary" : "snapshot tick",
                    run.first < 0 ? "-" : "+", run.first < 0 ? -run.first : run.first, run.op.name());
-  if (run.op == GAP_OP_STEP_RESTART || run.op == GAP_OP_STEP_AFTER) sys_gap_calibrate(what, lag, jump_cycles);
+  if (run.op == GAP_OP_STEP_RESTART || run.op == GAP_OP_STEP_AFTER) sys_gap_calibrate(what, lag, jump_cycles, step_delay);
   wait_ticks(SNAP_TICKS);
   seed_read_offset(offset_before_ns);
   offset_tick = model.tick;
@@ -533,6 +534,7 @@ task automatic ref_reset_op_case(input int index, input real reset_delay_ns, inp
   real         lost_ns;
   int          lag;
   int          jump_cycles;
+  int          step_delay;
   int          errors_before;
   bit          applied;
   string       what;
@@ -544,7 +546,7 @@ task automatic ref_reset_op_case(input int index, input real reset_delay_ns, inp
   restart_ns = seed_uniform_ns(3.0, 17.0);
   what = $sformatf("case %0d (step of %0d ns, clk_ref reset of %.1f ns from %.1f ns after the write, %s)", index,
                    amount_ns, reset_ns, reset_delay_ns, gap ? "clk_sys gap from the edge of A" : "no gap");
-  sys_gap_calibrate(what, lag, jump_cycles);
+  sys_gap_calibrate(what, lag, jump_cycles, step_delay);
   wait_ticks(SNAP_TICKS);
   op_edge_phase(phase_before_ns, offset_before_ns);
   before_tick = model.tick;
