@@ -168,7 +168,7 @@ Targets not yet measured
 
 Every target of the requirements has a figure from a make target, listed in the verification
 plan. The targets of the vote were measured by ``make vote-stats`` and ``make vote-band-stats`` on
-units that the fix of design review row RR-36 left unchanged, and by the network top-level
+units that the fixes of design review rows RR-36 to RR-40 left unchanged, and by the network top-level
 tests, which pass on this tree. The
 longer commit run with the NET fields (``make top_commit_random_net_long``) passed on the tree
 just before that fix (0 false faults in 1,000 commits) and was not run again. The runs outside
@@ -176,7 +176,7 @@ CI (``make detector-stats``, ``make top-failover-seeds``, ``make top_commit_rand
 ``make top-holdover-rate`` and ``make detector-phase-low``) and ``make
 test-servo_hold_fast_settled`` were last run on the release 1.0 tree, where every one of them
 passed and each figure met its target. They were not run again after the changes of design
-review rows N-1, N-2 and RR-29 to RR-36. The holdover rate has no target in the requirements.
+review rows N-1, N-2 and RR-29 to RR-40. The holdover rate has no target in the requirements.
 
 Targets missed
 ==============
@@ -468,6 +468,26 @@ These behaviours are known and are not covered by a failing test.
        the secondary adds it from the next tick on. The primary then lags the secondary by the
        correction, which the cross-check sees as an offset. The specification prescribes this
        load. Found by reasoning, no test.
+   * - Slew over a clk_sys stall
+     - The primary's slew stands still while clk_sys is stopped, and the secondary slews on. After
+       the reload that follows a stall of three or more clk_ref edges the primary holds the
+       secondary's progress and still has its own remainder, so in all it absorbs more than the
+       amount by the secondary's slew over the stall. A slew whose apply tick the stall skips
+       starts late on the primary and does the same. The specification says so (Timebase
+       operations). ``make top-slew-stall`` (outside CI, servo gains zero) reads XC_OFFSET after both
+       timers ended the slew: -40.0 ns after a 40 us stall at SLEW_RATE 1048 against -40.0 ns
+       expected from the secondary's slew over the stall, and within 2 ns of the expected value
+       for every stall from 300 ns to 40 us at SLEW_RATE 1048 and 262. The servo then pulls the
+       secondary onto the primary. The run itself fails, because the time model of the testbench
+       counts no slew steps while tb_valid is low (see top_sys_gap_snap).
+   * - clk_sys stop just after a clk_ref edge
+     - A clk_sys stop that begins within about 2 ns after a clk_ref edge and spans only the next
+       edge can miss the first edge as well, because that count had not reached the tick
+       synchronizer when clk_sys stopped. clk_sys then sees a skipped tick and holds tb_valid low
+       for about 50 cycles, where the specification (clk_sys stall) says that a stall over one
+       edge is not seen. The specification gives no setup window for the count, so which edges a
+       stall spans is loose by the synchronizer's latency. Seen in a placement of
+       top_sys_gap_corr, which now keeps its clk_sys edges 3 ns away from clk_ref edges.
    * - Two corrections in one clk_sys stop
      - clk_sys learns of a holdover correction whose tick it skipped from the parity of
        the corrections in the bundle. Two corrections within one stop change the parity

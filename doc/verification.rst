@@ -976,7 +976,35 @@ build except top_minimal.
        applied and not busy, XC_OFFSET of the first pair after the gap against the time the
        primary lost (after a reload, the first new pair shown from the first snapshot tick at
        least 8 ticks after the restart on, within 64 ticks of that tick), no fault 6 or 12,
-       the output on the primary, tb_valid, and tb_time advanced by the step exactly once
+       the output on the primary, tb_valid, and tb_time advanced by the step exactly once,
+       then a second step accepted and applied (RR-37)
+   * - top_sys_gap_slew
+     - The same twenty placements with a slew of 395 ns, and a slew of -800 to -1,200 ns on
+       the eleven that skip the apply tick: OP_STATUS busy until the primary has absorbed the
+       amount, then applied, the slew late only by the skipped ticks, the amount absorbed
+       exactly without a reload, XC_OFFSET within the lag of the gap, no fault 6 or 8 (RR-37)
+   * - top_minimal_sys_gap_step, top_minimal_sys_gap_slew
+     - The two tests above on the minimal build (RR-37)
+   * - top_sys_gap_corr, top_minimal_sys_gap_corr
+     - Holdover corrections of about 69 ns of both signs after a clk_sys fault of 0.3%, with
+       clk_sys stops of one, two and four clk_ref edges over the correction's tick, the tick
+       after it or both: the output against crystal time within 8.4 ns, never ahead of its
+       track, no guard hold or fault 12, tb_valid by the gap's length, and the offset decaying
+       at the slew step afterwards (RR-38)
+   * - top_sys_reset_op, top_sys_reset_op_slew
+     - Steps, and slews in the second test, written as early as the register interface
+       allows after clk_sys resets of 70 to 130 ns, the OP_CTRL write ending 26 to 330 ns after
+       the release: every operation complete, XC_OFFSET within one PRI_INC, the output moved by
+       exactly the amounts, a following step accepted (RR-39). The slew test is known to fail
+       on the time model (see the known issues)
+   * - top_sys_gap_snap
+     - Two-edge clk_sys gaps over snapshot ticks and slot boundaries, with and without a step
+       or slew in flight, 32 cases: no fault 1, 3 to 6 or 12, OP_STATUS complete, tb_time
+       never decreasing. Known to fail on the time model (see the known issues)
+   * - top_ref_reset_op
+     - A step in flight when clk_ref is reset at points from the OP_CTRL write to a few ticks
+       after the apply tick, with and without a two-edge clk_sys gap over the apply tick:
+       aborted or applied by both timers, never busy for good (RR-37)
    * - top_sys_gap_pair
      - The cases of top_sys_gap_step with a reload, where the pair of the first snapshot tick
        at least 8 ticks after the restart must arrive within 16 plus 4 ticks of that tick and
@@ -1240,6 +1268,14 @@ this release tree it measured 0.91 ppm at nominal clocks and 46.49 ppm at a
 clk_sys offset of +50 ppm, which is 3.51 ppm below the disciplined offset. Both
 runs also check the rate within 100 ppm and the output within 4 PRI_INC of the
 ticks times the secondary increment, and both passed.
+
+``make top-slew-stall``, also by hand, runs a slew across clk_sys stalls of 300 ns
+to 40 us at SLEW_RATE 1048 and 262 with the servo gains at zero, and prints
+XC_OFFSET after both timers have ended the slew next to the secondary's slew over
+the stall, which the specification expects there. Every stall came within 2 ns of
+it (-39.98 ns against -40.02 ns after 40 us at 1048). The run reports a failure,
+because the time model of the testbench counts no slew steps while tb_valid is low
+(see the known issues).
 
 ``make test-top_holdover_model_slow`` and ``make test-top_holdover_model_fast``
 follow the servo into holdover. In the slow run (clk_sys -300 ppm) the slow check fails the output over in slot 44 of the drift,

@@ -157,13 +157,13 @@ The detector figures are unit-level, the servo figures come from both levels and
 figures from the top-level testbench. The rows of the vote, the lockout row and the commit run
 with the NET fields were measured before the move of a reference blame (design review row
 RR-35). The rows of `make vote-stats`, `make vote-band-stats` and of that move were measured on
-the units of this tree, which the fix of design review row RR-36 left unchanged, and the
-commit run with the NET fields on the tree just before that fix. The other figures were measured on the release 1.0 tree. The tests
+the units of this tree, which the fixes of design review rows RR-36 to RR-40 left unchanged, and the
+commit run with the NET fields on the tree just before the fix of RR-36. The other figures were measured on the release 1.0 tree. The tests
 behind them run in `make test` and pass on this tree, but their printed figures were not
 collected again, and the longer runs outside CI (`make detector-stats`, `make
 top-failover-seeds`, `make top_commit_random_long` and `make top-holdover-rate`) were not
 repeated after the changes of design review rows N-1, N-2 and RR-29 to
-RR-36. After a clk_sys stall, tb_valid fell at the second clk_sys edge
+RR-40. After a clk_sys stall, tb_valid fell at the second clk_sys edge
 after the restart in all 10 stalls of `make test-top_sys_stall_valid`, where the specification
 allows three. The layout and equivalence figures are under Layout and equivalence below.
 
@@ -193,12 +193,12 @@ slack it is given on area. The spare time below is the slack plus that uncertain
 
 | Figure (`make synth`) | Default build | Minimal build |
 | --- | --- | --- |
-| Flip-flops | 51,978 | 32,223 |
-| Cells and area (library units) | 230,477 and 33,099 | 144,234 and 20,457 |
+| Flip-flops | 51,989 | 32,239 |
+| Cells and area (library units) | 230,461 and 33,075 | 145,685 and 20,634 |
 | Register bits turned into constants | 117 | 115 |
-| Register bits of the source without a flip-flop | 1,605 | 569 |
-| clk_sys spare time by the layout estimate (target 10%) | 289 ps (10.4%) | 289 ps (10.4%) |
-| clk_sys spare time, ideal clocks before buffering | 60 ps (2.2%) | 118 ps (4.2%) |
+| Register bits of the source without a flip-flop | 1,611 | 570 |
+| clk_sys spare time by the layout estimate (target 10%) | 289 ps (10.4%) | 290 ps (10.4%) |
+| clk_sys spare time, ideal clocks before buffering | 64 ps (2.3%) | 123 ps (4.4%) |
 | clk_ref spare time, ideal clocks before buffering | 4,652 ps (23.3%) | 4,653 ps (23.3%) |
 | clk_net spare time, ideal clocks before buffering | 2,337 ps (58.4%) | no clk_net logic |
 | Paths from an input port to an output port | 0 | 0 |
@@ -226,25 +226,26 @@ router DRC entry, a port without delays or a negative slack. The constraints kee
 setup uncertainty (278 ps on clk_sys) in the layout, so the setup slack below is what remains
 beyond it. `make eq-pnr-<build>` then proves the routed netlist equal to the RTL of its build,
 from a reset of all three domains (tools/README.rst describes both runs, doc/verification.rst
-what they check). Both builds below were laid out from the synthesis above.
+what they check). Both builds below were laid out from the synthesis above, in a new run of the
+whole flow rather than an ECO, and the tree holds no ECO or metal-change scripts.
 
 | Figure (`make pnr-<build>`, `make eq-pnr-<build>`) | Default build | Minimal build |
 | --- | --- | --- |
-| Die at 50% utilization | 261.3 by 261.3 um | 206.3 by 206.3 um |
-| Cells after layout, without fill and tap cells | 244,168 | 148,674 |
-| Flip-flops | 51,978 | 32,223 |
-| Signal nets routed | 250,837 of 250,837 | 153,150 of 153,150 |
+| Die at 50% utilization | 261.2 by 261.2 um | 207.1 by 207.1 um |
+| Cells after layout, without fill and tap cells | 240,317 | 151,849 |
+| Flip-flops | 51,989 | 32,239 |
+| Signal nets routed | 247,044 of 247,044 | 156,381 of 156,381 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, WC and BC | 302.1 ps and 876.4 ps | 328.8 ps and 880.6 ps |
-| Worst hold slack, WC and BC | 47.0 ps and 20.7 ps | 54.5 ps and 23.0 ps |
-| clk_net setup and hold slack at 4,000 ps, WC and BC | 2,018.8 and 2,021.7 ps, 68.1 and 31.4 ps | no clk_net logic |
-| Activity codes against one period of their clock, WC and BC | clk_sys 2,662.2 and 2,725.3 ps, clk_net 3,889.9 and 3,949.3 ps | clk_sys 2,663.3 and 2,725.2 ps |
-| Routed netlist against the RTL, from a reset of all three domains | equivalent (1.5 minutes) | equivalent (1.5 minutes) |
+| Worst setup slack, WC and BC | 324.7 ps and 887.2 ps | 346.6 ps and 895.3 ps |
+| Worst hold slack, WC and BC | 45.8 ps and 21.2 ps | 57.7 ps and 22.6 ps |
+| clk_net setup and hold slack at 4,000 ps, WC and BC | 1,996.3 and 2,017.0 ps, 69.2 and 31.8 ps | no clk_net logic |
+| Activity codes against one period of their clock, WC and BC | clk_sys 2,663.8 and 2,725.2 ps, clk_net 3,886.5 and 3,948.5 ps | clk_sys 2,664.6 and 2,726.3 ps |
+| Routed netlist against the RTL, from a reset of all three domains | equivalent (2 minutes) | equivalent (2 minutes) |
 
-At the slow corner the latest clk_sys path of both builds runs in the output stage, from
-u_failover.u_out.out_time into stretch_q in the default build and from out0_q into stretch_q in
-the minimal one. At the fast corner the latest path is the
-output pslverr against its port budget. The worst hold paths are short register-to-register
+At the slow corner the latest clk_sys path of the default build runs in the output stage, from
+u_failover.u_out.out_time into itself, and that of the minimal build from the primary time into
+pri_advance_q of the same stage. At the fast corner the latest clk_sys paths are the outputs
+pslverr (default) and prdata (minimal) against their port budgets. The worst hold paths are short register-to-register
 paths, which the flow padded with hold buffers. The equivalence check names all three reset
 pins, so it claims that every run of the netlist that starts with all three resets low behaves
 as the RTL does, and says nothing about the state before the first reset. Without the reset the
