@@ -35,19 +35,6 @@ CI.
        slot 130) measures 0.033 ppm. We keep the restore rule. On a copy of the design whose slow
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
-   * - top_sys_reset_op_slew
-     - A weakness of the time model, not of the design. A slew written in the first cycles after a
-       clk_sys reset can start while tb_valid is still low, and the time model, which follows the
-       output only while it is valid, then cannot tell how much of the slew is left. The test lets
-       it follow such a slew loosely, but the last, partial slew step still counts as a mismatch
-       (16 of 97 cases). Every check of the test itself passes: each operation completes, XC_OFFSET
-       stays within one PRI_INC, and the output moves by exactly the amounts.
-   * - top_sys_gap_snap
-     - A weakness of the time model, not of the design. The time model counts no slew steps in
-       the cycles after a clk_sys gap in which tb_valid is low, so it expects the slew to run on
-       for those cycles and reports the cycles after its real end (the eight slew cases). The
-       other checks pass in all 32 cases, among them no fault 1, 3 to 6 or 12, OP_STATUS
-       complete and tb_time never running back.
    * - top_sys_gap_pair
      - A suspected fault of the snapshot path, not analysed. The test runs the eight step cases of
        top_sys_gap_step whose clk_sys gap of three to five clk_ref edges (45 to 96 ns) starts a

@@ -995,12 +995,11 @@ build except top_minimal.
      - Steps, and slews in the second test, written as early as the register interface
        allows after clk_sys resets of 70 to 130 ns, the OP_CTRL write ending 26 to 330 ns after
        the release: every operation complete, XC_OFFSET within one PRI_INC, the output moved by
-       exactly the amounts, a following step accepted (RR-39). The slew test is known to fail
-       on the time model (see the known issues)
+       exactly the amounts, a following step accepted (RR-39)
    * - top_sys_gap_snap
      - Two-edge clk_sys gaps over snapshot ticks and slot boundaries, with and without a step
        or slew in flight, 32 cases: no fault 1, 3 to 6 or 12, OP_STATUS complete, tb_time
-       never decreasing. Known to fail on the time model (see the known issues)
+       never decreasing, the output against the time model
    * - top_ref_reset_op
      - A step in flight when clk_ref is reset at points from the OP_CTRL write to a few ticks
        after the apply tick, with and without a two-edge clk_sys gap over the apply tick:

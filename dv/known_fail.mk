@@ -3,6 +3,4 @@
 #   KNOWN_FAIL += some_test  # reason in one line
 # KNOWN_FAIL_ALT lists tests that fail in the second simulator only.
 KNOWN_FAIL += servo_hold_fast  # fault 100 slots after the loop starts, the restore lands in its settling: 1.075 ppm against 1 ppm
-KNOWN_FAIL += top_sys_reset_op_slew  # the time model cannot place a slew that starts while the output is not valid after a clk_sys reset and flags its last remainder
-KNOWN_FAIL += top_sys_gap_snap  # the time model counts no slew steps while the output is not valid after a clk_sys gap and flags the end of every slew case
 KNOWN_FAIL += top_sys_gap_pair  # after a reload no pair arrives for the first three snapshot ticks, so the pair tick's pair is not seen within 20 ticks
