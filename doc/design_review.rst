@@ -752,8 +752,9 @@ Every datapath width holds its largest value, and every array stores fewer than
        toggle it sent. The primary adds a late step there, unless that tick also loads the
        primary, and starts a late slew there.
      - regs_op_skip and timers_pri_late_op (unit, failed before the fix),
-       top_sys_gap_step, top_minimal_sys_gap_step, top_sys_gap_slew and
-       top_minimal_sys_gap_slew (failed before the fix)
+       top_sys_gap_step, top_minimal_sys_gap_step, top_sys_gap_slew,
+       top_minimal_sys_gap_slew and top_ref_reset_op (failed before the fix), and
+       top_sys_gap_snap (gaps at snapshot ticks and slot boundaries)
    * - RR-38
      - A holdover correction whose tick (the bundle with hold_corr_valid) clk_sys skips,
        or whose following tick it skips. The correction was never taken up, or the tick
@@ -778,7 +779,10 @@ Every datapath width holds its largest value, and every array stores fewer than
      - After its reset clk_sys sends no operation until it has observed, at least 40
        cycles after the reset, a bundle whose op_ack is 0. An operation accepted before
        then waits with busy set.
-     - regs_op_stale (unit, failed before the fix), timers_sec_sys_reset_ops (unit)
+     - regs_op_stale (unit, failed before the fix), timers_sec_sys_reset_ops (unit),
+       top_sys_reset_op and top_sys_reset_op_slew (operations written as early as the
+       register interface allows after a clk_sys reset; the first passed before the fix,
+       the second was not run there)
    * - RR-40
      - A holdover correction waits for the load of its first corrected tick, and clk_ref
        is reset before that tick. The secondary is seeded afresh from the output, which
