@@ -465,8 +465,8 @@ These behaviours are known and are not covered by a failing test.
        timers ended the slew: -40.0 ns after a 40 us stall at SLEW_RATE 1048 against -40.0 ns
        expected from the secondary's slew over the stall, and within 2 ns of the expected value
        for every stall from 300 ns to 40 us at SLEW_RATE 1048 and 262. The servo then pulls the
-       secondary onto the primary. The run itself fails, because the time model of the testbench
-       counts no slew steps while tb_valid is low (see top_sys_gap_snap).
+       secondary onto the primary. The run itself fails, on the time model of the testbench,
+       which does not follow a slew that runs on across a stall and its reload.
    * - clk_sys stop just after a clk_ref edge
      - A clk_sys stop that begins within about 2 ns after a clk_ref edge and spans only the next
        edge can miss the first edge as well, because that count had not reached the tick

@@ -1273,8 +1273,8 @@ to 40 us at SLEW_RATE 1048 and 262 with the servo gains at zero, and prints
 XC_OFFSET after both timers have ended the slew next to the secondary's slew over
 the stall, which the specification expects there. Every stall came within 2 ns of
 it (-39.98 ns against -40.02 ns after 40 us at 1048). The run reports a failure,
-because the time model of the testbench counts no slew steps while tb_valid is low
-(see the known issues).
+because the time model of the testbench does not follow a slew that runs on across a
+stall and its reload (see the known issues).
 
 ``make test-top_holdover_model_slow`` and ``make test-top_holdover_model_fast``
 follow the servo into holdover. In the slow run (clk_sys -300 ppm) the slow check fails the output over in slot 44 of the drift,
