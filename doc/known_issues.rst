@@ -36,7 +36,8 @@ CI.
        check restored from the fast window's reach, ``make test-servo_hold_fast`` measured 0.001
        ppm but ``make test-servo_hold_ramp`` (0.5% reached over 10 slots) measured 49.7 ppm.
    * - top_sys_gap_pair
-     - A suspected fault of the snapshot path, not analysed. The test runs the eight step cases of
+     - A suspected fault of the snapshot path or of the ref-window reads of XC_OFFSET, not
+       analysed. The test runs the eight step cases of
        top_sys_gap_step whose clk_sys gap of three to five clk_ref edges (45 to 96 ns) starts a
        sys_reload reload of the primary. We take the first snapshot tick at least 8 ticks after the
        restart, which comes after the reload. Its pair should arrive within 16 plus 4 ticks of that
@@ -50,7 +51,10 @@ CI.
        are missing. Where the pair shown before was taken after the restart but before the reload,
        XC_OFFSET keeps the primary as it was before the reload (-53.3 ns after a gap of 58 ns, or
        the step and the gap together where the primary had not yet taken the step), and fault 7 is
-       often set. The specification (Ticks, slots and snapshots, and Cross-check) has no rule that
+       often set, which a stall of this length can also raise by itself. The tests read
+       XC_OFFSET through the ref window and did not look at the answer's error flag, so reads
+       that end with PSLVERR in that time are not ruled out as the cause. The specification
+       (Ticks, slots and snapshots, and Cross-check) has no rule that
        withholds pairs that long after a restart. top_sys_gap_step and top_sys_gap_slew wait
        instead for the first new pair, up to 64 ticks after the snapshot tick, and pass.
 
