@@ -2,8 +2,9 @@
 #
 # Every test in TESTS runs in CI. top_holdover, top_minimal_holdover and the two
 # top_holdover_model runs take about 300 s and top_nominal_change about 100 s, because each needs
-# 64 disciplined slots and a detector confirmation. The others run under 90 s each. The runs below
-# TESTS are outside CI.
+# 64 disciplined slots and a detector confirmation. top_sys_gap_slew and top_minimal_sys_gap_slew
+# take 150 to 250 s, because each follows 31 slews of about 1 ms to their end. The others run
+# under 130 s each. The runs below TESTS are outside CI.
 TOP_SRCS := dv/common/wtb_osc.sv dv/common/wtb_ptp_clock.sv dv/model/wtb_model_pkg.sv \
 	dv/model/wtb_model_net_pkg.sv dv/model/wtb_model_time_pkg.sv dv/model/wtb_model_servo_pkg.sv \
 	dv/model/wtb_model_fo_pkg.sv dv/model/wtb_model_sec_pkg.sv \
@@ -18,7 +19,8 @@ TOP_MINIMAL_VFLAGS := $(TOP_VFLAGS) -GEN_FRESH=0 -GEN_SELFTEST=0 -GEN_LOCKSTEP=0
 VOPT_RUN_TESTS += top_reg_access top_minimal
 
 # Longest runs of make test, longest first
-LONG_TESTS += top_holdover top_minimal_holdover top_nominal_change top_holdover_model_slow \
+LONG_TESTS += top_holdover top_minimal_holdover top_sys_gap_slew top_minimal_sys_gap_slew \
+	top_nominal_change top_holdover_model_slow \
 	top_rollback top_minimal_rollback top_holdover_model_fast top_servo_model top_fo_refreset \
 	top_timeout_rollback top_discontinuity top_servo_phase top_failover_onset detector_targets \
 	top_minimal_discontinuity top_flapping_primary regs_grace top_fo_predict \
