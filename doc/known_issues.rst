@@ -67,6 +67,12 @@ Checks not run
 
    * - Check
      - State
+   * - CI time on two cores
+     - ``bash .ci/run`` was not run on two cores on this tree. On eight cores it took 51.7
+       minutes and 227 minutes of processor time, which puts a two-core run at about 115
+       minutes at the least on that machine, close to the limit of 120 minutes. The same
+       machine ran the unchanged longest proof at less than half the speed of the machine of
+       earlier runs (see the verification plan, section Continuous integration).
    * - Layout and equivalence
      - ``make pnr`` and ``make eq-pnr-<build>`` run outside CI, by hand, on builds laid out
        whole, and both builds of this release pass them (figures in README.md). The only rule
@@ -660,7 +666,7 @@ These behaviours are known and are not covered by a failing test.
        Why the detector model confirms late at large offsets was not analysed.
    * - Coverage
      - The coverage step of a CI run of this tree (``make ci`` on a clean clone) gave 98.9% of
-       the lines (1,713 of 1,732) and 98.5% of the branches (902 of 916) of rtl/, without
+       the lines (1,730 of 1,749) and 98.4% of the branches (917 of 932) of rtl/, without
        rtl/chk, and 449 of 450 cover bins. The bin it missed is listed in
        dv/top/cov_known_missed.tsv with its reason. Two units are below 90% on their own. In
        wtb_regfile (3 of 4 branches) no read outside the array can happen, because three

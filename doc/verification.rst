@@ -1545,6 +1545,18 @@ and sim-alt 0.4 minutes), with 316 tests passing, servo_hold_fast and top_sys_ga
 failing, 16 of 16 proofs, 51 mutants killed and one waived. It was not run on two cores, and
 its processor time puts a two-core run at about 75 minutes at the least.
 
+On the tree with the fixes of design review rows RR-37 to RR-40, the same run on a clean clone
+with CI_JOBS=7 on eight cores took 51.7 minutes of wall time and 227 minutes of processor time
+(lint 0.1, elab 0.0, formal 20.6, test 23.3, coverage 0.2, mutants 7.0 and sim-alt 0.4
+minutes), with 335 tests passing, servo_hold_fast and top_sys_gap_pair known failing, 16 of 16
+proofs, 51 mutants killed and one waived. One hand run of the slew stall test shared the
+machine for its first ten minutes. The proof net_resets alone took 20.6 minutes, where the
+whole formal step took 9.3 before, although none of its files changed except the package,
+whose new bundle fields it does not use. So this machine ran slower than the one before, and
+the figures of the two runs do not compare. It was not run on two cores. Its processor time
+puts a two-core run at about 115 minutes at the least on this machine, against the limit of
+120 minutes.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 20 20 40

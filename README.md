@@ -171,7 +171,7 @@ allows three. The layout and equivalence figures are under Layout and equivalenc
 
 | Check | Figure | Make target |
 | --- | --- | --- |
-| Line and branch coverage of rtl/ (target 90%), cover points | 98.9% of lines (1,713 of 1,732), 98.5% of branches (902 of 916), 449 of 450 cover bins with the vote's included, merged by the coverage step from a CI run of this tree on a clean clone (the tests that force a net and the known failures left out). The missed bin is listed with its reason in dv/top/cov_known_missed.tsv | `make ci` (`make COVERAGE=1 test coverage`) |
+| Line and branch coverage of rtl/ (target 90%), cover points | 98.9% of lines (1,730 of 1,749), 98.4% of branches (917 of 932), 449 of 450 cover bins with the vote's included, merged by the coverage step from a CI run of this tree on a clean clone (the tests that force a net and the known failures left out). The missed bin is listed with its reason in dv/top/cov_known_missed.tsv | `make ci` (`make COVERAGE=1 test coverage`) |
 | Proofs | 16 of 16 pass, among them the vote (an episode's blame changes at most once, from the reference to the primary, and only at an evaluation with a confirmed PN check larger than its NR while the NR check of its kind is clear, and an episode raises its own fault or fault 26, both only after such a move, fault 26 first), the network bridge over resets of clk_net and clk_ref (net_resets, with one free bit of seconds and of nanoseconds), and the failover controller with a distrusted secondary held over nested clk_ref outages. fault_unit and cfg_sets each keep one bounded task (the log read-back at depth 14, the integrity check at depth 6). The invariants of the requirements are mapped to the proofs in doc/verification.rst | `make formal` |
 | Synthesized and routed netlists in the gate-level test, with clk_net at 250 MHz, the vote enabled and each of the three domains reset alone in mid-traffic (Icarus Verilog, cell models) | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs) | `make gate-sim` |
 | Synthesized and routed netlists from unknown values in the second simulator, both scenarios | both scenarios pass on the synthesized and the routed netlist of both builds (8 runs), every control output known | `make gate-x` |
@@ -181,7 +181,10 @@ test step (see the verification plan, section Continuous integration). A whole `
 confined to two cores with taskset took 72.4 minutes (target under 100), with other jobs on the
 machine's other cores, on a tree of this release before its last testbench changes. On six
 otherwise idle cores the run of the release 1.0 tree took 30.8 minutes, and with seven jobs on
-eight cores the run of this tree took 29.4 minutes. This tree was not run on two cores.
+eight cores the run of the tree before the fixes of design review rows RR-37 to RR-40 took 29.4
+minutes. The run of this tree with seven jobs on eight cores took 51.7 minutes and 227 minutes
+of processor time, on a machine that ran the unchanged longest proof at less than half the
+earlier speed (see the verification plan). This tree was not run on two cores.
 
 ### Synthesis
 
